@@ -1,0 +1,110 @@
+==============================
+bathurst-ccb microarchitecture
+==============================
+
+The bridge caches host lines for the GPU and keeps them coherent by release consistency. We never snoop. A release pushes out exactly the bytes its context dirtied, which we find through a dirty bitmap, and an acquire makes every clean line stale at once by bumping a generation number. Everything runs on one clock with one reset. This page explains how the units fit together. What is visible at the ports is fixed in the interface specification.
+
+Block diagram
+=============
+
+::
+
+   GPU AXI4 x4                                  scope-op port      APB4
+       |                                              |              |
+   +---v------+                                 +-----v-----+   +----v----+
+   | bth_port | x4  decode, split, hash, per-ID  | bth_scope |<->| bth_ctrl|--> irq
+   +---+------+     order, response buffer       +-----+-----+   +---------+
+       |  port_slice_req / slice_port_rsp              |  pass, epochs, generation,
+   +---v--------------------------+                    |  scrub, range walk
+   | bth_xbar_req / bth_xbar_rsp  |                    |
+   +---+--------------------------+                    |
+       |                                               |
+   +---v-------------------------------------------+  |
+   | bth_slice x2                                   |<-+  counter increments,
+   |  tag pipeline | data + MSHRs | scan + bitmap   |     pass done, status
+   +---+-------------------------------------------+
+       |  slice_link_req / link_slice_rsp          ^ write acks
+   +---v--------------------------+               |
+   | bth_xbar_lreq / bth_xbar_fill|  one queue per slice and link pair
+   +---+--------------------------+               |
+       |                                          |
+   +---v------+  link_msg_t, credits   +----------+-----+
+   | bth_link | x2 <------------------> | CPU socket x2  |
+   +---+------+                        +----------------+
+       | host requests
+   +---v---------+
+   | bth_inbound |--> 512-bit AXI4 master to GPU memory
+   +-------------+
+
+Units
+=====
+
+=====================  ===============================  ==============================================================================
+unit                   modules                          job
+=====================  ===============================  ==============================================================================
+port adapter           ``bth_port*``                    AXI4 slave, AxUSER decode, bursts into line requests, slice hash, per-ID order
+slice tag pipeline     ``bth_slice_tag*``               8-way lookup at one operation per cycle, pseudo-LRU, hazards, generation
+data path and misses   ``bth_slice_data*``, ``_mshr*``  data and byte-dirty masks, read-modify-write, 128 MSHRs, fills
+dirty bitmap and scan  ``bth_slice_scan*``              leaf bitmap, owner plane, summaries, dirty-frame counts, release scan
+scope engine           ``bth_scope*``                   release queue, passes, write counters, acquire, scrub window, range walk
+atomics                ``bth_slice_atomic*``            device-scope atomic ALU in the slice data path
+link request layer     ``bth_link*``                    messages, credits, trackers, same-line rule, timeouts, link reset
+inbound host access    ``bth_inbound*``                 host requests to one 512-bit AXI4 master
+control                ``bth_ctrl*``                    APB4 registers, command and completion queues, errors, interrupt
+crossbars              ``bth_xbar*``                    port to slice, slice to port, slice to link, link to slice
+=====================  ===============================  ==============================================================================
+
+Shared pieces live in ``rtl/common``: the package ``bth_pkg`` with every struct that crosses a unit boundary, the RAM wrappers, FIFOs, the round-robin arbiter, a find-first encoder and the reset synchronizer.
+
+Addresses
+=========
+
+A line address is the byte address without its low 6 bits. In the two-slice build the slice is line bit 0 folded with bits 13, 23 and 33, so consecutive lines alternate slices and power-of-two strides still spread. The set index is the next 9 bits, and the tag keeps the rest plus line bit 0, 33 bits in both builds. Eight consecutive sets form a group, so a slice has 64 groups of 64 frames, and the dirty bitmap keeps one 64-bit row per group.
+
+The home socket comes from the address map, by interleaving on one line-address bit (4 KiB at reset) or by a split address. Lines outside the host window are refused at the port with DECERR and never enter a slice.
+
+Cache state
+===========
+
+A tag holds the address tag, valid, full-valid, a 4-bit generation, the owner context, the shared bit, a dirty bit and a poison bit (46 bits). The valid bytes of a line are all 64 when full-valid is set and the tag's generation equals the slice's current generation, and otherwise exactly the bytes of the line's dirty mask. This is what lets an acquire make every clean line stale in one cycle: it only bumps the generation.
+
+Tags sit in 1R1W macros, so the pipeline can read one set and write another in the same cycle. Data and dirty masks sit in single-port macros, banked by way, so a partial write is a read-modify-write in the data path. A bank conflict stalls only the younger operation.
+
+Each slice also keeps a leaf bitmap (a dirty bit per frame) and an owner plane (owner and shared bit per frame) in the same row layout, both 1R1W macros with a bit write mask, so an update never needs a read. For every context, a 64-bit summary in flops marks the groups where that context stored since its last pass began. Counts of dirty frames per context and of shared dirty frames let a release with nothing dirty skip the scan.
+
+Tag pipeline
+============
+
+A lookup takes four cycles from arbitration to data: arbitrate, read tags, compare and form the data address, read data. Sources are port requests, flush operations from the scan, scrub slots, range-walk operations and replays. The scan has priority while a pass runs, and the ports keep a bounded share. Fills and waiting-list replays use the data array only, never a lookup slot, so lookups waiting for an MSHR can't block the fills that free them.
+
+A miss, or a read whose bytes are not all valid, allocates an MSHR and writes the frame into the tag at once, full-valid and stamped with the current generation, so a miss costs one tag write. A flop CAM of the set and way of every live MSHR lets a lookup see a pending frame in the same cycle. A pending frame is never a victim and nothing invalidates it. The fill is merged under the MSHR's keep mask, which starts as the line's dirty mask and gathers every byte stored while the fetch is outstanding, so a fill never overwrites a newer store.
+
+Release
+=======
+
+A release pass starts in every slice together. The scan picks the next group of its pass vector, reads the leaf and owner rows, keeps the frames that are dirty and owned by a context of the pass or shared, and feeds one flush operation per cycle into the tag pipeline while it prefetches the next group. The flush checks the tag again, because the line may have changed since the row was read, then reads data and mask, clears the dirty state and sends one masked write. In the same cycle it sends a counter increment to the scope engine.
+
+Each context and the shared-line counter have two counters, one per epoch. A write carries its counter and epoch, and its acknowledgement decrements the same counter. When the pass is done in every slice, the engine flips the epochs of the pass's contexts and of the shared counter, waits a few cycles for increments already on their way, and completes the release when the old epoch's counters are zero. So a release waits for exactly the writes that could carry its bytes, including earlier writebacks and write-throughs, and never for writes issued after its pass.
+
+An acquire bumps the generation in every slice in the same cycle. A background scrub walks the sets and clears full-valid on every way of an old generation, so that a generation value can be reused safely. An acquire that would reuse a generation the scrub has not yet retired waits, and the scrub then takes priority over the ports.
+
+Link
+====
+
+Each link has 128 read and 128 write trackers with tag-only tables in 1R1W macros and free bitmaps in flops. Requests from a slice reach the link through one in-order queue per slice and link pair, and the same-line check runs at the head of each queue against a 20-bit hash per write tracker. A blocked request waits aside so that other lines can pass. Every request is aged from its entry into the link, so a request stuck behind a lost answer still times out.
+
+Budgets
+=======
+
+===================================================  ==================================================================================================================================================================================
+target                                               budget
+===================================================  ==================================================================================================================================================================================
+hit, AR handshake to first R beat (8 cycles)         port decode and hash 1, crossbar 1 (the slice's arbitration register), tag read 1, compare 1, data read 1, slice to crossbar 1, port R register 1, spare 1
+empty release (24 cycles)                            acceptance 1, clean check 2, epoch flip 1, settle 6, zero test 1, completion 2
+release write channel busy (85%)                     write tracker life of at most 150 cycles at a 144-cycle acknowledgement, so at most 3 cycles from an acknowledgement to the next write, and 32-deep queues per slice and link pair
+random read misses (80% of 64 B per cycle per link)  MSHR and read-tracker life of at most 160 cycles, so at most 12 cycles of the bridge's own per miss
+flip-flops, large build (90,000)                     ports 3,000 each, slices 11,000 each, links 7,000 each, crossbars 6,000, scope engine 3,000, inbound 4,000, control 3,500
+flip-flops, small build (45,000)                     the same units at their small counts
+===================================================  ==================================================================================================================================================================================
+
+Every array over 4,096 bits goes through a RAM wrapper to an ASAP7 macro. The mapping is listed in the RAM mapping note.

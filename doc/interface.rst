@@ -1,0 +1,384 @@
+=========================
+bathurst-ccb interface
+=========================
+
+bathurst-ccb sits between a GPU's host-memory traffic and two CPU sockets. GPU requests arrive on AXI4 ports, are served from a host-line cache in one or two slices, and go to the home socket over a credit-based link. The CPUs never snoop the bridge. Instead, a system-scope release writes back exactly the bytes its context dirtied, and a system-scope acquire makes every clean line stale at once. This page gives everything that can be seen at the ports and registers. The microarchitecture is explained in the architecture document.
+
+Everything runs on one clock, ``clk`` (360 MHz target), with one active-low reset, ``rst_n``.
+
+Builds
+======
+
+One top module, ``bth_top``, carries both builds. The build is chosen when the design is compiled: defining ``BTH_SMALL`` selects the small build, and the parameters of ``bth_top`` take their defaults from the package ``bth_pkg``.
+
+==============================  =====  =====
+parameter                       large  small
+==============================  =====  =====
+``NUM_PORTS`` (GPU ports)       4      2
+``NUM_SLICES`` (256 KiB each)   2      1
+``NUM_LINKS`` (one per socket)  2      1
+``NUM_CTX`` (release contexts)  16     8
+==============================  =====  =====
+
+Each slice holds 512 sets of 8 ways of 64-byte lines. Index widths in every struct are those of the large build in both builds, so a context field is always 4 bits wide.
+
+Top-level ports
+===============
+
+Ports that repeat per GPU port or per link are packed arrays with the port or link index outermost (``gpu_bth_awaddr[NUM_PORTS-1:0][47:0]``). Struct-typed ports use the packed structs of ``bth_pkg``, whose field order (most significant first) is given below.
+
+========================  ===  =======================  =================================================================================================
+port                      dir  width                    meaning
+========================  ===  =======================  =================================================================================================
+``clk``                   in   1                        clock
+``rst_n``                 in   1                        asynchronous reset, active low
+``gpu_bth_aw*``           in   per AXI4                 AW channel: id 8, addr 48, len 8, size 3, burst 2, lock 1, cache 4, prot 3, qos 4, user 10, valid
+``bth_gpu_awready``       out  1 per port
+``gpu_bth_w*``            in                            W channel: data 256, strb 32, last, valid
+``bth_gpu_wready``        out  1 per port
+``bth_gpu_b*``            out                           B channel: id 8, resp 2, valid
+``gpu_bth_bready``        in   1 per port
+``gpu_bth_ar*``           in                            AR channel, as AW
+``bth_gpu_arready``       out  1 per port
+``bth_gpu_r*``            out                           R channel: id 8, data 256, resp 2, last, valid
+``gpu_bth_rready``        in   1 per port
+``sop_bth_valid``         in   1                        scope operation
+``sop_bth_op``            in   ``scope_op_t``
+``bth_sop_ready``         out  1
+``bth_sop_cmpl_valid``    out  1                        scope-operation completion
+``bth_sop_cmpl``          out  ``cmpl_t``
+``sop_bth_cmpl_ready``    in   1
+``bth_link_rd_valid``     out  1 per link               outbound read channel
+``bth_link_rd_msg``       out  ``link_msg_t`` per link
+``bth_link_wr_valid``     out  1 per link               outbound write channel
+``bth_link_wr_msg``       out  ``link_msg_t`` per link
+``bth_link_hcmp_valid``   out  1 per link               outbound host-completion channel
+``bth_link_hcmp_msg``     out  ``link_msg_t`` per link
+``link_bth_rd_credit``    in   1 per link               one credit returned per cycle asserted
+``link_bth_wr_credit``    in   1 per link
+``link_bth_hcmp_credit``  in   1 per link
+``link_bth_cmp_valid``    in   1 per link               inbound completion channel
+``link_bth_cmp_msg``      in   ``link_msg_t`` per link
+``link_bth_hreq_valid``   in   1 per link               inbound host-request channel
+``link_bth_hreq_msg``     in   ``link_msg_t`` per link
+``bth_link_cmp_credit``   out  1 per link               completion credit returned by the bridge
+``bth_link_hreq_credit``  out  1 per link               host-request credit returned by the bridge
+``bth_gmem_*``            out                           host-access AXI4 master, 512-bit data, 6-bit IDs, no USER
+``gmem_bth_*``            in
+``apb_bth_p*``            in                            APB4: psel, penable, pwrite, paddr 12, pwdata 32, pstrb 4, pprot 3
+``bth_apb_p*``            out                           pready, prdata 32, pslverr
+``bth_irq``               out  1                        interrupt, level, active high
+========================  ===  =======================  =================================================================================================
+
+GPU ports
+=========
+
+Each GPU port is an AXI4 slave with 8-bit IDs, 48-bit addresses and 256-bit data. Every request carries its context and scope in AxUSER.
+
+AxUSER
+------
+
+=====  =========  ===========================================
+bits   field      values
+=====  =========  ===========================================
+[3:0]  context    0 to ``NUM_CTX`` - 1
+[5:4]  scope      0 device, 1 system, 2 and 3 reserved
+[9:6]  atomic op  AWUSER only, ARUSER must be 0 (table below)
+=====  =========  ===========================================
+
+=====  ========  ================================================
+code   op        result written to memory (old value returned)
+=====  ========  ================================================
+0      none      plain write
+1      ADD       old + operand
+2      SMIN      signed minimum
+3      SMAX      signed maximum
+4      UMIN      unsigned minimum
+5      UMAX      unsigned maximum
+6      AND       old & operand
+7      OR        old | operand
+8      XOR       old ^ operand
+9      XCHG      operand
+10     CAS       swap value if old equals compare value, else old
+11-15  reserved  answered SLVERR
+=====  ========  ================================================
+
+Accesses
+--------
+
+A device-scope load or store is served in the bridge cache. A store allocates its line without fetching it and marks its bytes dirty. A load returns bytes written by the GPU from the cache, and fetches the line from its home socket when any requested byte is not valid in the cache.
+
+A system-scope load always reads its line once from the home socket, and bytes that the cache holds dirty are merged over the home data before the response. It does not allocate. A system-scope store updates the line if the cache holds it, its bytes stop being dirty, and it is written through to the home socket. Its B is returned once the cache has been updated, and the write-through is counted like a flush (see Releases), so the next release of its context waits for its acknowledgement.
+
+INCR, WRAP and FIXED bursts of up to 256 beats are accepted, with narrow and unaligned transfers. A burst is cut into 64-byte line requests. Write strobes are gathered into a byte mask per line, and only strobed bytes are written. Bursts must not cross a 4 KiB boundary (AXI4 rule). Lines of one burst may be served by different slices.
+
+An atomic is an AW with AWLEN 0 and one W beat. The operand sits at the addressed byte lanes. AWSIZE is 2 for a 32-bit and 3 for a 64-bit operand, and the address must be aligned to it. A compare-swap carries twice the operand (AWSIZE 3 for 32-bit, 4 for 64-bit, aligned to the doubled size), with the compare value in the lower half and the swap value in the upper half. The old value returns on R with the AWID, as one beat with RLAST set, at the operand lanes, and a B follows. Device-scope atomics run in the bridge cache as a store by their context. A system-scope atomic first writes back the dirty bytes of its line (of any context), drops the line, and then performs the operation at the home socket.
+
+Exclusive accesses (AxLOCK set) are performed as normal accesses and answered OKAY, never EXOKAY, so an exclusive sequence always reports failure.
+
+Responses
+---------
+
+=================================================================  ========
+condition                                                          response
+=================================================================  ========
+line outside the host window (address map registers)               DECERR
+context at or above ``NUM_CTX``                                    SLVERR
+scope 2 or 3, ARUSER atomic field not 0, atomic op 11 to 15        SLVERR
+AxBURST 3                                                          SLVERR
+atomic with AWLEN not 0, wrong AWSIZE, misaligned, burst not INCR  SLVERR
+atomic whose strobes do not cover exactly the operand              SLVERR
+load of a line marked poisoned                                     SLVERR
+fill answered with link error, poison or timeout                   SLVERR
+system-scope load or atomic answered with error or timeout         SLVERR
+=================================================================  ========
+
+A request that is answered with an error is not performed. The W beats of a refused write are still accepted and dropped. A read burst returns every beat, each with the response of its line. A write burst returns one B with the worst response of its lines (DECERR above SLVERR above OKAY).
+
+Ordering
+--------
+
+Responses of one ID return in request order, separately for reads and writes. Responses of different IDs may return in any order, so a hit is never held behind a miss of another ID. A read burst returns its beats in address order.
+
+Limits
+------
+
+==========================================================  ================
+limit                                                       value
+==========================================================  ================
+line requests outstanding per port (response buffer slots)  128
+MSHRs per slice                                             128
+hit latency, AR handshake to first R beat                   8 cycles at most
+==========================================================  ================
+
+Scope-operation port
+====================
+
+Shader fences use a valid/ready port. ``scope_op_t`` is, most significant first:
+
+=====  =====  =================================================
+field  width  meaning
+=====  =====  =================================================
+op     2      0 REL, 1 ACQ, 2 REL_ACQ (3 is refused, see below)
+all    1      every context (context field ignored)
+ctx    4      context
+scope  2      0 device, 1 system
+tag    8      returned in the completion
+=====  =====  =================================================
+
+Completions leave on a valid/ready port in any order. ``cmpl_t`` is tag (8), status (2) and lines (16). Each operation gets exactly one completion.
+
+======  ==========  =========================================================
+status  name        meaning
+======  ==========  =========================================================
+0       ok
+1       timeout     a write drained by the operation timed out
+2       poisoned    a write drained by the operation was answered with poison
+3       link error  a write drained by the operation was answered with error
+======  ==========  =========================================================
+
+When several apply, the highest status is reported. Lines is the number of masked writes the operation's pass sent (saturating at 65,535). An operation with scope device, or an INV_RANGE sent to this port (op 3), completes at once with status ok and 0 lines. The port accepts an operation whenever the release queue has room. Outstanding operations are limited only by that queue.
+
+What a load returns
+===================
+
+For each byte of a device-scope load, the bridge returns the value of the latest GPU store or atomic to that byte whose response returned before the load's AR was accepted. A byte that the GPU has not written returns a value that the home socket held at some time between the acceptance of the last system-scope acquire completed before the load, and the load's response. Before any acquire, that window starts at reset. A system-scope load returns GPU-written bytes as above, and every other byte as the home socket held it when the bridge's read reached it. Bytes that the load did not request are undefined on R.
+
+Releases and acquires
+=====================
+
+A system-scope release of context ``c`` (REL) completes once every byte that ``c`` dirtied by a device-scope store or atomic whose response was returned before the release was accepted has reached its home socket and been acknowledged, and once every write-through and writeback of ``c`` sent before that point has been acknowledged. A line written by two contexts is marked shared and is written back by a release of either. Releases of one context complete in the order they were accepted. Queued releases of one context that have not started are merged into one pass and complete together, each with its own completion. A release with ``all`` set covers every context.
+
+A system-scope acquire (ACQ) makes every clean line in the cache stale, so that later loads fetch again. Dirty bytes stay valid. A load accepted after the acquire's completion never returns a byte fetched before the acquire was accepted, unless the GPU wrote that byte. REL_ACQ performs its release and then its acquire, and completes after both.
+
+The release of a context with nothing dirty and nothing in flight completes within 24 cycles of acceptance.
+
+Sticky status
+-------------
+
+A write that fails is reported by a later release even if no release was waiting for it. Each context and the shared-line counter keep a sticky status per epoch. A release reports the worst status among the writes it drained (its own pass, earlier writebacks and write-throughs of its context, and shared lines). A failed write of a shared line is also recorded for every context and is reported by the next release of each.
+
+Range invalidation
+------------------
+
+INV_RANGE (command queue only) writes back every dirty byte of the range, of any context, drops every line of the range, and completes after every write to the range that was sent before the command completes has been acknowledged. To guarantee that, it waits for every outstanding write of every context, without clearing their sticky status. Lines is the number of lines it wrote back. A line of the range with a fill in flight is dropped after the fill.
+
+Link ports
+==========
+
+Each link connects the bridge to one CPU socket. The link carries one message per flit per channel per cycle. Every outbound channel is credit based: the bridge sends a message only while it holds a credit of that channel's class, and the socket returns one credit per cycle with ``link_bth_<class>_credit``. The inbound channels use credits granted by the bridge in the same way.
+
+=======  =========  ================================  ====================
+channel  direction  messages                          credits
+=======  =========  ================================  ====================
+rd       out        RD, LRST                          rd (LRST needs none)
+wr       out        WR, ATOM                          wr
+hcmp     out        HRD_DATA, HWR_ACK, HERR           hcmp
+cmp      in         ACK, DATA, ERR, POISON, LRST_ACK  cmp
+hreq     in         HRD, HWR                          hreq
+=======  =========  ================================  ====================
+
+Message format
+--------------
+
+``link_msg_t`` is one flit, 646 bits, most significant field first. Fields a message does not use are zero.
+
+===========  =====  ======================================================================================
+field        width  meaning
+===========  =====  ======================================================================================
+op           4      opcode (table below)
+tag          8      tracker tag: bit 7 class (0 read, 1 write), bits 6:0 index; host tag for host messages
+line_addr    42     byte address bits 47:6
+mask         64     bytes of data that are meant (bit i is byte i)
+data         512    byte i in bits 8i+7:8i
+poison       1      the written line is poisoned (WR)
+ctx          4      context of the request, for error reports
+atom_op      4      atomic op (ATOM), encoded as in AWUSER
+atom_wide    1      64-bit operand (ATOM)
+atom_offset  6      operand byte offset in the line (ATOM)
+===========  =====  ======================================================================================
+
+====  ========  =========  =====================================================================
+code  message   direction  use
+====  ========  =========  =====================================================================
+0x1   RD        out        coherent read of a whole line, answered by DATA, POISON or ERR
+0x2   WR        out        masked write of the bytes in mask, answered by ACK, POISON or ERR
+0x3   ATOM      out        far atomic, answered by DATA (old value at the operand bytes) or ERR
+0x4   LRST      out        link reset, data[7:0] cmp credits and data[15:8] hreq credits granted
+0x5   HRD_DATA  out        host read data, tag of the HRD
+0x6   HWR_ACK   out        host write done, tag of the HWR
+0x7   HERR      out        host access failed, tag of the host request
+0x8   ACK       in         write done
+0x9   DATA      in         read data or far-atomic old value
+0xA   ERR       in         request failed, nothing returned (a WR may or may not be applied)
+0xB   POISON    in         read data that is poisoned, or a write applied to a poisoned line
+0xC   LRST_ACK  in         reset done, data[7:0] rd, data[15:8] wr, data[23:16] hcmp credits
+0xD   HRD       in         host read of one line of GPU memory (line_addr), host tag
+0xE   HWR       in         host write of the masked bytes of one line, host tag
+====  ========  =========  =====================================================================
+
+Tags
+----
+
+Each link has 128 read and 128 write trackers. A read uses a read tracker. A write and a far atomic use a write tracker. An answer names the tag of its request, and answers may return in any order. The socket may reorder freely, because the bridge never has two requests to one line outstanding on a link while one of them is a write or far atomic: a request for a line waits while a write or far atomic to that line is outstanding on that link. Reads of one line may be outstanding together. The same-line check compares a 20-bit hash of the line address, so a request can also wait behind a write to another line with the same hash.
+
+Timeouts
+--------
+
+A request is aged from the cycle it reaches the link, whether it is waiting for the same-line rule, for a tracker or for a credit, or is on the wire. It expires between T and 1.25 T + 16 cycles after that, where T is the TIMEOUT register. An expired request that was not sent is discarded and answered inside the bridge: a read with SLVERR to the GPU, a write with timeout status to its counter. An expired request on the wire is answered the same way, but its tracker and its same-line entry stay held until the late answer arrives, which is then dropped. A tracker whose answer never comes stays held until reset.
+
+Link reset
+----------
+
+After reset the bridge holds its outbound credits at zero. Once its cache arrays are initialised, it sends LRST on the rd channel, granting its inbound credits. The socket answers LRST_ACK once it has finished or discarded every message older than the LRST, granting its own credits. Completions that arrive before LRST_ACK are dropped and counted in the DROP_COUNT register. The link then runs normally.
+
+Home agent
+----------
+
+The socket applies each WR to exactly the bytes of its mask, and each ATOM to its operand bytes. It may answer any request with ERR, and read requests with POISON. The bridge always accepts a completion: it grants completion credits for its whole input buffer and returns each as the buffer drains.
+
+Host-access master
+==================
+
+CPU reads and writes of GPU memory arrive as HRD and HWR messages and leave on one 512-bit AXI4 master with 64 transactions outstanding. Every host write uses AWID 0, so writes complete in order. Host reads use IDs 1 to 63. A read of a line with an outstanding write waits for that write's B, and other reads may pass writes. Read data returns as HRD_DATA, a write's B as HWR_ACK, and an AXI error as HERR, each on the hcmp channel of the requesting link. The inbound host-access unit is not built yet: the bridge grants no hreq credits, and the master's outputs are idle.
+
+Registers
+=========
+
+The register port is APB4 with a 12-bit address and 32-bit data. Every access completes without wait states. An access to an unlisted address reads 0 and answers PSLVERR. The register header ``bth_regs.h`` lists the same map for software.
+
+======  ==============  ====  ===================================================================================================================================
+offset  name            type  contents
+======  ==============  ====  ===================================================================================================================================
+0x000   ID              RO    [7:0] 0x01 version, [11:8] ports, [15:12] slices, [19:16] links, [24:20] contexts
+0x004   STATUS          RO    [0] init done, [2:1] link up per link, [8] command queue full, [22:16] command queue free entries, [30:24] completion queue entries
+0x010   CMD_OP          RW    [1:0] op, [4] all, [11:8] ctx, [16] scope (1 system), [31:24] tag
+0x014   CMD_BASE_LO     RW    [31:6] base address bits 31:6
+0x018   CMD_BASE_HI     RW    [15:0] base address bits 47:32
+0x01C   CMD_LEN         RW    INV_RANGE length in 64-byte lines
+0x020   CMD_DOORBELL    WO    any write pushes the command staged in CMD_*
+0x030   CMPL_DATA       RO    read pops: [31] valid, [25:24] status, [23:16] tag, [15:0] lines
+0x040   HOST_BASE_LO    RW    [31:12] first host page address bits 31:12 (reset 0)
+0x044   HOST_BASE_HI    RW    [15:0] address bits 47:32 (reset 0)
+0x048   HOST_LIMIT_LO   RW    [31:12] last host page address bits 31:12 (reset all ones)
+0x04C   HOST_LIMIT_HI   RW    [15:0] address bits 47:32 (reset all ones)
+0x050   MAP_CTRL        RW    [0] split mode, [12:8] interleave line-address bit (reset 6, 4 KiB)
+0x054   SPLIT_LO        RW    [31:12] first page of socket 1 in split mode
+0x058   SPLIT_HI        RW    [15:0] address bits 47:32
+0x060   TIMEOUT         RW    [23:0] link timeout T in cycles (reset 4096, values below 64 read back as 64)
+0x064   SCRUB           RW    [1:0] scrub share while a pass is due: 0 one slot in 16 (reset), 1 in 8, 2 in 4, 3 in 2
+0x080   ERR_STATUS      W1C   [0] error captured, [1] more errors since, [2] command dropped on a full queue
+0x084   ERR_INFO        RO    [3:0] type, [4] link, [11:8] ctx, [17:16] status
+0x088   ERR_ADDR_LO     RO    [31:6] line address bits 31:6
+0x08C   ERR_ADDR_HI     RO    [15:0] address bits 47:32
+0x090   POISON_COUNT    RO    poisoned answers received (saturating)
+0x094   POISON_ADDR_LO  RO    [31:6] first poisoned line, address bits 31:6
+0x098   POISON_ADDR_HI  RO    [15:0] address bits 47:32
+0x0A0   DROP_COUNT      RO    [15:0] link 0, [31:16] link 1: completions dropped before LRST_ACK
+0x0C0   IRQ_STATUS      W1C   [0] completion queue not empty (level, not cleared by writing), [1] error, [2] poison, [3] command dropped
+0x0C4   IRQ_MASK        RW    bit per IRQ_STATUS bit, 1 enables (reset 0)
+======  ==============  ====  ===================================================================================================================================
+
+Error types in ERR_INFO: 1 link error answer, 2 poison answer, 3 timeout, 4 completion for a free tracker, 5 completion dropped before LRST_ACK.
+
+Commands
+--------
+
+Software stages a command in CMD_OP (and CMD_BASE and CMD_LEN for INV_RANGE) and writes CMD_DOORBELL. The queue holds 64 commands. A doorbell written while the queue is full answers PSLVERR, drops the command and sets ERR_STATUS bit 2, so software reads STATUS first when it may run ahead. INV_RANGE takes a line-aligned base and a length in lines, and ignores the context fields. Op 0 to 2 take context or all, and scope, as on the scope-operation port.
+
+Each command posts one completion record to a 64-entry completion queue. Reading CMPL_DATA pops the oldest record, with bit 31 set. A read of an empty queue returns 0. While the completion queue is full, commands finish their work but wait to post. ``bth_irq`` is the OR of IRQ_STATUS bits enabled in IRQ_MASK.
+
+The control unit is not built yet. Until it is, the configuration holds its reset values, the command queue is idle and every APB access answers PSLVERR.
+
+Where requests meet
+===================
+
+======================================================  ====================================================================================================================================================
+case                                                    outcome
+======================================================  ====================================================================================================================================================
+one line from two ports                                 The slice serves them in arrival order, which is free. Each line request is applied whole
+store and load of one byte, any port                    A load whose AR is accepted after the store's B returns the stored byte
+store against a running release flush                   If the store's B returned before the release was accepted, the release writes it. Otherwise it is written by this release or a later one, never lost
+load against fill                                       A load that arrives while its line is being fetched waits for the fill and sees every byte stored before its AR was accepted
+release against store of another context                A store of context d is not written by a release of c unless the line is shared
+acquire against fill                                    A fill in flight at the acquire serves the loads waiting on it, and later loads fetch again
+system-scope store over dirty bytes of another context  Counted against the shared counter, so every later release waits for it
+system-scope atomic against a dirty line                The dirty bytes are written back first, and the far atomic leaves behind that write
+same ID                                                 R in AR order, B in AW order
+reads and writes of one line on a link                  At most one write or far atomic to a line outstanding, and no read beside it
+read after write on the host master                     A read waits for the B of an outstanding write to its line
+full response buffer or MSHRs                           The port or slice stops accepting requests until an entry frees
+full trackers                                           Requests wait in their slice's link queue. Other slices' requests are unaffected
+full release queue                                      ``bth_sop_ready`` stays low
+full command queue                                      The doorbell answers PSLVERR and the command is dropped
+full completion queue                                   Finished commands wait to post
+======================================================  ====================================================================================================================================================
+
+Reset
+=====
+
+``rst_n`` resets every flop asynchronously and is released to the logic through a two-flop synchronizer. Reset discards the cache contents, dirty bytes included, and every queue, tracker, MSHR, counter and sticky status. A release or command in flight at reset never completes, and its completion is never posted.
+
+After reset is released the slices clear their tag arrays, leaf bitmaps and owner planes, which takes 512 cycles. Until that is done no GPU port raises a ready, the scope-operation port is not ready, and no credit is granted to a link. Each link then runs its reset handshake. The first AXI transfer can be accepted in the cycle ready first rises, and must be served like any other.
+
+Limits
+======
+
+==================================  =====================
+limit                               value
+==================================  =====================
+release contexts                    16 (large), 8 (small)
+GPU ports, ID width, address width  4 or 2, 8, 48
+burst length                        256 beats
+response buffer slots per port      128
+MSHRs per slice                     128
+trackers per link                   128 read, 128 write
+same-line hash                      20 bits
+slice-to-link queue per pair        32 requests
+command queue, completion queue     64, 64
+host-access outstanding             64
+hit latency, AR to first R          8 cycles
+empty release                       24 cycles
+init walk                           512 cycles
+generation                          4 bits
+==================================  =====================
