@@ -251,18 +251,18 @@ package bth_pkg;
   } lreq_kind_e;
 
   typedef struct packed {
-    lreq_kind_e               kind;
-    line_addr_t               line_addr;
-    byte_mask_t               mask;
-    line_data_t               data;
-    logic                     poison;
-    ctx_t                     ctx;
-    acct_t                    acct;         // writes only
-    logic [SLICE_ID_W-1:0]    slice;        // reads and atomics
-    mshr_id_t                 mshr;         // reads and atomics
-    atom_op_e                 atom_op;
-    logic                     atom_wide;
-    logic [LINE_OFFSET_W-1:0] atom_offset;
+    lreq_kind_e                kind;
+    line_addr_t                line_addr;
+    byte_mask_t                mask;
+    line_data_t                data;
+    logic                      poison;
+    ctx_t                      ctx;
+    acct_t                     acct;         // writes only
+    logic [SLICE_ID_W-1:0]     slice;        // reads and atomics
+    mshr_id_t                  mshr;         // reads and atomics
+    atom_op_e                  atom_op;
+    logic                      atom_wide;
+    logic [LINE_OFFSET_W-1:0]  atom_offset;
   } slice_link_req_t;
 
   // Read data and far-atomic results back to the owning MSHR
@@ -314,7 +314,7 @@ package bth_pkg;
     line_addr_t               line_addr;
     byte_mask_t               mask;
     line_data_t               data;
-    logic                     poison;       // MSG_WR of a poisoned line
+    logic                     poison;  // MSG_WR of a poisoned line
     ctx_t                     ctx;
     atom_op_e                 atom_op;
     logic                     atom_wide;
@@ -328,18 +328,18 @@ package bth_pkg;
     SOP_REL       = 2'd0,
     SOP_ACQ       = 2'd1,
     SOP_REL_ACQ   = 2'd2,
-    SOP_INV_RANGE = 2'd3   // command queue only
+    SOP_INV_RANGE = 2'd3  // command queue only
   } scope_op_e;
 
   localparam int unsigned CMD_TAG_W = 8;
   localparam int unsigned LINES_W = 16;
 
   typedef struct packed {
-    scope_op_e            op;
-    logic                 all;    // every context
-    ctx_t                 ctx;
-    scope_e               scope;
-    logic [CMD_TAG_W-1:0] tag;
+    scope_op_e             op;
+    logic                  all;  // every context
+    ctx_t                  ctx;
+    scope_e                scope;
+    logic [CMD_TAG_W-1:0]  tag;
   } scope_op_t;
 
   typedef struct packed {
@@ -355,7 +355,7 @@ package bth_pkg;
   typedef struct packed {
     logic [CMD_TAG_W-1:0] tag;
     cmpl_status_e         status;
-    logic [LINES_W-1:0]   lines;   // saturates
+    logic [LINES_W-1:0]   lines;  // saturates
   } cmpl_t;
 
   // ---------------------------------------------------------------------------
@@ -363,14 +363,14 @@ package bth_pkg;
   // ---------------------------------------------------------------------------
   // Broadcast from the engine to every slice
   typedef struct packed {
-    logic     pass_start;    // pulse
-    ctx_vec_t pass_ctx;      // contexts of the starting pass
-    logic     pass_all;      // every group with a dirty frame
-    ctx_vec_t epoch;         // current epoch of each context counter
-    logic     epoch_shared;  // current epoch of the shared counter
-    logic     gen_bump;      // pulse, every slice in the same cycle
-    logic     scrub_due;     // scrub takes at least one slot in 16
-    logic     scrub_urgent;  // an acquire waits on the scrub window
+    logic     pass_start;     // pulse
+    ctx_vec_t pass_ctx;       // contexts of the starting pass
+    logic     pass_all;       // every group with a dirty frame
+    ctx_vec_t epoch;          // current epoch of each context counter
+    logic     epoch_shared;   // current epoch of the shared counter
+    logic     gen_bump;       // pulse, every slice in the same cycle
+    logic     scrub_due;      // scrub takes at least one slot in 16
+    logic     scrub_urgent;   // an acquire waits on the scrub window
   } scope_slice_t;
 
   // Range walk, one operation per slice per handshake
@@ -391,14 +391,14 @@ package bth_pkg;
   // Per-slice status to the engine
   typedef struct packed {
     logic     init_done;
-    ctx_vec_t ctx_clean;        // no dirty unshared frame of the context
-    logic     shared_clean;     // no dirty shared frame
-    gen_t     gen;              // current generation
-    logic     scrub_wrap;       // pulse, a scrub pass completed
-    gen_t     scrub_gen;        // generation current when that pass began
-    logic     mshr_live;        // any live MSHR
-    gen_t     mshr_oldest_gen;  // generation of the oldest live MSHR
-    logic     inv_idle;         // no range-walk operation or revisit left
+    ctx_vec_t ctx_clean;       // no dirty unshared frame of the context
+    logic     shared_clean;    // no dirty shared frame
+    gen_t     gen;             // current generation
+    logic     scrub_wrap;      // pulse, a scrub pass completed
+    gen_t     scrub_gen;       // generation current when that pass began
+    logic     mshr_live;       // any live MSHR
+    gen_t     mshr_oldest_gen; // generation of the oldest live MSHR
+    logic     inv_idle;        // no range-walk operation or revisit left
   } slice_scope_t;
 
   // ---------------------------------------------------------------------------
@@ -457,12 +457,12 @@ package bth_pkg;
   } cfg_t;
 
   localparam cfg_t CFG_RESET = '{
-      host_base: '0,
-      host_limit: '1,
-      map_split: 1'b0,
-      ilv_bit: 5'd6,
-      split_page: '0,
-      timeout: 24'd4096
+    host_base: '0,
+    host_limit: '1,
+    map_split: 1'b0,
+    ilv_bit: 5'd6,
+    split_page: '0,
+    timeout: 24'd4096
   };
 
   function automatic logic cfg_in_host(cfg_t cfg, line_addr_t line_addr);

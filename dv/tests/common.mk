@@ -1,0 +1,2 @@
+# Common library unit tests
+include dv/tests/common/tests.mk
