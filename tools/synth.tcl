@@ -1,0 +1,113 @@
+# Full-size synthesis of one build, with a flip-flop count by unit
+
+lassign $argv top file_list out_dir sdc flip_flop_budget threads
+set liberty_files [lrange $argv 6 end]
+if {[llength $liberty_files] == 0} {
+  error "no Liberty files given"
+}
+
+# File lists
+# Only the forms that the build lists use are taken, so that a word that the
+# other readers would take differently stops the run instead.
+set defines {}
+set include_dirs {}
+proc read_list {path} {
+  global defines include_dirs
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  set files {}
+  foreach line [split $text "\n"] {
+    regsub {//.*$} $line {} line
+    set line [string trim $line]
+    if {$line eq ""} {
+      continue
+    }
+    if {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      lappend files {*}[read_list $nested]
+    } elseif {[regexp {^\+define\+(.+)$} $line -> words]} {
+      foreach word [split $words "+"] {
+        if {$word ne ""} {
+          lappend defines $word
+        }
+      }
+    } elseif {[regexp {^\+incdir\+(.+)$} $line -> words]} {
+      foreach word [split $words "+"] {
+        if {$word ne ""} {
+          lappend include_dirs $word
+        }
+      }
+    } elseif {[regexp {^[^-+\s]\S*$} $line]} {
+      lappend files $line
+    } else {
+      error "$path: cannot read the line '$line'"
+    }
+  }
+  return $files
+}
+set source_files [read_list $file_list]
+
+# Libraries and design
+foreach liberty $liberty_files {
+  read_liberty $liberty
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_thread_count $threads
+set_memory_limit 4096
+
+set read_command [list read_rtl -top $top]
+foreach define $defines {
+  lappend read_command -define $define
+}
+foreach include_dir $include_dirs {
+  lappend read_command -include $include_dir
+}
+{*}$read_command {*}$source_files
+
+set_reset_inputs rst_n
+set_design_rules -same_polarity
+read_sdc $sdc
+
+synthesize
+report_results > $out_dir/results.txt
+report_cell_usage > $out_dir/cells.txt
+report_memories > $out_dir/memories.txt
+write_netlist $out_dir/netlist.v
+
+# Flip-flops by unit
+# A unit is the first level of the hierarchy below the top (an instance or a
+# generate block), and flip-flops of the top itself are listed as the top.
+set flip_flops 0
+set macros {}
+array set unit_flip_flops {}
+foreach cell [all_registers -cells] {
+  set name [get_full_name $cell]
+  if {[get_property $cell is_macro]} {
+    lappend macros "$name [get_property $cell ref_name]"
+    continue
+  }
+  set dot [string first "." $name]
+  set unit [expr {$dot < 0 ? $top : [string range $name 0 [expr {$dot - 1}]]}]
+  incr unit_flip_flops($unit)
+  incr flip_flops
+}
+
+set report [open $out_dir/flip_flops.txt w]
+foreach unit [lsort -dictionary [array names unit_flip_flops]] {
+  puts $report [format "%-32s %8d" $unit $unit_flip_flops($unit)]
+}
+puts $report [format "%-32s %8d" total $flip_flops]
+puts $report [format "%-32s %8d" budget $flip_flop_budget]
+puts $report [format "%-32s %8d" macros [llength $macros]]
+close $report
+
+set macro_report [open $out_dir/macros.txt w]
+foreach macro [lsort -dictionary $macros] {
+  puts $macro_report $macro
+}
+close $macro_report
+
+if {$flip_flops > $flip_flop_budget} {
+  puts "flip-flops: $flip_flops, over the budget of $flip_flop_budget"
+  exit 1
+}

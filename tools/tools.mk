@@ -1,0 +1,73 @@
+# Team tools: the elaboration check, synthesis and the choice of simulator
+
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# Slow-corner cells, then the macros, because the first library sets the time unit
+SLOW_LIBS := $(addprefix $(ASAP7_LIB_DIR)/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+MACRO_LIBS = $(sort $(wildcard $(ASAP7_LIB_DIR)/fakeram*.lib $(ASAP7_LIB_DIR)/fakeregfile*.lib))
+
+# Macro models are read as trusted text and kept as black boxes
+MACRO_MODEL_FILES = $(if $(wildcard $(MODEL_LIST)),$(call list_files,$(MODEL_LIST)))
+MACRO_MODULES = $(if $(wildcard $(MODEL_LIST)),$(call list_modules,$(MODEL_LIST)))
+ELAB_BLACKBOXES = $(foreach file,$(MACRO_MODEL_FILES),--ours $(file)) \
+  $(foreach module,$(MACRO_MODULES),--blackbox $(module))
+
+# --portable also judges logic that no output reads, which synthesis would
+# otherwise drop before it could be checked.
+ELAB_RULES := --rules chip --no-latches --portable
+
+elab-%:
+	@tops="$(call design_tops,$*)"; \
+	[ -n "$$tops" ] || { echo "elab $*: no modules in $(call design_list,$*)"; exit 1; }; \
+	for top in $$tops; do \
+	  echo "elab $* $$top"; \
+	  gatesyn lint --top $$top $(ELAB_RULES) $(ELAB_BLACKBOXES) -f $(call design_list,$*) || exit 1; \
+	done
+
+synth-%:
+	@mkdir -p $(BUILD_DIR)/synth/$*
+	@rm -f $(BUILD_DIR)/synth/$*/flip_flops.txt
+	@for lib in $(SLOW_LIBS); do \
+	  [ -f $$lib ] || { echo "synth $*: missing $$lib"; exit 1; }; \
+	done
+	@echo "synth $*"
+	@gatesyn tools/synth.tcl $(TOP) $(call design_list,$*) $(BUILD_DIR)/synth/$* syn/constraints.sdc \
+	  $(FLIP_FLOP_BUDGET.$*) $(JOBS) $(SLOW_LIBS) $(MACRO_LIBS) > $(BUILD_DIR)/synth/$*/synth.log 2>&1; \
+	status=$$?; \
+	grep -E '^(ERROR|Warning)|FLOW-04|flip-flops:' $(BUILD_DIR)/synth/$*/synth.log; \
+	if [ -f $(BUILD_DIR)/synth/$*/flip_flops.txt ]; then cat $(BUILD_DIR)/synth/$*/flip_flops.txt; fi; \
+	exit $$status
+
+# Simulator for the C++ harnesses
+# Both take the same options. Only Verilator counts coverage.
+SIM ?= verilator
+ifeq ($(SIM),verilator)
+SIM_VERILATE := verilator
+SIM_SEPARATE_COMPILE := yes
+SIM_BUILD_DIR := $(BUILD_DIR)
+else ifeq ($(SIM),poppy)
+SIM_VERILATE := poppy verilate --build -j 1
+SIM_SEPARATE_COMPILE :=
+SIM_BUILD_DIR := $(BUILD_DIR)/poppy
+ifneq ($(COVERAGE),)
+$(error poppy counts no coverage, so COVERAGE needs SIM=verilator)
+endif
+else
+$(error SIM=$(SIM) is neither verilator nor poppy)
+endif
+
+# Team tools that CI runs
+CI_TEAM_TOOLS := gatesyn
+
+.PHONY: tools-check
+tools-check:
+	@for tool in $(CI_TEAM_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "CI needs $$tool on PATH, and it is missing from this machine"; exit 1; }; \
+	  $$tool --version; \
+	done
