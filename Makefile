@@ -1,0 +1,81 @@
+# bathurst-ccb: lint, tests and synthesis of the large and small builds
+
+BUILDS := large small
+TOP := bth_top
+BUILD_DIR := build
+JOBS ?= $(shell nproc)
+
+.DEFAULT_GOAL := ci
+.PHONY: ci lint test elab synth model mutants clean
+
+ci: lint test elab
+
+# File lists
+# A build list holds the design as it is synthesized. Lint and simulation add
+# the behavioural models of the RAM macros and the bound checkers.
+MODEL_LIST := rtl/common/macro_models.f
+CHECKER_LIST := rtl/checkers/checkers.f
+design_list = rtl/bth_$(1).f
+optional_list = $(if $(wildcard $(1)),-f $(1))
+sim_sources = -f $(call design_list,$(1)) $(call optional_list,$(MODEL_LIST)) $(call optional_list,$(CHECKER_LIST))
+SIM_SOURCES.large := $(call sim_sources,large)
+SIM_SOURCES.small := $(call sim_sources,small)
+
+# Nested lists read down to their source files and module names
+list_words = $(foreach word,$(shell sed -E -e 's,//.*,,' -e 's,^[[:space:]]*-f[[:space:]]+,@,' $(1)),$(if $(filter @%,$(word)),$(call list_words,$(word:@%=%)),$(word)))
+list_files = $(filter %.sv %.v,$(call list_words,$(1)))
+list_modules = $(if $(1),$(shell sed -n -E 's/^[[:space:]]*module[[:space:]]+([A-Za-z_][A-Za-z0-9_]*).*/\1/p' $(call list_files,$(1))))
+
+# Tops of a build
+# Until bth_top is in a build list, every module of that list is checked as a
+# top of its own, so that each unit is linted from its first landing.
+design_modules = $(call list_modules,$(call design_list,$(1)))
+design_tops = $(or $(filter $(TOP),$(call design_modules,$(1))),$(call design_modules,$(1)))
+
+include tools/tools.mk
+
+# Lint
+# Waivers stand in the source beside the line they waive, each with its
+# reason: a lint_off comment for Verilator and a pragma diagnostic for slang.
+VERILATOR_LINT := verilator --lint-only --quiet -Wall
+SLANG_LINT := slang --quiet -Werror --error-limit 0
+
+lint: $(BUILDS:%=lint-%)
+
+lint-%:
+	@tops="$(call design_tops,$*)"; \
+	[ -n "$$tops" ] || { echo "lint $*: no modules in $(call design_list,$*)"; exit 1; }; \
+	for top in $$tops; do \
+	  echo "lint $* $$top"; \
+	  $(VERILATOR_LINT) --Mdir $(BUILD_DIR)/lint/$* --top-module $$top $(SIM_SOURCES.$*) || exit 1; \
+	  $(SLANG_LINT) --top $$top $(SIM_SOURCES.$*) || exit 1; \
+	done
+
+# Elaboration and synthesis, by the rules of tools/tools.mk
+elab: $(BUILDS:%=elab-%)
+synth: $(BUILDS:%=synth-%)
+
+# Flip-flop budgets
+FLIP_FLOP_BUDGET.large := 90000
+FLIP_FLOP_BUDGET.small := 45000
+
+# Tests
+include dv/runner.mk
+
+# Protocol models, outside CI
+model:
+	$(MAKE) -C dv/model
+
+# Mutation runs
+MUTANT_RUNNER := dv/mutants/run
+
+mutants:
+	@if [ -x $(MUTANT_RUNNER) ]; then \
+	  ./$(MUTANT_RUNNER); \
+	else \
+	  echo "mutants: $(MUTANT_RUNNER) is missing or not executable, so no mutant was run"; \
+	  exit 1; \
+	fi
+
+clean:
+	rm -rf $(BUILD_DIR)

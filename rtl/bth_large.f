@@ -1,0 +1,2 @@
+rtl/common/bth_pkg.sv
+-f rtl/common/common.f

@@ -1,0 +1,3 @@
++define+BTH_SMALL
+rtl/common/bth_pkg.sv
+-f rtl/common/common.f
