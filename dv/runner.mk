@@ -33,7 +33,7 @@ include $(TEST_REGISTRATIONS)
 
 TEST_OUT := $(SIM_BUILD_DIR)$(if $(COVERAGE),/coverage)
 TEST_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
-SIM_FLAGS := --cc --exe --assert --x-assign unique --x-initial unique -Wno-lint -Wno-style \
+SIM_FLAGS := --cc --exe --assert --output-split 20000 --output-split-cfuncs 1000 --x-assign unique --x-initial unique -Wno-lint -Wno-style \
   -CFLAGS -I$(CURDIR)/dv $(if $(COVERAGE),--coverage-line --coverage-user) $(if $(TRACE),--trace-fst)
 # Every run starts from random register and memory contents, on a fixed seed
 # that a test can override in its args.
@@ -58,7 +58,7 @@ $(TEST_OUT)/$(1)/sim: FORCE
 	@$(SIM_VERILATE) $(SIM_FLAGS) $($(1).flags) --top-module $($(1).top) -o sim --Mdir $$(@D) \
 	  $($(1).sources) $($(1).harness) > $$(@D)/build.log 2>&1 || { cat $$(@D)/build.log; exit 1; }
 ifneq ($(SIM_SEPARATE_COMPILE),)
-	@$(MAKE) --no-print-directory -C $$(@D) -f V$($(1).top).mk >> $$(@D)/build.log 2>&1 || { tail -n 40 $$(@D)/build.log; exit 1; }
+	@$(MAKE) --no-print-directory -C $$(@D) -f V$($(1).top).mk OPT_FAST=-O1 OPT_SLOW=-O0 >> $$(@D)/build.log 2>&1 || { tail -n 40 $$(@D)/build.log; exit 1; }
 endif
 endef
 

@@ -7,7 +7,11 @@ module bth_reset_sync #(
     output logic rst_sync_n
 );
 
+  // The last stage is flopped here and drives every asynchronous reset
+  // behind the synchronizer, which is the point of this block.
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

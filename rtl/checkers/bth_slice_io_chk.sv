@@ -1,0 +1,156 @@
+// Slice boundary rules: handshakes, no request before the init walk, and
+// every flush operation finished exactly once
+module bth_slice_io_chk
+  import bth_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic            xbar_slice_req_valid,
+    input port_slice_req_t xbar_slice_req,
+    input logic            slice_xbar_req_ready,
+    input logic            slice_xbar_rsp_valid,
+    input slice_port_rsp_t slice_xbar_rsp,
+    input logic            xbar_slice_rsp_ready,
+    input logic            slice_xbar_lreq_valid,
+    input slice_link_req_t slice_xbar_lreq,
+    input logic            xbar_slice_lreq_ready,
+    input logic            xbar_slice_fill_valid,
+    input link_slice_rsp_t xbar_slice_fill,
+    input logic            slice_xbar_fill_ready,
+    input logic            scope_slice_inv_valid,
+    input inv_op_t         scope_slice_inv,
+    input logic            slice_scope_inv_ready,
+    input logic            scan_tag_flush_valid,
+    input flush_op_t       scan_tag_flush,
+    input logic            tag_scan_flush_ready,
+    input logic            tag_scan_flush_done_valid,
+    input logic            init_done
+);
+
+  // Disable through a local net, because Verilator reports SYNCASYNCNET when
+  // an asynchronous reset is read directly in disable iff
+  logic checks_off;
+
+  assign checks_off = !rst_n;
+
+  // Flush operations in the tag pipeline: arbitration, tag read, compare,
+  // commit and the done register
+  localparam int unsigned FLUSH_INFLIGHT_MAX = 4;
+
+  logic [2:0] flush_inflight_q;
+  logic       flush_accept;
+
+  assign flush_accept = scan_tag_flush_valid && tag_scan_flush_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_inflight_q <= '0;
+    end else if (flush_accept && !tag_scan_flush_done_valid) begin
+      flush_inflight_q <= flush_inflight_q + 3'd1;
+    end else if (!flush_accept && tag_scan_flush_done_valid) begin
+      flush_inflight_q <= flush_inflight_q - 3'd1;
+    end
+  end
+
+  a_flush_done_once :
+  assert property (@(posedge clk) disable iff (checks_off)
+      tag_scan_flush_done_valid |-> flush_inflight_q != '0)
+  else $error("flush done without a flush operation in the pipeline");
+
+  a_flush_inflight_bound :
+  assert property (@(posedge clk) disable iff (checks_off)
+      flush_inflight_q <= 3'(FLUSH_INFLIGHT_MAX))
+  else $error("more flush operations in flight than pipeline stages");
+
+  a_no_request_before_init :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !init_done |-> !slice_xbar_req_ready && !slice_scope_inv_ready)
+  else $error("request taken before the init walk finished");
+
+  // Handshakes
+  bth_handshake_chk #(
+      .WIDTH($bits(port_slice_req_t))
+  ) u_req_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (xbar_slice_req_valid),
+      .ready  (slice_xbar_req_ready),
+      .payload(xbar_slice_req)
+  );
+
+  bth_handshake_chk #(
+      .WIDTH($bits(slice_port_rsp_t))
+  ) u_rsp_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (slice_xbar_rsp_valid),
+      .ready  (xbar_slice_rsp_ready),
+      .payload(slice_xbar_rsp)
+  );
+
+  bth_handshake_chk #(
+      .WIDTH($bits(slice_link_req_t))
+  ) u_lreq_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (slice_xbar_lreq_valid),
+      .ready  (xbar_slice_lreq_ready),
+      .payload(slice_xbar_lreq)
+  );
+
+  bth_handshake_chk #(
+      .WIDTH($bits(link_slice_rsp_t))
+  ) u_fill_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (xbar_slice_fill_valid),
+      .ready  (slice_xbar_fill_ready),
+      .payload(xbar_slice_fill)
+  );
+
+  bth_handshake_chk #(
+      .WIDTH($bits(inv_op_t))
+  ) u_inv_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (scope_slice_inv_valid),
+      .ready  (slice_scope_inv_ready),
+      .payload(scope_slice_inv)
+  );
+
+  bth_handshake_chk #(
+      .WIDTH($bits(flush_op_t))
+  ) u_flush_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (scan_tag_flush_valid),
+      .ready  (tag_scan_flush_ready),
+      .payload(scan_tag_flush)
+  );
+
+endmodule
+
+bind bth_slice bth_slice_io_chk u_bth_slice_io_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .xbar_slice_req_valid     (xbar_slice_req_valid),
+    .xbar_slice_req           (xbar_slice_req),
+    .slice_xbar_req_ready     (slice_xbar_req_ready),
+    .slice_xbar_rsp_valid     (slice_xbar_rsp_valid),
+    .slice_xbar_rsp           (slice_xbar_rsp),
+    .xbar_slice_rsp_ready     (xbar_slice_rsp_ready),
+    .slice_xbar_lreq_valid    (slice_xbar_lreq_valid),
+    .slice_xbar_lreq          (slice_xbar_lreq),
+    .xbar_slice_lreq_ready    (xbar_slice_lreq_ready),
+    .xbar_slice_fill_valid    (xbar_slice_fill_valid),
+    .xbar_slice_fill          (xbar_slice_fill),
+    .slice_xbar_fill_ready    (slice_xbar_fill_ready),
+    .scope_slice_inv_valid    (scope_slice_inv_valid),
+    .scope_slice_inv          (scope_slice_inv),
+    .slice_scope_inv_ready    (slice_scope_inv_ready),
+    .scan_tag_flush_valid     (scan_tag_flush_valid),
+    .scan_tag_flush           (scan_tag_flush),
+    .tag_scan_flush_ready     (tag_scan_flush_ready),
+    .tag_scan_flush_done_valid(tag_scan_flush_done_valid),
+    .init_done                (init_done)
+);

@@ -1,0 +1,117 @@
+// Tag pipeline rules: one address per set, MSHR frames valid and matching,
+// pin limit, one write on the tag port
+module bth_slice_tag_chk
+  import bth_pkg::*;
+  import bth_slice_pkg::*;
+(
+    // The checker takes whole structs and reads only the fields it checks
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  s2_valid,
+    input slice_op_t             s2_op,
+    input tag_row_t              tag_view,
+    input logic       [WAYS-1:0] pinned,
+    input mshr_id_t   [WAYS-1:0] pinned_index,
+    input logic                  s2_advance,
+    input s3_cmd_t               cmd_s2,
+    input tag_write_t            commit_tag_write,
+    input tag_write_t            fill_tag_write,
+    input logic                  fill_tag_grant,
+    input logic                  init_done
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // Disable through a local net, because Verilator reports SYNCASYNCNET when
+  // an asynchronous reset is read directly in disable iff
+  logic checks_off;
+
+  assign checks_off = !rst_n || !init_done;
+
+  set_t                            set;
+  tag_entry_t [          WAYS-1:0] entries;
+  logic                            duplicate;
+  logic                            pinned_invalid;
+  logic                            pinned_mismatch;
+  logic       [$clog2(WAYS+1)-1:0] pinned_count;
+  line_addr_t                      mshr_line_q     [MSHRS];
+
+  assign set = line_set(s2_op.line_addr);
+
+  // Line of every framed MSHR, from its allocation
+  always_ff @(posedge clk) begin
+    if (s2_advance && cmd_s2.mshr_alloc && cmd_s2.mshr_framed) begin
+      mshr_line_q[cmd_s2.mshr] <= s2_op.line_addr;
+    end
+  end
+
+  always_comb begin
+    duplicate = 1'b0;
+    pinned_invalid = 1'b0;
+    pinned_mismatch = 1'b0;
+    pinned_count = '0;
+    for (int way = 0; way < WAYS; way++) begin
+      entries[way] = row_way(tag_view, way_t'(way));
+    end
+    for (int way = 0; way < WAYS; way++) begin
+      for (int other = way + 1; other < WAYS; other++) begin
+        if (entries[way].valid && entries[other].valid && entries[way].tag == entries[other].tag) begin
+          duplicate = 1'b1;
+        end
+      end
+      if (pinned[way]) begin
+        pinned_count = pinned_count + 1'b1;
+        if (!entries[way].valid) begin
+          pinned_invalid = 1'b1;
+        end else if (line_from_tag(entries[way].tag, set) != mshr_line_q[pinned_index[way]]) begin
+          pinned_mismatch = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_no_duplicate_tag :
+  assert property (@(posedge clk) disable iff (checks_off) s2_valid |-> !duplicate)
+  else $error("set %0d holds one address in two valid ways", set);
+
+  a_pinned_frame_valid :
+  assert property (@(posedge clk) disable iff (checks_off) s2_valid |-> !pinned_invalid)
+  else $error("set %0d: a live MSHR pins an invalid frame", set);
+
+  a_pinned_frame_matches :
+  assert property (@(posedge clk) disable iff (checks_off) s2_valid |-> !pinned_mismatch)
+  else $error("set %0d: a live MSHR's frame holds another line", set);
+
+  a_pin_limit :
+  assert property (@(posedge clk) disable iff (checks_off) s2_valid |-> pinned_count <= ($clog2(
+      WAYS + 1
+  ))'(PINNED_MAX))
+  else $error("set %0d has every way pinned, so a store finds no victim", set);
+
+  a_one_tag_write :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !(commit_tag_write.enable && fill_tag_write.enable && fill_tag_grant))
+  else $error("commit stage and fill engine wrote the tags in one cycle");
+
+  a_alloc_has_free_entry :
+  assert property (@(posedge clk) disable iff (checks_off)
+      s2_advance && cmd_s2.mshr_alloc |-> !pinned[cmd_s2.way] || !cmd_s2.mshr_framed)
+  else $error("set %0d: allocation on a pinned frame", set);
+
+endmodule
+
+bind bth_slice_tag_pipe bth_slice_tag_chk u_bth_slice_tag_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s2_valid        (s2_valid_q),
+    .s2_op           (s2_op_q),
+    .tag_view        (tag_view_s2),
+    .pinned          (lookup_pinned_s2),
+    .pinned_index    (lookup_index_s2),
+    .s2_advance      (s2_advance),
+    .cmd_s2          (cmd_s2),
+    .commit_tag_write(commit_tag_write_s3),
+    .fill_tag_write  (fill_tag_write),
+    .fill_tag_grant  (fill_tag_grant),
+    .init_done       (init_done_q)
+);

@@ -1,0 +1,215 @@
+// Dirty bitmap and release scan of one slice. Every dirty-state update from
+// the tag pipeline is written into the leaf bitmap and the owner plane through
+// the bit write mask, and counted; every store mark sets a group summary bit.
+// A pass walks its group vector and sends one flush operation per cycle for
+// each dirty frame of the pass that it finds.
+module bth_slice_scan
+  import bth_pkg::*;
+#(
+    parameter int unsigned NUM_CTX = BUILD_CTX,
+    // With FULL_SCAN set, every pass walks all groups and the summaries and the
+    // dirty-row vector feed only the checkers. Cleared, a context pass walks
+    // the OR of its contexts' summaries and a pass_all pass the dirty rows.
+    parameter bit FULL_SCAN = 1'b1
+) (
+    input  logic          clk,
+    input  logic          rst_n,
+    // Updates from the tag pipeline
+    input  logic          tag_scan_upd_valid,
+    input  dirty_upd_t    tag_scan_upd,
+    input  logic          tag_scan_mark_valid,
+    input  summary_mark_t tag_scan_mark,
+    // Flush operations
+    output logic          scan_tag_flush_valid,
+    output flush_op_t     scan_tag_flush,
+    input  logic          tag_scan_flush_ready,
+    input  logic          tag_scan_flush_done_valid,
+    // Engine
+    input  scope_slice_t  scope_slice_ctl,
+    output logic          slice_scope_pass_done,
+    output ctx_vec_t      scan_stat_ctx_clean,
+    output logic          scan_stat_shared_clean,
+    output logic          scan_init_done
+);
+
+  localparam int unsigned OWNER_W = 1 + CTX_W;
+  localparam int unsigned OWNER_ROW_W = FRAMES_PER_GROUP * OWNER_W;
+  localparam int unsigned COUNT_W = $clog2(FRAMES + 1);
+  localparam int unsigned OUTSTANDING_W = $clog2(FRAMES + 1);
+
+  // Init walk
+  group_t                                     init_row_q;
+  logic                                       init_done_q;
+
+  // Array write port
+  group_t                                     upd_group;
+  logic   [FRAME_IN_GROUP_W-1:0]              upd_frame;
+  logic   [FRAMES_PER_GROUP-1:0]              upd_frame_bits;
+  logic   [         OWNER_W-1:0]              upd_owner_entry;
+  logic                                       scan_group_upd_dirty;
+  logic                                       ram_write_valid;
+  group_t                                     ram_write_group;
+  logic   [FRAMES_PER_GROUP-1:0]              leaf_write_data;
+  logic   [FRAMES_PER_GROUP-1:0]              leaf_write_mask;
+  logic   [     OWNER_ROW_W-1:0]              owner_write_data;
+  logic   [     OWNER_ROW_W-1:0]              owner_write_mask;
+
+  // Row reads
+  logic                                       issue_ram_read_valid_p0;
+  group_t                                     issue_ram_read_group_p0;
+  logic                                       issue_row_valid_p1;
+  group_t                                     issue_row_group_p1;
+  logic   [FRAMES_PER_GROUP-1:0]              ram_leaf_row_p1;
+  logic   [     OWNER_ROW_W-1:0]              ram_owner_row_p1;
+  logic                                       ram_leaf_zero_p1;
+
+  // Group vectors and counts
+  logic   [         NUM_CTX-1:0][ GROUPS-1:0] group_summary;
+  logic   [          GROUPS-1:0]              group_pass_summary;
+  logic   [          GROUPS-1:0]              group_dirty_rows;
+  logic   [          GROUPS-1:0]              group_pass_dirty_rows;
+  logic   [          GROUPS-1:0]              scan_issue_start_groups;
+  logic   [         NUM_CTX-1:0][COUNT_W-1:0] count_ctx_frames;
+  logic   [         COUNT_W-1:0]              count_shared_frames;
+  logic   [   OUTSTANDING_W-1:0]              issue_outstanding;
+
+  // Init walk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_row_q  <= '0;
+      init_done_q <= 1'b0;
+    end else if (!init_done_q) begin
+      init_row_q  <= init_row_q + GROUP_W'(1);
+      init_done_q <= init_row_q == GROUP_W'(GROUPS - 1);
+    end
+  end
+
+  assign scan_init_done = init_done_q;
+
+  // Update decode
+  assign upd_group = set_group(tag_scan_upd.set);
+  assign upd_frame = frame_in_group(tag_scan_upd.set, tag_scan_upd.way);
+  assign upd_frame_bits = FRAMES_PER_GROUP'(1) << upd_frame;
+  assign upd_owner_entry = {tag_scan_upd.new_shared, tag_scan_upd.new_owner};
+  assign scan_group_upd_dirty = tag_scan_upd_valid && tag_scan_upd.new_dirty;
+
+  // Array write port, owned by the init walk until it is done
+  always_comb begin
+    ram_write_valid  = !init_done_q || tag_scan_upd_valid;
+    ram_write_group  = init_done_q ? upd_group : init_row_q;
+    leaf_write_data  = init_done_q ? {FRAMES_PER_GROUP{tag_scan_upd.new_dirty}} : '0;
+    leaf_write_mask  = init_done_q ? upd_frame_bits : '1;
+    owner_write_data = init_done_q ? {FRAMES_PER_GROUP{upd_owner_entry}} : '0;
+    for (int frame = 0; frame < FRAMES_PER_GROUP; frame++) begin
+      owner_write_mask[frame*OWNER_W+:OWNER_W] = {OWNER_W{upd_frame_bits[frame] || !init_done_q}};
+    end
+  end
+
+  // Leaf bitmap and owner plane. Both go to register-file macros: the leaf is
+  // small enough to default to flops, which would cost 4,096 of them.
+  bth_ram_1r1w #(
+      .DEPTH        (GROUPS),
+      .WIDTH        (FRAMES_PER_GROUP),
+      .FLOP_MAX_BITS(0)
+  ) u_leaf (
+      .clk          (clk),
+      .read_enable  (issue_ram_read_valid_p0),
+      .read_address (issue_ram_read_group_p0),
+      .read_data    (ram_leaf_row_p1),
+      .write_enable (ram_write_valid),
+      .write_address(ram_write_group),
+      .write_data   (leaf_write_data),
+      .write_mask   (leaf_write_mask)
+  );
+
+  bth_ram_1r1w #(
+      .DEPTH        (GROUPS),
+      .WIDTH        (OWNER_ROW_W),
+      .FLOP_MAX_BITS(0)
+  ) u_owner (
+      .clk          (clk),
+      .read_enable  (issue_ram_read_valid_p0),
+      .read_address (issue_ram_read_group_p0),
+      .read_data    (ram_owner_row_p1),
+      .write_enable (ram_write_valid),
+      .write_address(ram_write_group),
+      .write_data   (owner_write_data),
+      .write_mask   (owner_write_mask)
+  );
+
+  assign ram_leaf_zero_p1 = ram_leaf_row_p1 == '0;
+
+  // Summaries and dirty rows
+  bth_slice_scan_group #(
+      .NUM_CTX(NUM_CTX)
+  ) u_group (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .scan_group_upd_dirty   (scan_group_upd_dirty),
+      .scan_group_upd_group   (upd_group),
+      .tag_scan_mark_valid    (tag_scan_mark_valid),
+      .tag_scan_mark          (tag_scan_mark),
+      .scope_scan_pass_start  (scope_slice_ctl.pass_start),
+      .scope_scan_pass_ctx    (scope_slice_ctl.pass_ctx),
+      .issue_ram_read_valid_p0(issue_ram_read_valid_p0),
+      .issue_ram_read_group_p0(issue_ram_read_group_p0),
+      .issue_row_valid_p1     (issue_row_valid_p1),
+      .issue_row_group_p1     (issue_row_group_p1),
+      .ram_group_leaf_zero_p1 (ram_leaf_zero_p1),
+      .group_summary          (group_summary),
+      .group_pass_summary     (group_pass_summary),
+      .group_dirty_rows       (group_dirty_rows),
+      .group_pass_dirty_rows  (group_pass_dirty_rows)
+  );
+
+  // Pass vector
+  assign scan_issue_start_groups = FULL_SCAN ? '1
+      : (scope_slice_ctl.pass_all ? group_pass_dirty_rows : group_pass_summary);
+
+  // Dirty-frame counters
+  bth_slice_scan_count #(
+      .NUM_CTX(NUM_CTX)
+  ) u_count (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .tag_scan_upd_valid    (tag_scan_upd_valid),
+      .tag_scan_upd          (tag_scan_upd),
+      .count_ctx_frames      (count_ctx_frames),
+      .count_shared_frames   (count_shared_frames),
+      .scan_stat_ctx_clean   (scan_stat_ctx_clean),
+      .scan_stat_shared_clean(scan_stat_shared_clean)
+  );
+
+  // Pass walk and flush issue
+  bth_slice_scan_issue u_issue (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .scope_scan_pass_start    (scope_slice_ctl.pass_start),
+      .scope_scan_pass_ctx      (scope_slice_ctl.pass_ctx),
+      .scope_scan_pass_all      (scope_slice_ctl.pass_all),
+      .scan_issue_start_groups  (scan_issue_start_groups),
+      .issue_ram_read_valid_p0  (issue_ram_read_valid_p0),
+      .issue_ram_read_group_p0  (issue_ram_read_group_p0),
+      .issue_row_valid_p1       (issue_row_valid_p1),
+      .issue_row_group_p1       (issue_row_group_p1),
+      .ram_issue_leaf_row_p1    (ram_leaf_row_p1),
+      .ram_issue_owner_row_p1   (ram_owner_row_p1),
+      .scan_tag_flush_valid     (scan_tag_flush_valid),
+      .scan_tag_flush           (scan_tag_flush),
+      .tag_scan_flush_ready     (tag_scan_flush_ready),
+      .tag_scan_flush_done_valid(tag_scan_flush_done_valid),
+      .issue_outstanding        (issue_outstanding),
+      .slice_scope_pass_done    (slice_scope_pass_done)
+  );
+
+  // Engine fields of the broadcast that the scan does not use, and the
+  // vectors and counts that only the checkers read
+  logic unused_scope_fields;
+  logic unused_check_signals;
+  assign unused_scope_fields = ^{scope_slice_ctl.epoch, scope_slice_ctl.epoch_shared,
+                                 scope_slice_ctl.gen_bump, scope_slice_ctl.scrub_due,
+                                 scope_slice_ctl.scrub_urgent};
+  assign unused_check_signals = ^{group_summary, group_dirty_rows, count_ctx_frames,
+                                  count_shared_frames, issue_outstanding};
+
+endmodule

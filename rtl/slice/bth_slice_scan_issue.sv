@@ -1,0 +1,281 @@
+// Release pass walk of one slice. The pass vector is loaded at pass start; each
+// cycle the lowest pending group is read from the leaf bitmap and owner plane,
+// its dirty frames that belong to the pass are kept as a frame mask, and the
+// masks are drained one flush operation per cycle. Three row slots (the row
+// being drained and a two-entry queue) cover the one-cycle read, so groups
+// follow each other without a bubble when the tag pipeline takes every flush.
+module bth_slice_scan_issue
+  import bth_pkg::*;
+#(
+    localparam int unsigned OWNER_W = 1 + CTX_W,
+    localparam int unsigned OWNER_ROW_W = FRAMES_PER_GROUP * OWNER_W,
+    localparam int unsigned OUTSTANDING_W = $clog2(FRAMES + 1)
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    // Pass start
+    input  logic                             scope_scan_pass_start,
+    input  ctx_vec_t                         scope_scan_pass_ctx,
+    input  logic                             scope_scan_pass_all,
+    input  logic      [          GROUPS-1:0] scan_issue_start_groups,
+    // Row reads
+    output logic                             issue_ram_read_valid_p0,
+    output group_t                           issue_ram_read_group_p0,
+    output logic                             issue_row_valid_p1,
+    output group_t                           issue_row_group_p1,
+    input  logic      [FRAMES_PER_GROUP-1:0] ram_issue_leaf_row_p1,
+    input  logic      [     OWNER_ROW_W-1:0] ram_issue_owner_row_p1,
+    // Flush operations
+    output logic                             scan_tag_flush_valid,
+    output flush_op_t                        scan_tag_flush,
+    input  logic                             tag_scan_flush_ready,
+    input  logic                             tag_scan_flush_done_valid,
+    output logic      [   OUTSTANDING_W-1:0] issue_outstanding,
+    // Pass end
+    output logic                             slice_scope_pass_done
+);
+
+  localparam int unsigned ROW_SLOTS = 3;
+  localparam int unsigned QUEUE_DEPTH = ROW_SLOTS - 1;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned SLOT_COUNT_W = $clog2(ROW_SLOTS + 2);
+
+  typedef struct packed {
+    logic shared;
+    ctx_t owner;
+  } owner_entry_t;
+
+  typedef struct packed {
+    group_t                      group;
+    logic [FRAMES_PER_GROUP-1:0] frames;
+  } row_t;
+
+  // Pass registers
+  logic                                pass_active_q;
+  ctx_vec_t                            pass_ctx_q;
+  logic                                pass_all_q;
+  logic         [          GROUPS-1:0] pass_groups_q;
+
+  // Pick and read
+  group_t                              pick_group_p0;
+  logic                                pick_found_p0;
+  logic         [    SLOT_COUNT_W-1:0] slots_used_p0;
+  logic                                read_launch_p0;
+
+  // Row stage
+  logic                                row_valid_q;
+  group_t                              row_group_q;
+  owner_entry_t [FRAMES_PER_GROUP-1:0] row_owner_p1;
+  logic         [FRAMES_PER_GROUP-1:0] row_frames_p1;
+  logic                                row_live_p1;
+  row_t                                row_entry_p1;
+
+  // Row queue
+  logic                                queue_push_valid;
+  logic                                queue_push_ready;
+  logic                                queue_pop_valid;
+  logic                                queue_pop_ready;
+  row_t                                queue_pop_entry;
+  logic         [   QUEUE_COUNT_W-1:0] queue_count;
+  logic                                queue_full;
+  logic                                queue_empty;
+
+  // Issue stage
+  logic                                current_valid_q;
+  group_t                              current_group_q;
+  logic         [FRAMES_PER_GROUP-1:0] current_frames_q;
+  logic         [FRAME_IN_GROUP_W-1:0] current_frame_p2;
+  logic                                current_found_p2;
+  logic         [FRAMES_PER_GROUP-1:0] current_rest_p2;
+  logic                                current_last_p2;
+  logic                                flush_fire_p2;
+  logic                                current_free_p2;
+  logic                                current_load_queue_p2;
+  logic                                current_load_row_p2;
+
+  // Completion
+  logic         [   OUTSTANDING_W-1:0] outstanding_q;
+  logic                                scan_drained;
+  logic                                pass_finish;
+  logic                                pass_done_q;
+
+  // Pass registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_ctx_q <= '0;
+      pass_all_q <= 1'b0;
+    end else if (scope_scan_pass_start) begin
+      pass_ctx_q <= scope_scan_pass_ctx;
+      pass_all_q <= scope_scan_pass_all;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_active_q <= 1'b0;
+    end else if (scope_scan_pass_start || pass_finish) begin
+      pass_active_q <= scope_scan_pass_start;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_groups_q <= '0;
+    end else if (scope_scan_pass_start) begin
+      pass_groups_q <= scan_issue_start_groups;
+    end else if (read_launch_p0) begin
+      pass_groups_q <= pass_groups_q & (pass_groups_q - GROUPS'(1));
+    end
+  end
+
+  // Pick the lowest pending group
+  bth_ffs #(
+      .N(GROUPS)
+  ) u_group_ffs (
+      .vector(pass_groups_q),
+      .index (pick_group_p0),
+      .found (pick_found_p0)
+  );
+
+  // A read is launched only when a row slot is sure to be free for its data,
+  // counting the read still in flight, so the queue never refuses a row
+  assign slots_used_p0 = SLOT_COUNT_W'(current_valid_q) + SLOT_COUNT_W'(queue_count)
+      + SLOT_COUNT_W'(row_valid_q);
+  assign read_launch_p0 = pick_found_p0 && (slots_used_p0 < SLOT_COUNT_W'(ROW_SLOTS));
+  assign issue_ram_read_valid_p0 = read_launch_p0;
+  assign issue_ram_read_group_p0 = pick_group_p0;
+
+  // Row stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid_q <= 1'b0;
+    end else begin
+      row_valid_q <= read_launch_p0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_group_q <= '0;
+    end else if (read_launch_p0) begin
+      row_group_q <= pick_group_p0;
+    end
+  end
+
+  assign issue_row_valid_p1 = row_valid_q;
+  assign issue_row_group_p1 = row_group_q;
+  assign row_owner_p1 = ram_issue_owner_row_p1;
+
+  // Frames of the pass in the row
+  always_comb begin
+    for (int frame = 0; frame < FRAMES_PER_GROUP; frame++) begin
+      row_frames_p1[frame] = ram_issue_leaf_row_p1[frame]
+          && (pass_all_q || row_owner_p1[frame].shared || pass_ctx_q[row_owner_p1[frame].owner]);
+    end
+  end
+
+  assign row_live_p1  = row_valid_q && (row_frames_p1 != '0);
+  assign row_entry_p1 = '{group: row_group_q, frames: row_frames_p1};
+
+  // Row queue
+  bth_fifo #(
+      .WIDTH($bits(row_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_row_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(queue_push_valid),
+      .push_ready(queue_push_ready),
+      .push_data (row_entry_p1),
+      .pop_valid (queue_pop_valid),
+      .pop_ready (queue_pop_ready),
+      .pop_data  (queue_pop_entry),
+      .count     (queue_count),
+      .full      (queue_full),
+      .empty     (queue_empty)
+  );
+
+  // Issue stage
+  bth_ffs #(
+      .N(FRAMES_PER_GROUP)
+  ) u_frame_ffs (
+      .vector(current_frames_q),
+      .index (current_frame_p2),
+      .found (current_found_p2)
+  );
+
+  assign current_rest_p2 = current_frames_q & (current_frames_q - FRAMES_PER_GROUP'(1));
+  assign current_last_p2 = current_rest_p2 == '0;
+  assign flush_fire_p2 = current_valid_q && tag_scan_flush_ready;
+  assign current_free_p2 = !current_valid_q || (flush_fire_p2 && current_last_p2);
+
+  // The queue head goes first; a new row skips the queue only when it is empty
+  assign current_load_queue_p2 = current_free_p2 && queue_pop_valid;
+  assign current_load_row_p2 = current_free_p2 && !queue_pop_valid && row_live_p1;
+  assign queue_pop_ready = current_free_p2;
+  assign queue_push_valid = row_live_p1 && !current_load_row_p2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_valid_q <= 1'b0;
+    end else if (current_free_p2) begin
+      current_valid_q <= queue_pop_valid || row_live_p1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_group_q  <= '0;
+      current_frames_q <= '0;
+    end else if (current_load_queue_p2) begin
+      current_group_q  <= queue_pop_entry.group;
+      current_frames_q <= queue_pop_entry.frames;
+    end else if (current_load_row_p2) begin
+      current_group_q  <= row_entry_p1.group;
+      current_frames_q <= row_entry_p1.frames;
+    end else if (flush_fire_p2) begin
+      current_frames_q <= current_rest_p2;
+    end
+  end
+
+  // Flush operation
+  assign scan_tag_flush_valid = current_valid_q;
+  assign scan_tag_flush = '{
+          set: {current_group_q, current_frame_p2[FRAME_IN_GROUP_W-1:WAY_W]},
+          way: current_frame_p2[WAY_W-1:0],
+          pass_ctx: pass_ctx_q,
+          pass_all: pass_all_q
+      };
+
+  // Flush operations still in the tag pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else if (flush_fire_p2 != tag_scan_flush_done_valid) begin
+      outstanding_q <= flush_fire_p2 ? outstanding_q + OUTSTANDING_W'(1)
+          : outstanding_q - OUTSTANDING_W'(1);
+    end
+  end
+
+  assign issue_outstanding = outstanding_q;
+
+  // Pass end
+  assign scan_drained = (pass_groups_q == '0) && !row_valid_q && !current_valid_q && queue_empty
+      && (outstanding_q == '0);
+  assign pass_finish = pass_active_q && scan_drained;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_done_q <= 1'b0;
+    end else begin
+      pass_done_q <= pass_finish;
+    end
+  end
+
+  assign slice_scope_pass_done = pass_done_q;
+
+  // Queue status used only by the checkers
+  logic unused_queue_status;
+  assign unused_queue_status = queue_push_ready ^ queue_full ^ current_found_p2;
+
+endmodule

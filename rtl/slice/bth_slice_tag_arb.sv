@@ -1,0 +1,326 @@
+// Arbitration stage of the tag pipeline: one operation per cycle from the
+// flush operations of a pass, the scrub, the range walk, the retry queue and
+// the ports. While a pass runs the flushes come first but the ports keep one
+// slot in four; the scrub takes one slot in sixteen while due and goes ahead
+// of the ports, with the same port share, while urgent. Store data goes to
+// the staging RAM when the request is accepted.
+module bth_slice_tag_arb
+  import bth_pkg::*;
+  import bth_slice_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                init_done,
+    input  scope_slice_t                        scope_slice_ctl,
+    input  gen_t                                gen,
+    // Port requests
+    input  logic                                xbar_slice_req_valid,
+    input  port_slice_req_t                     xbar_slice_req,
+    output logic                                slice_xbar_req_ready,
+    output logic                                stage_write_enable,
+    output stage_slot_t                         stage_write_slot,
+    output line_data_t                          stage_write_data,
+    input  logic                                stage_release,
+    // Flush operations
+    input  logic                                scan_tag_flush_valid,
+    input  flush_op_t                           scan_tag_flush,
+    output logic                                tag_scan_flush_ready,
+    // Range walk
+    input  logic                                inv_issue_valid,
+    input  inv_check_t                          inv_issue,
+    output logic                                inv_issue_ready,
+    // Retry queue head
+    input  logic                                retry_pop_valid,
+    input  retry_entry_t                        retry_pop_data,
+    output logic                                retry_pop_ready,
+    input  logic            [RETRY_COUNT_W-1:0] retry_count,
+    input  logic                                mshr_free_found,
+    output mshr_id_t                            release_probe_index,
+    input  logic                                release_probe_busy,
+    // Pipeline
+    output logic                                arb_pipe_valid,
+    output slice_op_t                           arb_pipe_op,
+    input  logic                                pipe_arb_ready,
+    input  logic            [              1:0] pipe_loads_inflight,
+    // Scrub pass
+    input  logic                                scrub_wrap,
+    output logic                                stat_scrub_wrap,
+    output gen_t                                stat_scrub_gen
+);
+
+  localparam int unsigned STAGE_COUNT_W = STAGE_SLOT_W + 1;
+  localparam int unsigned SCRUB_PERIOD = 16;
+  localparam int unsigned PORT_SHARE = 4;
+
+  typedef enum logic [1:0] {
+    SIDE_PORT  = 2'd0,
+    SIDE_RETRY = 2'd1,
+    SIDE_INV   = 2'd2
+  } side_e;
+
+  logic                            skid_valid_q;
+  slice_op_t                       skid_op_q;
+  stage_slot_t                     stage_write_slot_q;
+  logic        [STAGE_COUNT_W-1:0] stage_count_q;
+  set_t                            scrub_set_q;
+  logic        [              3:0] scrub_slots_q;
+  logic        [              1:0] port_wait_q;
+  gen_t                            scrub_pass_gen_q;
+  gen_t                            scrub_wrap_gen_q;
+  logic                            stat_scrub_wrap_q;
+  gen_t                            stat_scrub_gen_q;
+
+  logic                            accept;
+  logic                            accept_stage;
+  slice_op_t                       incoming_op;
+  slice_op_t                       port_op;
+  logic                            port_present;
+  logic                            port_is_load;
+  logic                            retry_room;
+  logic                            port_request;
+  logic                            retry_request;
+  logic                            scrub_due;
+  logic                            scrub_force;
+  logic                            port_force;
+  logic        [              2:0] side_request;
+  logic        [              2:0] side_grant;
+  logic                            side_advance;
+  logic                            grant_flush;
+  logic                            grant_scrub;
+  logic                            grant_port;
+  logic                            grant_retry;
+  logic                            grant_inv;
+  logic                            grant_any;
+  slice_op_t                       flush_op;
+  slice_op_t                       scrub_op;
+  slice_op_t                       inv_op;
+  slice_op_t                       retry_op;
+
+  // Port request decode
+  always_comb begin
+    logic sys;
+    sys = xbar_slice_req.scope == SCOPE_SYS;
+    incoming_op = '0;
+    case (xbar_slice_req.op)
+      REQ_LOAD:  incoming_op.kind = sys ? OP_SYS_LOAD : OP_LOAD;
+      REQ_STORE: incoming_op.kind = sys ? OP_SYS_STORE : OP_STORE;
+      default:   incoming_op.kind = OP_ATOMIC;
+    endcase
+    incoming_op.ctx = xbar_slice_req.ctx;
+    incoming_op.line_addr = xbar_slice_req.line_addr;
+    incoming_op.mask = xbar_slice_req.mask;
+    incoming_op.requester = xbar_slice_req.requester;
+    incoming_op.stage_slot = stage_write_slot_q;
+  end
+
+  // Acceptance: a registered ready, with one skid entry behind it
+  assign slice_xbar_req_ready = init_done && !skid_valid_q
+      && (stage_count_q < STAGE_COUNT_W'(STAGE_SLOTS));
+  assign accept = xbar_slice_req_valid && slice_xbar_req_ready;
+  assign accept_stage = accept && (xbar_slice_req.op != REQ_LOAD);
+  assign stage_write_enable = accept_stage;
+  assign stage_write_slot = stage_write_slot_q;
+  assign stage_write_data = xbar_slice_req.data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_write_slot_q <= '0;
+      stage_count_q      <= '0;
+    end else begin
+      if (accept_stage) begin
+        stage_write_slot_q <= stage_write_slot_q + STAGE_SLOT_W'(1);
+      end
+      if (accept_stage && !stage_release) begin
+        stage_count_q <= stage_count_q + STAGE_COUNT_W'(1);
+      end else if (!accept_stage && stage_release) begin
+        stage_count_q <= stage_count_q - STAGE_COUNT_W'(1);
+      end
+    end
+  end
+
+  assign port_present = skid_valid_q || accept;
+  assign port_op = skid_valid_q ? skid_op_q : incoming_op;
+  assign port_is_load = port_op.kind == OP_LOAD || port_op.kind == OP_SYS_LOAD;
+
+  // A new load needs room for itself in the retry queue beyond the loads in
+  // flight, so that the commit stage never waits for it
+  assign retry_room = (RETRY_COUNT_W + 1)'(retry_count) + (RETRY_COUNT_W + 1)'(pipe_loads_inflight)
+      < (RETRY_COUNT_W + 1)'(RETRY_DEPTH);
+
+  assign port_request = port_present && (!port_is_load || retry_room);
+  // A retry waits at the head for a free MSHR, or for the release of the
+  // MSHR it ran into
+  assign release_probe_index = retry_pop_data.release_index;
+  assign retry_request = retry_pop_valid && (!retry_pop_data.wait_mshr || mshr_free_found)
+      && (!retry_pop_data.wait_release || !release_probe_busy);
+
+  // Slot shares
+  assign scrub_due = scope_slice_ctl.scrub_due || scope_slice_ctl.scrub_urgent;
+  assign scrub_force = scrub_due && scrub_slots_q == 4'(SCRUB_PERIOD - 1);
+  assign port_force = port_wait_q == 2'(PORT_SHARE - 1);
+
+  always_comb begin
+    side_request = '0;
+    side_request[SIDE_PORT] = port_request;
+    side_request[SIDE_RETRY] = retry_request;
+    side_request[SIDE_INV] = inv_issue_valid && !port_force;
+  end
+
+  // Priority
+  always_comb begin
+    grant_flush  = 1'b0;
+    grant_scrub  = 1'b0;
+    side_advance = 1'b0;
+    if (pipe_arb_ready) begin
+      if (scrub_force) begin
+        grant_scrub = 1'b1;
+      end else if (port_force && (port_request || retry_request)) begin
+        side_advance = 1'b1;
+      end else if (scan_tag_flush_valid) begin
+        grant_flush = 1'b1;
+      end else if (scope_slice_ctl.scrub_urgent) begin
+        grant_scrub = 1'b1;
+      end else if (side_request != '0) begin
+        side_advance = 1'b1;
+      end else if (scrub_due) begin
+        grant_scrub = 1'b1;
+      end
+    end
+  end
+
+  bth_rr_arb #(
+      .N(3)
+  ) u_side_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(side_request),
+      .advance(side_advance),
+      .grant  (side_grant)
+  );
+
+  assign grant_port = side_advance && side_grant[SIDE_PORT];
+  assign grant_retry = side_advance && side_grant[SIDE_RETRY];
+  assign grant_inv = side_advance && side_grant[SIDE_INV];
+  assign grant_any = grant_flush || grant_scrub || grant_port || grant_retry || grant_inv;
+
+  assign tag_scan_flush_ready = grant_flush;
+  assign inv_issue_ready = grant_inv;
+  assign retry_pop_ready = grant_retry;
+
+  // Skid entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+    end else if (accept && !grant_port) begin
+      skid_valid_q <= 1'b1;
+    end else if (grant_port) begin
+      skid_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept && !grant_port) begin
+      skid_op_q <= incoming_op;
+    end
+  end
+
+  // Share counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_slots_q <= '0;
+      port_wait_q   <= '0;
+    end else begin
+      if (!scrub_due || grant_scrub) begin
+        scrub_slots_q <= '0;
+      end else if (grant_any && scrub_slots_q != 4'(SCRUB_PERIOD - 1)) begin
+        scrub_slots_q <= scrub_slots_q + 4'd1;
+      end
+      if (!(port_request || retry_request) || grant_port || grant_retry) begin
+        port_wait_q <= '0;
+      end else if ((grant_flush || grant_scrub) && !port_force) begin
+        port_wait_q <= port_wait_q + 2'd1;
+      end
+    end
+  end
+
+  // Operations of the other sources
+  always_comb begin
+    flush_op = '0;
+    flush_op.kind = OP_FLUSH;
+    flush_op.line_addr = line_from_tag('0, scan_tag_flush.set);
+    flush_op.way = scan_tag_flush.way;
+    flush_op.pass_ctx = scan_tag_flush.pass_ctx;
+    flush_op.pass_all = scan_tag_flush.pass_all;
+
+    scrub_op = '0;
+    scrub_op.kind = OP_SCRUB;
+    scrub_op.line_addr = line_from_tag('0, scrub_set_q);
+    scrub_op.scrub_last = scrub_set_q == SET_W'(SETS - 1);
+
+    inv_op = '0;
+    inv_op.kind = OP_INV;
+    inv_op.line_addr = inv_issue.line_addr;
+    inv_op.way = inv_issue.way;
+    inv_op.inv_by_set = inv_issue.by_set;
+
+    retry_op = '0;
+    retry_op.kind = retry_pop_data.sys ? OP_SYS_LOAD : OP_LOAD;
+    retry_op.ctx = retry_pop_data.ctx;
+    retry_op.line_addr = retry_pop_data.line_addr;
+    retry_op.mask = retry_pop_data.mask;
+    retry_op.requester = retry_pop_data.requester;
+    retry_op.force_fetch = retry_pop_data.force_fetch;
+  end
+
+  always_comb begin
+    arb_pipe_valid = grant_any;
+    if (grant_flush) begin
+      arb_pipe_op = flush_op;
+    end else if (grant_scrub) begin
+      arb_pipe_op = scrub_op;
+    end else if (grant_inv) begin
+      arb_pipe_op = inv_op;
+    end else if (grant_retry) begin
+      arb_pipe_op = retry_op;
+    end else begin
+      arb_pipe_op = port_op;
+    end
+  end
+
+  // Scrub pass: the generation at its first set is reported when it wraps
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_set_q       <= '0;
+      scrub_pass_gen_q  <= '0;
+      scrub_wrap_gen_q  <= '0;
+      stat_scrub_wrap_q <= 1'b0;
+      stat_scrub_gen_q  <= '0;
+    end else begin
+      if (grant_scrub) begin
+        scrub_set_q <= scrub_set_q + SET_W'(1);
+        if (scrub_set_q == '0) begin
+          scrub_pass_gen_q <= gen;
+        end
+        if (scrub_op.scrub_last) begin
+          scrub_wrap_gen_q <= scrub_pass_gen_q;
+        end
+      end
+      stat_scrub_wrap_q <= scrub_wrap;
+      if (scrub_wrap) begin
+        stat_scrub_gen_q <= scrub_wrap_gen_q;
+      end
+    end
+  end
+
+  // Atomic operand fields wait for the atomic ALU
+  logic unused_fields;
+  assign unused_fields = ^{scope_slice_ctl.pass_start, scope_slice_ctl.pass_ctx,
+                           scope_slice_ctl.pass_all, scope_slice_ctl.epoch,
+                           scope_slice_ctl.epoch_shared, scope_slice_ctl.gen_bump,
+                           xbar_slice_req.atom_op, xbar_slice_req.atom_wide,
+                           xbar_slice_req.atom_offset};
+
+  assign stat_scrub_wrap = stat_scrub_wrap_q;
+  assign stat_scrub_gen = stat_scrub_gen_q;
+
+endmodule
