@@ -1,0 +1,32 @@
+# Scope engine unit testbench: directed cases and random seeds on both builds
+SCOPE_TB_SOURCES := rtl/common/bth_pkg.sv -f rtl/common/common.f -f rtl/scope/scope.f \
+  rtl/checkers/bth_handshake_chk.sv rtl/checkers/bth_fifo_chk.sv rtl/checkers/bth_rr_arb_chk.sv \
+  rtl/checkers/bth_common_bind.sv rtl/checkers/bth_scope_chk.sv dv/tests/scope/bth_scope_tb.sv
+SCOPE_TB_HARNESS := dv/tests/scope/scope_env.cpp dv/tests/scope/tb_scope.cpp
+SCOPE_DIRECTED := empty_latency second_during_pass shared_after_pass eviction_failure shared_failure \
+  range_waits acquire_window range_walks dev_scope all_release lines_saturate reset_midway
+
+TESTS += scope_large_build scope_small_build
+scope_large_build.top := bth_scope_tb
+scope_large_build.sources := $(SCOPE_TB_SOURCES)
+scope_large_build.harness := $(SCOPE_TB_HARNESS)
+scope_large_build.flags := -CFLAGS "-DTB_SLICES=2 -DTB_LINKS=2 -DTB_CTX=16"
+scope_large_build.args := --test empty_latency --seed 1
+scope_small_build.top := bth_scope_tb
+scope_small_build.sources := +define+BTH_SMALL $(SCOPE_TB_SOURCES)
+scope_small_build.harness := $(SCOPE_TB_HARNESS)
+scope_small_build.flags := -CFLAGS "-DTB_SLICES=1 -DTB_LINKS=1 -DTB_CTX=8"
+scope_small_build.args := --test empty_latency --seed 1
+
+# scope_test VARIANT, NAME, ARGS
+define scope_test
+TESTS += scope_$(1)_$(2)
+scope_$(1)_$(2).build := scope_$(1)_build
+scope_$(1)_$(2).args := $(3)
+endef
+$(foreach variant,large small,$(foreach name,$(filter-out empty_latency,$(SCOPE_DIRECTED)), \
+  $(eval $(call scope_test,$(variant),$(name),--test $(name) --seed 1))))
+$(foreach variant,large small,$(foreach seed,1 2 3, \
+  $(eval $(call scope_test,$(variant),random_seed$(seed),--test random --seed $(seed) --cycles 30000))))
+$(foreach variant,large small,$(foreach seed,1 2, \
+  $(eval $(call scope_test,$(variant),busy_seed$(seed),--test random_busy --seed $(seed) --cycles 20000))))

@@ -1,0 +1,477 @@
+// Scope engine unit tests: directed cases and random runs on fixed seeds
+#include <cstdlib>
+#include <cstring>
+#include <map>
+
+#include "scope_env.h"
+
+using namespace scope_tb;
+
+namespace {
+
+constexpr long kEmptyReleaseLimit = 24;
+
+struct Result {
+  std::string figures;
+};
+
+void expect(Env& env, bool condition, const char* format, ...) {
+  if (condition) return;
+  char text[512];
+  va_list args;
+  va_start(args, format);
+  vsnprintf(text, sizeof(text), format, args);
+  va_end(args);
+  env.fail("%s", text);
+}
+
+void wait_init(Env& env) { env.run(env.cfg.init_cycles + 4); }
+
+long latency(const Env& env, int cmd) { return env.cmds[cmd].first_valid - env.cmds[cmd].accept; }
+
+// Address in the store pool owned by a given slice, distinct per call
+uint64_t next_addr(Env& env, int slice) {
+  static std::set<uint64_t> used;
+  for (;;) {
+    uint64_t addr = env.random_addr_for_slice(slice);
+    if (used.insert(addr).second) return addr;
+  }
+}
+
+// A release with nothing dirty and nothing in flight, on both sources and
+// for a context and for context ALL
+void test_empty_latency(Env& env, Result& result) {
+  wait_init(env);
+  long worst = 0;
+  for (int src = 0; src < 2; src++) {
+    for (int ctx : {0, 3, kCtx - 1}) {
+      int cmd = env.issue(src, OP_REL, ctx);
+      env.wait_done(cmd);
+      worst = std::max(worst, latency(env, cmd));
+      env.run(3);
+    }
+    int cmd = env.issue(src, OP_REL, 0, true);
+    env.wait_done(cmd);
+    worst = std::max(worst, latency(env, cmd));
+    env.run(3);
+  }
+  expect(env, worst <= kEmptyReleaseLimit, "empty release took %ld cycles, limit %ld", worst,
+         kEmptyReleaseLimit);
+  result.figures = "empty release latency " + std::to_string(worst) + " cycles (limit 24)";
+}
+
+// A second release of a context accepted while the first one's pass runs
+// joins the next pass and completes after the first
+void test_second_during_pass(Env& env, Result&) {
+  env.cfg.p_flush_stall = 0.6;
+  env.cfg.ack_min = 20;
+  env.cfg.ack_max = 80;
+  wait_init(env);
+  const int ctx = 3;
+  for (int i = 0; i < 30; i++) env.add_dirty(next_addr(env, i % kSlices), ctx, false);
+  env.run(2);
+  int first = env.issue(kSrcSop, OP_REL, ctx);
+  env.run_until([&] { return !env.passes.empty(); }, 200, "first pass");
+  env.run(6);
+  for (int i = 0; i < 10; i++) env.add_dirty(next_addr(env, i % kSlices), ctx, false);
+  env.run(2);
+  int second = env.issue(kSrcSop, OP_REL, ctx);
+  env.run_until([&] { return env.cmds[second].accept >= 0; }, 50, "second acceptance");
+  expect(env, env.passes[0].end < 0, "second release was not accepted during the first pass");
+  env.wait_done(first);
+  env.wait_done(second);
+  const Cmd& a = env.cmds[first];
+  const Cmd& b = env.cmds[second];
+  expect(env, a.lines == 30, "first release lines %d, expected 30", a.lines);
+  expect(env, b.lines == 10, "second release lines %d, expected 10", b.lines);
+  expect(env, b.first_valid > a.first_valid, "second release completed first");
+  expect(env, env.passes.size() == 2, "%zu passes, expected 2", env.passes.size());
+}
+
+// A release of context 5 after a pass of context 3 flushed a line that both
+// wrote: context 5 is clean and skips the pass, but waits for that write
+void test_shared_after_pass(Env& env, Result& result) {
+  env.cfg.ack_min = 300;
+  env.cfg.ack_max = 300;
+  wait_init(env);
+  for (int i = 0; i < 4; i++) env.add_dirty(next_addr(env, i % kSlices), 3, false);
+  int shared = env.add_dirty(next_addr(env, 0), 5, true);
+  env.run(2);
+  int first = env.issue(kSrcSop, OP_REL, 3);
+  env.run_until([&] { return !env.passes.empty() && env.passes[0].end >= 0; }, 400, "pass end");
+  env.run(2);
+  int second = env.issue(kSrcCmd, OP_REL, 5);
+  env.wait_done(first, 2000);
+  env.wait_done(second, 2000);
+  const Write& w = env.writes[env.items[shared].write];
+  const Cmd& b = env.cmds[second];
+  expect(env, w.shared && w.from_pass, "shared line not flushed by the first pass");
+  expect(env, b.first_valid > w.acked, "context 5 completed at %ld before the shared write's ack at %ld",
+         b.first_valid, w.acked);
+  expect(env, b.lines == 0, "context 5 lines %d, expected 0", b.lines);
+  expect(env, env.passes.size() == 1, "context 5 started a pass");
+  result.figures = "context 5 waited " + std::to_string(b.first_valid - b.accept) + " cycles";
+}
+
+// A failed eviction writeback is reported by the next release of its context
+void test_eviction_failure(Env& env, Result&) {
+  wait_init(env);
+  const int ctx = 4;
+  int line = env.add_dirty(next_addr(env, 0), ctx, false);
+  env.force_next_write(ST_LINK_ERR, 20);
+  env.evict(line);
+  env.run(40);
+  int first = env.issue(kSrcSop, OP_REL, ctx);
+  env.wait_done(first);
+  expect(env, env.cmds[first].status == ST_LINK_ERR, "release status %d, expected link error",
+         env.cmds[first].status);
+  int other = env.issue(kSrcSop, OP_REL, 2);
+  env.wait_done(other);
+  expect(env, env.cmds[other].status == ST_OK, "other context reported %d", env.cmds[other].status);
+  int again = env.issue(kSrcSop, OP_REL, ctx);
+  env.wait_done(again);
+  expect(env, env.cmds[again].status == ST_OK, "failure reported twice");
+
+  // The same with the failed write still in flight at acceptance
+  line = env.add_dirty(next_addr(env, kSlices - 1), ctx, false);
+  env.force_next_write(ST_POISON, 150);
+  env.evict(line);
+  env.run(5);
+  int late = env.issue(kSrcCmd, OP_REL, ctx);
+  env.wait_done(late);
+  expect(env, env.cmds[late].status == ST_POISON, "in-flight failure reported as %d",
+         env.cmds[late].status);
+  expect(env, env.cmds[late].first_valid > env.writes[env.items[line].write].acked,
+         "release completed before the failed write's ack");
+}
+
+// A failed write of a shared line reaches the next release of every context
+void test_shared_failure(Env& env, Result&) {
+  wait_init(env);
+  int line = env.add_dirty(next_addr(env, 0), 1, true);
+  env.force_next_write(ST_POISON, 30);
+  env.evict(line);
+  env.run(50);
+  std::map<int, int> expected = {{1, ST_POISON}, {2, ST_POISON}, {kCtx - 1, ST_POISON}};
+  for (auto [ctx, status] : expected) {
+    int cmd = env.issue(kSrcSop, OP_REL, ctx);
+    env.wait_done(cmd);
+    expect(env, env.cmds[cmd].status == status, "context %d status %d, expected %d", ctx,
+           env.cmds[cmd].status, status);
+  }
+  for (int ctx : {1, 2}) {
+    int cmd = env.issue(kSrcCmd, OP_REL, ctx);
+    env.wait_done(cmd);
+    expect(env, env.cmds[cmd].status == ST_OK, "context %d reported the failure again", ctx);
+  }
+}
+
+// A range invalidation waits for an unrelated context's write in flight, and
+// its own failed writeback reaches the owner's next release as well
+void test_range_waits(Env& env, Result& result) {
+  wait_init(env);
+  env.force_next_write(ST_OK, 400);
+  env.write_through(0, 7, false);
+  env.run(3);
+  const uint64_t base = env.cfg.addr_base + 64;
+  for (uint64_t line : {base + 1, base + 5, base + 9}) env.add_dirty(line, 2, false);
+  env.run(2);
+  int cmd = env.issue(kSrcCmd, OP_INV, 0, false, SCOPE_DEV, base, 16);
+  env.wait_done(cmd, 2000);
+  const Cmd& c = env.cmds[cmd];
+  const Write& pending = env.writes[0];
+  expect(env, c.first_valid > pending.acked, "range completed at %ld before the write's ack at %ld",
+         c.first_valid, pending.acked);
+  expect(env, c.lines == 3, "range lines %d, expected 3", c.lines);
+  expect(env, c.status == ST_OK, "range status %d", c.status);
+  result.figures = "range completed " + std::to_string(c.first_valid - pending.acked) +
+                   " cycles after the unrelated ack";
+
+  int line = env.add_dirty(base + 3, 6, false);
+  env.run(2);
+  env.force_next_write(ST_TIMEOUT, 10);
+  int second = env.issue(kSrcCmd, OP_INV, 0, false, SCOPE_SYS, base + 3, 1);
+  env.wait_done(second);
+  expect(env, env.items[line].cleaned >= 0, "range left its line dirty");
+  expect(env, env.cmds[second].status == ST_TIMEOUT, "range status %d, expected timeout",
+         env.cmds[second].status);
+  int release = env.issue(kSrcSop, OP_REL, 6);
+  env.wait_done(release);
+  expect(env, env.cmds[release].status == ST_TIMEOUT, "owner release status %d, expected timeout",
+         env.cmds[release].status);
+  int again = env.issue(kSrcSop, OP_REL, 6);
+  env.wait_done(again);
+  expect(env, env.cmds[again].status == ST_OK, "timeout reported twice");
+}
+
+// Twenty acquires back to back, with fills and MSHRs in every slice; each
+// must finish within two urgent scrub passes plus one MSHR life
+void test_acquire_window(Env& env, Result& result) {
+  env.cfg.p_fill = 0.3;
+  env.cfg.p_mshr = 0.02;
+  wait_init(env);
+  const long bound = 2L * env.cfg.scrub_sets * env.cfg.scrub_urgent_period +
+                     env.cfg.mshr_life_max + 64;
+  long worst = 0;
+  for (int i = 0; i < 20; i++) {
+    int cmd = env.issue(i % 2, OP_ACQ, i % kCtx);
+    env.wait_done(cmd, 4 * bound);
+    long cycles = latency(env, cmd);
+    worst = std::max(worst, cycles);
+    expect(env, cycles <= bound, "acquire %d took %ld cycles, bound %ld", i, cycles, bound);
+  }
+  long wraps = 0;
+  for (const FakeSlice& slice : env.slices) wraps += slice.scrub_wraps;
+  expect(env, env.bumps.size() == 20, "%zu generation bumps for 20 acquires", env.bumps.size());
+  expect(env, wraps > 0, "the window never needed a scrub pass");
+
+  // Acquires waiting together share one bump
+  size_t before = env.bumps.size();
+  std::vector<int> batch;
+  for (int i = 0; i < 4; i++) batch.push_back(env.issue(i % 2, i == 3 ? OP_REL_ACQ : OP_ACQ, i));
+  for (int cmd : batch) env.wait_done(cmd, 4 * bound);
+  expect(env, env.bumps.size() - before <= 4, "more bumps than acquires");
+  result.figures = "worst acquire " + std::to_string(worst) + " cycles (bound " +
+                   std::to_string(bound) + "), " + std::to_string(wraps) + " scrub passes";
+}
+
+// Walk modes, routing and coverage; the checks sit in the scoreboard
+void test_range_walks(Env& env, Result&) {
+  env.cfg.p_inv_ready = 0.5;
+  wait_init(env);
+  const uint64_t base = env.cfg.addr_base + 100;
+  for (int i = 0; i < 12; i++) env.add_dirty(base + 7 * i, i % kCtx, i % 5 == 0);
+  env.run(2);
+  int by_line = env.issue(kSrcCmd, OP_INV, 0, false, SCOPE_SYS, base, 100);
+  env.wait_done(by_line, 5000);
+  expect(env, env.cmds[by_line].lines == 12, "line walk lines %d, expected 12",
+         env.cmds[by_line].lines);
+
+  for (int i = 0; i < 12; i++) env.add_dirty(base + 3000 + 11 * i, i % kCtx, false);
+  env.run(2);
+  int by_set = env.issue(kSrcCmd, OP_INV, 0, false, SCOPE_SYS, base + 2900, kSets * kSlices);
+  env.wait_done(by_set, 20000);
+  expect(env, env.cmds[by_set].lines == 12, "set walk lines %d, expected 12", env.cmds[by_set].lines);
+
+  int empty = env.issue(kSrcCmd, OP_INV, 0, false, SCOPE_SYS, base, 0);
+  env.wait_done(empty);
+  const uint64_t top = (1ull << 42) - 10;
+  int wrap = env.issue(kSrcCmd, OP_INV, 0, false, SCOPE_SYS, top, 1000);
+  env.wait_done(wrap, 5000);
+  int on_port = env.issue(kSrcSop, OP_INV, 0);
+  env.wait_done(on_port);
+  expect(env, latency(env, on_port) <= 4, "range on the scope-operation port took %ld cycles",
+         latency(env, on_port));
+}
+
+// Device scope completes at once
+void test_dev_scope(Env& env, Result&) {
+  wait_init(env);
+  env.add_dirty(next_addr(env, 0), 2, false);
+  for (int src = 0; src < 2; src++) {
+    for (int op : {OP_REL, OP_ACQ, OP_REL_ACQ}) {
+      int cmd = env.issue(src, op, 2, false, SCOPE_DEV);
+      env.wait_done(cmd);
+      expect(env, latency(env, cmd) <= 4, "device-scope op took %ld cycles", latency(env, cmd));
+    }
+  }
+  expect(env, env.passes.empty(), "device scope started a pass");
+}
+
+// Context-ALL releases order against context releases and coalesce
+void test_all_release(Env& env, Result&) {
+  env.cfg.p_flush_stall = 0.3;
+  env.cfg.ack_min = 10;
+  env.cfg.ack_max = 60;
+  wait_init(env);
+  for (int i = 0; i < 8; i++) env.add_dirty(next_addr(env, i % kSlices), 1 + i % 3, i % 4 == 0);
+  env.run(2);
+  int first = env.issue(kSrcSop, OP_REL, 1);
+  env.run(1);
+  int all_a = env.issue(kSrcSop, OP_REL, 0, true);
+  env.run(1);
+  int all_b = env.issue(kSrcSop, OP_REL_ACQ, 0, true);
+  env.run(1);
+  int after = env.issue(kSrcSop, OP_REL, 2);
+  for (int cmd : {first, all_a, all_b, after}) env.wait_done(cmd, 5000);
+  const Cmd& a = env.cmds[all_a];
+  const Cmd& b = env.cmds[all_b];
+  expect(env, env.cmds[first].first_valid < a.first_valid, "ALL completed before an older release");
+  expect(env, a.first_valid < env.cmds[after].first_valid, "younger release passed ALL");
+  expect(env, a.lines == b.lines, "coalesced ALL releases report %d and %d lines", a.lines, b.lines);
+}
+
+// A pass of more lines than the count holds reports the saturated count
+void test_lines_saturate(Env& env, Result& result) {
+  const long lines = 0x10000 + 500;
+  env.cfg.cmd_age_limit = 2 * lines;
+  wait_init(env);
+  for (long i = 0; i < lines; i++) {
+    uint64_t addr = env.cfg.addr_base + 0x100000 + uint64_t(i);
+    env.add_dirty(addr, 1, i % 1000 == 0);
+  }
+  env.run(2);
+  int cmd = env.issue(kSrcCmd, OP_REL, 1);
+  env.wait_done(cmd, 2 * lines);
+  expect(env, env.cmds[cmd].lines == 0xffff, "lines %d, expected 65535", env.cmds[cmd].lines);
+  result.figures = std::to_string(lines) + " lines flushed";
+}
+
+// Reset in mid-traffic, then commands from the first cycle after it
+void random_traffic(Env& env, double rate = 0.04);
+
+void test_reset_midway(Env& env, Result& result, uint64_t seed) {
+  Config& cfg = env.cfg;
+  cfg.p_store = 0.05;
+  cfg.p_evict = 0.01;
+  cfg.p_write_through = 0.01;
+  cfg.p_flush_stall = 0.2;
+  cfg.p_inv_ready = 0.7;
+  cfg.p_inv_proceed = 0.5;
+  cfg.ack_min = 1;
+  cfg.ack_max = 200;
+  cfg.p_poison = 0.02;
+  cfg.p_cmpl_ready = 0.7;
+  wait_init(env);
+  long dropped = 0;
+  for (int round = 0; round < 3; round++) {
+    random_traffic(env);
+    env.run(2000 + 1000 * long(seed % 3) + 137 * round);
+    dropped += env.outstanding() + long(env.queued(kSrcSop) + env.queued(kSrcCmd));
+    env.on_cycle = nullptr;
+    env.reset_midway(3 + round);
+    Config saved = cfg;
+    cfg.p_store = cfg.p_evict = cfg.p_write_through = 0.0;
+    int first = env.issue(kSrcSop, OP_REL, 1);
+    int second = env.issue(kSrcCmd, OP_ACQ, 2);
+    env.add_dirty(next_addr(env, 0), 1, false);
+    env.wait_done(first);
+    env.wait_done(second);
+    expect(env, env.cmds[first].lines == 1, "first release after reset lines %d",
+           env.cmds[first].lines);
+    cfg = saved;
+  }
+  random_traffic(env);
+  env.run(3000);
+  env.drain(200000);
+  result.figures = std::to_string(dropped) + " commands dropped by 3 resets";
+}
+
+void random_traffic(Env& env, double rate) {
+  env.on_cycle = [&env, rate]() {
+    for (int src = 0; src < 2; src++) {
+      if (env.queued(src) > 0 || env.outstanding() > 40 || !env.chance(rate)) continue;
+      double r = std::uniform_real_distribution<double>(0.0, 1.0)(env.rng);
+      int ctx = env.uniform(0, kCtx - 1);
+      if (env.chance(0.02)) ctx = env.uniform(0, 15);
+      int scope = env.chance(0.05) ? SCOPE_DEV : SCOPE_SYS;
+      if (r < 0.55) {
+        env.issue(src, OP_REL, ctx, false, scope);
+      } else if (r < 0.65) {
+        env.issue(src, OP_ACQ, ctx, false, scope);
+      } else if (r < 0.72) {
+        env.issue(src, OP_REL_ACQ, ctx, false, scope);
+      } else if (r < 0.77) {
+        env.issue(src, env.chance(0.5) ? OP_REL : OP_REL_ACQ, 0, true, scope);
+      } else if (r < 0.85 && (src == kSrcCmd || env.chance(0.1))) {
+        uint64_t base = env.cfg.addr_base + env.uniform(0, int(env.cfg.addr_span) - 1);
+        double pick = std::uniform_real_distribution<double>(0.0, 1.0)(env.rng);
+        uint32_t len = pick < 0.7 ? env.uniform(1, 200) : pick < 0.9 ? env.uniform(1024, 3000) : 0;
+        env.issue(src, OP_INV, ctx, false, scope, base, len);
+      } else {
+        env.issue(src, OP_REL, ctx, false, SCOPE_SYS);
+      }
+    }
+  };
+}
+
+// Random traffic on both sources with errors, backpressure and background
+// writes; every completion goes through the scoreboard
+void test_random(Env& env, Result& result, long cycles, uint64_t seed, bool busy) {
+  Config& cfg = env.cfg;
+  cfg.p_store = 0.05;
+  cfg.p_store_shared = 0.1;
+  cfg.p_evict = 0.01;
+  cfg.p_write_through = 0.01;
+  cfg.p_fill = 0.05;
+  cfg.p_mshr = 0.01;
+  cfg.p_flush_stall = 0.2;
+  cfg.p_inv_ready = 0.7;
+  cfg.p_inv_proceed = 0.5;
+  cfg.pass_done_delay_max = 4;
+  cfg.epoch_lag = int(seed % 3);
+  cfg.ack_min = 1;
+  cfg.ack_max = 200;
+  cfg.p_timeout = 0.01;
+  cfg.p_poison = 0.01;
+  cfg.p_link_err = 0.01;
+  cfg.p_cmpl_ready = 0.7;
+  double rate = 0.04;
+  // Busy: every slot taken, completions held back, long acknowledgements
+  if (busy) {
+    cfg.p_cmpl_ready = 0.15;
+    cfg.ack_max = 700;
+    cfg.p_store = 0.1;
+    rate = 0.5;
+  }
+  wait_init(env);
+
+  random_traffic(env, rate);
+  env.run(cycles);
+  env.drain(200000);
+  long releases = 0;
+  for (const Cmd& c : env.cmds) releases += c.is_release();
+  result.figures = std::to_string(env.cmds.size()) + " commands, " + std::to_string(releases) +
+                   " releases, " + std::to_string(env.passes.size()) + " passes, " +
+                   std::to_string(env.writes.size()) + " writes, " +
+                   std::to_string(env.failed_writes.size()) + " failed, " +
+                   std::to_string(env.bumps.size()) + " bumps";
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string test = "random";
+  uint64_t seed = 1;
+  long cycles = 30000;
+  std::string coverage;
+  for (int i = 1; i < argc; i++) {
+    if (!strcmp(argv[i], "--test") && i + 1 < argc) test = argv[++i];
+    else if (!strcmp(argv[i], "--seed") && i + 1 < argc) seed = strtoull(argv[++i], nullptr, 0);
+    else if (!strcmp(argv[i], "--cycles") && i + 1 < argc) cycles = strtol(argv[++i], nullptr, 0);
+    else if (!strcmp(argv[i], "--coverage") && i + 1 < argc) coverage = argv[++i];
+  }
+
+  Config cfg;
+  Env env(seed, cfg);
+  Result result;
+  if (test == "empty_latency") test_empty_latency(env, result);
+  else if (test == "second_during_pass") test_second_during_pass(env, result);
+  else if (test == "shared_after_pass") test_shared_after_pass(env, result);
+  else if (test == "eviction_failure") test_eviction_failure(env, result);
+  else if (test == "shared_failure") test_shared_failure(env, result);
+  else if (test == "range_waits") test_range_waits(env, result);
+  else if (test == "acquire_window") test_acquire_window(env, result);
+  else if (test == "range_walks") test_range_walks(env, result);
+  else if (test == "dev_scope") test_dev_scope(env, result);
+  else if (test == "all_release") test_all_release(env, result);
+  else if (test == "lines_saturate") test_lines_saturate(env, result);
+  else if (test == "reset_midway") test_reset_midway(env, result, seed);
+  else if (test == "random") test_random(env, result, cycles, seed, false);
+  else if (test == "random_busy") test_random(env, result, cycles, seed, true);
+  else {
+    printf("unknown test %s\n", test.c_str());
+    return 2;
+  }
+  if (test != "random") env.drain(50000);
+  env.final_checks();
+  if (!coverage.empty()) env.write_coverage(coverage);
+
+  const char* verdict = env.errors() ? "FAIL" : "PASS";
+  printf("%s scope %s seed %llu slices %d links %d contexts %d: %ld cycles, %zu commands, "
+         "%ld status and %ld line checks%s%s\n",
+         verdict, test.c_str(), (unsigned long long)seed, kSlices, kLinks, kCtx, env.now(),
+         env.cmds.size(), (long)env.status_checks, (long)env.line_checks,
+         result.figures.empty() ? "" : "; ", result.figures.c_str());
+  return env.errors() ? 1 : 0;
+}

@@ -1,0 +1,374 @@
+// Scope engine rules: counter range, flip and drain order, per-context
+// completion order, and the handshakes at its ports
+module bth_scope_chk
+  import bth_pkg::*;
+  import bth_scope_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = BUILD_SLICES,
+    parameter int unsigned NUM_LINKS = BUILD_LINKS,
+    parameter int unsigned NUM_CTX = BUILD_CTX,
+    localparam int unsigned NUM_COUNTERS = NUM_CTX + 1
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    // Ports
+    input logic                           sop_bth_valid,
+    input scope_op_t                      sop_bth_op,
+    input logic                           bth_sop_ready,
+    input logic                           bth_sop_cmpl_valid,
+    input cmpl_t                          bth_sop_cmpl,
+    input logic                           sop_bth_cmpl_ready,
+    input logic                           ctrl_scope_cmd_valid,
+    input scope_cmd_t                     ctrl_scope_cmd,
+    input logic                           scope_ctrl_cmd_ready,
+    input logic                           scope_ctrl_cmpl_valid,
+    input cmpl_t                          scope_ctrl_cmpl,
+    input logic                           ctrl_scope_cmpl_ready,
+    input logic                           scope_slice_inv_valid      [  NUM_SLICES],
+    input inv_op_t                        scope_slice_inv            [  NUM_SLICES],
+    input logic                           slice_scope_inv_ready      [  NUM_SLICES],
+    input logic                           pass_start,
+    input ctx_vec_t                       pass_ctx,
+    input logic                           pass_all,
+    // Registered slice status
+    input logic                           slice_scope_pass_done_p1   [  NUM_SLICES],
+    input logic       [      NUM_CTX-1:0] slice_scope_ctx_clean_p1,
+    input logic                           slice_scope_shared_clean_p1,
+    // Counters
+    input logic       [ NUM_COUNTERS-1:0] count_epoch,
+    input logic       [SCOPE_COUNT_W-1:0] count_value                [NUM_COUNTERS][2],
+    // Release groups
+    input logic       [      NUM_CTX-1:0] release_slots_ctx_start,
+    input logic                           release_slots_all_start,
+    input logic                           release_slots_done_valid,
+    input logic                           release_slots_done_all,
+    input ctx_t                           release_slots_done_ctx,
+    // Command slots
+    input slot_t                          slot                       [ SCOPE_SLOTS]
+);
+
+  localparam int unsigned SHARED_INDEX = NUM_CTX;
+  localparam int unsigned RELEASE_GROUPS = NUM_CTX + 1;  // one per context, then context ALL
+  localparam int unsigned ALL_GROUP = NUM_CTX;
+  // A counter above this has wrapped below zero or is about to wrap past the top
+  localparam int unsigned COUNT_LIMIT = (1 << SCOPE_COUNT_W) - 1 - NUM_SLICES - NUM_LINKS;
+  localparam ctx_vec_t CTX_MASK = ctx_vec_t'((64'd1 << NUM_CTX) - 64'd1);
+  localparam int unsigned SINCE_W = 8;
+  localparam int unsigned SERIAL_W = 32;
+
+  // Disable through a local net, because Verilator reports SYNCASYNCNET when
+  // an asynchronous reset is read directly in disable iff
+  logic checks_off;
+
+  assign checks_off = !rst_n;
+
+  // Handshakes
+  bth_handshake_chk #(
+      .WIDTH($bits(scope_op_t))
+  ) u_sop_handshake_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (sop_bth_valid),
+      .ready  (bth_sop_ready),
+      .payload(sop_bth_op)
+  );
+
+  bth_handshake_chk #(
+      .WIDTH($bits(cmpl_t))
+  ) u_sop_cmpl_handshake_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (bth_sop_cmpl_valid),
+      .ready  (sop_bth_cmpl_ready),
+      .payload(bth_sop_cmpl)
+  );
+
+  bth_handshake_chk #(
+      .WIDTH($bits(scope_cmd_t))
+  ) u_cmd_handshake_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (ctrl_scope_cmd_valid),
+      .ready  (scope_ctrl_cmd_ready),
+      .payload(ctrl_scope_cmd)
+  );
+
+  bth_handshake_chk #(
+      .WIDTH($bits(cmpl_t))
+  ) u_cmd_cmpl_handshake_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (scope_ctrl_cmpl_valid),
+      .ready  (ctrl_scope_cmpl_ready),
+      .payload(scope_ctrl_cmpl)
+  );
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_inv
+    bth_handshake_chk #(
+        .WIDTH($bits(inv_op_t))
+    ) u_inv_handshake_chk (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (scope_slice_inv_valid[s]),
+        .ready  (slice_scope_inv_ready[s]),
+        .payload(scope_slice_inv[s])
+    );
+  end
+
+  // Counter range, flips and drains. A counter's serial counts its flips, and
+  // a flip is seen in the cycle its new epoch is broadcast.
+  logic [NUM_COUNTERS-1:0] epoch_past_q;
+  logic [     SINCE_W-1:0] since_flip_q [NUM_COUNTERS];
+  logic [NUM_COUNTERS-1:0] drained_q;
+  logic [    SERIAL_W-1:0] serial_q     [NUM_COUNTERS];
+  logic [NUM_COUNTERS-1:0] flip_seen;
+  logic [NUM_COUNTERS-1:0] drained_now;
+  logic [    SERIAL_W-1:0] serial_now   [NUM_COUNTERS];
+
+  for (genvar x = 0; x < NUM_COUNTERS; x++) begin : g_counter
+    assign flip_seen[x] = count_epoch[x] != epoch_past_q[x];
+    assign serial_now[x] = serial_q[x] + SERIAL_W'(flip_seen[x]);
+
+    // The old epoch is the one that is not current
+    assign drained_now[x] = !flip_seen[x] && (drained_q[x] ||
+        (since_flip_q[x] >= SINCE_W'(FLIP_SETTLE) && count_value[x][!count_epoch[x]] == '0));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        epoch_past_q[x] <= 1'b0;
+        since_flip_q[x] <= '1;
+        drained_q[x] <= 1'b1;
+        serial_q[x] <= '0;
+      end else begin
+        epoch_past_q[x] <= count_epoch[x];
+        since_flip_q[x] <= flip_seen[x] ? SINCE_W'(1)
+            : (since_flip_q[x] == '1) ? since_flip_q[x] : since_flip_q[x] + SINCE_W'(1);
+        drained_q[x] <= drained_now[x];
+        serial_q[x] <= serial_now[x];
+      end
+    end
+
+    for (genvar e = 0; e < 2; e++) begin : g_epoch
+      a_count_range :
+      assert property (@(posedge clk) disable iff (checks_off)
+          count_value[x][e] <= SCOPE_COUNT_W'(COUNT_LIMIT))
+      else $error("counter %0d epoch %0d out of range: %0d", x, e, count_value[x][e]);
+    end
+
+    // A flip waits until the epoch about to become current again has
+    // drained, tested no earlier than the settle time after the last flip
+    a_flip_after_drain :
+    assert property (@(posedge clk) disable iff (checks_off) flip_seen[x] |-> drained_q[x])
+    else $error("counter %0d flipped before its old epoch drained", x);
+  end
+
+  // Release groups. From its flush point (the start of a group that skips
+  // the pass, else the end of its pass) a group needs a later flip of each of
+  // its counters, and the old epoch of that flip drained, before it completes
+  logic [    NUM_SLICES-1:0] pass_seen_q;
+  logic                      pass_run_q;
+  logic                      pass_end;
+  logic [    NUM_SLICES-1:0] pass_seen_now;
+  logic [RELEASE_GROUPS-1:0] group_open_q;
+  logic [RELEASE_GROUPS-1:0] group_passing_q;
+  logic [RELEASE_GROUPS-1:0] group_flushed_q;
+  logic [RELEASE_GROUPS-1:0] group_mark_q;
+  logic [      SERIAL_W-1:0] group_serial_q  [RELEASE_GROUPS] [NUM_COUNTERS];
+  logic [RELEASE_GROUPS-1:0] group_complete;
+  logic [RELEASE_GROUPS-1:0] group_start;
+  logic [RELEASE_GROUPS-1:0] group_clean;
+  logic [RELEASE_GROUPS-1:0] group_in_pass;
+  logic [RELEASE_GROUPS-1:0] group_flush;
+  logic [RELEASE_GROUPS-1:0] group_drained;
+  logic [  NUM_COUNTERS-1:0] group_counters  [RELEASE_GROUPS];
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      pass_seen_now[s] = pass_seen_q[s] || slice_scope_pass_done_p1[s];
+    end
+  end
+
+  assign pass_end = pass_run_q && (&pass_seen_now);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_run_q  <= 1'b0;
+      pass_seen_q <= '0;
+    end else if (pass_start) begin
+      pass_run_q  <= 1'b1;
+      pass_seen_q <= '0;
+    end else if (pass_run_q) begin
+      pass_run_q  <= !pass_end;
+      pass_seen_q <= pass_seen_now;
+    end
+  end
+
+  a_pass_contexts :
+  assert property (@(posedge clk) disable iff (checks_off)
+      pass_start |-> pass_ctx != '0 && (pass_ctx & ~CTX_MASK) == '0)
+  else $error("pass over no context or a context beyond the build");
+
+  a_one_pass :
+  assert property (@(posedge clk) disable iff (checks_off) pass_start |-> !pass_run_q)
+  else $error("pass started while another runs");
+
+  for (genvar g = 0; g < RELEASE_GROUPS; g++) begin : g_group
+    if (g == ALL_GROUP) begin : g_all
+      assign group_start[g] = release_slots_all_start;
+      assign group_clean[g] = (&slice_scope_ctx_clean_p1) && slice_scope_shared_clean_p1;
+      assign group_in_pass[g] = pass_start && pass_all;
+      assign group_complete[g] = release_slots_done_valid && release_slots_done_all;
+      assign group_counters[g] = '1;
+    end else begin : g_ctx
+      assign group_start[g] = release_slots_ctx_start[g];
+      assign group_clean[g] = slice_scope_ctx_clean_p1[g] && slice_scope_shared_clean_p1;
+      assign group_in_pass[g] = pass_start && !pass_all && pass_ctx[g];
+      assign group_complete[g] = release_slots_done_valid && !release_slots_done_all &&
+          release_slots_done_ctx == CTX_W'(g);
+      assign group_counters[g] = NUM_COUNTERS'(1) << g | NUM_COUNTERS'(1) << SHARED_INDEX;
+    end
+
+    assign group_flush[g] = (group_start[g] && !group_open_q[g] && group_clean[g]) ||
+        (group_passing_q[g] && pass_end);
+
+    always_comb begin
+      group_drained[g] = 1'b1;
+      for (int x = 0; x < NUM_COUNTERS; x++) begin
+        if (group_counters[g][x]) begin
+          group_drained[g] = group_drained[g] && serial_now[x] > group_serial_q[g][x] &&
+              (serial_now[x] > group_serial_q[g][x] + SERIAL_W'(1) || drained_now[x]);
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        group_open_q[g] <= 1'b0;
+        group_passing_q[g] <= 1'b0;
+        group_flushed_q[g] <= 1'b0;
+        group_mark_q[g] <= 1'b0;
+      end else begin
+        if (group_complete[g]) begin
+          group_open_q[g] <= 1'b0;
+          group_flushed_q[g] <= 1'b0;
+        end else if (group_start[g]) begin
+          group_open_q[g] <= 1'b1;
+        end
+        if (group_in_pass[g]) begin
+          group_passing_q[g] <= 1'b1;
+        end else if (pass_end) begin
+          group_passing_q[g] <= 1'b0;
+        end
+        if (group_flush[g]) begin
+          group_flushed_q[g] <= 1'b1;
+        end
+        group_mark_q[g] <= group_flush[g];
+      end
+    end
+
+    // Flips count from the cycle after the flush point, when the group's
+    // request first reaches the counters
+    for (genvar x = 0; x < NUM_COUNTERS; x++) begin : g_serial
+      always_ff @(posedge clk) begin
+        if (group_mark_q[g]) begin
+          group_serial_q[g][x] <= serial_now[x];
+        end
+      end
+    end
+
+    a_complete_after_drain :
+    assert property (@(posedge clk) disable iff (checks_off)
+        group_complete[g] |-> group_flushed_q[g] && !group_mark_q[g] && group_drained[g])
+    else $error("release group %0d completed before its epochs drained", g);
+
+    a_pass_for_open_group :
+    assert property (@(posedge clk) disable iff (checks_off)
+        group_in_pass[g] |-> group_open_q[g] && !group_flushed_q[g])
+    else $error("pass started for group %0d that is not waiting for one", g);
+  end
+
+  // Per-context completion order. No release completes while an older one of
+  // the same context, or of context ALL, is still queued or running.
+  logic        [SERIAL_W-1:0] accept_serial_q;
+  logic        [SERIAL_W-1:0] slot_serial_q   [SCOPE_SLOTS];
+  slot_state_e                slot_state_q    [SCOPE_SLOTS];
+  logic                       order_violation;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_serial_q <= '0;
+      for (int i = 0; i < SCOPE_SLOTS; i++) begin
+        slot_serial_q[i] <= '0;
+        slot_state_q[i]  <= SLOT_FREE;
+      end
+    end else begin
+      for (int i = 0; i < SCOPE_SLOTS; i++) begin
+        slot_state_q[i] <= slot[i].state;
+        if (slot_state_q[i] == SLOT_FREE && slot[i].state != SLOT_FREE) begin
+          slot_serial_q[i] <= accept_serial_q;
+        end
+      end
+      accept_serial_q <= accept_serial_q + SERIAL_W'(1);
+    end
+  end
+
+  always_comb begin
+    order_violation = 1'b0;
+    for (int i = 0; i < SCOPE_SLOTS; i++) begin
+      if (slot[i].kind == SLOT_RELEASE && slot_state_q[i] == SLOT_ACTIVE &&
+          (slot[i].state == SLOT_DONE || slot[i].state == SLOT_BUMP)) begin
+        for (int j = 0; j < SCOPE_SLOTS; j++) begin
+          if (j != i && slot[j].kind == SLOT_RELEASE && slot_state_q[j] != SLOT_FREE &&
+              (slot[j].state == SLOT_QUEUED || slot[j].state == SLOT_ACTIVE) &&
+              slot_serial_q[j] < slot_serial_q[i] &&
+              (slot[i].all || slot[j].all || slot[i].ctx == slot[j].ctx)) begin
+            order_violation = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_context_order :
+  assert property (@(posedge clk) disable iff (checks_off) !order_violation)
+  else $error("release completed ahead of an older release of its context");
+
+endmodule
+
+bind bth_scope bth_scope_chk #(
+    .NUM_SLICES(NUM_SLICES),
+    .NUM_LINKS (NUM_LINKS),
+    .NUM_CTX   (NUM_CTX)
+) u_bth_scope_chk (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .sop_bth_valid              (sop_bth_valid),
+    .sop_bth_op                 (sop_bth_op),
+    .bth_sop_ready              (bth_sop_ready),
+    .bth_sop_cmpl_valid         (bth_sop_cmpl_valid),
+    .bth_sop_cmpl               (bth_sop_cmpl),
+    .sop_bth_cmpl_ready         (sop_bth_cmpl_ready),
+    .ctrl_scope_cmd_valid       (ctrl_scope_cmd_valid),
+    .ctrl_scope_cmd             (ctrl_scope_cmd),
+    .scope_ctrl_cmd_ready       (scope_ctrl_cmd_ready),
+    .scope_ctrl_cmpl_valid      (scope_ctrl_cmpl_valid),
+    .scope_ctrl_cmpl            (scope_ctrl_cmpl),
+    .ctrl_scope_cmpl_ready      (ctrl_scope_cmpl_ready),
+    .scope_slice_inv_valid      (scope_slice_inv_valid),
+    .scope_slice_inv            (scope_slice_inv),
+    .slice_scope_inv_ready      (slice_scope_inv_ready),
+    .pass_start                 (scope_slice_ctl.pass_start),
+    .pass_ctx                   (scope_slice_ctl.pass_ctx),
+    .pass_all                   (scope_slice_ctl.pass_all),
+    .slice_scope_pass_done_p1   (slice_scope_pass_done_p1),
+    .slice_scope_ctx_clean_p1   (slice_scope_ctx_clean_p1),
+    .slice_scope_shared_clean_p1(slice_scope_shared_clean_p1),
+    .count_epoch                (count_epoch),
+    .count_value                (count_value),
+    .release_slots_ctx_start    (release_slots_ctx_start),
+    .release_slots_all_start    (release_slots_all_start),
+    .release_slots_done_valid   (release_slots_done_valid),
+    .release_slots_done_all     (release_slots_done_all),
+    .release_slots_done_ctx     (release_slots_done_ctx),
+    .slot                       (u_slots.slot_q)
+);
