@@ -1,0 +1,2 @@
+# Link request layer and slice-to-link crossbar unit tests
+include dv/tests/link/tests.mk

@@ -1,0 +1,1598 @@
+// Link unit test: fake slices, a home-agent model per socket and a
+// scoreboard around the slice-to-link crossbar, the links and the fill
+// crossbar. Expected answers come from the home model and the request
+// records, never from the design.
+#include <algorithm>
+#include <array>
+#include <cinttypes>
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "Vtb_link.h"
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+#ifdef TRACE_ON
+#include "verilated_fst_c.h"
+#endif
+
+namespace {
+
+#ifdef TB_SMALL
+constexpr int kSlices = 1;
+constexpr int kLinks = 1;
+#else
+constexpr int kSlices = 2;
+constexpr int kLinks = 2;
+#endif
+
+// Link specification figures
+constexpr int kTrackers = 128;
+constexpr int kCmpGrant = 16;
+constexpr int kLineBits = 512;
+constexpr int kLineAddrBits = 42;
+
+// Message opcodes
+enum Op : int {
+  kMsgRd = 0x1,
+  kMsgWr = 0x2,
+  kMsgAtom = 0x3,
+  kMsgLrst = 0x4,
+  kMsgAck = 0x8,
+  kMsgData = 0x9,
+  kMsgErr = 0xA,
+  kMsgPoison = 0xB,
+  kMsgLrstAck = 0xC,
+};
+
+enum Kind : int { kRead = 0, kWrite = 1, kAtomic = 2 };
+enum Status : int { kOk = 0, kTimeout = 1, kPoison = 2, kLinkErr = 3 };
+enum ErrType : int { kErrAnswer = 1, kErrPoison = 2, kErrTimeout = 3, kErrFreeTag = 4, kErrBeforeAck = 5 };
+
+const char* kStatusName[] = {"ok", "timeout", "poison", "link_err"};
+
+uint64_t g_cycle = 0;
+int g_errors = 0;
+
+void fail(const char* format, ...) {
+  va_list args;
+  va_start(args, format);
+  std::fprintf(stderr, "ERROR cycle %" PRIu64 ": ", g_cycle);
+  std::vfprintf(stderr, format, args);
+  std::fprintf(stderr, "\n");
+  va_end(args);
+  if (++g_errors >= 20) {
+    std::fprintf(stderr, "too many errors\n");
+    std::exit(1);
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Port bit access
+// -----------------------------------------------------------------------------
+uint64_t field_mask(int width) { return width >= 64 ? ~0ull : ((1ull << width) - 1); }
+
+inline uint64_t get_bits(uint64_t value, int lsb, int width) {
+  return (value >> lsb) & field_mask(width);
+}
+
+template <std::size_t N>
+uint64_t get_bits(const VlWide<N>& value, int lsb, int width) {
+  uint64_t result = 0;
+  for (int bit = 0; bit < width; ++bit) {
+    int at = lsb + bit;
+    if ((value[at / 32] >> (at % 32)) & 1u) result |= 1ull << bit;
+  }
+  return result;
+}
+
+template <typename T>
+void set_bits(T& value, int lsb, int width, uint64_t field) {
+  uint64_t mask = field_mask(width) << lsb;
+  value = static_cast<T>((static_cast<uint64_t>(value) & ~mask) | ((field << lsb) & mask));
+}
+
+template <std::size_t N>
+void set_bits(VlWide<N>& value, int lsb, int width, uint64_t field) {
+  for (int bit = 0; bit < width; ++bit) {
+    int at = lsb + bit;
+    uint32_t one = 1u << (at % 32);
+    if ((field >> bit) & 1u) {
+      value[at / 32] |= one;
+    } else {
+      value[at / 32] &= ~one;
+    }
+  }
+}
+
+using Line = std::array<uint8_t, 64>;
+
+template <std::size_t N>
+Line get_line(const VlWide<N>& value, int index) {
+  Line line;
+  for (int word = 0; word < 16; ++word) {
+    uint32_t bits = value[index * 16 + word];
+    for (int byte = 0; byte < 4; ++byte) line[word * 4 + byte] = (bits >> (8 * byte)) & 0xff;
+  }
+  return line;
+}
+
+template <std::size_t N>
+void set_line(VlWide<N>& value, int index, const Line& line) {
+  for (int word = 0; word < 16; ++word) {
+    uint32_t bits = 0;
+    for (int byte = 0; byte < 4; ++byte) bits |= uint32_t(line[word * 4 + byte]) << (8 * byte);
+    value[index * 16 + word] = bits;
+  }
+}
+
+std::string line_hex(const Line& line) {
+  std::string text;
+  char byte[4];
+  for (int at = 63; at >= 0; --at) {
+    std::snprintf(byte, sizeof byte, "%02x", line[at]);
+    text += byte;
+  }
+  return text;
+}
+
+// -----------------------------------------------------------------------------
+// Address map, as the interface specification gives it
+// -----------------------------------------------------------------------------
+int line_slice(uint64_t line) {
+  if (kSlices == 1) return 0;
+  return int(((line >> 0) ^ (line >> 13) ^ (line >> 23) ^ (line >> 33)) & 1);
+}
+
+struct Config {
+  uint32_t timeout = 4096;
+  bool map_split = false;
+  int ilv_bit = 6;
+  uint64_t split_page = 0;
+};
+
+int home_link(const Config& cfg, uint64_t line) {
+  if (kLinks == 1) return 0;
+  if (cfg.map_split) return (line >> 6) >= cfg.split_page ? 1 : 0;
+  return int((line >> cfg.ilv_bit) & 1);
+}
+
+// Same-line compare hash of the link
+uint32_t line_hash(uint64_t line) {
+  return uint32_t((line ^ (line >> 20) ^ ((line >> 40) & 3)) & 0xfffff);
+}
+
+// Forces bit 0 so that a line belongs to the given slice
+uint64_t line_for_slice(uint64_t line, int slice) {
+  line &= field_mask(kLineAddrBits);
+  if (kSlices == 1) return line;
+  line &= ~1ull;
+  if (line_slice(line) != slice) line |= 1;
+  return line;
+}
+
+// -----------------------------------------------------------------------------
+// Random source
+// -----------------------------------------------------------------------------
+class Random {
+ public:
+  explicit Random(uint64_t seed) : engine_(seed) {}
+  uint64_t next() { return engine_(); }
+  uint32_t below(uint32_t limit) { return limit ? static_cast<uint32_t>(engine_() % limit) : 0; }
+  bool percent(int chance) { return int(below(100)) < chance; }
+  bool permille(int chance) { return int(below(1000)) < chance; }
+  Line line() {
+    Line value;
+    for (auto& byte : value) byte = static_cast<uint8_t>(engine_());
+    return value;
+  }
+
+ private:
+  std::mt19937_64 engine_;
+};
+
+uint64_t mix(uint64_t value) {
+  value += 0x9e3779b97f4a7c15ull;
+  value = (value ^ (value >> 30)) * 0xbf58476d1ce4e5b9ull;
+  value = (value ^ (value >> 27)) * 0x94d049bb133111ebull;
+  return value ^ (value >> 31);
+}
+
+// -----------------------------------------------------------------------------
+// Scenario
+// -----------------------------------------------------------------------------
+struct Scenario {
+  std::string name;
+  uint64_t requests = 6000;     // slice requests issued in total
+  uint64_t max_cycles = 400000; // watchdog
+  uint32_t timeout = 2000;
+  int request_pct = 60;         // chance per cycle that a slice offers a request
+  int read_pct = 45;
+  int atomic_pct = 10;          // the rest are writes
+  int hot_pct = 40;             // requests to a small set of lines
+  int hot_lines = 6;
+  bool unique_acct = false;
+  int fill_ready_pct = 85;
+  bool stream = false;          // fresh lines only, every cycle
+  int reread_pct = 0;           // a write followed by a read of its line
+
+  // Home agent
+  int latency = 144;
+  int jitter = 64;
+  bool reorder = true;
+  int err_permille = 15;
+  int poison_permille = 15;
+  int wrong_permille = 5;
+  int lost_permille = 1;
+  int late_permille = 2;
+  int rd_grant = 12;
+  int wr_grant = 12;
+  int credit_delay = 4;         // cycles before a credit goes back, at least
+  int credit_jitter = 60;       // and at most this many more
+  int credit_stall_pct = 10;    // cycles in which no credit goes back
+  int cmp_idle_pct = 5;         // cycles in which the home sends nothing
+  uint64_t stall_start = 0;     // window in which the home answers nothing
+  uint64_t stall_length = 0;
+  uint64_t ack_delay = 40;      // cycles from LRST to LRST_ACK
+  int stale_per_reset = 0;      // stale answers sent after a reset
+
+  // Resets in mid-traffic
+  int resets = 0;
+  uint64_t init_delay = 40;
+
+  // Checks
+  bool strict_timeout = false;  // answers inside the bound with no allowance
+  uint64_t answer_allowance = 400;
+  bool measure_throughput = false;
+  int bogus_answers = 8;        // completions for free tags at the end
+};
+
+// -----------------------------------------------------------------------------
+// Request record
+// -----------------------------------------------------------------------------
+struct Request {
+  uint64_t id = 0;
+  int slice = 0;
+  int link = 0;
+  Kind kind = kRead;
+  uint64_t line = 0;
+  uint64_t mask = 0;
+  Line data{};
+  bool poison = false;
+  int ctx = 0;
+  int acct = 0;
+  int mshr = 0;
+  int atom_op = 0;
+  bool atom_wide = false;
+  int atom_offset = 0;
+  uint64_t seq = 0;              // order among requests of one line
+
+  int64_t push_cycle = -1;
+  int64_t entry_cycle = -1;      // first cycle at its queue head
+  int64_t send_cycle = -1;
+  int tag = -1;
+
+  // Home answer
+  int64_t home_answer_cycle = -1;  // cycle the answer was at the link input
+  int home_op = 0;
+  Line home_data{};
+  bool lost = false;
+
+  bool done = false;
+  bool abandoned = false;
+  int64_t done_cycle = -1;
+  int answer_status = -1;
+};
+
+int expected_status(Kind kind, int op) {
+  switch (op) {
+    case kMsgPoison: return kPoison;
+    case kMsgErr: return kLinkErr;
+    case kMsgAck: return kind == kWrite ? kOk : kLinkErr;
+    case kMsgData: return kind != kWrite ? kOk : kLinkErr;
+    default: return kLinkErr;
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Test bench
+// -----------------------------------------------------------------------------
+class Bench {
+ public:
+  Bench(const Scenario& scenario, uint64_t seed, VerilatedContext* context)
+      : s_(scenario), random_(seed), context_(context) {
+    dut_ = std::make_unique<Vtb_link>(context);
+#ifdef TRACE_ON
+    context->traceEverOn(true);
+    trace_ = std::make_unique<VerilatedFstC>();
+    dut_->trace(trace_.get(), 99);
+    trace_->open("link_trace.fst");
+#endif
+    cfg_.timeout = scenario.timeout;
+    for (int slice = 0; slice < kSlices; ++slice) {
+      for (int mshr = 0; mshr < 128; ++mshr) slices_[slice].free_mshrs.push_back(mshr);
+    }
+    for (int acct = 0; acct < 64; ++acct) free_accts_.push_back(acct);
+  }
+
+  int run();
+
+ private:
+  // Fake slice
+  struct Slice {
+    Request* pending = nullptr;
+    uint64_t reread_line = 0;
+    bool reread_due = false;
+    std::deque<int> free_mshrs;
+    std::map<int, Request*> by_mshr;
+    std::unordered_map<uint64_t, int> reads_in_flight;  // line -> count
+    std::vector<uint64_t> hot;
+    uint64_t generated = 0;
+  };
+
+  // Home agent of one socket
+  struct Answer {
+    int64_t due = 0;
+    uint64_t order = 0;
+    int op = 0;
+    int tag = 0;
+    Line data{};
+    Request* request = nullptr;
+    bool stale = false;
+  };
+
+  struct LineState {
+    Line bytes{};
+    int64_t max_seq_arrived = -1;
+    Request* outstanding_write = nullptr;
+  };
+
+  enum HomeState { kWaitLrst, kAckPending, kRun };
+
+  struct Home {
+    HomeState state = kWaitLrst;
+    int64_t ack_due = 0;
+    int cmp_credits = 0;
+    int bridge_rd_credits = 0;
+    int bridge_wr_credits = 0;
+    std::deque<int64_t> rd_returns;
+    std::deque<int64_t> wr_returns;
+    std::vector<Answer> answers;
+    std::unordered_map<int, Request*> tags;
+    int stale_left = 0;
+    uint64_t drops_expected = 0;  // since the last reset
+    uint64_t drops_total = 0;
+    // Measurement
+    int64_t first_write = -1;
+    int64_t last_write = -1;
+    uint64_t write_cycles = 0;
+    int64_t first_read = -1;
+    int64_t last_read = -1;
+    uint64_t read_cycles = 0;
+    uint64_t writes_sent = 0;
+    uint64_t acks_driven = 0;
+    std::deque<int64_t> waiting_acks;  // acknowledgements while every tracker was busy
+    std::deque<int64_t> recent_acks;   // acknowledgements of the last two cycles
+  };
+
+  // Per-link unsent requests, by line
+  struct LinkBook {
+    std::unordered_map<uint64_t, std::vector<Request*>> unsent_reads;
+    std::unordered_map<uint64_t, std::vector<Request*>> unsent_writes;
+    std::array<std::deque<Request*>, kSlices> queues;
+    std::array<std::vector<Request*>, 64> writes_by_acct;
+    uint64_t pushed_writes = 0;
+    uint64_t sent_writes = 0;
+    uint64_t err_events[8] = {};
+    uint64_t status_answers[4] = {};
+  };
+
+  void tick();
+  void drive();
+  void sample_and_update();
+  void generate(int slice);
+  uint64_t pick_line(int slice);
+  void apply_reset(bool asserted);
+  void home_receive_read(int link, int op, int tag, uint64_t line, int ctx, uint32_t data_low);
+  void home_receive_write(int link);
+  void home_answer(Home& home, Request* request, int tag, LineState& state);
+  void check_fill(int slice);
+  void check_ack(int link, int acct, int status);
+  void check_timeout_answer(Request* request, int status);
+  void finish_request(Request* request, int status);
+  void check_deadlines();
+  bool quiet() const;
+  void report();
+  LineState& line_state(uint64_t line);
+  uint64_t bound_high() const {
+    return uint64_t(1.25 * double(cfg_.timeout)) + 16;
+  }
+
+  Scenario s_;
+  Random random_;
+  VerilatedContext* context_;
+#ifdef TRACE_ON
+  std::unique_ptr<VerilatedFstC> trace_;
+#endif
+  Config cfg_;
+  std::unique_ptr<Vtb_link> dut_;
+  std::array<Slice, kSlices> slices_;
+  std::array<Home, kLinks> homes_;
+  std::array<LinkBook, kLinks> books_;
+  std::deque<std::unique_ptr<Request>> store_;
+  std::deque<int> free_accts_;
+  std::unordered_map<uint64_t, uint64_t> next_seq_;
+  std::deque<uint32_t> stream_hashes_;
+  std::unordered_map<uint32_t, int> stream_hash_count_;
+  std::unordered_map<uint64_t, LineState> memory_;
+  uint64_t issued_ = 0;
+  uint64_t next_id_ = 1;
+  uint64_t answer_order_ = 0;
+  bool reset_asserted_ = true;
+  bool offer_now_ = false;
+  int64_t init_done_at_ = -1;
+  uint64_t resets_done_ = 0;
+  uint64_t timeouts_seen_ = 0;
+  int64_t worst_overrun_ = INT64_MIN;
+  int64_t worst_early_ = INT64_MAX;
+  uint64_t late_drops_expected_ = 0;
+  uint64_t bogus_sent_ = 0;
+  std::map<int, uint64_t> ack_latency_histogram_;
+  int drain_phase_ = 0;
+};
+
+Bench::LineState& Bench::line_state(uint64_t line) {
+  auto found = memory_.find(line);
+  if (found != memory_.end()) return found->second;
+  LineState& state = memory_[line];
+  for (int byte = 0; byte < 64; ++byte) {
+    state.bytes[byte] = static_cast<uint8_t>(mix(line * 64 + byte));
+  }
+  return state;
+}
+
+// -----------------------------------------------------------------------------
+// Fake slices
+// -----------------------------------------------------------------------------
+uint64_t Bench::pick_line(int slice) {
+  Slice& fake = slices_[slice];
+  if (fake.reread_due) {
+    fake.reread_due = false;
+    return fake.reread_line;
+  }
+  if (s_.stream) {
+    // Fresh lines spread over both sockets, whose hashes differ from those of
+    // the last 4096, so that no stream request waits for the same-line rule
+    uint64_t line = 0;
+    do {
+      line = line_for_slice(random_.next() & 0xffffffffffull, slice);
+    } while (stream_hash_count_[line_hash(line)] != 0);
+    stream_hashes_.push_back(line_hash(line));
+    stream_hash_count_[line_hash(line)]++;
+    if (stream_hashes_.size() > 4096) {
+      if (--stream_hash_count_[stream_hashes_.front()] == 0) stream_hash_count_.erase(stream_hashes_.front());
+      stream_hashes_.pop_front();
+    }
+    return line;
+  }
+  if (fake.hot.empty()) {
+    for (int index = 0; index < s_.hot_lines; ++index) {
+      fake.hot.push_back(line_for_slice(0x100000ull + random_.below(4096) * 2, slice));
+    }
+  }
+  // One hot line is replaced every 100 requests, so that a line held by a
+  // lost answer does not stall the slice for the rest of the test
+  if (++fake.generated % 100 == 0) {
+    fake.hot[random_.below(fake.hot.size())] = line_for_slice(0x100000ull + random_.below(4096) * 2, slice);
+  }
+  if (random_.percent(s_.hot_pct)) return fake.hot[random_.below(fake.hot.size())];
+  return line_for_slice(random_.next() & 0x3fffffffffull, slice);
+}
+
+void Bench::generate(int slice) {
+  Slice& fake = slices_[slice];
+  auto request = std::make_unique<Request>();
+  request->id = next_id_++;
+  request->slice = slice;
+  request->line = pick_line(slice);
+  request->link = home_link(cfg_, request->line);
+  uint32_t roll = random_.below(100);
+  bool reread = fake.reread_line == request->line && s_.reread_pct;
+  request->kind = int(roll) < s_.read_pct ? kRead
+                  : int(roll) < s_.read_pct + s_.atomic_pct ? kAtomic
+                                                             : kWrite;
+  if (reread) request->kind = kRead;
+  request->ctx = int(random_.below(16));
+  request->data = random_.line();
+
+  // A read or far atomic needs an MSHR, and the slice keeps one per line
+  if (request->kind != kWrite) {
+    if (fake.free_mshrs.empty() || fake.reads_in_flight[request->line] != 0) {
+      if (s_.read_pct == 100) return;
+      request->kind = kWrite;
+    } else {
+      request->mshr = fake.free_mshrs.front();
+      fake.free_mshrs.pop_front();
+      fake.reads_in_flight[request->line]++;
+      fake.by_mshr[request->mshr] = request.get();
+    }
+  }
+  if (request->kind == kWrite) {
+    if (s_.unique_acct) {
+      if (free_accts_.empty()) return;
+      request->acct = free_accts_.front();
+      free_accts_.pop_front();
+    } else {
+      request->acct = int(random_.below(64));
+    }
+    request->mask = random_.next() | 1;
+    request->poison = random_.percent(5);
+  }
+  if (request->kind == kAtomic) {
+    request->atom_op = 1 + int(random_.below(10));
+    request->atom_wide = random_.percent(50);
+    int size = request->atom_wide ? 8 : 4;
+    int slots = (request->atom_op == 10 ? 64 / (2 * size) : 64 / size);
+    request->atom_offset = int(random_.below(slots)) * size * (request->atom_op == 10 ? 2 : 1);
+    request->mask = field_mask(size) << request->atom_offset;
+  }
+  if (request->kind == kRead) request->mask = ~0ull;
+  request->seq = next_seq_[request->line]++;
+  fake.reread_line = 0;
+  if (request->kind == kWrite && random_.percent(s_.reread_pct)) {
+    fake.reread_line = request->line;
+    fake.reread_due = true;
+  }
+  fake.pending = request.get();
+  store_.push_back(std::move(request));
+}
+
+// -----------------------------------------------------------------------------
+// Drive inputs
+// -----------------------------------------------------------------------------
+void Bench::drive() {
+  Vtb_link& dut = *dut_;
+  dut.rst_n = reset_asserted_ ? 0 : 1;
+  dut.init_done = (!reset_asserted_ && init_done_at_ >= 0 && int64_t(g_cycle) >= init_done_at_);
+  dut.cfg_timeout = cfg_.timeout;
+  dut.cfg_map_split = cfg_.map_split;
+  dut.cfg_ilv_bit = cfg_.ilv_bit;
+  dut.cfg_split_page = cfg_.split_page;
+
+  // Slices
+  for (int slice = 0; slice < kSlices; ++slice) {
+    Slice& fake = slices_[slice];
+    bool offer = issued_ < s_.requests && !reset_asserted_ && drain_phase_ == 0
+                 && (s_.stream || offer_now_ || random_.percent(s_.request_pct));
+    if (!fake.pending && offer) generate(slice);
+    Request* request = fake.pending;
+    set_bits(dut.req_valid, slice, 1, request != nullptr);
+    if (!request) continue;
+    set_bits(dut.req_kind, slice * 2, 2, request->kind);
+    set_bits(dut.req_line, slice * kLineAddrBits, kLineAddrBits, request->line);
+    set_bits(dut.req_mask, slice * 64, 64, request->mask);
+    set_line(dut.req_data, slice, request->data);
+    set_bits(dut.req_poison, slice, 1, request->poison);
+    set_bits(dut.req_ctx, slice * 4, 4, request->ctx);
+    set_bits(dut.req_acct, slice * 6, 6, request->acct);
+    set_bits(dut.req_mshr, slice * 7, 7, request->mshr);
+    set_bits(dut.req_atom_op, slice * 4, 4, request->atom_op);
+    set_bits(dut.req_atom_wide, slice, 1, request->atom_wide);
+    set_bits(dut.req_atom_offset, slice * 6, 6, request->atom_offset);
+  }
+  if (!reset_asserted_) offer_now_ = false;
+  for (int slice = 0; slice < kSlices; ++slice) {
+    set_bits(dut.fill_ready, slice, 1, random_.percent(s_.fill_ready_pct));
+  }
+
+  // Home agents
+  for (int link = 0; link < kLinks; ++link) {
+    Home& home = homes_[link];
+    set_bits(dut.cmp_valid, link, 1, 0);
+    set_bits(dut.rd_credit, link, 1, 0);
+    set_bits(dut.wr_credit, link, 1, 0);
+    if (reset_asserted_) continue;
+
+    bool stalled = g_cycle >= s_.stall_start && g_cycle < s_.stall_start + s_.stall_length;
+    bool credit_now = !random_.percent(s_.credit_stall_pct) && !stalled;
+    if (home.state == kRun && credit_now && !home.rd_returns.empty()
+        && home.rd_returns.front() <= int64_t(g_cycle)) {
+      home.rd_returns.pop_front();
+      home.bridge_rd_credits++;
+      set_bits(dut.rd_credit, link, 1, 1);
+    }
+    if (home.state == kRun && credit_now && !home.wr_returns.empty()
+        && home.wr_returns.front() <= int64_t(g_cycle)) {
+      home.wr_returns.pop_front();
+      home.bridge_wr_credits++;
+      set_bits(dut.wr_credit, link, 1, 1);
+    }
+
+    // Link reset acknowledgement, once the stale answers are out
+    if (home.state == kAckPending && int64_t(g_cycle) >= home.ack_due && home.stale_left == 0) {
+      set_bits(dut.cmp_valid, link, 1, 1);
+      set_bits(dut.cmp_op, link * 4, 4, kMsgLrstAck);
+      set_bits(dut.cmp_tag, link * 8, 8, 0);
+      Line grants{};
+      grants[0] = uint8_t(s_.rd_grant);
+      grants[1] = uint8_t(s_.wr_grant);
+      grants[2] = 0;
+      set_line(dut.cmp_data, link, grants);
+      home.state = kRun;
+      home.bridge_rd_credits = s_.rd_grant;
+      home.bridge_wr_credits = s_.wr_grant;
+      home.rd_returns.clear();
+      home.wr_returns.clear();
+      // Everything older than the reset is finished or discarded
+      home.answers.erase(std::remove_if(home.answers.begin(), home.answers.end(),
+                                        [](const Answer& answer) { return answer.stale; }),
+                         home.answers.end());
+      for (auto& entry : memory_) {
+        if (entry.second.outstanding_write && entry.second.outstanding_write->link == link) {
+          entry.second.outstanding_write = nullptr;
+        }
+      }
+      continue;
+    }
+
+    if (stalled || random_.percent(s_.cmp_idle_pct)) continue;
+
+    // One answer per cycle: stale ones need no credit and are dropped
+    int pick = -1;
+    std::vector<int> due;
+    for (int index = 0; index < int(home.answers.size()); ++index) {
+      const Answer& answer = home.answers[index];
+      if (answer.due > int64_t(g_cycle)) continue;
+      if (!answer.stale && (home.state != kRun || home.cmp_credits == 0)) continue;
+      due.push_back(index);
+    }
+    if (due.empty()) continue;
+    if (s_.reorder) {
+      pick = due[random_.below(due.size())];
+    } else {
+      pick = due[0];
+      for (int index : due) {
+        const Answer& a = home.answers[index];
+        const Answer& b = home.answers[pick];
+        if (a.due < b.due || (a.due == b.due && a.order < b.order)) pick = index;
+      }
+    }
+    Answer answer = home.answers[pick];
+    home.answers.erase(home.answers.begin() + pick);
+    set_bits(dut.cmp_valid, link, 1, 1);
+    set_bits(dut.cmp_op, link * 4, 4, answer.op);
+    set_bits(dut.cmp_tag, link * 8, 8, answer.tag);
+    set_line(dut.cmp_data, link, answer.data);
+    if (answer.stale) {
+      if (home.stale_left > 0) home.stale_left--;
+      home.drops_expected++;
+      home.drops_total++;
+      continue;
+    }
+    home.cmp_credits--;
+    if (answer.request) {
+      Request* request = answer.request;
+      request->home_answer_cycle = int64_t(g_cycle);
+      home.tags.erase(answer.tag);
+      LineState& state = line_state(request->line);
+      if (state.outstanding_write == request) state.outstanding_write = nullptr;
+      if (answer.op == kMsgAck) {
+        home.acks_driven++;
+        // Every write tracker busy and a write waiting: time the next write
+        // The write on the wire in this cycle already holds its tracker, and
+        // writes that are in a queue of this link for two cycles are at its
+        // head by the time the freed tracker can be taken
+        uint64_t on_wire = get_bits(dut.wr_valid, link, 1);
+        uint64_t in_flight = home.writes_sent + on_wire - (home.acks_driven - 1);
+        // The trackers of the last two acknowledgements are still on their
+        // way back to the free list, and count as busy here
+        while (!home.recent_acks.empty() && home.recent_acks.front() + 2 < int64_t(g_cycle)) {
+          home.recent_acks.pop_front();
+        }
+        in_flight += home.recent_acks.size();
+        home.recent_acks.push_back(int64_t(g_cycle));
+        uint64_t waiting = 0;
+        for (const auto& queue : books_[link].queues) {
+          for (const Request* queued : queue) {
+            waiting += queued->kind != kRead && queued->push_cycle + 2 <= int64_t(g_cycle);
+          }
+        }
+        if (s_.measure_throughput && in_flight == kTrackers && waiting > home.waiting_acks.size()
+            && home.bridge_wr_credits > int(home.waiting_acks.size())) {
+          home.waiting_acks.push_back(int64_t(g_cycle));
+        }
+      }
+      if (request->done && request->answer_status == kTimeout) late_drops_expected_++;
+    } else {
+      bogus_sent_++;
+    }
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Home agent
+// -----------------------------------------------------------------------------
+void Bench::home_answer(Home& home, Request* request, int tag, LineState& state) {
+  Answer answer;
+  answer.order = answer_order_++;
+  answer.tag = tag;
+  answer.request = request;
+  int latency = s_.latency + (s_.jitter ? int(random_.below(s_.jitter + 1)) : 0);
+  answer.due = int64_t(g_cycle) + latency;
+
+  uint32_t roll = random_.below(1000);
+  int threshold = 0;
+  bool error = int(roll) < (threshold += s_.err_permille);
+  bool poison = !error && request->kind != kAtomic && int(roll) < (threshold += s_.poison_permille);
+  bool wrong = !error && !poison && int(roll) < (threshold += s_.wrong_permille);
+  bool lost = !error && !poison && !wrong && int(roll) < (threshold += s_.lost_permille);
+  bool late = !error && !poison && !wrong && !lost && int(roll) < (threshold += s_.late_permille);
+
+  Line old = state.bytes;
+  if (request->kind == kRead) {
+    answer.op = error ? kMsgErr : poison ? kMsgPoison : kMsgData;
+    answer.data = error ? Line{} : state.bytes;
+  } else if (request->kind == kWrite) {
+    if (!error) {
+      for (int byte = 0; byte < 64; ++byte) {
+        if ((request->mask >> byte) & 1) state.bytes[byte] = request->data[byte];
+      }
+    }
+    answer.op = error ? kMsgErr : poison ? kMsgPoison : kMsgAck;
+  } else {
+    int size = request->atom_wide ? 8 : 4;
+    int offset = request->atom_offset;
+    auto load = [&](const Line& line, int at) {
+      uint64_t value = 0;
+      for (int byte = 0; byte < size; ++byte) value |= uint64_t(line[at + byte]) << (8 * byte);
+      return value;
+    };
+    uint64_t value = load(state.bytes, offset);
+    uint64_t operand = load(request->data, offset);
+    uint64_t sign = 1ull << (size * 8 - 1);
+    auto as_signed = [&](uint64_t bits) {
+      return int64_t((bits ^ sign) - sign);
+    };
+    uint64_t result = value;
+    switch (request->atom_op) {
+      case 1: result = value + operand; break;
+      case 2: result = as_signed(value) < as_signed(operand) ? value : operand; break;
+      case 3: result = as_signed(value) > as_signed(operand) ? value : operand; break;
+      case 4: result = std::min(value, operand); break;
+      case 5: result = std::max(value, operand); break;
+      case 6: result = value & operand; break;
+      case 7: result = value | operand; break;
+      case 8: result = value ^ operand; break;
+      case 9: result = operand; break;
+      case 10: result = value == operand ? load(request->data, offset + size) : value; break;
+      default: break;
+    }
+    if (!error) {
+      for (int byte = 0; byte < size; ++byte) state.bytes[offset + byte] = (result >> (8 * byte)) & 0xff;
+    }
+    answer.op = error ? kMsgErr : kMsgData;
+    answer.data = error ? Line{} : old;
+  }
+  if (wrong) answer.op = (request->kind == kWrite) ? kMsgData : kMsgAck;
+  if (answer.op == kMsgAck || answer.op == kMsgErr) answer.data = Line{};
+  request->home_op = answer.op;
+  request->home_data = answer.data;
+
+  if (lost) {
+    request->lost = true;
+    home.tags[tag] = request;
+    return;
+  }
+  if (late) answer.due = int64_t(g_cycle) + int64_t(cfg_.timeout) * 3 / 2 + int(random_.below(200));
+  home.answers.push_back(answer);
+}
+
+void Bench::home_receive_read(int link, int op, int tag, uint64_t line, int ctx, uint32_t data_low) {
+  Home& home = homes_[link];
+  LinkBook& book = books_[link];
+  if (op == kMsgLrst) {
+    if (home.state != kWaitLrst) fail("link %d: second LRST without a reset", link);
+    if ((data_low & 0xff) != kCmpGrant) fail("link %d: LRST grants %u completion credits", link, data_low & 0xff);
+    if (((data_low >> 8) & 0xff) != 0) fail("link %d: LRST grants host-request credits", link);
+    home.state = kAckPending;
+    home.cmp_credits = int(data_low & 0xff);
+    home.ack_due = int64_t(g_cycle) + int64_t(s_.ack_delay);
+    return;
+  }
+  if (op != kMsgRd) {
+    fail("link %d: opcode %d on the rd channel", link, op);
+    return;
+  }
+  if (home.state != kRun) fail("link %d: read before LRST_ACK", link);
+  if (home.bridge_rd_credits <= 0) fail("link %d: read without a credit", link);
+  home.bridge_rd_credits--;
+  home.rd_returns.push_back(int64_t(g_cycle) + s_.credit_delay + random_.below(s_.credit_jitter + 1));
+  if (tag & 0x80) fail("link %d: read with a write tag %02x", link, tag);
+  if (home.tags.count(tag)) fail("link %d: tag %02x reused while outstanding", link, tag);
+
+  auto found = book.unsent_reads.find(line);
+  if (found == book.unsent_reads.end() || found->second.empty()) {
+    fail("link %d: read of line %011" PRIx64 " that no slice asked for", link, line);
+    return;
+  }
+  Request* request = found->second.front();
+  found->second.erase(found->second.begin());
+  if (request->ctx != ctx) fail("link %d: read context %d, expected %d", link, ctx, request->ctx);
+  if (request->done) fail("link %d: read of line %011" PRIx64 " sent after it was answered", link, line);
+  request->send_cycle = int64_t(g_cycle);
+  request->tag = tag;
+
+  LineState& state = line_state(line);
+  if (state.outstanding_write) {
+    fail("link %d: read of line %011" PRIx64 " while a write to it is outstanding", link, line);
+  }
+  if (int64_t(request->seq) > state.max_seq_arrived) state.max_seq_arrived = int64_t(request->seq);
+  home.tags[tag] = request;
+  home_answer(home, request, tag, state);
+}
+
+void Bench::home_receive_write(int link) {
+  Vtb_link& dut = *dut_;
+  Home& home = homes_[link];
+  LinkBook& book = books_[link];
+  int op = int(get_bits(dut.wr_op, link * 4, 4));
+  int tag = int(get_bits(dut.wr_tag, link * 8, 8));
+  uint64_t line = get_bits(dut.wr_line, link * kLineAddrBits, kLineAddrBits);
+  uint64_t mask = get_bits(dut.wr_mask, link * 64, 64);
+  Line data = get_line(dut.wr_data, link);
+  bool poison = get_bits(dut.wr_poison, link, 1);
+  int ctx = int(get_bits(dut.wr_ctx, link * 4, 4));
+  int atom_op = int(get_bits(dut.wr_atom_op, link * 4, 4));
+  bool atom_wide = get_bits(dut.wr_atom_wide, link, 1);
+  int atom_offset = int(get_bits(dut.wr_atom_offset, link * 6, 6));
+
+  if (op != kMsgWr && op != kMsgAtom) {
+    fail("link %d: opcode %d on the wr channel", link, op);
+    return;
+  }
+  if (home.state != kRun) fail("link %d: write before LRST_ACK", link);
+  if (home.bridge_wr_credits <= 0) fail("link %d: write without a credit", link);
+  home.bridge_wr_credits--;
+  home.wr_returns.push_back(int64_t(g_cycle) + s_.credit_delay + random_.below(s_.credit_jitter + 1));
+  if (!(tag & 0x80)) fail("link %d: write with a read tag %02x", link, tag);
+  if (home.tags.count(tag)) fail("link %d: tag %02x reused while outstanding", link, tag);
+
+  auto found = book.unsent_writes.find(line);
+  Request* request = nullptr;
+  if (found != book.unsent_writes.end()) {
+    for (auto it = found->second.begin(); it != found->second.end(); ++it) {
+      if ((*it)->data == data) {
+        request = *it;
+        found->second.erase(it);
+        break;
+      }
+    }
+  }
+  if (!request) {
+    fail("link %d: write to line %011" PRIx64 " that no slice asked for", link, line);
+    return;
+  }
+  if (request->done) fail("link %d: write to line %011" PRIx64 " sent after it was answered", link, line);
+  if (request->mask != mask) fail("link %d: write mask %016" PRIx64 ", expected %016" PRIx64, link, mask, request->mask);
+  if (request->ctx != ctx) fail("link %d: write context %d, expected %d", link, ctx, request->ctx);
+  if (request->kind == kWrite) {
+    if (op != kMsgWr || poison != request->poison || atom_op || atom_wide || atom_offset) {
+      fail("link %d: write message fields differ from the request", link);
+    }
+  } else {
+    if (op != kMsgAtom || atom_op != request->atom_op || atom_wide != request->atom_wide
+        || atom_offset != request->atom_offset || poison) {
+      fail("link %d: far atomic message fields differ from the request", link);
+    }
+  }
+  request->send_cycle = int64_t(g_cycle);
+  request->tag = tag;
+  book.sent_writes++;
+  home.writes_sent++;
+
+  LineState& state = line_state(line);
+  if (state.outstanding_write) {
+    Request* other = state.outstanding_write;
+    fail("link %d: write %" PRIu64 " to line %011" PRIx64 " while write %" PRIu64
+         " (sent at %" PRId64 ", link %d%s) is outstanding",
+         link, request->id, line, other->id, other->send_cycle, other->link, other->abandoned ? ", abandoned" : "");
+  }
+  if (int64_t(request->seq) <= state.max_seq_arrived) {
+    fail("link %d: write %" PRIu64 " to line %011" PRIx64 " arrived after later request %" PRId64, link,
+         request->seq, line, state.max_seq_arrived);
+  }
+  state.max_seq_arrived = int64_t(request->seq);
+  state.outstanding_write = request;
+  home.tags[tag] = request;
+  home_answer(home, request, tag, state);
+}
+
+// -----------------------------------------------------------------------------
+// Scoreboard
+// -----------------------------------------------------------------------------
+void Bench::finish_request(Request* request, int status) {
+  request->done = true;
+  request->done_cycle = int64_t(g_cycle);
+  request->answer_status = status;
+  books_[request->link].status_answers[status]++;
+  if (status == kTimeout) timeouts_seen_++;
+  if (request->kind != kWrite) {
+    Slice& fake = slices_[request->slice];
+    fake.by_mshr.erase(request->mshr);
+    fake.free_mshrs.push_back(request->mshr);
+    if (--fake.reads_in_flight[request->line] == 0) fake.reads_in_flight.erase(request->line);
+  } else if (s_.unique_acct) {
+    free_accts_.push_back(request->acct);
+  }
+  if (request->kind == kWrite) {
+    auto& list = books_[request->link].writes_by_acct[request->acct];
+    list.erase(std::find(list.begin(), list.end(), request));
+  }
+  // A request answered unsent was discarded by the link and never leaves
+  if (request->send_cycle < 0) {
+    auto& unsent = request->kind == kRead ? books_[request->link].unsent_reads[request->line]
+                                          : books_[request->link].unsent_writes[request->line];
+    auto found = std::find(unsent.begin(), unsent.end(), request);
+    if (found != unsent.end()) unsent.erase(found);
+  }
+}
+
+// A timeout answer comes no earlier than the timeout after entry, and never
+// for a request whose answer reached the link before that
+void Bench::check_timeout_answer(Request* request, int status) {
+  if (status != kTimeout) return;
+  if (request->entry_cycle < 0) {
+    fail("request %" PRIu64 " timed out before it reached its link", request->id);
+    return;
+  }
+  int64_t elapsed = int64_t(g_cycle) - request->entry_cycle;
+  worst_early_ = std::min(worst_early_, elapsed - int64_t(cfg_.timeout));
+  worst_overrun_ = std::max(worst_overrun_, elapsed - int64_t(bound_high()));
+  if (elapsed < int64_t(cfg_.timeout)) {
+    fail("request %" PRIu64 " timed out %" PRId64 " cycles after entry, timeout %u", request->id, elapsed,
+         cfg_.timeout);
+  }
+  if (request->home_answer_cycle >= 0 && request->home_answer_cycle < request->entry_cycle + int64_t(cfg_.timeout)) {
+    fail("request %" PRIu64 " timed out although its answer arrived %" PRId64 " cycles after entry",
+         request->id, request->home_answer_cycle - request->entry_cycle);
+  }
+  if (s_.strict_timeout && elapsed > int64_t(bound_high())) {
+    fail("request %" PRIu64 " timeout answer %" PRId64 " cycles after entry, bound %" PRIu64, request->id,
+         elapsed, bound_high());
+  }
+}
+
+void Bench::check_fill(int slice) {
+  Vtb_link& dut = *dut_;
+  int mshr = int(get_bits(dut.fill_mshr, slice * 7, 7));
+  int status = int(get_bits(dut.fill_status, slice * 2, 2));
+  int fill_slice = int(get_bits(dut.fill_slice, slice, 1));
+  Line data = get_line(dut.fill_data, slice);
+  if (fill_slice != slice) fail("slice %d got a fill for slice %d", slice, fill_slice);
+  auto found = slices_[slice].by_mshr.find(mshr);
+  if (found == slices_[slice].by_mshr.end()) {
+    fail("slice %d: fill for MSHR %d with nothing outstanding (status %s)", slice, mshr, kStatusName[status]);
+    return;
+  }
+  Request* request = found->second;
+  if (status == kTimeout) {
+    check_timeout_answer(request, status);
+  } else if (request->home_answer_cycle < 0) {
+    fail("slice %d MSHR %d: %s fill before the home answered", slice, mshr, kStatusName[status]);
+  } else {
+    int expected = expected_status(request->kind, request->home_op);
+    if (status != expected) {
+      fail("slice %d MSHR %d: fill status %s, expected %s", slice, mshr, kStatusName[status],
+           kStatusName[expected]);
+    }
+    bool has_data = request->home_op == kMsgData || request->home_op == kMsgPoison;
+    Line expected_data = has_data ? request->home_data : Line{};
+    if (data != expected_data) {
+      fail("slice %d MSHR %d: fill data\n  %s\nexpected\n  %s", slice, mshr, line_hex(data).c_str(),
+           line_hex(expected_data).c_str());
+    }
+  }
+  finish_request(request, status);
+}
+
+// Write answers name only their counter, so the scoreboard picks the
+// outstanding write of that counter that the answer can belong to
+void Bench::check_ack(int link, int acct, int status) {
+  auto& list = books_[link].writes_by_acct[acct];
+  Request* chosen = nullptr;
+  if (status == kTimeout) {
+    for (Request* request : list) {
+      if (request->entry_cycle < 0) continue;
+      if (int64_t(g_cycle) - request->entry_cycle < int64_t(cfg_.timeout)) continue;
+      if (request->home_answer_cycle >= 0
+          && request->home_answer_cycle < request->entry_cycle + int64_t(cfg_.timeout)) {
+        continue;
+      }
+      if (!chosen || request->entry_cycle < chosen->entry_cycle) chosen = request;
+    }
+    if (!chosen) {
+      fail("link %d: timeout answer for counter %d with no write that can have expired", link, acct);
+      return;
+    }
+    check_timeout_answer(chosen, status);
+  } else {
+    // Answers that surely came in time go first
+    for (int pass = 0; pass < 2 && !chosen; ++pass) {
+      for (Request* request : list) {
+        if (request->home_answer_cycle < 0) continue;
+        if (expected_status(kWrite, request->home_op) != status) continue;
+        bool in_time = request->entry_cycle >= 0
+                       && request->home_answer_cycle < request->entry_cycle + int64_t(cfg_.timeout);
+        if (pass == 0 && !in_time) continue;
+        if (!chosen || request->home_answer_cycle < chosen->home_answer_cycle) chosen = request;
+      }
+    }
+    if (!chosen) {
+      fail("link %d: %s answer for counter %d with no such answer from the home", link, kStatusName[status], acct);
+      return;
+    }
+  }
+  finish_request(chosen, status);
+}
+
+void Bench::check_deadlines() {
+  uint64_t allowance = s_.strict_timeout ? 8 : s_.answer_allowance;
+  for (auto& stored : store_) {
+    Request* request = stored.get();
+    if (request->done || request->abandoned || request->entry_cycle < 0) continue;
+    int64_t deadline = request->entry_cycle + int64_t(bound_high() + allowance);
+    if (request->home_answer_cycle >= 0
+        && request->home_answer_cycle < request->entry_cycle + int64_t(bound_high())) {
+      deadline = std::max<int64_t>(deadline, request->home_answer_cycle + int64_t(allowance));
+    }
+    if (int64_t(g_cycle) > deadline) {
+      fail("request %" PRIu64 " (kind %d, slice %d, line %011" PRIx64 ") unanswered %" PRId64
+           " cycles after entry",
+           request->id, request->kind, request->slice, request->line, int64_t(g_cycle) - request->entry_cycle);
+      request->abandoned = true;
+    }
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Sample outputs and update the model
+// -----------------------------------------------------------------------------
+void Bench::sample_and_update() {
+  Vtb_link& dut = *dut_;
+  if (reset_asserted_) return;
+
+  // Slice pushes
+  for (int slice = 0; slice < kSlices; ++slice) {
+    Request* request = slices_[slice].pending;
+    if (!request || !get_bits(dut.req_ready, slice, 1)) continue;
+    request->push_cycle = int64_t(g_cycle);
+    LinkBook& book = books_[request->link];
+    book.queues[slice].push_back(request);
+    if (request->kind == kRead) {
+      book.unsent_reads[request->line].push_back(request);
+    } else {
+      book.unsent_writes[request->line].push_back(request);
+      if (request->kind == kWrite) {
+        book.writes_by_acct[request->acct].push_back(request);
+        book.pushed_writes++;
+      }
+    }
+    slices_[slice].pending = nullptr;
+    issued_++;
+  }
+
+  // Queue heads: entry times and departures
+  for (int link = 0; link < kLinks; ++link) {
+    for (int slice = 0; slice < kSlices; ++slice) {
+      auto& queue = books_[link].queues[slice];
+      bool valid = get_bits(dut.head_valid, link * kSlices + slice, 1);
+      bool ready = get_bits(dut.head_ready, link * kSlices + slice, 1);
+      if (valid) {
+        if (queue.empty()) {
+          fail("link %d slice %d: queue head with nothing pushed", link, slice);
+          continue;
+        }
+        if (queue.front()->entry_cycle < 0) queue.front()->entry_cycle = int64_t(g_cycle);
+        if (ready) queue.pop_front();
+      } else if (ready) {
+        fail("link %d slice %d: head taken while not valid", link, slice);
+      }
+    }
+  }
+
+  // Wire
+  for (int link = 0; link < kLinks; ++link) {
+    Home& home = homes_[link];
+    if (get_bits(dut.rd_valid, link, 1)) {
+      int op = int(get_bits(dut.rd_op, link * 4, 4));
+      home_receive_read(link, op, int(get_bits(dut.rd_tag, link * 8, 8)),
+                        get_bits(dut.rd_line, link * kLineAddrBits, kLineAddrBits),
+                        int(get_bits(dut.rd_ctx, link * 4, 4)), uint32_t(get_bits(dut.rd_data_low, link * 32, 32)));
+      if (op == kMsgRd) {
+        if (home.first_read < 0) home.first_read = int64_t(g_cycle);
+        home.last_read = int64_t(g_cycle);
+        home.read_cycles++;
+      }
+    }
+    if (get_bits(dut.wr_valid, link, 1)) {
+      home_receive_write(link);
+      if (home.first_write < 0) home.first_write = int64_t(g_cycle);
+      home.last_write = int64_t(g_cycle);
+      home.write_cycles++;
+      // Each write answers the oldest acknowledgement still waiting for one
+      if (!home.waiting_acks.empty() && home.waiting_acks.front() < int64_t(g_cycle)) {
+        int latency = int(int64_t(g_cycle) - home.waiting_acks.front());
+        home.waiting_acks.pop_front();
+        ack_latency_histogram_[latency]++;
+      }
+    }
+    if (get_bits(dut.hcmp_valid, link, 1)) fail("link %d: host completion without an inbound unit", link);
+    if (get_bits(dut.hreq_credit, link, 1)) fail("link %d: host-request credit without an inbound unit", link);
+    if (get_bits(dut.cmp_credit, link, 1)) {
+      if (home.state != kRun) fail("link %d: completion credit before LRST_ACK", link);
+      home.cmp_credits++;
+      if (home.cmp_credits > kCmpGrant) fail("link %d: more completion credits than granted", link);
+    }
+    if (get_bits(dut.err_valid, link, 1)) {
+      int type = int(get_bits(dut.err_type, link * 4, 4));
+      books_[link].err_events[type & 7]++;
+    }
+  }
+
+  for (int link = 0; link < kLinks; ++link) {
+    Home& home = homes_[link];
+    while (!home.waiting_acks.empty() && home.waiting_acks.front() + 3 < int64_t(g_cycle)) {
+      fail("link %d: no write within 3 cycles of the acknowledgement at cycle %" PRId64, link,
+           home.waiting_acks.front());
+      ack_latency_histogram_[99]++;
+      home.waiting_acks.pop_front();
+    }
+  }
+
+  // Answers
+  for (int slice = 0; slice < kSlices; ++slice) {
+    if (get_bits(dut.fill_valid, slice, 1) && get_bits(dut.fill_ready, slice, 1)) check_fill(slice);
+  }
+  for (int link = 0; link < kLinks; ++link) {
+    if (get_bits(dut.ack_valid, link, 1)) {
+      check_ack(link, int(get_bits(dut.ack_acct, link * 6, 6)), int(get_bits(dut.ack_status, link * 2, 2)));
+    }
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Reset
+// -----------------------------------------------------------------------------
+void Bench::apply_reset(bool asserted) {
+  reset_asserted_ = asserted;
+  if (!asserted) {
+    init_done_at_ = int64_t(g_cycle + s_.init_delay);
+    // Every slice offers a request in the first cycle after the reset
+    offer_now_ = true;
+    return;
+  }
+  init_done_at_ = -1;
+  // Everything in flight is dropped, and the slices start again
+  for (auto& stored : store_) {
+    if (!stored->done) stored->abandoned = true, stored->done = true;
+  }
+  for (int slice = 0; slice < kSlices; ++slice) {
+    Slice& fake = slices_[slice];
+    fake.pending = nullptr;
+    fake.by_mshr.clear();
+    fake.reads_in_flight.clear();
+    fake.free_mshrs.clear();
+    for (int mshr = 0; mshr < 128; ++mshr) fake.free_mshrs.push_back(mshr);
+  }
+  free_accts_.clear();
+  for (int acct = 0; acct < 64; ++acct) free_accts_.push_back(acct);
+  for (int link = 0; link < kLinks; ++link) {
+    LinkBook& book = books_[link];
+    book.unsent_reads.clear();
+    book.unsent_writes.clear();
+    for (auto& queue : book.queues) queue.clear();
+    for (auto& list : book.writes_by_acct) list.clear();
+    Home& home = homes_[link];
+    home.state = kWaitLrst;
+    home.cmp_credits = 0;
+    home.bridge_rd_credits = 0;
+    home.bridge_wr_credits = 0;
+    home.tags.clear();
+    home.drops_expected = 0;
+    int stale = 0;
+    for (Answer& answer : home.answers) {
+      answer.stale = true;
+      stale++;
+    }
+    // The home also repeats a few old answers after the reset
+    for (int extra = 0; extra < s_.stale_per_reset; ++extra) {
+      Answer answer;
+      answer.order = answer_order_++;
+      answer.op = kMsgAck;
+      answer.tag = 0x80 | int(random_.below(128));
+      answer.due = int64_t(g_cycle) + int64_t(s_.init_delay) + 20 + extra;
+      answer.stale = true;
+      home.answers.push_back(answer);
+      stale++;
+    }
+    home.stale_left = std::min(stale, s_.stale_per_reset);
+  }
+}
+
+bool Bench::quiet() const {
+  for (auto& stored : store_) {
+    if (!stored->done && !stored->abandoned) return false;
+  }
+  for (int slice = 0; slice < kSlices; ++slice) {
+    if (slices_[slice].pending) return false;
+  }
+  return true;
+}
+
+void Bench::tick() {
+  Vtb_link& dut = *dut_;
+  // Simulation time counts cycles, so assertion messages name the cycle
+  dut.clk = 0;
+  drive();
+  dut.eval();
+  sample_and_update();
+#ifdef TRACE_ON
+  trace_->dump(context_->time() * 2);
+#endif
+  context_->timeInc(1);
+  dut.clk = 1;
+  dut.eval();
+#ifdef TRACE_ON
+  trace_->dump(context_->time() * 2 - 1);
+  trace_->flush();
+#endif
+  g_cycle++;
+}
+
+void Bench::report() {
+  for (int link = 0; link < kLinks; ++link) {
+    const LinkBook& book = books_[link];
+    std::printf("link %d: answers ok %" PRIu64 " timeout %" PRIu64 " poison %" PRIu64 " link_err %" PRIu64
+                "; reports answer %" PRIu64 " poison %" PRIu64 " timeout %" PRIu64 " free-tag %" PRIu64
+                " before-ack %" PRIu64 "; drop count %u\n",
+                link, book.status_answers[kOk], book.status_answers[kTimeout], book.status_answers[kPoison],
+                book.status_answers[kLinkErr], book.err_events[kErrAnswer], book.err_events[kErrPoison],
+                book.err_events[kErrTimeout], book.err_events[kErrFreeTag], book.err_events[kErrBeforeAck],
+                unsigned(get_bits(dut_->drop_count, link * 16, 16)));
+  }
+  if (timeouts_seen_) {
+    std::printf("timeout answers: %" PRIu64 ", earliest %" PRId64 " cycles past the timeout, latest %" PRId64
+                " cycles %s the bound of 1.25 T + 16 (T = %u)\n",
+                timeouts_seen_, worst_early_, std::abs(worst_overrun_), worst_overrun_ > 0 ? "past" : "inside",
+                cfg_.timeout);
+  }
+  if (s_.measure_throughput) {
+    // The write target applies to a stream of writes only
+    bool write_stream = s_.read_pct == 0 && s_.atomic_pct == 0;
+    for (int link = 0; link < kLinks; ++link) {
+      const Home& home = homes_[link];
+      if (home.first_write >= 0) {
+        double busy = double(home.write_cycles) / double(home.last_write - home.first_write + 1);
+        std::printf("link %d: write channel busy %.1f%% over %" PRId64 " cycles (%" PRIu64 " writes)\n", link,
+                    100.0 * busy, home.last_write - home.first_write + 1, home.write_cycles);
+        if (write_stream && busy < 0.85) fail("link %d: write channel busy %.1f%%, below 85%%", link, 100.0 * busy);
+      }
+      if (home.first_read >= 0) {
+        double busy = double(home.read_cycles) / double(home.last_read - home.first_read + 1);
+        std::printf("link %d: read channel busy %.1f%% over %" PRId64 " cycles (%" PRIu64 " reads)\n", link,
+                    100.0 * busy, home.last_read - home.first_read + 1, home.read_cycles);
+      }
+    }
+    uint64_t events = 0;
+    for (auto& entry : ack_latency_histogram_) events += entry.second;
+    std::printf("acknowledgement to next write with every tracker busy:");
+    for (auto& entry : ack_latency_histogram_) std::printf(" %d cycles x%" PRIu64, entry.first, entry.second);
+    std::printf(" (%" PRIu64 " events)\n", events);
+    if (write_stream && events == 0) fail("no acknowledgement found every write tracker busy");
+  }
+}
+
+int Bench::run() {
+  // Power-on reset
+  reset_asserted_ = true;
+  for (int cycle = 0; cycle < 5; ++cycle) tick();
+  apply_reset(false);
+
+  std::vector<uint64_t> reset_at;
+  for (int index = 0; index < s_.resets; ++index) {
+    reset_at.push_back(3000 + uint64_t(index + 1) * (s_.max_cycles / 4) / (s_.resets + 1) + random_.below(500));
+  }
+  size_t next_reset = 0;
+  uint64_t quiet_since = 0;
+
+  while (g_cycle < s_.max_cycles) {
+    if (next_reset < reset_at.size() && g_cycle == reset_at[next_reset]) {
+      apply_reset(true);
+      int length = 1 + int(random_.below(6));
+      for (int cycle = 0; cycle < length; ++cycle) tick();
+      apply_reset(false);
+      resets_done_++;
+      next_reset++;
+    }
+    tick();
+    if ((g_cycle & 63) == 0) check_deadlines();
+
+    if (issued_ >= s_.requests && next_reset >= reset_at.size()) {
+      if (drain_phase_ == 0) drain_phase_ = 1;
+      if (quiet()) {
+        if (drain_phase_ == 1) {
+          drain_phase_ = 2;
+          quiet_since = g_cycle;
+          // Completions for free tags: counted and reported, never answered
+          for (int link = 0; link < kLinks; ++link) {
+            for (int index = 0; index < s_.bogus_answers; ++index) {
+              int tag = 0;
+              do {
+                tag = int(random_.below(256));
+              } while (homes_[link].tags.count(tag));
+              Answer answer;
+              answer.order = answer_order_++;
+              answer.op = random_.percent(50) ? kMsgAck : kMsgData;
+              answer.tag = tag;
+              answer.due = int64_t(g_cycle) + 2 * index;
+              homes_[link].answers.push_back(answer);
+            }
+          }
+        } else if (g_cycle > quiet_since + 200) {
+          bool pending = false;
+          for (const Home& home : homes_) {
+            for (const Answer& answer : home.answers) pending |= answer.request == nullptr;
+          }
+          if (!pending) break;
+        }
+      }
+    }
+  }
+
+  if (g_cycle >= s_.max_cycles) {
+    uint64_t open = 0;
+    for (auto& stored : store_) open += !stored->done && !stored->abandoned;
+    fail("watchdog: %" PRIu64 " cycles, %" PRIu64 " requests issued, %" PRIu64 " unanswered", g_cycle, issued_, open);
+  }
+
+  // Final books
+  if (bogus_sent_ != uint64_t(kLinks * s_.bogus_answers)) {
+    fail("%" PRIu64 " completions for free tags sent, %d expected", bogus_sent_, kLinks * s_.bogus_answers);
+  }
+  uint64_t answered = 0;
+  for (auto& stored : store_) answered += stored->done && !stored->abandoned;
+  for (int link = 0; link < kLinks; ++link) {
+    const LinkBook& book = books_[link];
+    uint64_t drops = get_bits(dut_->drop_count, link * 16, 16);
+    if (drops != homes_[link].drops_expected) {
+      fail("link %d: drop count %" PRIu64 ", expected %" PRIu64 " completions before LRST_ACK", link, drops,
+           homes_[link].drops_expected);
+    }
+    if (book.err_events[kErrAnswer] != book.status_answers[kLinkErr] && resets_done_ == 0) {
+      fail("link %d: %" PRIu64 " link-error reports for %" PRIu64 " link-error answers", link,
+           book.err_events[kErrAnswer], book.status_answers[kLinkErr]);
+    }
+    if (book.err_events[kErrPoison] != book.status_answers[kPoison] && resets_done_ == 0) {
+      fail("link %d: %" PRIu64 " poison reports for %" PRIu64 " poison answers", link, book.err_events[kErrPoison],
+           book.status_answers[kPoison]);
+    }
+    if (book.err_events[kErrTimeout] != book.status_answers[kTimeout] && resets_done_ == 0) {
+      fail("link %d: %" PRIu64 " timeout reports for %" PRIu64 " timeout answers", link,
+           book.err_events[kErrTimeout], book.status_answers[kTimeout]);
+    }
+    if (book.err_events[kErrFreeTag] != uint64_t(s_.bogus_answers)) {
+      fail("link %d: %" PRIu64 " free-tag reports for %d completions to free tags", link,
+           book.err_events[kErrFreeTag], s_.bogus_answers);
+    }
+    if (book.err_events[kErrBeforeAck] != homes_[link].drops_total) {
+      fail("link %d: %" PRIu64 " before-ack reports for %" PRIu64 " drops", link, book.err_events[kErrBeforeAck],
+           homes_[link].drops_total);
+    }
+  }
+  report();
+  std::printf("%s: %" PRIu64 " cycles, %" PRIu64 " requests, %" PRIu64 " answered, %" PRIu64 " resets, %" PRIu64
+              " late answers dropped, %d errors\n",
+              s_.name.c_str(), g_cycle, issued_, answered, resets_done_, late_drops_expected_, g_errors);
+  return g_errors ? 1 : 0;
+}
+
+// -----------------------------------------------------------------------------
+// Scenarios
+// -----------------------------------------------------------------------------
+bool make_scenario(const std::string& name, Scenario& s) {
+  s.name = name;
+  if (name == "random") {
+    // Few outbound credits, so that the link waits for credits often
+    s.rd_grant = 4;
+    s.wr_grant = 4;
+    return true;
+  }
+  if (name == "timeout") {
+    // Lost and late answers, a home that stalls past the timeout, and a
+    // scoreboard that knows every write by its counter
+    s.unique_acct = true;
+    s.timeout = 600;
+    s.requests = 5000;
+    s.lost_permille = 40;
+    s.late_permille = 40;
+    s.stall_start = 20000;
+    s.stall_length = 500;
+    s.strict_timeout = true;
+    s.fill_ready_pct = 100;
+    s.hot_pct = 30;
+    return true;
+  }
+  if (name == "mass_expiry") {
+    // The home goes silent for three timeouts with every tracker busy, so
+    // hundreds of requests expire together
+    s.timeout = 600;
+    s.latency = 400;
+    s.requests = 4000;
+    s.request_pct = 100;
+    s.read_pct = 50;
+    s.atomic_pct = 0;
+    s.stall_start = 6000;
+    s.stall_length = 2400;
+    s.rd_grant = 128;
+    s.wr_grant = 128;
+    s.credit_jitter = 0;
+    s.credit_stall_pct = 0;
+    s.fill_ready_pct = 100;
+    s.answer_allowance = 1200;
+    s.hot_pct = 10;
+    return true;
+  }
+  if (name == "reset") {
+    s.resets = 4;
+    s.requests = 8000;
+    s.stale_per_reset = 6;
+    s.max_cycles = 400000;
+    return true;
+  }
+  if (name == "no_reset_ack") {
+    // The socket answers the link reset late, so waiting requests expire
+    // unsent
+    s.unique_acct = true;
+    s.timeout = 400;
+    s.ack_delay = 1500;
+    s.requests = 3000;
+    s.strict_timeout = true;
+    s.fill_ready_pct = 100;
+    s.lost_permille = 0;
+    s.late_permille = 0;
+    return true;
+  }
+  if (name == "same_line") {
+    // A handful of lines, slow answers and few credits, so that requests
+    // wait aside behind writes to their line
+    s.hot_pct = 90;
+    s.hot_lines = 3;
+    s.requests = 3000;
+    s.max_cycles = 600000;
+    s.jitter = 300;
+    s.rd_grant = 8;
+    s.wr_grant = 8;
+    s.lost_permille = 0;
+    s.late_permille = 4;
+    s.timeout = 3000;
+    return true;
+  }
+  if (name == "write_stream") {
+    // Writes to fresh lines split over the sockets, fixed 144-cycle answers
+    s.stream = true;
+    s.requests = 40000;
+    s.read_pct = 0;
+    s.atomic_pct = 0;
+    s.jitter = 0;
+    s.reorder = false;
+    s.err_permille = s.poison_permille = s.wrong_permille = s.lost_permille = s.late_permille = 0;
+    s.rd_grant = 64;
+    s.wr_grant = 64;
+    s.credit_delay = 1;
+    s.credit_jitter = 0;
+    s.credit_stall_pct = 0;
+    s.cmp_idle_pct = 0;
+    s.fill_ready_pct = 100;
+    s.timeout = 4096;
+    s.measure_throughput = true;
+    s.max_cycles = 200000;
+    return true;
+  }
+  if (name == "reread") {
+    // Writes to fresh lines keep every write tracker busy, and some are
+    // followed at once by a read of the same line, which must not pass them
+    s.stream = true;
+    s.requests = 20000;
+    s.read_pct = 0;
+    s.atomic_pct = 0;
+    s.reread_pct = 20;
+    s.jitter = 100;
+    s.err_permille = s.poison_permille = s.wrong_permille = s.lost_permille = s.late_permille = 0;
+    s.rd_grant = 64;
+    s.wr_grant = 64;
+    s.credit_delay = 1;
+    s.credit_jitter = 0;
+    s.credit_stall_pct = 0;
+    s.cmp_idle_pct = 0;
+    s.fill_ready_pct = 100;
+    s.timeout = 4096;
+    s.max_cycles = 200000;
+    return true;
+  }
+  if (name == "late_rewrite") {
+    // One line per slice, writes only, many answers past the timeout: each
+    // rewrite must wait for the late answer of the write before it
+    s.hot_pct = 100;
+    s.hot_lines = 1;
+    s.read_pct = 10;
+    s.atomic_pct = 0;
+    s.requests = 1500;
+    s.timeout = 600;
+    s.late_permille = 300;
+    s.lost_permille = 0;
+    s.unique_acct = true;
+    s.strict_timeout = true;
+    s.fill_ready_pct = 100;
+    s.max_cycles = 600000;
+    return true;
+  }
+  if (name == "read_stream") {
+    s.stream = true;
+    s.requests = 40000;
+    s.read_pct = 100;
+    s.atomic_pct = 0;
+    s.jitter = 0;
+    s.reorder = false;
+    s.err_permille = s.poison_permille = s.wrong_permille = s.lost_permille = s.late_permille = 0;
+    s.rd_grant = 64;
+    s.wr_grant = 64;
+    s.credit_delay = 1;
+    s.credit_jitter = 0;
+    s.credit_stall_pct = 0;
+    s.cmp_idle_pct = 0;
+    s.fill_ready_pct = 100;
+    s.timeout = 4096;
+    s.measure_throughput = true;
+    s.max_cycles = 200000;
+    return true;
+  }
+  return false;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->assertOn(true);
+  std::string test = "random";
+  uint64_t seed = 1;
+  for (int index = 1; index < argc; ++index) {
+    std::string argument = argv[index];
+    if (argument.rfind("+test=", 0) == 0) test = argument.substr(6);
+    if (argument.rfind("+seed=", 0) == 0) seed = std::strtoull(argument.c_str() + 6, nullptr, 0);
+  }
+  Scenario scenario;
+  if (!make_scenario(test, scenario)) {
+    std::fprintf(stderr, "unknown test %s\n", test.c_str());
+    return 2;
+  }
+  std::printf("test %s, seed %" PRIu64 ", %d slices, %d links\n", test.c_str(), seed, kSlices, kLinks);
+  Bench bench(scenario, seed, context.get());
+  int status = bench.run();
+#if VM_COVERAGE
+  context->coveragep()->write(context->coverageFilename());
+#endif
+  std::printf("%s\n", status ? "FAIL" : "PASS");
+  return status;
+}

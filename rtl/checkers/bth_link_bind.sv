@@ -1,0 +1,147 @@
+// Checker binds for the link request layer and the slice-to-link crossbars
+bind bth_link bth_link_chk #(
+    .LINK_ID  (LINK_ID),
+    .CMP_DEPTH(CMP_DEPTH)
+) u_bth_link_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .link_state_q        (link_state_q),
+    .init_done           (init_done),
+    .read_credit_q       (read_credit_q),
+    .write_credit_q      (write_credit_q),
+    .hcmp_credit_q       (hcmp_credit_q),
+    .issue_read_sent     (issue_read_sent),
+    .issue_write_sent    (issue_write_sent),
+    .hcmp_sent           (hcmp_sent),
+    .link_bth_rd_credit  (link_bth_rd_credit),
+    .link_bth_wr_credit  (link_bth_wr_credit),
+    .link_bth_hcmp_credit(link_bth_hcmp_credit),
+    .cmp_reset_ack_valid (cmp_reset_ack_valid),
+    .bth_link_rd_valid   (bth_link_rd_valid),
+    .bth_link_rd_msg     (bth_link_rd_msg),
+    .bth_link_wr_valid   (bth_link_wr_valid),
+    .bth_link_wr_msg     (bth_link_wr_msg),
+    .link_bth_cmp_valid  (link_bth_cmp_valid),
+    .link_bth_cmp_msg    (link_bth_cmp_msg),
+    .bth_link_cmp_credit (bth_link_cmp_credit)
+);
+
+bind bth_link_issue bth_link_issue_chk #(
+    .NUM_SLICES(NUM_SLICES)
+) u_bth_link_issue_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .xbar_link_lreq_valid     (xbar_link_lreq_valid),
+    .xbar_link_lreq           (xbar_link_lreq),
+    .link_xbar_lreq_ready     (link_xbar_lreq_ready),
+    .issue_track_read_alloc   (issue_track_read_alloc),
+    .issue_track_read_entry   (issue_track_read_entry),
+    .issue_track_write_alloc  (issue_track_write_alloc),
+    .issue_track_write_entry  (issue_track_write_entry),
+    .issue_track_write_hash   (issue_track_write_hash),
+    .track_issue_write_index  (track_issue_write_index),
+    .track_issue_write_release(track_issue_write_release),
+    .track_issue_head_match   (track_issue_head_match),
+    .head_sent                (head_sent),
+    .aside_sent               (aside_sent),
+    .head_moved               (head_moved),
+    .head_discarded           (head_discarded),
+    .aside_discarded          (aside_discarded),
+    .issue_cmp_discard_valid  (issue_cmp_discard_valid),
+    .cmp_issue_discard_ready  (cmp_issue_discard_ready)
+);
+
+bind bth_link_track bth_link_track_chk u_bth_link_track_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .read_free_q            (read_free_q),
+    .write_free_q           (write_free_q),
+    .issue_track_read_alloc (issue_track_read_alloc),
+    .track_issue_read_index (track_issue_read_index),
+    .issue_track_write_alloc(issue_track_write_alloc),
+    .track_issue_write_index(track_issue_write_index),
+    .read_release           (read_release),
+    .write_release          (write_release),
+    .cmp_track_lookup_valid (cmp_track_lookup_valid),
+    .cmp_track_lookup_tag   (cmp_track_lookup_tag),
+    .engine_go              (engine_go),
+    .engine_write           (engine_write),
+    .engine_index           (engine_index),
+    .read_expired           (read_expired),
+    .write_expired          (write_expired),
+    .tick                   (tick)
+);
+
+bind bth_link_cmp bth_link_cmp_chk #(
+    .CMP_DEPTH(CMP_DEPTH)
+) u_bth_link_cmp_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .arrival_needs_entry      (arrival_needs_entry),
+    .entry_free_found         (entry_free_found),
+    .entry_free_q             (entry_free_q),
+    .answer_frees_entry       (answer_frees_entry),
+    .answer_entry_q           (answer_entry_q),
+    .answer_valid_q           (answer_valid_q),
+    .answer_action_q          (answer_action_q),
+    .answer_is_fill           (answer_is_fill),
+    .answer_is_ack            (answer_is_ack),
+    .err_next_valid           (err_next_valid),
+    .fill_push                (fill_push),
+    .fill_push_ready          (fill_push_ready),
+    .side_push                (side_push),
+    .side_push_ready          (side_push_ready),
+    .track_cmp_timeout_valid  (track_cmp_timeout_valid),
+    .timeout_is_ack           (timeout_is_ack),
+    .discard_fire             (discard_fire),
+    .discard_is_ack           (discard_is_ack),
+    .link_ctrl_drop_count     (link_ctrl_drop_count),
+    .link_xbar_fill_valid     (link_xbar_fill_valid),
+    .xbar_link_fill_ready     (xbar_link_fill_ready),
+    .link_xbar_fill           (link_xbar_fill),
+    .track_cmp_timeout_starved(track_cmp_timeout_starved)
+);
+
+bind bth_xbar_lreq_queue bth_xbar_lreq_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_bth_xbar_lreq_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_valid(push_valid),
+    .push_ready(push_ready),
+    .push_data (push_data),
+    .pop_valid (pop_valid),
+    .pop_ready (pop_ready),
+    .pop_data  (pop_data),
+    .count_q   (count_q)
+);
+
+bind bth_link_hreq_queue bth_xbar_lreq_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_bth_link_hreq_queue_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_valid(push_valid),
+    .push_ready(push_ready),
+    .push_data (push_data),
+    .pop_valid (pop_valid),
+    .pop_ready (pop_ready),
+    .pop_data  (pop_data),
+    .count_q   (count_q)
+);
+
+bind bth_xbar_fill bth_xbar_fill_chk #(
+    .NUM_SLICES(NUM_SLICES),
+    .NUM_LINKS (NUM_LINKS)
+) u_bth_xbar_fill_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .link_xbar_fill_valid (link_xbar_fill_valid),
+    .link_xbar_fill       (link_xbar_fill),
+    .xbar_link_fill_ready (xbar_link_fill_ready),
+    .xbar_slice_fill_valid(xbar_slice_fill_valid),
+    .xbar_slice_fill      (xbar_slice_fill),
+    .slice_xbar_fill_ready(slice_xbar_fill_ready)
+);

@@ -1,0 +1,119 @@
+// Completion-side rules of one link: every completion ends in exactly one
+// answer or one counted drop, buffers never overflow, and fills hold
+module bth_link_cmp_chk
+  import bth_pkg::*;
+  import bth_link_pkg::*;
+#(
+    parameter  int CMP_DEPTH = 16,
+    localparam int ENTRY_W   = $clog2(CMP_DEPTH)
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               arrival_needs_entry,
+    input logic                               entry_free_found,
+    input logic            [   CMP_DEPTH-1:0] entry_free_q,
+    input logic                               answer_frees_entry,
+    input logic            [     ENTRY_W-1:0] answer_entry_q,
+    input logic                               answer_valid_q,
+    input logic            [             2:0] answer_action_q,
+    input logic                               answer_is_fill,
+    input logic                               answer_is_ack,
+    input logic                               err_next_valid,
+    input logic                               fill_push,
+    input logic                               fill_push_ready,
+    input logic                               side_push,
+    input logic                               side_push_ready,
+    input logic                               track_cmp_timeout_valid,
+    input logic                               timeout_is_ack,
+    input logic                               discard_fire,
+    input logic                               discard_is_ack,
+    input logic            [DROP_COUNT_W-1:0] link_ctrl_drop_count,
+    input logic                               link_xbar_fill_valid,
+    input logic                               xbar_link_fill_ready,
+    input link_slice_rsp_t                    link_xbar_fill,
+    input logic                               track_cmp_timeout_starved
+);
+
+  // Encoding of the answer action, as in the completion side
+  localparam logic [2:0] ACTION_ANSWER = 3'd0;
+  localparam logic [2:0] ACTION_LATE = 3'd1;
+  localparam logic [2:0] ACTION_BEFORE_ACK = 3'd3;
+
+  logic checks_off;
+
+  assign checks_off = !rst_n;
+
+  // Buffers
+  a_entry_available :
+  assert property (@(posedge clk) disable iff (checks_off) arrival_needs_entry |-> entry_free_found)
+  else $error("data completion with no free buffer row");
+
+  a_entry_freed_once :
+  assert property (@(posedge clk) disable iff (checks_off)
+      answer_frees_entry |-> !entry_free_q[answer_entry_q])
+  else $error("buffer row %0d freed twice", answer_entry_q);
+
+  a_fill_queue_room :
+  assert property (@(posedge clk) disable iff (checks_off) fill_push |-> fill_push_ready)
+  else $error("fill queue overflow");
+
+  a_side_queue_room :
+  assert property (@(posedge clk) disable iff (checks_off) side_push |-> side_push_ready)
+  else $error("timeout answer queue overflow");
+
+  // Each completion is answered or dropped, and every drop but a late answer
+  // is reported
+  a_answer_or_report :
+  assert property (@(posedge clk) disable iff (checks_off)
+      answer_valid_q |-> (answer_action_q == ACTION_ANSWER ? answer_is_fill || answer_is_ack
+      : answer_action_q == ACTION_LATE || err_next_valid))
+  else $error("completion neither answered nor reported");
+
+  a_drop_counted :
+  assert property (@(posedge clk) disable iff (checks_off)
+      answer_valid_q && answer_action_q == ACTION_BEFORE_ACK && link_ctrl_drop_count != '1
+      |=> link_ctrl_drop_count == $past(
+      link_ctrl_drop_count
+  ) + DROP_COUNT_W'(1))
+  else $error("completion dropped before the reset acknowledgement not counted");
+
+  // One answer per cycle on each output
+  a_one_write_answer :
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
+      {answer_is_ack, track_cmp_timeout_valid && timeout_is_ack, discard_fire && discard_is_ack}
+  ))
+  else $error("two write answers in one cycle");
+
+  a_one_report :
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
+      {answer_valid_q, track_cmp_timeout_valid, discard_fire}
+  ))
+  else $error("two answer sources in one cycle");
+
+  // Cases the tests must reach
+  c_late_answer_dropped :
+  cover property (@(posedge clk) disable iff (checks_off)
+      answer_valid_q && answer_action_q == ACTION_LATE);
+
+  c_credits_held_for_timeouts :
+  cover property (@(posedge clk) disable iff (checks_off) track_cmp_timeout_starved);
+
+  c_fill_and_ack_timeouts_close :
+  cover property (@(posedge clk) disable iff (checks_off)
+      track_cmp_timeout_valid && !timeout_is_ack ##1 track_cmp_timeout_valid && timeout_is_ack);
+
+  c_fill_stalled :
+  cover property (@(posedge clk) disable iff (checks_off)
+      link_xbar_fill_valid && !xbar_link_fill_ready);
+
+  bth_handshake_chk #(
+      .WIDTH($bits(link_slice_rsp_t))
+  ) u_fill_handshake_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (link_xbar_fill_valid),
+      .ready  (xbar_link_fill_ready),
+      .payload(link_xbar_fill)
+  );
+
+endmodule

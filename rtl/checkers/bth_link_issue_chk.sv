@@ -1,0 +1,158 @@
+// Same-line rule and request-side rules of one link. The checker keeps its
+// own copy of the line address of every live write tracker.
+module bth_link_issue_chk
+  import bth_pkg::*;
+  import bth_link_pkg::*;
+#(
+    parameter int NUM_SLICES = BUILD_SLICES
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             xbar_link_lreq_valid     [NUM_SLICES],
+    input slice_link_req_t                  xbar_link_lreq           [NUM_SLICES],
+    input logic                             link_xbar_lreq_ready     [NUM_SLICES],
+    input logic                             issue_track_read_alloc,
+    // Only the line address of a table row is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input read_entry_t                      issue_track_read_entry,
+    input logic                             issue_track_write_alloc,
+    input write_entry_t                     issue_track_write_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input line_hash_t                       issue_track_write_hash,
+    input logic            [ TRACKER_W-1:0] track_issue_write_index,
+    input logic            [  TRACKERS-1:0] track_issue_write_release,
+    input logic            [  TRACKERS-1:0] track_issue_head_match   [NUM_SLICES],
+    input logic            [NUM_SLICES-1:0] head_sent,
+    input logic            [NUM_SLICES-1:0] aside_sent,
+    input logic            [NUM_SLICES-1:0] head_moved,
+    input logic            [NUM_SLICES-1:0] head_discarded,
+    input logic            [NUM_SLICES-1:0] aside_discarded,
+    input logic                             issue_cmp_discard_valid,
+    input logic                             cmp_issue_discard_ready
+);
+
+  logic checks_off;
+
+  assign checks_off = !rst_n;
+
+  // Shadow of the live write trackers
+  logic       [TRACKERS-1:0] shadow_live_q;
+  line_addr_t                shadow_line_q [TRACKERS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_live_q <= '0;
+    end else begin
+      shadow_live_q <= (shadow_live_q & ~track_issue_write_release)
+          | (issue_track_write_alloc ? TRACKERS'(1) << track_issue_write_index : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_track_write_alloc) begin
+      shadow_line_q[track_issue_write_index] <= issue_track_write_entry.line_addr;
+    end
+  end
+
+  function automatic logic line_outstanding(line_addr_t line_addr);
+    for (int tracker = 0; tracker < TRACKERS; tracker++) begin
+      if (shadow_live_q[tracker] && shadow_line_q[tracker] == line_addr) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Nothing leaves for a line with a write or far atomic outstanding
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (checks_off)
+      issue_track_read_alloc |-> !line_outstanding(
+      issue_track_read_entry.line_addr
+  ))
+  else $error("read sent to line %h with a write outstanding", issue_track_read_entry.line_addr);
+
+  a_write_after_write :
+  assert property (@(posedge clk) disable iff (checks_off)
+      issue_track_write_alloc |-> !line_outstanding(
+      issue_track_write_entry.line_addr
+  ))
+  else $error("write sent to line %h with a write outstanding", issue_track_write_entry.line_addr);
+
+  a_write_hash :
+  assert property (@(posedge clk) disable iff (checks_off)
+      issue_track_write_alloc |-> issue_track_write_hash
+      == line_hash(
+      issue_track_write_entry.line_addr
+  ))
+  else $error("write tracker takes a wrong line hash");
+
+  a_one_discard_per_cycle :
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
+      {head_discarded, aside_discarded}
+  ))
+  else $error("more than one unsent request discarded in a cycle");
+
+  a_discard_handshake :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ({head_discarded, aside_discarded} != '0) == (issue_cmp_discard_valid && cmp_issue_discard_ready))
+  else $error("discard without its answer slot");
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+    // A head leaves by one way only, and only when it is there
+    a_head_one_exit :
+    assert property (@(posedge clk) disable iff (checks_off) $onehot0(
+        {head_sent[slice], head_moved[slice], head_discarded[slice]}
+    ))
+    else $error("slice %0d head leaves two ways", slice);
+
+    a_ready_with_valid :
+    assert property (@(posedge clk) disable iff (checks_off)
+        link_xbar_lreq_ready[slice] |-> xbar_link_lreq_valid[slice])
+    else $error("slice %0d head taken while not valid", slice);
+
+    a_aside_one_exit :
+    assert property (@(posedge clk) disable iff (checks_off)
+        !(aside_sent[slice] && aside_discarded[slice]))
+    else $error("slice %0d aside request both sent and discarded", slice);
+
+    // A head sent straight from the queue matches no live write tracker
+    a_head_hash_clear :
+    assert property (@(posedge clk) disable iff (checks_off)
+        head_sent[slice] |-> track_issue_head_match[slice] == '0)
+    else $error("slice %0d head sent past a live write of equal hash", slice);
+
+    a_head_slice_field :
+    assert property (@(posedge clk) disable iff (checks_off)
+        xbar_link_lreq_valid[slice] && xbar_link_lreq[slice].kind != LREQ_WRITE
+        |-> xbar_link_lreq[slice].slice == SLICE_ID_W'(slice))
+    else $error("slice %0d queue head names another slice", slice);
+
+    // Cases the tests must reach
+    c_head_moved :
+    cover property (@(posedge clk) disable iff (checks_off) head_moved[slice]);
+
+    c_head_moved_as_aside_leaves :
+    cover property (@(posedge clk) disable iff (checks_off)
+        head_moved[slice] && (aside_sent[slice] || aside_discarded[slice]));
+
+    c_aside_and_head_sent :
+    cover property (@(posedge clk) disable iff (checks_off) aside_sent[slice] && head_sent[slice]);
+
+    c_head_discarded :
+    cover property (@(posedge clk) disable iff (checks_off) head_discarded[slice]);
+
+    c_aside_discarded :
+    cover property (@(posedge clk) disable iff (checks_off) aside_discarded[slice]);
+
+    bth_handshake_chk #(
+        .WIDTH($bits(slice_link_req_t))
+    ) u_head_handshake_chk (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (xbar_link_lreq_valid[slice]),
+        .ready  (link_xbar_lreq_ready[slice]),
+        .payload(xbar_link_lreq[slice])
+    );
+  end
+
+endmodule

@@ -1,0 +1,80 @@
+// Slice-to-link queue rules: in-order, bounded, and a head that holds
+module bth_xbar_lreq_chk #(
+    parameter int WIDTH = 64,
+    parameter int DEPTH = 32,
+    localparam int COUNT_WIDTH = $clog2(DEPTH + 1)
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   push_valid,
+    input logic                   push_ready,
+    input logic [      WIDTH-1:0] push_data,
+    input logic                   pop_valid,
+    input logic                   pop_ready,
+    input logic [      WIDTH-1:0] pop_data,
+    input logic [COUNT_WIDTH-1:0] count_q
+);
+
+  logic checks_off;
+
+  assign checks_off = !rst_n;
+
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (checks_off) count_q <= COUNT_WIDTH'(DEPTH))
+  else $error("queue count above depth");
+
+  a_pop_with_entry :
+  assert property (@(posedge clk) disable iff (checks_off) pop_valid |-> count_q != '0)
+  else $error("queue head without an entry");
+
+  a_head_follows :
+  assert property (@(posedge clk) disable iff (checks_off)
+      count_q != '0 && !(pop_valid && pop_ready) |-> ##[0:2] pop_valid)
+  else $error("stored entry not presented");
+
+  a_no_x_head :
+  assert property (@(posedge clk) disable iff (checks_off) pop_valid |-> !$isunknown(pop_data))
+  else $error("queue head unknown");
+
+  // Entries leave in the order they came, checked against a model of the
+  // last DEPTH pushes
+  logic [WIDTH-1:0] model_q[DEPTH];
+  logic [$clog2(DEPTH)-1:0] model_write_q;
+  logic [$clog2(DEPTH)-1:0] model_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_write_q <= '0;
+      model_read_q  <= '0;
+    end else begin
+      if (push_valid && push_ready) begin
+        model_write_q <= model_write_q + 1'b1;
+      end
+      if (pop_valid && pop_ready) begin
+        model_read_q <= model_read_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_valid && push_ready) begin
+      model_q[model_write_q] <= push_data;
+    end
+  end
+
+  a_in_order :
+  assert property (@(posedge clk) disable iff (checks_off)
+      pop_valid |-> pop_data == model_q[model_read_q])
+  else $error("queue head out of order");
+
+  bth_handshake_chk #(
+      .WIDTH(WIDTH)
+  ) u_push_handshake_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (push_valid),
+      .ready  (push_ready),
+      .payload(push_data)
+  );
+
+endmodule

@@ -1,0 +1,348 @@
+// Link request layer of one socket link. It runs the link reset handshake,
+// keeps the outbound credit counters, and joins the request side, the
+// trackers and the completion side. Host requests and completions pass
+// through to the inbound unit when it is built in; without it the link grants
+// no host-request credits and its host channels stay idle.
+module bth_link
+  import bth_pkg::*;
+  import bth_link_pkg::*;
+#(
+    // Names the instance in checker messages
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int LINK_ID = 0,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter int NUM_SLICES = BUILD_SLICES,
+    parameter bit HAS_INBOUND = 1'b0,
+    parameter int CMP_DEPTH = 16,
+    // The host-request buffer fills the 32 rows of its RAM macros
+    parameter int HREQ_DEPTH = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input cfg_t cfg,
+    input logic init_done,
+
+    // Slice queue heads
+    input  logic            xbar_link_lreq_valid[NUM_SLICES],
+    input  slice_link_req_t xbar_link_lreq      [NUM_SLICES],
+    output logic            link_xbar_lreq_ready[NUM_SLICES],
+
+    // Fills
+    output logic            link_xbar_fill_valid,
+    output link_slice_rsp_t link_xbar_fill,
+    input  logic            xbar_link_fill_ready,
+
+    // Write answers
+    output logic            link_scope_ack_valid,
+    output link_scope_ack_t link_scope_ack,
+
+    // Inbound unit
+    output logic      link_inb_hreq_valid,
+    output link_msg_t link_inb_hreq,
+    input  logic      inb_link_hreq_ready,
+    input  logic      inb_link_hcmp_valid,
+    input  link_msg_t inb_link_hcmp,
+    output logic      link_inb_hcmp_ready,
+
+    // Wire, outbound
+    output logic      bth_link_rd_valid,
+    output link_msg_t bth_link_rd_msg,
+    output logic      bth_link_wr_valid,
+    output link_msg_t bth_link_wr_msg,
+    output logic      bth_link_hcmp_valid,
+    output link_msg_t bth_link_hcmp_msg,
+    input  logic      link_bth_rd_credit,
+    input  logic      link_bth_wr_credit,
+    input  logic      link_bth_hcmp_credit,
+
+    // Wire, inbound
+    input  logic      link_bth_cmp_valid,
+    input  link_msg_t link_bth_cmp_msg,
+    input  logic      link_bth_hreq_valid,
+    input  link_msg_t link_bth_hreq_msg,
+    output logic      bth_link_cmp_credit,
+    output logic      bth_link_hreq_credit,
+
+    // Control
+    output logic                         link_ctrl_up,
+    output logic                         link_ctrl_err_valid,
+    output link_err_t                    link_ctrl_err,
+    output logic      [DROP_COUNT_W-1:0] link_ctrl_drop_count
+);
+
+  localparam logic [7:0] CMP_GRANT = 8'(CMP_DEPTH);
+  localparam logic [7:0] HREQ_GRANT = HAS_INBOUND ? 8'(HREQ_DEPTH) : 8'd0;
+
+  link_state_e                      link_state_q;
+  logic                             link_running;
+  logic                             issue_reset_sent;
+  logic                             cmp_reset_ack_valid;
+  logic            [          23:0] cmp_reset_ack_grants;
+
+  // Credits
+  logic            [  CREDIT_W-1:0] read_credit_q;
+  logic            [  CREDIT_W-1:0] write_credit_q;
+  logic            [  CREDIT_W-1:0] hcmp_credit_q;
+  logic                             issue_read_sent;
+  logic                             issue_write_sent;
+  logic                             hcmp_sent;
+
+  // Request side to trackers
+  logic                             track_issue_tick;
+  logic                             issue_track_read_alloc;
+  age_t                             issue_track_read_age;
+  read_entry_t                      issue_track_read_entry;
+  logic                             track_issue_read_free;
+  logic            [ TRACKER_W-1:0] track_issue_read_index;
+  logic                             issue_track_write_alloc;
+  age_t                             issue_track_write_age;
+  line_hash_t                       issue_track_write_hash;
+  write_entry_t                     issue_track_write_entry;
+  logic                             track_issue_write_free;
+  logic            [ TRACKER_W-1:0] track_issue_write_index;
+  line_hash_t                       issue_track_head_hash     [NUM_SLICES];
+  logic            [  TRACKERS-1:0] track_issue_head_match    [NUM_SLICES];
+  logic            [  TRACKERS-1:0] track_issue_write_release;
+
+  // Answers
+  logic                             issue_cmp_discard_valid;
+  requester_info_t                  issue_cmp_discard;
+  logic                             cmp_issue_discard_ready;
+  logic                             cmp_track_lookup_valid;
+  logic            [LINK_TAG_W-1:0] cmp_track_lookup_tag;
+  logic                             track_cmp_lookup_live;
+  logic                             track_cmp_lookup_answered;
+  requester_info_t                  track_cmp_lookup_info;
+  logic                             cmp_track_timeout_ready;
+  logic                             track_cmp_timeout_valid;
+  requester_info_t                  track_cmp_timeout_info;
+  logic                             track_cmp_timeout_starved;
+
+  // ---------------------------------------------------------------------------
+  // Link reset handshake
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_state_q <= LINK_INIT;
+    end else begin
+      unique case (link_state_q)
+        LINK_INIT: begin
+          if (init_done) begin
+            link_state_q <= LINK_SEND_RST;
+          end
+        end
+        LINK_SEND_RST: begin
+          if (issue_reset_sent) begin
+            link_state_q <= LINK_WAIT_ACK;
+          end
+        end
+        LINK_WAIT_ACK: begin
+          if (cmp_reset_ack_valid) begin
+            link_state_q <= LINK_RUN;
+          end
+        end
+        default: begin
+          link_state_q <= LINK_RUN;
+        end
+      endcase
+    end
+  end
+
+  assign link_running = link_state_q == LINK_RUN;
+  assign link_ctrl_up = link_running;
+
+  // ---------------------------------------------------------------------------
+  // Outbound credits
+  // ---------------------------------------------------------------------------
+  // Zero until the reset acknowledgement loads the socket's grants, then up
+  // by each returned credit and down by each message sent
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_credit_q  <= '0;
+      write_credit_q <= '0;
+      hcmp_credit_q  <= '0;
+    end else if (cmp_reset_ack_valid) begin
+      read_credit_q  <= cmp_reset_ack_grants[7:0];
+      write_credit_q <= cmp_reset_ack_grants[15:8];
+      hcmp_credit_q  <= cmp_reset_ack_grants[23:16];
+    end else if (link_running) begin
+      read_credit_q <= read_credit_q + CREDIT_W'(link_bth_rd_credit) - CREDIT_W'(issue_read_sent);
+      write_credit_q <= write_credit_q + CREDIT_W'(link_bth_wr_credit)
+          - CREDIT_W'(issue_write_sent);
+      hcmp_credit_q <= hcmp_credit_q + CREDIT_W'(link_bth_hcmp_credit) - CREDIT_W'(hcmp_sent);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Units
+  // ---------------------------------------------------------------------------
+  bth_link_issue #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_issue (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .link_running             (link_running),
+      .link_reset_due           (link_state_q == LINK_SEND_RST),
+      .link_reset_grants        ({HREQ_GRANT, CMP_GRANT}),
+      .issue_reset_sent         (issue_reset_sent),
+      .read_credit_available    (read_credit_q != '0),
+      .write_credit_available   (write_credit_q != '0),
+      .issue_read_sent          (issue_read_sent),
+      .issue_write_sent         (issue_write_sent),
+      .xbar_link_lreq_valid     (xbar_link_lreq_valid),
+      .xbar_link_lreq           (xbar_link_lreq),
+      .link_xbar_lreq_ready     (link_xbar_lreq_ready),
+      .track_issue_tick         (track_issue_tick),
+      .issue_track_read_alloc   (issue_track_read_alloc),
+      .issue_track_read_age     (issue_track_read_age),
+      .issue_track_read_entry   (issue_track_read_entry),
+      .track_issue_read_free    (track_issue_read_free),
+      .track_issue_read_index   (track_issue_read_index),
+      .issue_track_write_alloc  (issue_track_write_alloc),
+      .issue_track_write_age    (issue_track_write_age),
+      .issue_track_write_hash   (issue_track_write_hash),
+      .issue_track_write_entry  (issue_track_write_entry),
+      .track_issue_write_free   (track_issue_write_free),
+      .track_issue_write_index  (track_issue_write_index),
+      .issue_track_head_hash    (issue_track_head_hash),
+      .track_issue_head_match   (track_issue_head_match),
+      .track_issue_write_release(track_issue_write_release),
+      .issue_cmp_discard_valid  (issue_cmp_discard_valid),
+      .issue_cmp_discard        (issue_cmp_discard),
+      .cmp_issue_discard_ready  (cmp_issue_discard_ready),
+      .bth_link_rd_valid        (bth_link_rd_valid),
+      .bth_link_rd_msg          (bth_link_rd_msg),
+      .bth_link_wr_valid        (bth_link_wr_valid),
+      .bth_link_wr_msg          (bth_link_wr_msg)
+  );
+
+  bth_link_track #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_track (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .cfg_timeout              (cfg.timeout),
+      .track_issue_tick         (track_issue_tick),
+      .issue_track_read_alloc   (issue_track_read_alloc),
+      .issue_track_read_age     (issue_track_read_age),
+      .issue_track_read_entry   (issue_track_read_entry),
+      .track_issue_read_free    (track_issue_read_free),
+      .track_issue_read_index   (track_issue_read_index),
+      .issue_track_write_alloc  (issue_track_write_alloc),
+      .issue_track_write_age    (issue_track_write_age),
+      .issue_track_write_hash   (issue_track_write_hash),
+      .issue_track_write_entry  (issue_track_write_entry),
+      .track_issue_write_free   (track_issue_write_free),
+      .track_issue_write_index  (track_issue_write_index),
+      .issue_track_head_hash    (issue_track_head_hash),
+      .track_issue_head_match   (track_issue_head_match),
+      .track_issue_write_release(track_issue_write_release),
+      .cmp_track_lookup_valid   (cmp_track_lookup_valid),
+      .cmp_track_lookup_tag     (cmp_track_lookup_tag),
+      .track_cmp_lookup_live    (track_cmp_lookup_live),
+      .track_cmp_lookup_answered(track_cmp_lookup_answered),
+      .track_cmp_lookup_info    (track_cmp_lookup_info),
+      .cmp_track_timeout_ready  (cmp_track_timeout_ready),
+      .track_cmp_timeout_valid  (track_cmp_timeout_valid),
+      .track_cmp_timeout_info   (track_cmp_timeout_info),
+      .track_cmp_timeout_starved(track_cmp_timeout_starved)
+  );
+
+  bth_link_cmp #(
+      .CMP_DEPTH(CMP_DEPTH)
+  ) u_cmp (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .link_state               (link_state_q),
+      .link_bth_cmp_valid       (link_bth_cmp_valid),
+      .link_bth_cmp_msg         (link_bth_cmp_msg),
+      .bth_link_cmp_credit      (bth_link_cmp_credit),
+      .cmp_reset_ack_valid      (cmp_reset_ack_valid),
+      .cmp_reset_ack_grants     (cmp_reset_ack_grants),
+      .cmp_track_lookup_valid   (cmp_track_lookup_valid),
+      .cmp_track_lookup_tag     (cmp_track_lookup_tag),
+      .track_cmp_lookup_live    (track_cmp_lookup_live),
+      .track_cmp_lookup_answered(track_cmp_lookup_answered),
+      .track_cmp_lookup_info    (track_cmp_lookup_info),
+      .cmp_track_timeout_ready  (cmp_track_timeout_ready),
+      .track_cmp_timeout_valid  (track_cmp_timeout_valid),
+      .track_cmp_timeout_info   (track_cmp_timeout_info),
+      .track_cmp_timeout_starved(track_cmp_timeout_starved),
+      .issue_cmp_discard_valid  (issue_cmp_discard_valid),
+      .issue_cmp_discard        (issue_cmp_discard),
+      .cmp_issue_discard_ready  (cmp_issue_discard_ready),
+      .link_xbar_fill_valid     (link_xbar_fill_valid),
+      .link_xbar_fill           (link_xbar_fill),
+      .xbar_link_fill_ready     (xbar_link_fill_ready),
+      .link_scope_ack_valid     (link_scope_ack_valid),
+      .link_scope_ack           (link_scope_ack),
+      .link_ctrl_err_valid      (link_ctrl_err_valid),
+      .link_ctrl_err            (link_ctrl_err),
+      .link_ctrl_drop_count     (link_ctrl_drop_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Host channels
+  // ---------------------------------------------------------------------------
+  if (HAS_INBOUND) begin : g_inbound
+    logic hreq_push_ready;
+    logic hreq_pop;
+
+    // Host requests wait in a buffer covered by the grant. The host
+    // completions pass straight through, gated by the hcmp credits.
+    bth_link_hreq_queue #(
+        .DEPTH(HREQ_DEPTH)
+    ) u_hreq_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(link_bth_hreq_valid && link_running),
+        .push_ready(hreq_push_ready),
+        .push_data (link_bth_hreq_msg),
+        .pop_valid (link_inb_hreq_valid),
+        .pop_ready (inb_link_hreq_ready),
+        .pop_data  (link_inb_hreq)
+    );
+
+    assign hreq_pop = link_inb_hreq_valid && inb_link_hreq_ready;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bth_link_hreq_credit <= 1'b0;
+      end else begin
+        bth_link_hreq_credit <= hreq_pop;
+      end
+    end
+
+    assign link_inb_hcmp_ready = link_running && hcmp_credit_q != '0;
+    assign hcmp_sent = inb_link_hcmp_valid && link_inb_hcmp_ready;
+    assign bth_link_hcmp_valid = hcmp_sent;
+    assign bth_link_hcmp_msg = inb_link_hcmp;
+
+    logic unused_hreq_push_ready;
+    assign unused_hreq_push_ready = hreq_push_ready;
+
+  end else begin : g_no_inbound
+    logic unused_inbound;
+
+    assign unused_inbound = ^{
+            inb_link_hreq_ready,
+            inb_link_hcmp_valid,
+            inb_link_hcmp,
+            link_bth_hreq_valid,
+            link_bth_hreq_msg,
+            link_bth_hcmp_credit,
+            hcmp_credit_q
+        };
+    assign link_inb_hreq_valid = 1'b0;
+    assign link_inb_hreq = '0;
+    assign link_inb_hcmp_ready = 1'b0;
+    assign hcmp_sent = 1'b0;
+    assign bth_link_hcmp_valid = 1'b0;
+    assign bth_link_hcmp_msg = '0;
+    assign bth_link_hreq_credit = 1'b0;
+  end
+
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg.host_base, cfg.host_limit, cfg.map_split, cfg.ilv_bit, cfg.split_page};
+
+endmodule

@@ -1,0 +1,86 @@
+// Link request layer types shared by its submodules and the control unit
+package bth_link_pkg;
+
+  import bth_pkg::*;
+
+  // Each link submodule and the control unit use their own subset
+  /* verilator lint_off UNUSEDPARAM */
+
+  // Coarse age of a request in the link, counted in ticks of about a fifth of
+  // the timeout. Values up to 5 count ticks; a request that sees one more
+  // tick is expired, and a tracker whose requester has been answered for
+  // it is held in AGE_ANSWERED until its late answer arrives.
+  typedef logic [2:0] age_t;
+
+  localparam age_t AGE_NEW = 3'd0;
+  localparam age_t AGE_EXPIRED = 3'd6;
+  localparam age_t AGE_ANSWERED = 3'd7;
+
+  function automatic age_t age_advance(age_t age, logic tick);
+    return (tick && age < AGE_EXPIRED) ? age + age_t'(1) : age;
+  endfunction
+
+  // Smallest timeout the link honours, in cycles
+  localparam int unsigned TIMEOUT_MIN = 64;
+
+  // Tick period register width: ceil-ish(timeout * 13 / 64) of a 24-bit timeout
+  localparam int unsigned TICK_W = TIMEOUT_W - 2;
+
+  // Link reset handshake
+  typedef enum logic [1:0] {
+    LINK_INIT     = 2'd0,
+    LINK_SEND_RST = 2'd1,
+    LINK_WAIT_ACK = 2'd2,
+    LINK_RUN      = 2'd3
+  } link_state_e;
+
+  // Tracker table rows
+  typedef struct packed {
+    logic [SLICE_ID_W-1:0] slice;
+    mshr_id_t              mshr;
+    ctx_t                  ctx;
+    line_addr_t            line_addr;
+  } read_entry_t;
+
+  typedef struct packed {
+    logic                  atomic;
+    acct_t                 acct;
+    logic [SLICE_ID_W-1:0] slice;
+    mshr_id_t              mshr;
+    ctx_t                  ctx;
+    line_addr_t            line_addr;
+  } write_entry_t;
+
+  // Requester of an answer, from a tracker table or an unsent request
+  typedef struct packed {
+    lreq_kind_e            kind;
+    acct_t                 acct;
+    logic [SLICE_ID_W-1:0] slice;
+    mshr_id_t              mshr;
+    ctx_t                  ctx;
+    line_addr_t            line_addr;
+  } requester_info_t;
+
+  // Error and drop report to the control unit. The type codes are those of
+  // the ERR_INFO register.
+  typedef enum logic [3:0] {
+    LINK_ERR_NONE       = 4'd0,
+    LINK_ERR_ANSWER     = 4'd1,
+    LINK_ERR_POISON     = 4'd2,
+    LINK_ERR_TIMEOUT    = 4'd3,
+    LINK_ERR_FREE_TAG   = 4'd4,
+    LINK_ERR_BEFORE_ACK = 4'd5
+  } link_err_type_e;
+
+  typedef struct packed {
+    link_err_type_e type_code;
+    cmpl_status_e   status;
+    ctx_t           ctx;
+    line_addr_t     line_addr;
+  } link_err_t;
+
+  localparam int unsigned DROP_COUNT_W = 16;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage
