@@ -6,9 +6,9 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test elab synth model mutants clean
+.PHONY: ci lint test elab synth model mutants mutants-ci clean
 
-ci: lint test elab
+ci: lint test elab mutants-ci
 
 # File lists
 # A build list holds the design as it is synthesized. Lint and simulation add
@@ -76,6 +76,12 @@ mutants:
 	  echo "mutants: $(MUTANT_RUNNER) is missing or not executable, so no mutant was run"; \
 	  exit 1; \
 	fi
+
+# Mutation runs of the units whose own tests pass
+MUTANT_CI_UNITS := dv/mutants/ci_units
+
+mutants-ci:
+	@./$(MUTANT_RUNNER) --jobs $(JOBS) --units-file $(MUTANT_CI_UNITS)
 
 clean:
 	rm -rf $(BUILD_DIR)
