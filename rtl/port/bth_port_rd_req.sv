@@ -1,0 +1,142 @@
+// Read burst splitter. AR requests queue two deep; the head is decoded and cut
+// into line visits, one per cycle, each presented with its byte mask and the
+// record that the R channel needs later. A burst that fails the decode, or a
+// line outside the host window, is presented for local completion instead.
+module bth_port_rd_req
+  import bth_pkg::*;
+  import bth_port_pkg::*;
+#(
+    parameter int unsigned NUM_CTX = BUILD_CTX
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       init_done,
+    input  cfg_t                       cfg,
+    // AR channel
+    input  logic                       gpu_bth_arvalid,
+    output logic                       bth_gpu_arready,
+    input  axi_addr_t                  gpu_bth_ar,
+    // Line visit
+    output logic                       rd_port_line_valid,
+    output logic        [AXI_ID_W-1:0] rd_port_line_id,
+    output line_addr_t                 rd_port_line_addr,
+    output byte_mask_t                 rd_port_line_mask,
+    output ctx_t                       rd_port_line_ctx,
+    output scope_e                     rd_port_line_scope,
+    output slot_state_e                rd_port_line_state,
+    output rd_visit_t                  rd_port_line_visit,
+    input  logic                       port_rd_line_fire
+);
+
+  localparam int unsigned QUEUE_W = $bits(axi_addr_t);
+
+  logic                           queue_push_ready;
+  logic                           queue_valid;
+  logic                           queue_pop;
+  axi_addr_t                      queue_head;
+  logic        [   $clog2(3)-1:0] queue_count;
+  logic                           queue_full;
+  logic                           queue_empty;
+
+  burst_info_t                    head_info;
+  logic                           split_first_q;
+  logic        [BURST_ADDR_W-1:0] split_address_q;
+  logic        [     BEATS_W-1:0] split_remaining_q;
+  logic        [BURST_ADDR_W-1:0] visit_address;
+  logic        [     BEATS_W-1:0] visit_remaining;
+  visit_t                         visit;
+
+  // AR queue
+  assign bth_gpu_arready = queue_push_ready && init_done;
+
+  bth_fifo #(
+      .WIDTH(QUEUE_W),
+      .DEPTH(2)
+  ) u_ar_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(gpu_bth_arvalid && init_done),
+      .push_ready(queue_push_ready),
+      .push_data (gpu_bth_ar),
+      .pop_valid (queue_valid),
+      .pop_ready (queue_pop),
+      .pop_data  (queue_head),
+      .count     (queue_count),
+      .full      (queue_full),
+      .empty     (queue_empty)
+  );
+
+  // Decode and split of the head
+  assign head_info = burst_decode(
+      queue_head.addr[BURST_ADDR_W-1:0],
+      queue_head.len,
+      queue_head.size,
+      queue_head.burst,
+      queue_head.user,
+      1'b0,
+      NUM_CTX
+  );
+  assign visit_address = split_first_q ? queue_head.addr[BURST_ADDR_W-1:0] : split_address_q;
+  assign visit_remaining = split_first_q ? head_info.beats : split_remaining_q;
+  assign visit = burst_visit(
+      visit_address,
+      visit_remaining,
+      queue_head.size,
+      queue_head.burst,
+      head_info.single,
+      head_info.small_wrap,
+      head_info.wrap_log
+  );
+  assign queue_pop = port_rd_line_fire && visit.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_first_q <= 1'b1;
+    end else if (port_rd_line_fire) begin
+      split_first_q <= visit.last;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_address_q   <= '0;
+      split_remaining_q <= '0;
+    end else if (port_rd_line_fire) begin
+      split_address_q   <= visit.next_address;
+      split_remaining_q <= visit_remaining - visit.beats;
+    end
+  end
+
+  // Line visit
+  assign rd_port_line_valid = queue_valid;
+  assign rd_port_line_id = queue_head.id;
+  assign rd_port_line_addr = {
+    queue_head.addr[ADDR_W-1:BURST_ADDR_W], visit_address[BURST_ADDR_W-1:LINE_OFFSET_W]
+  };
+  assign rd_port_line_mask = range_mask(visit.low, visit.high);
+  assign rd_port_line_ctx = queue_head.user.ctx;
+  assign rd_port_line_scope = queue_head.user.scope;
+  assign rd_port_line_visit = visit_record(
+      visit_address[LINE_OFFSET_W-1:0],
+      visit.beats,
+      visit.last,
+      queue_head.size,
+      head_info.small_wrap,
+      head_info.wrap_log[2:0]
+  );
+
+  always_comb begin
+    if (head_info.slverr) begin
+      rd_port_line_state = SLOT_SLVERR;
+    end else if (!cfg_in_host(cfg, rd_port_line_addr)) begin
+      rd_port_line_state = SLOT_DECERR;
+    end else begin
+      rd_port_line_state = SLOT_PENDING;
+    end
+  end
+
+  logic unused_queue;
+  assign unused_queue = ^{queue_count, queue_full, queue_empty, head_info.atomic,
+                          head_info.atom_wide};
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/top/bth_top.sv

@@ -1,0 +1,5 @@
+rtl/xbar/bth_xbar_lreq_queue.sv
+rtl/xbar/bth_xbar_lreq.sv
+rtl/xbar/bth_xbar_fill.sv
+rtl/xbar/bth_xbar_req.sv
+rtl/xbar/bth_xbar_rsp.sv
