@@ -110,7 +110,7 @@ A device-scope load or store is served in the bridge cache. A store allocates it
 
 A system-scope load always reads its line once from the home socket, and bytes that the cache holds dirty are merged over the home data before the response. It does not allocate. A system-scope store updates the line if the cache holds it, its bytes stop being dirty, and it is written through to the home socket. Its B is returned once the cache has been updated, and the write-through is counted like a flush (see Releases), so the next release of its context waits for its acknowledgement.
 
-INCR, WRAP and FIXED bursts of up to 256 beats are accepted, with narrow and unaligned transfers. A burst is cut into 64-byte line requests. Write strobes are gathered into a byte mask per line, and only strobed bytes are written. Bursts must not cross a 4 KiB boundary (AXI4 rule). Lines of one burst may be served by different slices.
+INCR, WRAP and FIXED bursts of up to 256 beats are accepted, with narrow and unaligned transfers. A burst is cut into 64-byte line requests. Write strobes are gathered into a byte mask per line, and only strobed bytes are written. A line with no strobe set is answered OKAY without reaching a slice. The number of W beats is taken from AWLEN, and WLAST is not checked. Lines of one burst may be served by different slices.
 
 An atomic is an AW with AWLEN 0 and one W beat. The operand sits at the addressed byte lanes. AWSIZE is 2 for a 32-bit and 3 for a 64-bit operand, and the address must be aligned to it. A compare-swap carries twice the operand (AWSIZE 3 for 32-bit, 4 for 64-bit, aligned to the doubled size), with the compare value in the lower half and the swap value in the upper half. The old value returns on R with the AWID, as one beat with RLAST set, at the operand lanes, and a B follows. Device-scope atomics run in the bridge cache as a store by their context. A system-scope atomic first writes back the dirty bytes of its line (of any context), drops the line, and then performs the operation at the home socket.
 
@@ -119,37 +119,40 @@ Exclusive accesses (AxLOCK set) are performed as normal accesses and answered OK
 Responses
 ---------
 
-=================================================================  ========
-condition                                                          response
-=================================================================  ========
-line outside the host window (address map registers)               DECERR
-context at or above ``NUM_CTX``                                    SLVERR
-scope 2 or 3, ARUSER atomic field not 0, atomic op 11 to 15        SLVERR
-AxBURST 3                                                          SLVERR
-atomic with AWLEN not 0, wrong AWSIZE, misaligned, burst not INCR  SLVERR
-atomic whose strobes do not cover exactly the operand              SLVERR
-load of a line marked poisoned                                     SLVERR
-fill answered with link error, poison or timeout                   SLVERR
-system-scope load or atomic answered with error or timeout         SLVERR
-=================================================================  ========
+===================================================================================  ========
+condition                                                                            response
+===================================================================================  ========
+line outside the host window (address map registers)                                 DECERR
+context at or above ``NUM_CTX``                                                      SLVERR
+scope 2 or 3, ARUSER atomic field not 0, atomic op 11 to 15                          SLVERR
+AxBURST 3                                                                            SLVERR
+AxSIZE above 5, WRAP length not 2, 4, 8 or 16, WRAP address not aligned to the size  SLVERR
+INCR burst crossing a 4 KiB boundary                                                 SLVERR
+atomic with AWLEN not 0, wrong AWSIZE, misaligned, burst not INCR                    SLVERR
+atomic whose strobes do not cover exactly the operand                                SLVERR
+load of a line marked poisoned                                                       SLVERR
+fill answered with link error, poison or timeout                                     SLVERR
+system-scope load or atomic answered with error or timeout                           SLVERR
+===================================================================================  ========
 
-A request that is answered with an error is not performed. The W beats of a refused write are still accepted and dropped. A read burst returns every beat, each with the response of its line. A write burst returns one B with the worst response of its lines (DECERR above SLVERR above OKAY).
+A request that is answered with an error is not performed. The W beats of a refused write are still accepted and dropped. R beats answered with an error carry zero data, and an atomic gets its one R beat even when it is refused. A read burst returns every beat, each with the response of its line. A write burst returns one B with the worst response of its lines (DECERR above SLVERR above OKAY).
 
 Ordering
 --------
 
-Responses of one ID return in request order, separately for reads and writes. Responses of different IDs may return in any order, so a hit is never held behind a miss of another ID. A read burst returns its beats in address order.
+Responses of one ID return in request order, separately for reads and writes. Responses of different IDs may return in any order, so a hit is never held behind a miss of another ID, and read data of different IDs may interleave at line boundaries. A read burst returns its beats in address order. An atomic's R beat belongs to the write side, so an ID must not be used by an outstanding atomic and an outstanding read at the same time.
 
 Limits
 ------
 
-==========================================================  ================
-limit                                                       value
-==========================================================  ================
-line requests outstanding per port (response buffer slots)  128
-MSHRs per slice                                             128
-hit latency, AR handshake to first R beat                   8 cycles at most
-==========================================================  ================
+===========================================================  ==================================
+limit                                                        value
+===========================================================  ==================================
+line requests outstanding per port (response buffer slots)   128
+distinct IDs outstanding per port, each of reads and writes  16 (a 17th waits until one drains)
+MSHRs per slice                                              128
+hit latency, AR handshake to first R beat                    8 cycles at most
+===========================================================  ==================================
 
 Scope-operation port
 ====================
@@ -182,7 +185,7 @@ When several apply, the highest status is reported. Lines is the number of maske
 What a load returns
 ===================
 
-For each byte of a device-scope load, the bridge returns the value of the latest GPU store or atomic to that byte whose response returned before the load's AR was accepted. A byte that the GPU has not written returns a value that the home socket held at some time between the acceptance of the last system-scope acquire completed before the load, and the load's response. Before any acquire, that window starts at reset. A system-scope load returns GPU-written bytes as above, and every other byte as the home socket held it when the bridge's read reached it. Bytes that the load did not request are undefined on R.
+For each byte of a device-scope load, the bridge returns the value of the latest GPU store or atomic to that byte whose response returned before the load's AR was accepted, or of a later one that overlaps the load in time (accepted before the load's response). A byte that the GPU has not written returns a value that the home socket held at some time between the acceptance of the last system-scope acquire completed before the load, and the load's response. Before any acquire, that window starts at reset. A system-scope load returns GPU-written bytes as above, and every other byte as the home socket held it when the bridge's read reached it. Bytes that the load did not request are undefined on R.
 
 Releases and acquires
 =====================
@@ -275,7 +278,9 @@ After reset the bridge holds its outbound credits at zero. Once its cache arrays
 Home agent
 ----------
 
-The socket applies each WR to exactly the bytes of its mask, and each ATOM to its operand bytes. It may answer any request with ERR, and read requests with POISON. The bridge always accepts a completion: it grants completion credits for its whole input buffer and returns each as the buffer drains.
+The socket applies each WR to exactly the bytes of its mask, and each ATOM to its operand bytes. It may answer any request with ERR, and read requests with POISON. The bridge always accepts a completion: it grants completion credits for its whole input buffer and returns each as the buffer drains. LRST_ACK uses no completion credit, and a completion dropped before it returns none.
+
+A completion whose tag names a free tracker is dropped, reported as error type 4, and its credit is returned. A completion of the wrong kind for its tracker (an ACK for a read, say) ends that request with link-error status.
 
 Host-access master
 ==================
@@ -336,7 +341,7 @@ Where requests meet
 ======================================================  ====================================================================================================================================================
 case                                                    outcome
 ======================================================  ====================================================================================================================================================
-one line from two ports                                 The slice serves them in arrival order, which is free. Each line request is applied whole
+one line from two ports                                 Requests that overlap in time are applied in a free order. Each line request is applied whole
 store and load of one byte, any port                    A load whose AR is accepted after the store's B returns the stored byte
 store against a running release flush                   If the store's B returned before the release was accepted, the release writes it. Otherwise it is written by this release or a later one, never lost
 load against fill                                       A load that arrives while its line is being fetched waits for the fill and sees every byte stored before its AR was accepted
