@@ -397,7 +397,7 @@ package bth_pkg;
     logic     scrub_wrap;      // pulse, a scrub pass completed
     gen_t     scrub_gen;       // generation current when that pass began
     logic     mshr_live;       // any live MSHR
-    gen_t     mshr_oldest_gen; // generation of the oldest live MSHR
+    gen_t     mshr_oldest_gen; // generation of the oldest live device-scope MSHR
     logic     inv_idle;        // no range-walk operation or revisit left
   } slice_scope_t;
 

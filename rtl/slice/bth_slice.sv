@@ -504,6 +504,7 @@ module bth_slice
   bth_slice_mshr_fill u_fill (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .init_done             (init_done),
       .xbar_slice_fill_valid (xbar_slice_fill_valid),
       .xbar_slice_fill       (xbar_slice_fill),
       .slice_xbar_fill_ready (slice_xbar_fill_ready),

@@ -226,8 +226,12 @@ module bth_slice_data_commit
       payload_write_data.keep = cmd.keep_from_mask ? bank_read_mask : '0;
       payload_write_mask = '1;
     end else if (cmd.mshr_append) begin
-      payload_write_data.waiters[count_s3[WAITER_SLOT_W-1:0]] = waiter;
-      payload_write_mask.waiters[count_s3[WAITER_SLOT_W-1:0]] = '1;
+      for (int slot = 0; slot < WAITERS; slot++) begin
+        if (count_s3 == WAITER_COUNT_W'(slot)) begin
+          payload_write_data.waiters[slot] = waiter;
+          payload_write_mask.waiters[slot] = '1;
+        end
+      end
     end else begin
       payload_write_data.keep = '1;
       payload_write_mask.keep = op.mask;

@@ -1,8 +1,8 @@
 // MSHR table of one slice. The set, way and state of every MSHR sit in flops
 // so that the compare stage sees the pinned and pending ways of its set in
 // the same cycle; line address, generation, waiting list and keep mask sit in
-// a 1R1W payload RAM. It also counts live MSHRs per generation to report the
-// oldest one.
+// a 1R1W payload RAM. It reports whether any MSHR is live, and counts live
+// device-scope MSHRs per generation to report the oldest one.
 module bth_slice_mshr
   import bth_pkg::*;
   import bth_slice_pkg::*;
@@ -202,7 +202,10 @@ module bth_slice_mshr
     end
   end
 
-  // Oldest live generation: the first live one after the current, going round
+  // Oldest live generation: the first live one after the current, going round.
+  // System-scope MSHRs are left out because they never write a frame. With
+  // only those live we report the current generation, which never holds back
+  // a bump.
   always_comb begin
     for (int index = 0; index < GENS; index++) begin
       gen_live[index] = gen_count_q[index] != '0;
@@ -225,8 +228,8 @@ module bth_slice_mshr
       stat_live_q       <= 1'b0;
       stat_oldest_gen_q <= '0;
     end else begin
-      stat_live_q       <= oldest_found;
-      stat_oldest_gen_q <= gen + GEN_W'(1) + oldest_offset;
+      stat_live_q       <= valid_q != '0;
+      stat_oldest_gen_q <= oldest_found ? gen + GEN_W'(1) + oldest_offset : gen;
     end
   end
 

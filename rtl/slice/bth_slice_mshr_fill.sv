@@ -10,6 +10,7 @@ module bth_slice_mshr_fill
 (
     input  logic                                 clk,
     input  logic                                 rst_n,
+    input  logic                                 init_done,
     // Fills from the crossbar
     input  logic                                 xbar_slice_fill_valid,
     input  link_slice_rsp_t                      xbar_slice_fill,
@@ -107,9 +108,11 @@ module bth_slice_mshr_fill
   logic            [       WAITERS-1:0] todo;
   logic            [       WAITERS-1:0] data_todo;
   logic            [       WAITERS-1:0] served;
+  logic            [       WAITERS-1:0] append_bits;
   line_addr_t                           line_addr;
   gen_t                                 line_gen;
   logic                                 append_here;
+  logic                                 append_accept;
   logic                                 gather_here;
   logic                                 status_ok;
   logic                                 status_poison;
@@ -132,8 +135,9 @@ module bth_slice_mshr_fill
   logic                                 data_done;
   logic                                 release_now;
   logic                                 finish;
-  logic            [ WAITER_SLOT_W-1:0] serve_slot;
+  logic            [       WAITERS-1:0] serve_bits;
   logic                                 serve_found;
+  requester_t                           serve_requester;
   logic                                 result_load;
   result_kind_e                         result_load_kind;
   requester_t                           result_load_requester;
@@ -142,20 +146,25 @@ module bth_slice_mshr_fill
   slice_port_rsp_t                      rsp_load_value;
   line_data_t                           merged_data;
 
-  // Acceptance
+  // Acceptance. Ready stays low through reset and the init walk, which owns
+  // the tag port that a failed fill writes.
   assign fill_index = xbar_slice_fill.mshr;
-  assign slice_xbar_fill_ready = !issue_valid_q || finish;
+  assign slice_xbar_fill_ready = init_done && (!issue_valid_q || finish);
   assign accept = xbar_slice_fill_valid && slice_xbar_fill_ready;
   assign payload_read_enable = accept;
   assign payload_read_index = xbar_slice_fill.mshr;
 
   // The crossbar has routed the fill by its slice field already
   logic unused_slice;
-  assign unused_slice = ^xbar_slice_fill.slice;
+  assign unused_slice  = ^xbar_slice_fill.slice;
 
   // Working copy of the payload, with the commit stage's writes to this MSHR
-  assign append_here  = snoop_append_valid && snoop_append_index == issue_mshr_q;
-  assign gather_here  = snoop_gather_valid && snoop_gather_index == issue_mshr_q;
+  assign append_here   = snoop_append_valid && snoop_append_index == issue_mshr_q;
+  assign gather_here   = snoop_gather_valid && snoop_gather_index == issue_mshr_q;
+
+  // Slot of an appended waiter as a one-hot vector, empty past the last slot
+  assign append_bits   = WAITERS'(1) << snoop_append_slot;
+  assign append_accept = snoop_append_valid && snoop_append_index == xbar_slice_fill.mshr;
 
   always_comb begin
     mshr_row_t row;
@@ -176,9 +185,11 @@ module bth_slice_mshr_fill
     end
 
     todo = issue_todo_q;
-    if (append_here) begin
-      todo[snoop_append_slot] = 1'b1;
-      waiters[snoop_append_slot] = snoop_append_waiter;
+    for (int slot = 0; slot < WAITERS; slot++) begin
+      if (append_here && append_bits[slot]) begin
+        todo[slot] = 1'b1;
+        waiters[slot] = snoop_append_waiter;
+      end
     end
   end
 
@@ -187,13 +198,15 @@ module bth_slice_mshr_fill
   assign status_ok = issue_status_q == CMPL_OK;
   assign status_poison = issue_status_q == CMPL_POISON;
 
+  // Next waiter: the lowest slot still to serve
+  assign serve_found = data_todo != '0;
+  assign serve_bits = data_todo & ~(data_todo - WAITERS'(1));
+
   always_comb begin
-    serve_found = 1'b0;
-    serve_slot  = '0;
-    for (int slot = WAITERS - 1; slot >= 0; slot--) begin
-      if (data_todo[slot]) begin
-        serve_found = 1'b1;
-        serve_slot  = WAITER_SLOT_W'(slot);
+    serve_requester = '0;
+    for (int slot = 0; slot < WAITERS; slot++) begin
+      if (serve_bits[slot]) begin
+        serve_requester = serve_requester | waiters[slot].requester;
       end
     end
   end
@@ -283,7 +296,7 @@ module bth_slice_mshr_fill
       served[0] = 1'b1;
     end
     if (act_serve_read || act_serve_error) begin
-      served[serve_slot] = 1'b1;
+      served = served | serve_bits;
     end
   end
 
@@ -315,7 +328,7 @@ module bth_slice_mshr_fill
       result_load_kind = issue_sys_q ? RESULT_MERGE : RESULT_MERGE_WRITE;
     end else if (act_serve_read) begin
       result_load = 1'b1;
-      result_load_requester = waiters[serve_slot].requester;
+      result_load_requester = serve_requester;
     end
   end
 
@@ -352,7 +365,7 @@ module bth_slice_mshr_fill
       rsp_load_value.data = issue_data_q;
     end else if (act_serve_error) begin
       rsp_load = 1'b1;
-      rsp_load_value.requester = waiters[serve_slot].requester;
+      rsp_load_value.requester = serve_requester;
       rsp_load_value.status = RSP_SLVERR;
     end
   end
@@ -382,12 +395,9 @@ module bth_slice_mshr_fill
       issue_sys_q       <= fill_sys;
       issue_framed_q    <= fill_framed;
       issue_count_q     <= fill_count;
-      issue_todo_q      <= WAITERS'((1 << fill_count) - 1);
+      issue_todo_q      <= WAITERS'((1 << fill_count) - 1) | (append_accept ? append_bits : '0);
       issue_data_done_q <= 1'b0;
       issue_tag_done_q  <= 1'b0;
-      if (snoop_append_valid && snoop_append_index == xbar_slice_fill.mshr) begin
-        issue_todo_q[snoop_append_slot] <= 1'b1;
-      end
     end else if (issue_valid_q) begin
       issue_valid_q     <= !finish;
       issue_first_q     <= 1'b0;
@@ -403,8 +413,10 @@ module bth_slice_mshr_fill
       issue_data_q <= xbar_slice_fill.data;
       issue_keep_q <= (snoop_gather_valid && snoop_gather_index == xbar_slice_fill.mshr)
           ? snoop_gather_mask : '0;
-      if (snoop_append_valid && snoop_append_index == xbar_slice_fill.mshr) begin
-        issue_waiter_q[snoop_append_slot] <= snoop_append_waiter;
+      for (int slot = 0; slot < WAITERS; slot++) begin
+        if (append_accept && append_bits[slot]) begin
+          issue_waiter_q[slot] <= snoop_append_waiter;
+        end
       end
     end else if (issue_valid_q) begin
       issue_keep_q   <= keep | (gather_here ? snoop_gather_mask : '0);

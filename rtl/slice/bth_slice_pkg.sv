@@ -16,7 +16,6 @@ package bth_slice_pkg;
   localparam int unsigned TAG_ROW_W = WAYS * TAG_ENTRY_W + PLRU_W;
 
   localparam int unsigned WAITERS = 6;
-  localparam int unsigned WAITER_SLOT_W = 3;
   localparam int unsigned WAITER_COUNT_W = 3;
   localparam int unsigned GENS = 1 << GEN_W;
 

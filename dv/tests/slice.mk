@@ -1,0 +1,68 @@
+# Slice testbench: bth_slice alone against its reference model
+
+SLICE_TB_HARNESS := dv/tests/slice/slice_types.cpp dv/tests/slice/slice_ref.cpp \
+  dv/tests/slice/slice_env.cpp dv/tests/slice/slice_tests.cpp
+
+# The checkers bound to the slice and to the common pieces inside it
+SLICE_TB_CHECKERS := $(filter rtl/checkers/bth_slice_% rtl/checkers/bth_handshake_chk.sv \
+  rtl/checkers/bth_fifo_chk.sv rtl/checkers/bth_rr_arb_chk.sv rtl/checkers/bth_common_bind.sv, \
+  $(call list_files,$(CHECKER_LIST)))
+
+SLICE_TB_SOURCES := rtl/common/bth_pkg.sv -f rtl/common/common.f -f $(MODEL_LIST) \
+  -f rtl/slice/slice.f $(SLICE_TB_CHECKERS)
+
+SLICE_TB_DIRECTED := init load_store evict system release acquire gen_wrap range_walk \
+  fill_errors atomics hit_perf clean_status mshr_full mshr_status
+
+# slice_tb_test PREFIX, OWNER, NAME: one directed test on the build of OWNER
+define slice_tb_test
+TESTS += $(1)_$(3)
+$(1)_$(3).build := $(2)
+$(1)_$(3).args := +test=$(3)
+endef
+
+# Three builds run every directed test: the large build's slices 0 and 1,
+# and the small build
+
+# Large build, slice 0
+TESTS += slice_init
+slice_init.top := bth_slice
+slice_init.sources := $(SLICE_TB_SOURCES)
+slice_init.harness := $(SLICE_TB_HARNESS)
+slice_init.args := +test=init
+$(foreach name,$(filter-out init,$(SLICE_TB_DIRECTED)),$(eval $(call slice_tb_test,slice,slice_init,$(name))))
+
+# Large build, slice 1
+TESTS += slice1_init
+slice1_init.top := bth_slice
+slice1_init.sources := $(SLICE_TB_SOURCES)
+slice1_init.harness := $(SLICE_TB_HARNESS)
+slice1_init.flags := -GSLICE_ID=1 -CFLAGS -DSLICE_TB_SLICE_ID=1
+slice1_init.args := +test=init
+$(foreach name,$(filter-out init,$(SLICE_TB_DIRECTED)),$(eval $(call slice_tb_test,slice1,slice1_init,$(name))))
+
+# Small build
+TESTS += slice_small_init
+slice_small_init.top := bth_slice
+slice_small_init.sources := +define+BTH_SMALL $(SLICE_TB_SOURCES)
+slice_small_init.harness := $(SLICE_TB_HARNESS)
+slice_small_init.flags := -CFLAGS -DSLICE_TB_SMALL
+slice_small_init.args := +test=init
+$(foreach name,$(filter-out init,$(SLICE_TB_DIRECTED)),$(eval $(call slice_tb_test,slice_small,slice_small_init,$(name))))
+
+# Random traffic on fixed seeds, with backpressure, errors and resets
+TESTS += slice_random_seed1 slice_random_seed2 slice_random_seed3 slice1_random_seed4 slice_small_random_seed5
+TESTS += slice_random_hot_seed6
+slice_random_seed1.build := slice_init
+slice_random_seed1.args := +test=random +seed=1 +cycles=200000 +resets=3
+slice_random_seed2.build := slice_init
+slice_random_seed2.args := +test=random +seed=2 +cycles=200000 +resets=3
+slice_random_seed3.build := slice_init
+slice_random_seed3.args := +test=random +seed=3 +cycles=200000 +resets=3
+slice1_random_seed4.build := slice1_init
+slice1_random_seed4.args := +test=random +seed=4 +cycles=150000 +resets=2
+slice_small_random_seed5.build := slice_small_init
+slice_small_random_seed5.args := +test=random +seed=5 +cycles=150000 +resets=2
+# Three sets of twelve lines: evictions and same-line races on every access
+slice_random_hot_seed6.build := slice_init
+slice_random_hot_seed6.args := +test=random +seed=6 +cycles=150000 +resets=2 +sets=3 +tags=12

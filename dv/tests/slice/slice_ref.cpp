@@ -1,0 +1,741 @@
+// Reference model of what one slice shows at its ports
+#include "tests/slice/slice_ref.h"
+
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+
+namespace slice_tb {
+
+void Report::error(uint64_t t, const std::string& text) {
+  ++errors_;
+  if (errors_ <= max_errors_) std::printf("ERROR [cycle %llu] %s\n", (unsigned long long)t, text.c_str());
+  if (errors_ == max_errors_) std::printf("ERROR too many errors, stopping\n");
+  std::fflush(stdout);
+}
+
+void Report::note(const std::string& text) {
+  std::printf("%s\n", text.c_str());
+  std::fflush(stdout);
+}
+
+namespace {
+std::string fmt(const char* format, ...) __attribute__((format(printf, 1, 2)));
+std::string fmt(const char* format, ...) {
+  char text[512];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  return text;
+}
+
+bool same_on(const Bytes& a, const Bytes& b, Mask mask) {
+  for (int i = 0; i < kLineBytes; ++i)
+    if (bit(mask, i) && a.b[i] != b.b[i]) return false;
+  return true;
+}
+
+void put_on(Bytes& dst, const Bytes& src, Mask mask) {
+  for (int i = 0; i < kLineBytes; ++i)
+    if (bit(mask, i)) dst.b[i] = src.b[i];
+}
+}  // namespace
+
+Model::Model(Report& report, uint64_t seed) : report_(report), rng_(seed ^ 0x5a5a1234ull) {}
+
+LineState& Model::line(Line l) {
+  auto it = lines_.find(l);
+  if (it != lines_.end()) return it->second;
+  LineState& ls = lines_[l];
+  HomeVersion v{0, {}};
+  for (auto& byte : v.data.b) byte = uint8_t(rng_());
+  ls.home.push_back(v);
+  line_order_.push_back(l);
+  return ls;
+}
+
+Mask Model::dirty_of(Line l) { return line(l).committed.dirty; }
+
+bool Model::pending_load_on(Line l, uint64_t t) const {
+  for (const auto& [id, o] : out_)
+    if (o.req.line == l && o.req.op != kStore && o.t_acc < t && o.t_rspv > t) return true;
+  return false;
+}
+
+uint64_t Model::window_start(uint64_t t_acc, Line l) const {
+  uint64_t start = last_reset_;
+  auto it = std::lower_bound(bumps_.begin(), bumps_.end(), t_acc);
+  if (it != bumps_.begin()) start = std::max(start, *(it - 1));
+  const LineState& ls = lines_.at(l);
+  if (ls.floor_from <= t_acc) start = std::max(start, ls.floor);
+  return start;
+}
+
+bool Model::home_legal(LineState& ls, int byte, uint8_t value, uint64_t from, uint64_t to) const {
+  // The version current at 'from', then every later one up to 'to'
+  size_t first = 0;
+  for (size_t i = 0; i < ls.home.size(); ++i)
+    if (ls.home[i].t <= from) first = i;
+  for (size_t i = first; i < ls.home.size() && ls.home[i].t <= to; ++i)
+    if (ls.home[i].data.b[byte] == value) return true;
+  return false;
+}
+
+// ---------------------------------------------------------------------------
+// Requests and responses
+// ---------------------------------------------------------------------------
+void Model::req_accepted(uint64_t t, const Req& req) {
+  LineState& ls = line(req.line);
+  Outstanding o;
+  o.req = req;
+  o.t_acc = t;
+  if (req.op == kStore) {
+    StoreRec st;
+    st.t_acc = t;
+    st.scope = req.scope;
+    st.ctx = req.ctx;
+    st.mask = req.mask;
+    st.data = req.data;
+    o.store_index = ls.stores.size();
+    ls.stores.push_back(st);
+    put_on(ls.gpu, req.data, req.mask);
+    ls.gpu_mask |= req.mask;
+  } else if (req.op == kLoad) {
+    o.store_index = ls.stores.size();
+    o.gpu0 = ls.gpu;
+    o.gpu_mask0 = ls.gpu_mask;
+    o.window = req.scope == kSys ? t : window_start(t, req.line);
+  }
+  out_[req.requester()] = o;
+}
+
+void Model::rsp_first_valid(uint64_t t, int requester) {
+  auto it = out_.find(requester);
+  if (it == out_.end()) {
+    report_.error(t, fmt("response for port %d slot %d, which has no request outstanding",
+                         requester / kSlots, requester % kSlots));
+    return;
+  }
+  Outstanding& o = it->second;
+  o.t_rspv = t;
+  if (o.req.op == kStore) {
+    LineState& ls = line(o.req.line);
+    ls.stores[o.store_index].t_rspv = t;
+    settle_queue_.push_back({t, {o.req.line, o.store_index}});
+  }
+}
+
+void Model::rsp_accepted(uint64_t t, const Rsp& rsp) {
+  auto it = out_.find(rsp.requester());
+  if (it == out_.end()) return;  // reported at first valid
+  Outstanding o = it->second;
+  out_.erase(it);
+  const Req& req = o.req;
+  if (req.op == kAtomic) {
+    // Atomics are not built yet: they are refused and not performed
+    if (rsp.status != kRspSlverr)
+      report_.error(t, fmt("atomic op %d on line %s answered status %d, expected SLVERR while atomics are not built",
+                           req.atom_op, hex_line(req.line).c_str(), rsp.status));
+    return;
+  }
+  if (req.op == kStore) {
+    if (rsp.status != kRspOk)
+      report_.error(t, fmt("%s store to line %s answered status %d, expected OK",
+                           req.scope == kSys ? "system" : "device", hex_line(req.line).c_str(), rsp.status));
+    return;
+  }
+  check_load(t, o, rsp);
+}
+
+// GPU-written bytes must hold the latest store accepted before the load, or a
+// store accepted while it was outstanding, at one store point for the whole
+// line. Any other byte must be a value the home held between the window start
+// and the response.
+void Model::check_load(uint64_t t, const Outstanding& o, const Rsp& rsp) {
+  const Req& req = o.req;
+  LineState& ls = line(req.line);
+  const char* scope = req.scope == kSys ? "system" : "device";
+  if (rsp.status == kRspSlverr) {
+    if (ls.taint_t < t) {
+      ++fig.slverr_loads;
+      for (auto& e : ls.error_fills)
+        if (e.t > o.t_acc && e.t <= t) e.answered = true;
+      return;
+    }
+    report_.error(t, fmt("%s load of line %s (accepted cycle %llu) answered SLVERR, but no fill of the line was answered with an error",
+                         scope, hex_line(req.line).c_str(), (unsigned long long)o.t_acc));
+    return;
+  }
+  if (rsp.status != kRspOk) {
+    report_.error(t, fmt("%s load of line %s answered status %d", scope, hex_line(req.line).c_str(), rsp.status));
+    return;
+  }
+  ++fig.loads_checked;
+
+  // Try every store point from acceptance to the first valid cycle
+  uint64_t end = o.t_rspv == kNever ? t : o.t_rspv;
+  Bytes image = o.gpu0;
+  Mask gpu_mask = o.gpu_mask0;
+  size_t k = o.store_index;
+  int bad_byte = -1;
+  for (;;) {
+    bool ok = true;
+    for (int i = 0; i < kLineBytes && ok; ++i) {
+      if (!bit(req.mask, i)) continue;
+      if (bit(gpu_mask, i))
+        ok = rsp.data.b[i] == image.b[i];
+      else
+        ok = home_legal(ls, i, rsp.data.b[i], o.window, end);
+      if (!ok && k == o.store_index) bad_byte = i;
+    }
+    if (ok) {
+      if (k != o.store_index) {
+        ++fig.loads_saw_later_store;
+        bool filled = false;
+        for (uint64_t f : ls.fill_times) filled |= f > o.t_acc && f <= end;
+        if (!filled) ++fig.hits_saw_later_store;
+      }
+      return;
+    }
+    if (k >= ls.stores.size() || ls.stores[k].t_acc >= end) break;
+    put_on(image, ls.stores[k].data, ls.stores[k].mask);
+    gpu_mask |= ls.stores[k].mask;
+    ++k;
+  }
+
+  // Describe the first wrong byte against the value at acceptance
+  std::string why;
+  if (bad_byte >= 0 && bit(o.gpu_mask0, bad_byte)) {
+    why = fmt("byte %d: expected GPU-written %02x, seen %02x", bad_byte, o.gpu0.b[bad_byte], rsp.data.b[bad_byte]);
+  } else if (bad_byte >= 0) {
+    size_t first = 0;
+    for (size_t i = 0; i < ls.home.size(); ++i)
+      if (ls.home[i].t <= o.window) first = i;
+    why = fmt("byte %d: seen %02x, home held %02x at the window start (cycle %llu) and %02x at the response",
+              bad_byte, rsp.data.b[bad_byte], ls.home[first].data.b[bad_byte], (unsigned long long)o.window,
+              ls.home.back().data.b[bad_byte]);
+    // Say when the seen value was last current, which tells a stale copy
+    for (size_t i = ls.home.size(); i-- > 0;)
+      if (ls.home[i].data.b[bad_byte] == rsp.data.b[bad_byte]) {
+        why += fmt(" (seen value was home data at cycle %llu)", (unsigned long long)ls.home[i].t);
+        break;
+      }
+  }
+  report_.error(t, fmt("%s load ctx %d of line %s mask %s (accepted cycle %llu): %s", scope, req.ctx,
+                       hex_line(req.line).c_str(), hex_mask(req.mask).c_str(), (unsigned long long)o.t_acc,
+                       why.c_str()));
+}
+
+// ---------------------------------------------------------------------------
+// Link requests and fills
+// ---------------------------------------------------------------------------
+void Model::lreq_shown(uint64_t t, const Lreq& lreq) {
+  if (lreq.kind == kLreqRead) {
+    if (lreq.slice != 0 && kNumSlices == 1)
+      report_.error(t, fmt("read of line %s names slice %d", hex_line(lreq.line).c_str(), lreq.slice));
+    if (mshr_line_.count(lreq.mshr))
+      report_.error(t, fmt("read of line %s uses MSHR %d, whose read of line %s has no fill yet",
+                           hex_line(lreq.line).c_str(), lreq.mshr, hex_line(mshr_line_[lreq.mshr]).c_str()));
+    // A read counts as a device load's when no system load of the line waits
+    bool device = false, system = false;
+    for (const auto& [id, o] : out_)
+      if (o.req.line == lreq.line && o.req.op != kStore && o.t_acc < t && o.t_rspv > t)
+        (o.req.scope == kDev ? device : system) = true;
+    mshr_device_[lreq.mshr] = device && !system;
+    if (!pending_load_on(lreq.line, t))
+      report_.error(t, fmt("read of line %s with no load or atomic of that line outstanding (a store must allocate without a fetch)",
+                           hex_line(lreq.line).c_str()));
+    return;
+  }
+  if (lreq.kind != kLreqWrite) {
+    report_.error(t, fmt("link request kind %d for line %s, while atomics are not built", lreq.kind,
+                         hex_line(lreq.line).c_str()));
+    return;
+  }
+  writes_.push_back({t, lreq});
+  int index = int(writes_.size() - 1);
+  if (!inc_queue_.empty()) {
+    CycleRec& rec = cycles_[inc_queue_.front() - cycle_base_];
+    rec.write = index;
+    inc_queue_.pop_front();
+  } else {
+    write_queue_.push_back(index);
+  }
+}
+
+Bytes Model::lreq_accepted(uint64_t t, const Lreq& lreq) {
+  LineState& ls = line(lreq.line);
+  if (lreq.kind == kLreqRead) {
+    mshr_line_[lreq.mshr] = lreq.line;
+    if (mshr_device_[lreq.mshr]) ++device_reads_;
+    ++ls.reads;
+    ++fig.reads;
+    return ls.home.back().data;
+  }
+  if (lreq.kind == kLreqWrite) {
+    HomeVersion v{t, ls.home.back().data};
+    put_on(v.data, lreq.data, lreq.mask);
+    ls.home.push_back(v);
+  }
+  return ls.home.back().data;
+}
+
+Line Model::fill_accepted(uint64_t t, int mshr, int status) {
+  auto it = mshr_line_.find(mshr);
+  if (it == mshr_line_.end()) {
+    report_.error(t, fmt("fill for MSHR %d, which has no read outstanding", mshr));
+    return 0;
+  }
+  Line l = it->second;
+  mshr_line_.erase(it);
+  line(l).fill_times.push_back(t);
+  if (mshr_device_[mshr]) --device_reads_;
+  LineState& ls = line(l);
+  if (status == kCmplOk) return l;
+  ls.error_fills.push_back({t, status, false});
+  ls.taint_t = std::min(ls.taint_t, t);
+  if (status == kCmplPoison) ls.poison_t = std::min(ls.poison_t, t);
+  return l;
+}
+
+void Model::cpu_write(uint64_t t, Line l, int max_bytes, std::mt19937_64& rng) {
+  LineState& ls = line(l);
+  HomeVersion v{t, ls.home.back().data};
+  int changed = 0;
+  int count = 1 + int(rng() % uint64_t(max_bytes));
+  for (int n = 0; n < count * 4 && changed < count; ++n) {
+    int i = int(rng() % kLineBytes);
+    if (bit(ls.gpu_mask, i)) continue;
+    v.data.b[i] = uint8_t(v.data.b[i] + 1 + rng() % 255);
+    ++changed;
+  }
+  if (changed) {
+    if (ls.home.back().t == t)
+      ls.home.back() = v;
+    else
+      ls.home.push_back(v);
+  }
+}
+
+void Model::inv_accepted_now(uint64_t t, const InvOp& op) { inv_now_.push_back({t, op}); }
+
+void Model::inv_finished_now(uint64_t t) {
+  for (const auto& [t_op, op] : inv_now_)
+    for (Line l : line_order_)
+      if (op.covers(l)) {
+        LineState& ls = lines_[l];
+        ls.floor = std::max(ls.floor, t_op);
+        ls.floor_from = t;
+      }
+  inv_now_.clear();
+}
+
+// ---------------------------------------------------------------------------
+// Cycles and lazy processing
+// ---------------------------------------------------------------------------
+void Model::cycle(const CycleRec& rec) {
+  cycles_.push_back(rec);
+  uint64_t seq = cycle_base_ + cycles_.size() - 1;
+  if (!rec.has_inc) return;
+  if (!write_queue_.empty()) {
+    int index = write_queue_.front();
+    write_queue_.pop_front();
+    cycles_.back().write = index;
+    if (writes_[index].t < rec.t)
+      report_.error(rec.t, fmt("write of line %s showed at cycle %llu, before its increment",
+                               hex_line(writes_[index].lreq.line).c_str(), (unsigned long long)writes_[index].t));
+  } else {
+    inc_queue_.push_back(seq);
+  }
+}
+
+// A cycle is processed only once the writes of all earlier increments have
+// shown, because a write can wait behind link backpressure long after the
+// cycle its dirty state was cleared.
+void Model::process(uint64_t now) {
+  while (!cycles_.empty()) {
+    uint64_t seq = cycle_base_;
+    if (!inc_queue_.empty() && seq >= inc_queue_.front()) break;
+    if (cycles_.front().t > now) break;
+    process_cycle(cycles_.front());
+    cycles_.pop_front();
+    ++cycle_base_;
+  }
+}
+
+void Model::process_cycle(CycleRec& rec) {
+  settle_until(rec.t - 1);
+  if (rec.has_inc && !rec.lost && rec.write >= 0) process_write(rec.t, rec.inc, writes_[rec.write]);
+  if (rec.check_stat) check_stat(rec.t, rec.stat);
+  settle_until(rec.t);
+  if (rec.pass_start) start_pass(rec);
+  if (rec.pass_done) end_pass(rec.t);
+  if (rec.inv_accept) {
+    InvRec inv;
+    inv.t = rec.t;
+    inv.op = rec.inv;
+    for (Line l : dirty_lines_)
+      if (rec.inv.covers(l)) inv.need[l] = lines_[l].committed.dirty;
+    invs_.push_back(inv);
+  }
+  if (rec.inv_finish) {
+    for (const auto& inv : invs_)
+      for (const auto& [l, mask] : inv.need)
+        if (mask)
+          report_.error(rec.t, fmt("range walk (accepted cycle %llu) finished, but line %s kept dirty bytes %s unwritten",
+                                   (unsigned long long)inv.t, hex_line(l).c_str(), hex_mask(mask).c_str()));
+    invs_.clear();
+  }
+}
+
+void Model::settle_until(uint64_t t) {
+  while (!settle_queue_.empty() && settle_queue_.front().first <= t) {
+    auto [when, where] = settle_queue_.front();
+    settle_queue_.pop_front();
+    settle(where.first, where.second, when);
+  }
+}
+
+void Model::apply(DirtyState& s, const StoreRec& st) const {
+  put_on(s.image, st.data, st.mask);
+  if (st.scope == kDev) {
+    if (!s.dirty) {
+      s.owner = st.ctx;
+      s.shared = false;
+    } else if (s.owner != st.ctx) {
+      s.shared = true;
+    }
+    s.dirty |= st.mask;
+  } else {
+    s.dirty &= ~st.mask;
+    if (!s.dirty) s.shared = false;
+  }
+}
+
+void Model::set_committed(Line l, LineState& ls, const DirtyState& s) {
+  ls.committed = s;
+  if (s.dirty)
+    dirty_lines_.insert(l);
+  else
+    dirty_lines_.erase(l);
+}
+
+Acct Model::expected_acct(const DirtyState& s) const {
+  Acct a;
+  a.shared = s.shared;
+  a.ctx = s.owner;
+  return a;
+}
+
+bool Model::acct_matches(const Acct& seen, const Acct& expected) const {
+  if (seen.shared != expected.shared) return false;
+  return seen.shared || seen.ctx == expected.ctx;
+}
+
+// Apply every store of the line up to and including 'upto'
+void Model::settle(Line l, size_t upto, uint64_t t) {
+  LineState& ls = line(l);
+  if (upto >= ls.stores.size() || upto < ls.settled) return;
+  DirtyState s = ls.committed;
+  for (size_t i = ls.settled; i <= upto; ++i) {
+    StoreRec& st = ls.stores[i];
+    if (st.scope == kSys && !st.wt_matched) {
+      st.wt_acct.shared = s.dirty && (s.owner != st.ctx || s.shared);
+      st.wt_acct.ctx = st.ctx;
+      ls.awaiting_wt.push_back(i);
+      report_.error(t, fmt("system store ctx %d to line %s (accepted cycle %llu) answered before its write-through increment",
+                           st.ctx, hex_line(l).c_str(), (unsigned long long)st.t_acc));
+    }
+    apply(s, st);
+  }
+  ls.settled = upto + 1;
+  set_committed(l, ls, s);
+}
+
+void Model::process_write(uint64_t t, const Inc& inc, const WriteObs& w) {
+  const Lreq& lreq = w.lreq;
+  LineState& ls = line(lreq.line);
+  ++fig.writes_matched;
+  std::string where = fmt("write of line %s mask %s (increment cycle %llu)", hex_line(lreq.line).c_str(),
+                          hex_mask(lreq.mask).c_str(), (unsigned long long)t);
+  if (!acct_matches(lreq.acct, inc.acct) || lreq.acct.epoch != inc.acct.epoch)
+    report_.error(t, where + ": write carries " + lreq.acct.str() + " but its increment " + inc.acct.str());
+  if (!lreq.mask) report_.error(t, where + ": empty byte mask");
+  if (lreq.poison && ls.poison_t >= t) report_.error(t, where + ": poison set, but no fill of the line was poisoned");
+  if (inc.from_pass && !pass_.active) report_.error(t, where + ": increment marked from_pass outside a pass");
+  if (inc.from_inv) {
+    bool covered = false;
+    for (const auto& inv : invs_) covered |= inv.op.covers(lreq.line);
+    if (!covered) report_.error(t, where + ": increment marked from_inv, but no range-walk operation covers the line");
+  }
+  if (inc.acct.shared) ++fig.acct_shared;
+  if (!inc.from_pass && !inc.from_inv && match_write_through(t, inc, w, ls)) return;
+  match_dirty_write(t, inc, w, ls);
+}
+
+bool Model::match_write_through(uint64_t t, const Inc& inc, const WriteObs& w, LineState& ls) {
+  const Lreq& lreq = w.lreq;
+  std::string where = fmt("write-through of line %s mask %s (increment cycle %llu)", hex_line(lreq.line).c_str(),
+                          hex_mask(lreq.mask).c_str(), (unsigned long long)t);
+
+  // A store already applied (reported when it answered)
+  if (!ls.awaiting_wt.empty()) {
+    StoreRec& st = ls.stores[ls.awaiting_wt.front()];
+    if (st.mask == lreq.mask && same_on(st.data, lreq.data, st.mask)) {
+      if (!acct_matches(inc.acct, st.wt_acct))
+        report_.error(t, where + ": charged " + inc.acct.str() + ", expected " + st.wt_acct.str());
+      st.wt_matched = true;
+      st.t_wt = t;
+      ls.awaiting_wt.pop_front();
+      ++fig.write_throughs;
+      written(t, lreq.line, lreq.mask, false, false);
+      return true;
+    }
+  }
+
+  // The next system store of the line, with every store before it
+  size_t j = ls.settled;
+  while (j < ls.stores.size() && ls.stores[j].t_acc < t && ls.stores[j].scope != kSys) ++j;
+  if (j >= ls.stores.size() || ls.stores[j].t_acc >= t) return false;
+  StoreRec& st = ls.stores[j];
+  if (st.mask != lreq.mask || !same_on(st.data, lreq.data, st.mask)) return false;
+  DirtyState pre = ls.committed;
+  for (size_t i = ls.settled; i < j; ++i) apply(pre, ls.stores[i]);
+  Acct expected;
+  expected.shared = pre.dirty && (pre.owner != st.ctx || pre.shared);
+  expected.ctx = st.ctx;
+  if (!acct_matches(inc.acct, expected)) {
+    std::string state = pre.dirty ? fmt("line dirty %s owner %d%s", hex_mask(pre.dirty).c_str(), pre.owner,
+                                        pre.shared ? " shared" : "")
+                                   : std::string("line clean");
+    report_.error(t, where + fmt(" by ctx %d: charged ", st.ctx) + inc.acct.str() + ", expected " + expected.str() +
+                         " (" + state + ")");
+  }
+  st.wt_matched = true;
+  st.t_wt = t;
+  settle(lreq.line, j, t);
+  ++fig.write_throughs;
+  written(t, lreq.line, lreq.mask, false, false);
+  return true;
+}
+
+void Model::match_dirty_write(uint64_t t, const Inc& inc, const WriteObs& w, LineState& ls) {
+  const Lreq& lreq = w.lreq;
+  const char* kind = inc.from_pass ? "flush" : inc.from_inv ? "range-walk writeback" : "eviction writeback";
+  std::string where = fmt("%s of line %s mask %s (increment cycle %llu)", kind, hex_line(lreq.line).c_str(),
+                          hex_mask(lreq.mask).c_str(), (unsigned long long)t);
+
+  // Stores that answered by now must be in; stores accepted before now may be
+  size_t k_min = ls.settled;
+  size_t k_max = ls.settled;
+  for (size_t i = ls.settled; i < ls.stores.size() && ls.stores[i].t_acc < t; ++i) {
+    k_max = i + 1;
+    if (ls.stores[i].t_rspv <= t) k_min = i + 1;
+  }
+  DirtyState s = ls.committed;
+  size_t k = ls.settled;
+  bool found = false;
+  for (;;) {
+    if (k >= k_min && s.dirty == lreq.mask && same_on(s.image, lreq.data, lreq.mask)) {
+      found = true;
+      break;
+    }
+    if (k >= k_max || ls.stores[k].scope == kSys) break;
+    apply(s, ls.stores[k]);
+    ++k;
+  }
+
+  if (!found) {
+    // Report against the state with every answered store in
+    DirtyState e = ls.committed;
+    for (size_t i = ls.settled; i < k_min; ++i) apply(e, ls.stores[i]);
+    std::string why;
+    if (e.dirty != lreq.mask)
+      why = "expected dirty bytes " + hex_mask(e.dirty) +
+            fmt(" (with %zu later stores optional)", k_max - k_min);
+    else
+      why = "data: " + bytes_diff(e.image, lreq.data, lreq.mask);
+    report_.error(t, where + ": " + why);
+    // Resynchronise on the written state
+    if (k_min > ls.settled) settle(lreq.line, k_min - 1, t);
+    DirtyState c = ls.committed;
+    c.dirty &= ~lreq.mask;
+    if (!c.dirty) c.shared = false;
+    set_committed(lreq.line, ls, c);
+    written(t, lreq.line, lreq.mask, inc.from_pass, !inc.from_pass);
+    return;
+  }
+
+  if (k > ls.settled) settle(lreq.line, k - 1, t);
+  Acct expected = expected_acct(s);
+  if (!acct_matches(inc.acct, expected))
+    report_.error(t, where + ": charged " + inc.acct.str() + ", expected " + expected.str() +
+                         fmt(" (owner %d%s)", s.owner, s.shared ? " shared" : ""));
+  if (inc.from_pass && pass_.active && !pass_.all && !s.shared && !((pass_.ctx >> s.owner) & 1))
+    report_.error(t, where + fmt(": line owned by ctx %d and not shared, outside the pass contexts 0x%04x", s.owner,
+                                 pass_.ctx));
+  if (inc.from_pass)
+    ++fig.pass_flushes;
+  else if (inc.from_inv)
+    ++fig.inv_writes;
+  else
+    ++fig.evictions;
+  DirtyState c = ls.committed;
+  c.dirty = 0;
+  c.shared = false;
+  set_committed(lreq.line, ls, c);
+  written(t, lreq.line, lreq.mask, inc.from_pass, !inc.from_pass);
+}
+
+void Model::written(uint64_t t, Line l, Mask mask, bool from_pass, bool drops) {
+  if (pass_.active) {
+    auto it = pass_.need.find(l);
+    if (it != pass_.need.end()) {
+      it->second &= ~mask;
+      if (!it->second) pass_.need.erase(it);
+    }
+    if (from_pass) {
+      if (pass_.flushed[l] && !pass_.dropped.count(l))
+        report_.error(t, fmt("line %s flushed twice in one pass", hex_line(l).c_str()));
+      ++pass_.flushed[l];
+      pass_.dropped.erase(l);
+      ++pass_.flushes;
+      pass_.first_flush = std::min(pass_.first_flush, t);
+      pass_.last_flush = std::max(pass_.last_flush, t);
+    } else if (drops) {
+      pass_.dropped.insert(l);
+    }
+  }
+  for (auto& inv : invs_) {
+    auto it = inv.need.find(l);
+    if (it != inv.need.end()) it->second &= ~mask;
+  }
+}
+
+void Model::check_stat(uint64_t t, const Stat& stat) {
+  ++fig.stat_checks;
+  for (Line l : dirty_lines_) {
+    LineState& ls = lines_[l];
+    const DirtyState& s = ls.committed;
+    bool sys_pending = false, other_pending = false;
+    for (size_t i = ls.settled; i < ls.stores.size() && ls.stores[i].t_acc < t; ++i) {
+      if (ls.stores[i].scope == kSys)
+        sys_pending = true;
+      else if (ls.stores[i].ctx != s.owner)
+        other_pending = true;
+    }
+    if (sys_pending) continue;
+    bool own_clean = (stat.ctx_clean >> s.owner) & 1;
+    bool bad = s.shared ? stat.shared_clean : other_pending ? (own_clean && stat.shared_clean) : own_clean;
+    if (bad) {
+      report_.error(t, fmt("line %s is dirty (owner %d%s, bytes %s) after its store answered, but %s is high",
+                           hex_line(l).c_str(), s.owner, s.shared ? " shared" : "", hex_mask(s.dirty).c_str(),
+                           s.shared ? "shared_clean" : fmt("ctx_clean[%d]", s.owner).c_str()));
+      return;
+    }
+  }
+}
+
+void Model::start_pass(const CycleRec& rec) {
+  if (pass_.active) report_.error(rec.t, "pass_start while a pass runs");
+  pass_ = PassRec();
+  pass_.active = true;
+  pass_.t_start = rec.t;
+  pass_.ctx = rec.pass_ctx;
+  pass_.all = rec.pass_all;
+  for (Line l : dirty_lines_) {
+    const DirtyState& s = lines_[l].committed;
+    if (rec.pass_all || s.shared || ((rec.pass_ctx >> s.owner) & 1)) pass_.need[l] = s.dirty;
+  }
+}
+
+void Model::end_pass(uint64_t t) {
+  if (!pass_.active) {
+    report_.error(t, "pass_done without a running pass");
+    return;
+  }
+  int shown = 0;
+  for (const auto& [l, mask] : pass_.need) {
+    if (shown++ < 4)
+      report_.error(t, fmt("pass started cycle %llu (ctx 0x%04x%s) done, but line %s kept bytes %s dirty from before it",
+                           (unsigned long long)pass_.t_start, pass_.ctx, pass_.all ? ", all" : "",
+                           hex_line(l).c_str(), hex_mask(mask).c_str()));
+  }
+  ++fig.passes;
+  pass_.active = false;
+  pass_.t_done = t;
+  last_pass_ = pass_;
+}
+
+// ---------------------------------------------------------------------------
+// Reset, quiet points and the end
+// ---------------------------------------------------------------------------
+void Model::reset(uint64_t t) {
+  // Writes still inside the slice are lost with their increments
+  for (uint64_t seq : inc_queue_) cycles_[seq - cycle_base_].lost = true;
+  inc_queue_.clear();
+  write_queue_.clear();
+  process(kNever);
+  pass_ = PassRec();
+  invs_.clear();
+  inv_now_.clear();
+  for (auto& [l, ls] : lines_) {
+    ls.stores.clear();
+    ls.settled = 0;
+    ls.gpu_mask = 0;
+    ls.committed = DirtyState();
+    ls.awaiting_wt.clear();
+    ls.error_fills.clear();
+    ls.poison_t = kNever;
+    ls.taint_t = kNever;
+    ls.floor_from = kNever;
+    ls.fill_times.clear();
+  }
+  out_.clear();
+  settle_queue_.clear();
+  dirty_lines_.clear();
+  mshr_line_.clear();
+  mshr_device_.clear();
+  device_reads_ = 0;
+  last_reset_ = t;
+}
+
+void Model::check_quiet(uint64_t t, const Stat& stat) {
+  uint32_t want_ctx = 0;
+  bool want_shared = true;
+  for (int c = 0; c < kNumCtx; ++c) want_ctx |= 1u << c;
+  for (Line l : dirty_lines_) {
+    const DirtyState& s = lines_[l].committed;
+    if (s.shared)
+      want_shared = false;
+    else
+      want_ctx &= ~(1u << s.owner);
+  }
+  uint32_t seen = stat.ctx_clean & ((1u << kNumCtx) - 1);
+  if (seen != want_ctx || stat.shared_clean != want_shared)
+    report_.error(t, fmt("at rest: ctx_clean 0x%04x shared_clean %d, expected 0x%04x and %d (%zu dirty lines)", seen,
+                         stat.shared_clean, want_ctx, want_shared, dirty_lines_.size()));
+  if (!stat.inv_idle) report_.error(t, "at rest: inv_idle low");
+  if (stat.mshr_live) report_.error(t, "at rest: mshr_live high with no read outstanding");
+}
+
+void Model::final_checks(uint64_t t) {
+  if (!inc_queue_.empty())
+    report_.error(t, fmt("%zu increments never got their link write", inc_queue_.size()));
+  if (!write_queue_.empty()) report_.error(t, fmt("%zu link writes never got an increment", write_queue_.size()));
+  if (!out_.empty()) report_.error(t, fmt("%zu requests never answered", out_.size()));
+  for (const auto& [l, ls] : lines_) {
+    if (!ls.awaiting_wt.empty())
+      report_.error(t, fmt("line %s: a system store never showed its write-through", hex_line(l).c_str()));
+    for (size_t i = ls.settled; i < ls.stores.size(); ++i)
+      if (ls.stores[i].scope == kSys && !ls.stores[i].wt_matched)
+        report_.error(t, fmt("line %s: a system store never showed its write-through", hex_line(l).c_str()));
+    for (const auto& e : ls.error_fills)
+      if (!e.answered)
+        report_.error(t, fmt("line %s: fill answered with status %d at cycle %llu, but no load of the line waiting for it got SLVERR",
+                             hex_line(l).c_str(), e.status, (unsigned long long)e.t));
+  }
+}
+
+}  // namespace slice_tb
