@@ -74,12 +74,22 @@ report_cell_usage > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
 write_netlist $out_dir/netlist.v
 
+# Slow-corner timing, by ideal clocks and wires by fan-out alone
+set timing [open $out_dir/timing.txt w]
+puts $timing "worst slack [worst_slack -max]"
+puts $timing "total negative slack [total_negative_slack -max]"
+close $timing
+report_checks -path_count 10 -format end >> $out_dir/timing.txt
+report_checks -path_count 10 >> $out_dir/timing.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+
 # Flip-flops by unit
 # A unit is the first level of the hierarchy below the top (an instance or a
 # generate block), and flip-flops of the top itself are listed as the top.
 set flip_flops 0
 set macros {}
 array set unit_flip_flops {}
+array set array_bits {}
 foreach cell [all_registers -cells] {
   set name [get_full_name $cell]
   if {[get_property $cell is_macro]} {
@@ -90,6 +100,11 @@ foreach cell [all_registers -cells] {
   set unit [expr {$dot < 0 ? $top : [string range $name 0 [expr {$dot - 1}]]}]
   incr unit_flip_flops($unit)
   incr flip_flops
+
+  # Bits of one variable, whatever its indexes
+  regsub {\$.*$} $name {} variable
+  regsub {(\[[0-9]+\])+$} $variable {} variable
+  incr array_bits($variable)
 }
 
 set report [open $out_dir/flip_flops.txt w]
@@ -107,7 +122,32 @@ foreach macro [lsort -dictionary $macros] {
 }
 close $macro_report
 
+# Arrays over the memory limit belong in macros. An array that is reset or
+# written as a whole is no memory to synthesis, so its flops are counted here.
+set array_limit 4096
+set large_arrays {}
+foreach variable [lsort -dictionary [array names array_bits]] {
+  if {$array_bits($variable) > $array_limit} {
+    lappend large_arrays "$variable $array_bits($variable)"
+  }
+}
+set array_report [open $out_dir/flop_arrays.txt w]
+foreach variable [lsort -dictionary [array names array_bits]] {
+  if {$array_bits($variable) >= 512} {
+    puts $array_report [format "%-72s %6d" $variable $array_bits($variable)]
+  }
+}
+close $array_report
+foreach entry $large_arrays {
+  puts "flip-flops: [lindex $entry 0] holds [lindex $entry 1] bits in flops, over $array_limit"
+}
+
+set status 0
+if {[llength $large_arrays] > 0} {
+  set status 1
+}
 if {$flip_flops > $flip_flop_budget} {
   puts "flip-flops: $flip_flops, over the budget of $flip_flop_budget"
-  exit 1
+  set status 1
 }
+exit $status

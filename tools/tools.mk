@@ -44,6 +44,38 @@ synth-%:
 	if [ -f $(BUILD_DIR)/synth/$*/flip_flops.txt ]; then cat $(BUILD_DIR)/synth/$*/flip_flops.txt; fi; \
 	exit $$status
 
+# Layout of one unit, or of the top, outside CI
+# The unit is synthesized on its own with the script above, and the stock
+# OpenROAD flow then runs under laypnr from that netlist, with the config and
+# constraints of syn/. The design is far over 40,000 cells, so it is laid out
+# unit by unit (PNR_UNIT=bth_link, bth_port, bth_scope ..).
+PNR_UNIT ?= bth_link
+PNR_BUILD ?= large
+PNR_DIR ?= $(BUILD_DIR)/pnr
+PNR_TARGET ?= finish
+PNR_WORK = $(abspath $(PNR_DIR))
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(PNR_WORK) DESIGN_NAME=$(PNR_UNIT) NUM_CORES=$(JOBS) \
+  SYNTH_NETLIST_FILES=$(PNR_WORK)/$(PNR_UNIT)/netlist.v OPENROAD_EXE=$(shell command -v laypnr)
+
+.PHONY: pnr pnr-synth
+pnr: pnr-synth
+	@command -v laypnr > /dev/null || { echo "pnr: laypnr is missing from this machine"; exit 1; }
+	@echo "pnr $(PNR_UNIT): layout, log in $(PNR_DIR)/$(PNR_UNIT)/flow.log"
+	@$(PNR_FLOW) $(PNR_TARGET) > $(PNR_DIR)/$(PNR_UNIT)/flow.log 2>&1; \
+	status=$$?; \
+	tail -n 20 $(PNR_DIR)/$(PNR_UNIT)/flow.log; \
+	exit $$status
+
+pnr-synth:
+	@mkdir -p $(PNR_DIR)/$(PNR_UNIT)
+	@echo "pnr $(PNR_UNIT): synthesis of the $(PNR_BUILD) build's unit"
+	@gatesyn tools/synth.tcl $(PNR_UNIT) $(call design_list,$(PNR_BUILD)) $(PNR_DIR)/$(PNR_UNIT) syn/constraints.sdc \
+	  $(FLIP_FLOP_BUDGET.$(PNR_BUILD)) $(JOBS) $(SLOW_LIBS) $(MACRO_LIBS) > $(PNR_DIR)/$(PNR_UNIT)/synth.log 2>&1; \
+	status=$$?; \
+	grep -E '^(ERROR|Warning)|FLOW-04|flip-flops:' $(PNR_DIR)/$(PNR_UNIT)/synth.log; \
+	exit $$status
+
 # Simulator for the C++ harnesses
 # Both take the same options. Only Verilator counts coverage.
 SIM ?= verilator
