@@ -263,7 +263,7 @@ code  message   direction  use
 Tags
 ----
 
-Each link has 128 read and 128 write trackers. A read uses a read tracker. A write and a far atomic use a write tracker. An answer names the tag of its request, and answers may return in any order. The socket may reorder freely, because the bridge never has two requests to one line outstanding on a link while one of them is a write or far atomic: a request for a line waits while a write or far atomic to that line is outstanding on that link. Reads of one line may be outstanding together. The same-line check compares a 20-bit hash of the line address, so a request can also wait behind a write to another line with the same hash.
+Each link has 128 read and 128 write trackers. A read uses a read tracker. A write and a far atomic use a write tracker. An answer names the tag of its request, and answers may return in any order. The socket may reorder freely. A request for a line waits while a write or far atomic to that line is outstanding on that link, so a write is never passed by a later request. Reads of one line may be outstanding together, and a write or far atomic may be sent while reads of its line are outstanding. The socket may then serve such a read before or after the write, and either order is correct, because the bytes of that write are dirty or newer in the bridge and the fill never overwrites them (the MSHR keep mask). The same-line check compares a 20-bit hash of the line address, so a request can also wait behind a write to another line with the same hash.
 
 Timeouts
 --------
@@ -350,7 +350,7 @@ acquire against fill                                    A fill in flight at the 
 system-scope store over dirty bytes of another context  Counted against the shared counter, so every later release waits for it
 system-scope atomic against a dirty line                The dirty bytes are written back first, and the far atomic leaves behind that write
 same ID                                                 R in AR order, B in AW order
-reads and writes of one line on a link                  At most one write or far atomic to a line outstanding, and no read beside it
+reads and writes of one line on a link                  Nothing is sent behind an outstanding write or far atomic to its line. A write may pass outstanding reads
 read after write on the host master                     A read waits for the B of an outstanding write to its line
 full response buffer or MSHRs                           The port or slice stops accepting requests until an entry frees
 full trackers                                           Requests wait in their slice's link queue. Other slices' requests are unaffected
