@@ -27,13 +27,13 @@ module bth_slice_scan_chk
     input ctx_vec_t                                          scan_stat_ctx_clean,
     input logic                                              scan_stat_shared_clean,
     input logic                                              scan_init_done,
-    // Row reads
+    // Row reads, with the write still in flight forwarded
     input logic                                              issue_ram_read_valid_p0,
     input group_t                                            issue_ram_read_group_p0,
     input logic                                              issue_row_valid_p1,
     input group_t                                            issue_row_group_p1,
-    input logic          [FRAMES_PER_GROUP-1:0]              ram_leaf_row_p1,
-    input logic          [     OWNER_ROW_W-1:0]              ram_owner_row_p1,
+    input logic          [FRAMES_PER_GROUP-1:0]              read_leaf_row_p1,
+    input logic          [     OWNER_ROW_W-1:0]              read_owner_row_p1,
     // Internal state
     input logic          [         NUM_CTX-1:0][ GROUPS-1:0] group_summary,
     input logic          [          GROUPS-1:0]              group_dirty_rows,
@@ -272,15 +272,15 @@ module bth_slice_scan_chk
 
   a_leaf_row :
   assert property (@(posedge clk) disable iff (checks_off)
-      issue_row_valid_p1 |-> ram_leaf_row_p1 == expected_leaf_q)
+      issue_row_valid_p1 |-> read_leaf_row_p1 == expected_leaf_q)
   else
     $error(
-        "leaf row %0d reads %h, expected %h", issue_row_group_p1, ram_leaf_row_p1, expected_leaf_q
+        "leaf row %0d reads %h, expected %h", issue_row_group_p1, read_leaf_row_p1, expected_leaf_q
     );
 
   a_owner_row :
   assert property (@(posedge clk) disable iff (checks_off)
-      issue_row_valid_p1 |-> ram_owner_row_p1 == expected_owner_q)
+      issue_row_valid_p1 |-> read_owner_row_p1 == expected_owner_q)
   else $error("owner row %0d differs from the updates", issue_row_group_p1);
 
   a_group_read_once :
@@ -304,10 +304,10 @@ module bth_slice_scan_chk
   // ---------------------------------------------------------------------------
   // Passes
   // ---------------------------------------------------------------------------
-  assign read_owner_p1 = ram_owner_row_p1;
+  assign read_owner_p1 = read_owner_row_p1;
   always_comb begin
     for (int frame = 0; frame < FRAMES_PER_GROUP; frame++) begin
-      read_qualified_p1[frame] = ram_leaf_row_p1[frame]
+      read_qualified_p1[frame] = read_leaf_row_p1[frame]
           && (pass_all_q || read_owner_p1[frame].shared || pass_ctx_q[read_owner_p1[frame].owner]);
     end
   end
@@ -610,8 +610,8 @@ bind bth_slice_scan bth_slice_scan_chk #(
     .issue_ram_read_group_p0  (issue_ram_read_group_p0),
     .issue_row_valid_p1       (issue_row_valid_p1),
     .issue_row_group_p1       (issue_row_group_p1),
-    .ram_leaf_row_p1          (ram_leaf_row_p1),
-    .ram_owner_row_p1         (ram_owner_row_p1),
+    .read_leaf_row_p1         (read_leaf_row_p1),
+    .read_owner_row_p1        (read_owner_row_p1),
     .group_summary            (group_summary),
     .group_dirty_rows         (group_dirty_rows),
     .count_ctx_frames         (count_ctx_frames),

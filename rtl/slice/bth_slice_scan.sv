@@ -1,8 +1,8 @@
 // Dirty bitmap and release scan of one slice. Every dirty-state update from
-// the tag pipeline is written into the leaf bitmap and the owner plane through
-// the bit write mask, and counted; every store mark sets a group summary bit.
-// A pass walks its group vector and sends one flush operation per cycle for
-// each dirty frame of the pass that it finds.
+// the tag pipeline is counted at once and registered before it is written into
+// the leaf bitmap and the owner plane through the bit write mask. Every store
+// mark sets a group summary bit. A pass walks its group vector and sends one
+// flush operation per cycle for each dirty frame of the pass that it finds.
 module bth_slice_scan
   import bth_pkg::*;
 #(
@@ -36,23 +36,39 @@ module bth_slice_scan
   localparam int unsigned OWNER_ROW_W = FRAMES_PER_GROUP * OWNER_W;
   localparam int unsigned COUNT_W = $clog2(FRAMES + 1);
   localparam int unsigned OUTSTANDING_W = $clog2(FRAMES + 1);
+  localparam int unsigned DATA_COPIES = 8;
+  localparam int unsigned COPY_W = $clog2(DATA_COPIES);
+  localparam int unsigned COPY_FRAMES = FRAMES_PER_GROUP / DATA_COPIES;
 
   // Init walk
   group_t                                     init_row_q;
+  logic                                       init_walk_done_q;
   logic                                       init_done_q;
 
-  // Array write port
+  // Update decode
   group_t                                     upd_group;
   logic   [FRAME_IN_GROUP_W-1:0]              upd_frame;
   logic   [FRAMES_PER_GROUP-1:0]              upd_frame_bits;
+  logic   [     DATA_COPIES-1:0]              upd_copy_bits;
   logic   [         OWNER_W-1:0]              upd_owner_entry;
   logic                                       scan_group_upd_dirty;
-  logic                                       ram_write_valid;
-  group_t                                     ram_write_group;
+
+  // Write register and the macro write pins
+  logic                                       write_load;
+  logic                                       write_valid_q;
+  group_t                                     write_group_q;
+  logic   [FRAMES_PER_GROUP-1:0]              write_frame_bits_q;
+  logic   [     DATA_COPIES-1:0]              write_dirty_q;
+  logic   [     DATA_COPIES-1:0][OWNER_W-1:0] write_owner_q;
   logic   [FRAMES_PER_GROUP-1:0]              leaf_write_data;
-  logic   [FRAMES_PER_GROUP-1:0]              leaf_write_mask;
   logic   [     OWNER_ROW_W-1:0]              owner_write_data;
   logic   [     OWNER_ROW_W-1:0]              owner_write_mask;
+
+  // Update in the write register
+  logic                                       pending_valid_q;
+  logic   [FRAME_IN_GROUP_W-1:0]              pending_frame_q;
+  logic                                       pending_dirty_q;
+  logic   [         OWNER_W-1:0]              pending_owner_q;
 
   // Row reads
   logic                                       issue_ram_read_valid_p0;
@@ -61,7 +77,15 @@ module bth_slice_scan
   group_t                                     issue_row_group_p1;
   logic   [FRAMES_PER_GROUP-1:0]              ram_leaf_row_p1;
   logic   [     OWNER_ROW_W-1:0]              ram_owner_row_p1;
-  logic                                       ram_leaf_zero_p1;
+  logic                                       forward_hit_p0;
+  logic                                       forward_hit_q;
+  logic   [FRAME_IN_GROUP_W-1:0]              forward_frame_q;
+  logic                                       forward_dirty_q;
+  logic   [         OWNER_W-1:0]              forward_owner_q;
+  logic   [FRAMES_PER_GROUP-1:0]              forward_frame_bits_p1;
+  logic   [FRAMES_PER_GROUP-1:0]              read_leaf_row_p1;
+  logic   [     OWNER_ROW_W-1:0]              read_owner_row_p1;
+  logic                                       read_leaf_zero_p1;
 
   // Group vectors and counts
   logic   [         NUM_CTX-1:0][ GROUPS-1:0] group_summary;
@@ -76,11 +100,20 @@ module bth_slice_scan
   // Init walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      init_row_q  <= '0;
+      init_row_q       <= '0;
+      init_walk_done_q <= 1'b0;
+    end else if (!init_walk_done_q) begin
+      init_row_q       <= init_row_q + GROUP_W'(1);
+      init_walk_done_q <= init_row_q == GROUP_W'(GROUPS - 1);
+    end
+  end
+
+  // The last cleared row reaches the macros one cycle after the walk ends
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       init_done_q <= 1'b0;
-    end else if (!init_done_q) begin
-      init_row_q  <= init_row_q + GROUP_W'(1);
-      init_done_q <= init_row_q == GROUP_W'(GROUPS - 1);
+    end else if (init_walk_done_q) begin
+      init_done_q <= 1'b1;
     end
   end
 
@@ -90,18 +123,71 @@ module bth_slice_scan
   assign upd_group = set_group(tag_scan_upd.set);
   assign upd_frame = frame_in_group(tag_scan_upd.set, tag_scan_upd.way);
   assign upd_frame_bits = FRAMES_PER_GROUP'(1) << upd_frame;
+  assign upd_copy_bits = DATA_COPIES'(1) << upd_frame[FRAME_IN_GROUP_W-1-:COPY_W];
   assign upd_owner_entry = {tag_scan_upd.new_shared, tag_scan_upd.new_owner};
   assign scan_group_upd_dirty = tag_scan_upd_valid && tag_scan_upd.new_dirty;
 
-  // Array write port, owned by the init walk until it is done
+  // Write register, owned by the init walk until it is done. The commit stage
+  // computes the new dirty state late in its cycle, so every macro write pin
+  // is driven straight from a flop here. The data is kept in eight copies,
+  // each driving the pins of eight frames and zero outside them, so that the
+  // fan-out stays low and synthesis cannot merge the copies.
+  assign write_load = !init_walk_done_q || tag_scan_upd_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= write_load;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_group_q      <= '0;
+      write_frame_bits_q <= '0;
+      write_dirty_q      <= '0;
+      write_owner_q      <= '0;
+    end else if (write_load) begin
+      write_group_q      <= init_walk_done_q ? upd_group : init_row_q;
+      write_frame_bits_q <= init_walk_done_q ? upd_frame_bits : '1;
+      for (int copy = 0; copy < DATA_COPIES; copy++) begin
+        write_dirty_q[copy] <= init_walk_done_q && upd_copy_bits[copy] && tag_scan_upd.new_dirty;
+        write_owner_q[copy] <= (init_walk_done_q && upd_copy_bits[copy]) ? upd_owner_entry : '0;
+      end
+    end
+  end
+
   always_comb begin
-    ram_write_valid  = !init_done_q || tag_scan_upd_valid;
-    ram_write_group  = init_done_q ? upd_group : init_row_q;
-    leaf_write_data  = init_done_q ? {FRAMES_PER_GROUP{tag_scan_upd.new_dirty}} : '0;
-    leaf_write_mask  = init_done_q ? upd_frame_bits : '1;
-    owner_write_data = init_done_q ? {FRAMES_PER_GROUP{upd_owner_entry}} : '0;
+    for (int copy = 0; copy < DATA_COPIES; copy++) begin
+      for (int offset = 0; offset < COPY_FRAMES; offset++) begin
+        leaf_write_data[copy*COPY_FRAMES+offset] = write_dirty_q[copy];
+        owner_write_data[(copy*COPY_FRAMES+offset)*OWNER_W+:OWNER_W] = write_owner_q[copy];
+      end
+    end
     for (int frame = 0; frame < FRAMES_PER_GROUP; frame++) begin
-      owner_write_mask[frame*OWNER_W+:OWNER_W] = {OWNER_W{upd_frame_bits[frame] || !init_done_q}};
+      owner_write_mask[frame*OWNER_W+:OWNER_W] = {OWNER_W{write_frame_bits_q[frame]}};
+    end
+  end
+
+  // Update in the write register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid_q <= 1'b0;
+    end else begin
+      pending_valid_q <= init_walk_done_q && tag_scan_upd_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_frame_q <= '0;
+      pending_dirty_q <= 1'b0;
+      pending_owner_q <= '0;
+    end else if (tag_scan_upd_valid) begin
+      pending_frame_q <= upd_frame;
+      pending_dirty_q <= tag_scan_upd.new_dirty;
+      pending_owner_q <= upd_owner_entry;
     end
   end
 
@@ -116,10 +202,10 @@ module bth_slice_scan
       .read_enable  (issue_ram_read_valid_p0),
       .read_address (issue_ram_read_group_p0),
       .read_data    (ram_leaf_row_p1),
-      .write_enable (ram_write_valid),
-      .write_address(ram_write_group),
+      .write_enable (write_valid_q),
+      .write_address(write_group_q),
       .write_data   (leaf_write_data),
-      .write_mask   (leaf_write_mask)
+      .write_mask   (write_frame_bits_q)
   );
 
   bth_ram_1r1w #(
@@ -131,13 +217,52 @@ module bth_slice_scan
       .read_enable  (issue_ram_read_valid_p0),
       .read_address (issue_ram_read_group_p0),
       .read_data    (ram_owner_row_p1),
-      .write_enable (ram_write_valid),
-      .write_address(ram_write_group),
+      .write_enable (write_valid_q),
+      .write_address(write_group_q),
       .write_data   (owner_write_data),
       .write_mask   (owner_write_mask)
   );
 
-  assign ram_leaf_zero_p1 = ram_leaf_row_p1 == '0;
+  // Forwarding of the pending update. A read of the row being written returns
+  // the old contents, so the update still in the write register is merged
+  // into the row, and a read sees every update presented before its own
+  // cycle. No read meets an init write, because passes start only after
+  // scan_init_done.
+  assign forward_hit_p0 = issue_ram_read_valid_p0 && pending_valid_q
+      && (write_group_q == issue_ram_read_group_p0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_hit_q <= 1'b0;
+    end else begin
+      forward_hit_q <= forward_hit_p0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_frame_q <= '0;
+      forward_dirty_q <= 1'b0;
+      forward_owner_q <= '0;
+    end else if (forward_hit_p0) begin
+      forward_frame_q <= pending_frame_q;
+      forward_dirty_q <= pending_dirty_q;
+      forward_owner_q <= pending_owner_q;
+    end
+  end
+
+  assign forward_frame_bits_p1 = forward_hit_q ? (FRAMES_PER_GROUP'(1) << forward_frame_q) : '0;
+
+  always_comb begin
+    for (int frame = 0; frame < FRAMES_PER_GROUP; frame++) begin
+      read_leaf_row_p1[frame] = forward_frame_bits_p1[frame] ? forward_dirty_q
+          : ram_leaf_row_p1[frame];
+      read_owner_row_p1[frame*OWNER_W+:OWNER_W] = forward_frame_bits_p1[frame] ? forward_owner_q
+          : ram_owner_row_p1[frame*OWNER_W+:OWNER_W];
+    end
+  end
+
+  assign read_leaf_zero_p1 = read_leaf_row_p1 == '0;
 
   // Summaries and dirty rows
   bth_slice_scan_group #(
@@ -155,7 +280,7 @@ module bth_slice_scan
       .issue_ram_read_group_p0(issue_ram_read_group_p0),
       .issue_row_valid_p1     (issue_row_valid_p1),
       .issue_row_group_p1     (issue_row_group_p1),
-      .ram_group_leaf_zero_p1 (ram_leaf_zero_p1),
+      .ram_group_leaf_zero_p1 (read_leaf_zero_p1),
       .group_summary          (group_summary),
       .group_pass_summary     (group_pass_summary),
       .group_dirty_rows       (group_dirty_rows),
@@ -192,8 +317,8 @@ module bth_slice_scan
       .issue_ram_read_group_p0  (issue_ram_read_group_p0),
       .issue_row_valid_p1       (issue_row_valid_p1),
       .issue_row_group_p1       (issue_row_group_p1),
-      .ram_issue_leaf_row_p1    (ram_leaf_row_p1),
-      .ram_issue_owner_row_p1   (ram_owner_row_p1),
+      .ram_issue_leaf_row_p1    (read_leaf_row_p1),
+      .ram_issue_owner_row_p1   (read_owner_row_p1),
       .scan_tag_flush_valid     (scan_tag_flush_valid),
       .scan_tag_flush           (scan_tag_flush),
       .tag_scan_flush_ready     (tag_scan_flush_ready),
