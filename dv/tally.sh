@@ -37,6 +37,10 @@ for entry in "$@"; do
       echo "FAIL        $name ($detail)"
     fi
   fi
+  # Measured figures of the test
+  if [ -f "$dir/run.log" ]; then
+    grep '^figure:' "$dir/run.log" | sed 's/^/            /'
+  fi
 done
 
 if [ -f "$known_list" ]; then

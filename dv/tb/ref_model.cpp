@@ -1,0 +1,779 @@
+// Reference model: what every load may return and what every release must leave at home
+#include "ref_model.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+
+#include "env.h"
+
+namespace tb {
+
+namespace {
+
+int severity_of(FaultKind kind) {
+  switch (kind) {
+    case FaultKind::kErr:
+      return kStatusLinkErr;
+    case FaultKind::kPoison:
+      return kStatusPoison;
+    default:
+      return kStatusTimeout;
+  }
+}
+
+// Operand bytes of an atomic: a compare-swap carries twice the operand
+int atomic_operand_bytes(const AxPins& ax, int op) {
+  const int transfer = 1 << ax.size;
+  return op == kAtomCas ? transfer / 2 : transfer;
+}
+
+uint64_t lanes_value(const uint8_t* bytes, int count) {
+  uint64_t value = 0;
+  for (int i = count - 1; i >= 0; --i) value = (value << 8) | bytes[i];
+  return value;
+}
+
+}  // namespace
+
+uint64_t atomic_result(int op, uint64_t old_value, uint64_t operand, uint64_t swap, int bytes) {
+  const int bits = bytes * 8;
+  const uint64_t mask = bits >= 64 ? ~uint64_t{0} : ((uint64_t{1} << bits) - 1);
+  auto as_signed = [&](uint64_t value) {
+    if (bits >= 64) return static_cast<int64_t>(value);
+    const uint64_t sign = uint64_t{1} << (bits - 1);
+    return static_cast<int64_t>((value ^ sign) - sign);
+  };
+  old_value &= mask;
+  operand &= mask;
+  switch (op) {
+    case kAtomAdd:
+      return (old_value + operand) & mask;
+    case kAtomSmin:
+      return as_signed(operand) < as_signed(old_value) ? operand : old_value;
+    case kAtomSmax:
+      return as_signed(operand) > as_signed(old_value) ? operand : old_value;
+    case kAtomUmin:
+      return operand < old_value ? operand : old_value;
+    case kAtomUmax:
+      return operand > old_value ? operand : old_value;
+    case kAtomAnd:
+      return old_value & operand;
+    case kAtomOr:
+      return old_value | operand;
+    case kAtomXor:
+      return old_value ^ operand;
+    case kAtomXchg:
+      return operand;
+    case kAtomCas:
+      return old_value == operand ? (swap & mask) : old_value;
+    default:
+      return old_value;
+  }
+}
+
+Model::Model(Env& env) : env_(env) {}
+
+LineRec& Model::line_rec(uint64_t line) { return lines_[line]; }
+
+const LineRec* Model::find_line(uint64_t line) const {
+  auto found = lines_.find(line);
+  return found == lines_.end() ? nullptr : &found->second;
+}
+
+// Reset
+void Model::bridge_reset(Cycle time) {
+  reset_time_ = time;
+  for (auto& entry : lines_) {
+    entry.second.stores.clear();
+    std::fill(std::begin(entry.second.degraded), std::end(entry.second.degraded), 0);
+  }
+  for (int ctx = 0; ctx < 16; ++ctx) {
+    watermark_[ctx] = time;
+    last_release_accept_[ctx] = time;
+    ctx_stores_[ctx].clear();
+  }
+  must_report_.clear();
+  reports_.clear();
+  acquires_.clear();
+  open_writes_.clear();
+  open_release_order_.clear();
+  atoms_.clear();
+}
+
+// Expected response
+int Model::static_response(const AxiTxn& txn) const {
+  const AxPins& ax = txn.ax;
+  const int atom = txn.atom_op();
+  if (txn.ctx() >= kContexts) return kRespSlverr;
+  if (txn.scope() >= 2) return kRespSlverr;
+  if (!txn.write && atom != 0) return kRespSlverr;
+  if (ax.burst == 3) return kRespSlverr;
+  if (txn.write && atom != 0) {
+    if (atom > kAtomCas) return kRespSlverr;
+    if (ax.len != 0 || ax.burst != kBurstIncr) return kRespSlverr;
+    const bool size_ok = atom == kAtomCas ? (ax.size == 3 || ax.size == 4) : (ax.size == 2 || ax.size == 3);
+    if (!size_ok) return kRespSlverr;
+    const uint64_t transfer = uint64_t{1} << ax.size;
+    if (ax.addr % transfer) return kRespSlverr;
+    const int low = static_cast<int>(ax.addr % kBeatBytes);
+    const uint32_t expected = static_cast<uint32_t>(((uint64_t{1} << transfer) - 1) << low);
+    if (txn.wstrb.empty() || txn.wstrb[0] != expected) return kRespSlverr;
+  }
+  return kRespOkay;
+}
+
+// Home history
+uint8_t Model::home_value_at(const LineRec& rec, uint64_t line, int offset, Cycle time) const {
+  uint8_t value = initial_byte(line * kLineBytes + offset);
+  for (const HomeChange& change : rec.home) {
+    if (change.time > time) break;
+    if ((change.mask >> offset) & 1) value = change.data[offset];
+  }
+  return value;
+}
+
+void Model::home_values(const LineRec& rec, uint64_t line, int offset, Cycle from, Cycle to,
+                        std::set<int>& values) const {
+  values.insert(home_value_at(rec, line, offset, from));
+  for (const HomeChange& change : rec.home) {
+    if (change.time <= from) continue;
+    if (change.time > to) break;
+    if ((change.mask >> offset) & 1) values.insert(change.data[offset]);
+  }
+}
+
+// Values GPU stores allow for one byte: the newest stores completed before
+// cutoff, none of which is older than another, and every store that may land
+// between inflight_from and window_end.
+bool Model::store_values(const LineRec& rec, int offset, Cycle cutoff, Cycle window_end, Cycle inflight_from,
+                         std::set<int>& values, bool& any_completed, const AxiTxn* exclude) const {
+  Cycle newest_accept = 0;
+  any_completed = false;
+  for (const StorePtr& store : rec.stores) {
+    if (store->failed || !((store->mask >> offset) & 1)) continue;
+    if (store->done < cutoff) {
+      any_completed = true;
+      newest_accept = std::max(newest_accept, store->accepted);
+    }
+  }
+  bool wildcard = false;
+  for (const StorePtr& store : rec.stores) {
+    if (store->failed || !((store->mask >> offset) & 1)) continue;
+    if (exclude && std::find(exclude->stores.begin(), exclude->stores.end(), store) != exclude->stores.end()) continue;
+    bool counts = false;
+    if (store->done < cutoff)
+      counts = store->done >= newest_accept;
+    else
+      counts = store->accepted <= window_end && (store->done == kNever || store->done >= inflight_from);
+    if (!counts) continue;
+    if (!store->value_known)
+      wildcard = true;
+    else
+      values.insert(store->data[offset]);
+    if (store->done == kNever || store->done >= inflight_from)
+      for (const auto& earlier : store->earlier)
+        if (earlier.first == offset) values.insert(earlier.second);
+  }
+  return wildcard;
+}
+
+Cycle Model::acquire_window_start(Cycle ar_time) const {
+  Cycle start = reset_time_;
+  for (const auto& acquire : acquires_)
+    if (acquire.second < ar_time) start = std::max(start, acquire.first);
+  return start;
+}
+
+bool Model::read_error_allowed(uint64_t line, Cycle accepted, Cycle answered) const {
+  auto found = read_faults_.find(line);
+  if (found != read_faults_.end()) {
+    for (size_t index : found->second) {
+      const Fault& fault = faults_[index];
+      switch (fault.kind) {
+        case FaultKind::kErr:
+          if (fault.answered + 2 >= accepted && fault.answered <= answered) return true;
+          break;
+        case FaultKind::kPoison:
+          // A poisoned fill may leave the line marked poisoned
+          if (fault.answered <= answered) return true;
+          break;
+        case FaultKind::kLost:
+          if (fault.arrived <= answered && accepted <= fault.arrived + timeout_max() + 64) return true;
+          break;
+        case FaultKind::kLate:
+          if (fault.arrived <= answered && accepted <= fault.answered) return true;
+          break;
+      }
+    }
+  }
+  // A read waits behind an unanswered write of a line with the same hash
+  const uint32_t hash = line_hash(line);
+  for (const Fault& fault : faults_) {
+    if (fault.op == kMsgRd || line_hash(fault.line) != hash) continue;
+    if (fault.op == kMsgAtom && fault.line == line && fault.answered + 2 >= accepted && fault.answered <= answered)
+      return true;
+    if (fault.kind == FaultKind::kLost && fault.arrived <= answered && fault.arrived > reset_time_) return true;
+    if (fault.kind == FaultKind::kLate && fault.arrived <= answered && accepted <= fault.answered) return true;
+  }
+  return false;
+}
+
+// GPU port events
+void Model::txn_accepted(AxiTxn& txn) {
+  if (!txn.write) return;
+  if (static_response(txn) != kRespOkay) return;
+  if (txn.is_atomic()) {
+    const int bytes = atomic_operand_bytes(txn.ax, txn.atom_op());
+    auto store = std::make_shared<StoreRec>();
+    store->serial = ++store_serial_;
+    store->ctx = txn.ctx();
+    store->scope = txn.scope();
+    store->atomic = true;
+    store->value_known = false;
+    store->line = txn.ax.addr >> 6;
+    store->mask = ((bytes >= 64) ? ~uint64_t{0} : ((uint64_t{1} << bytes) - 1)) << (txn.ax.addr & 63);
+    store->accepted = env_.now;
+    line_rec(store->line).stores.push_back(store);
+    txn.stores.push_back(store);
+    return;
+  }
+  for (const auto& entry : txn.lines) {
+    if (entry.first == debug_line) {
+      std::string bytes;
+      for (int offset = 0; offset < kLineBytes; ++offset) {
+        char item[4];
+        std::snprintf(item, sizeof item, (entry.second.mask >> offset) & 1 ? "%02x" : "..", entry.second.data[offset]);
+        bytes += item;
+      }
+      env_.note("debug: store data %s", bytes.c_str());
+    }
+    if (entry.first == debug_line)
+      env_.note("debug: port %d store id %d ctx %d scope %d accepted, mask %016" PRIx64
+                " (addr %#" PRIx64 " len %d size %d burst %d)",
+                txn.port, txn.ax.id, txn.ctx(), txn.scope(), entry.second.mask, txn.ax.addr, txn.ax.len, txn.ax.size,
+                txn.ax.burst);
+    if (!entry.second.mask) continue;
+    auto store = std::make_shared<StoreRec>();
+    store->serial = ++store_serial_;
+    store->ctx = txn.ctx();
+    store->scope = txn.scope();
+    store->line = entry.first;
+    store->mask = entry.second.mask;
+    std::copy(std::begin(entry.second.data), std::end(entry.second.data), store->data);
+    store->earlier = entry.second.earlier;
+    store->accepted = env_.now;
+    LineRec& rec = line_rec(entry.first);
+    for (int offset = 0; offset < kLineBytes; ++offset)
+      if ((store->mask >> offset) & 1) rec.ever[offset].set(store->data[offset]);
+    for (const auto& earlier : store->earlier) rec.ever[earlier.first].set(earlier.second);
+    rec.stores.push_back(store);
+    txn.stores.push_back(store);
+  }
+}
+
+void Model::read_beat(AxiTxn& txn, int beat) {
+  const ReadBeat& rbeat = txn.beats[beat];
+  const BeatLanes lanes = beat_lanes(txn.ax, beat);
+  const uint64_t base = lanes.addr & ~uint64_t{kBeatBytes - 1};
+  if ((base >> 6) == debug_line)
+    env_.note("debug: port %d load id %d beat %d (AR at %" PRIu64 ") resp %d", txn.port, txn.ax.id, beat, txn.accepted,
+              rbeat.resp);
+  const int expected = static_response(txn);
+  const bool system = txn.scope() == kScopeSystem;
+  const Cycle window_start = system ? txn.accepted : acquire_window_start(txn.accepted);
+  ++figures.loads_checked;
+
+  uint64_t checked_line = ~uint64_t{0};
+  bool line_ok = false;
+  int reported = 0;
+  for (int lane = lanes.low; lane <= lanes.high; ++lane) {
+    const uint64_t addr = base + lane;
+    const uint64_t line = addr >> 6;
+    const int offset = static_cast<int>(addr & 63);
+    if (line != checked_line) {
+      checked_line = line;
+      line_ok = false;
+      if (expected != kRespOkay) {
+        if (rbeat.resp != expected)
+          env_.error("port %d read id %d addr %#" PRIx64 " beat %d: response %d, expected %d", txn.port, txn.ax.id,
+                     txn.ax.addr, beat, rbeat.resp, expected);
+      } else if (rbeat.resp == kRespOkay) {
+        line_ok = true;
+      } else if (rbeat.resp == kRespSlverr && read_error_allowed(line, txn.accepted, rbeat.time)) {
+        ++figures.error_responses_allowed;
+      } else {
+        env_.error("port %d read id %d addr %#" PRIx64 " beat %d line %#" PRIx64 ": response %d, expected OKAY",
+                   txn.port, txn.ax.id, txn.ax.addr, beat, line, rbeat.resp);
+      }
+    }
+    if (!line_ok) continue;
+
+    std::set<int> allowed;
+    bool any_completed = false;
+    bool wildcard = false;
+    const LineRec* rec = find_line(line);
+    static const LineRec empty;
+    if (!rec) rec = &empty;
+    wildcard = store_values(*rec, offset, txn.accepted, rbeat.time, txn.accepted, allowed, any_completed);
+    bool use_home = !any_completed;
+    if (rec->degraded[offset]) {
+      bool rewritten = false;
+      for (const StorePtr& store : rec->stores)
+        if (!store->failed && store->done < txn.accepted && store->accepted > rec->degraded[offset] &&
+            ((store->mask >> offset) & 1))
+          rewritten = true;
+      if (!rewritten) use_home = true;
+    }
+    if (use_home) home_values(*rec, line, offset, window_start, rbeat.time, allowed);
+    ++figures.bytes_checked;
+    const uint8_t seen = rbeat.data[lane];
+    if (wildcard || allowed.count(seen)) continue;
+    if (reported++ < 4) {
+      std::string text;
+      for (int value : allowed) {
+        char item[8];
+        std::snprintf(item, sizeof item, " %02x", value);
+        text += item;
+      }
+      env_.error("port %d %s load id %d addr %#" PRIx64 " (AR at %" PRIu64 ") byte %#" PRIx64 ": got %02x, allowed%s",
+                 txn.port, system ? "system" : "device", txn.ax.id, txn.ax.addr, txn.accepted, addr, seen,
+                 text.c_str());
+    }
+  }
+}
+
+void Model::atomic_old_value(AxiTxn& txn) {
+  const ReadBeat& rbeat = txn.beats[0];
+  const int expected = static_response(txn);
+  const uint64_t line = txn.ax.addr >> 6;
+  const int offset = static_cast<int>(txn.ax.addr & 63);
+  const int bytes = atomic_operand_bytes(txn.ax, txn.atom_op());
+  const int lane = static_cast<int>(txn.ax.addr % kBeatBytes);
+  if (expected != kRespOkay) {
+    if (rbeat.resp != expected)
+      env_.error("port %d atomic id %d addr %#" PRIx64 ": R response %d, expected %d", txn.port, txn.ax.id,
+                 txn.ax.addr, rbeat.resp, expected);
+    return;
+  }
+  if (rbeat.resp != kRespOkay) {
+    const bool allowed = txn.scope() == kScopeSystem && read_error_allowed(line, txn.accepted, rbeat.time);
+    if (!allowed)
+      env_.error("port %d atomic id %d addr %#" PRIx64 ": R response %d, expected OKAY", txn.port, txn.ax.id,
+                 txn.ax.addr, rbeat.resp);
+    for (const StorePtr& store : txn.stores) store->failed = true;
+    return;
+  }
+  const uint64_t old_value = lanes_value(rbeat.data + lane, bytes);
+  txn.atom_old = old_value;
+  txn.atom_old_seen = true;
+
+  // The old value must be a value the location could hold
+  LineRec& rec = line_rec(line);
+  for (int index = 0; index < bytes; ++index) {
+    std::set<int> allowed;
+    bool any_completed = false;
+    const bool wildcard =
+        store_values(rec, offset + index, txn.accepted, rbeat.time, txn.accepted, allowed, any_completed, &txn);
+    if (!any_completed) home_values(rec, line, offset + index, acquire_window_start(txn.accepted), rbeat.time, allowed);
+    const uint8_t seen = rbeat.data[lane + index];
+    if (!wildcard && !allowed.count(seen))
+      env_.error("port %d atomic id %d addr %#" PRIx64 ": old byte %d is %02x, not a value the location held",
+                 txn.port, txn.ax.id, txn.ax.addr, index, seen);
+  }
+  if (txn.scope() == kScopeSystem) {
+    bool matched = false;
+    for (AtomSeen& seen : atoms_) {
+      if (seen.used || seen.line != line || seen.offset != offset || seen.ctx != txn.ctx()) continue;
+      seen.used = true;
+      matched = true;
+      if (seen.old_value != old_value)
+        env_.error("port %d far atomic addr %#" PRIx64 ": old value %#" PRIx64 ", the home held %#" PRIx64, txn.port,
+                   txn.ax.addr, old_value, seen.old_value);
+      break;
+    }
+    if (!matched)
+      env_.error("port %d system-scope atomic addr %#" PRIx64 " returned without an ATOM at its home", txn.port,
+                 txn.ax.addr);
+  }
+
+  // Result of the operation, now that the old value is known
+  const uint8_t* wbeat = txn.wdata.data();
+  const uint64_t operand = lanes_value(wbeat + lane, bytes);
+  const uint64_t swap = txn.atom_op() == kAtomCas ? lanes_value(wbeat + lane + bytes, bytes) : 0;
+  const uint64_t result = atomic_result(txn.atom_op(), old_value, operand, swap, bytes);
+  for (const StorePtr& store : txn.stores) {
+    for (int index = 0; index < bytes; ++index) {
+      store->data[offset + index] = static_cast<uint8_t>(result >> (8 * index));
+      rec.ever[offset + index].set(store->data[offset + index]);
+    }
+    store->value_known = true;
+  }
+}
+
+void Model::write_done(AxiTxn& txn) {
+  for (const StorePtr& store : txn.stores)
+    if (store->line == debug_line)
+      env_.note("debug: port %d store id %d ctx %d B %d", txn.port, txn.ax.id, txn.ctx(), txn.bresp);
+  const int expected = static_response(txn);
+  bool allowed = txn.bresp == expected;
+  if (!allowed && expected == kRespOkay && txn.is_atomic() && txn.bresp == kRespSlverr)
+    allowed = txn.scope() == kScopeSystem && read_error_allowed(txn.ax.addr >> 6, txn.accepted, env_.now);
+  if (!allowed)
+    env_.error("port %d write id %d addr %#" PRIx64 " len %d user %#x: B response %d, expected %d", txn.port,
+               txn.ax.id, txn.ax.addr, txn.ax.len, txn.ax.user, txn.bresp, expected);
+  if (txn.is_atomic() && expected == kRespOkay && txn.bresp == kRespOkay && !txn.atom_old_seen)
+    env_.error("port %d atomic id %d: B without its R", txn.port, txn.ax.id);
+  for (const StorePtr& store : txn.stores) {
+    store->done = env_.now;
+    if (txn.bresp != kRespOkay) store->failed = true;
+    if (!store->failed) ctx_stores_[store->ctx & 15].push_back(store);
+  }
+  for (const StorePtr& store : txn.stores) prune(line_rec(store->line));
+}
+
+// Scope operations
+void Model::sop_accepted(SopTxn& op) {
+  if (debug_line != ~uint64_t{0})
+    env_.note("debug: scope op %d ctx %d all %d scope %d tag %d accepted", op.op.op, op.op.ctx, op.op.all, op.op.scope,
+              op.op.tag);
+  if (!op.is_release()) return;
+  ReleaseSnap& snap = op.snap;
+  snap.previous_accept = kNever;
+  for (int ctx = 0; ctx < kContexts; ++ctx) {
+    if (!op.op.all && ctx != op.op.ctx) continue;
+    snap.contexts.push_back(ctx);
+    snap.previous_accept = std::min(snap.previous_accept, last_release_accept_[ctx]);
+    last_release_accept_[ctx] = env_.now;
+    for (const StorePtr& store : ctx_stores_[ctx])
+      if (!store->failed && store->done >= watermark_[ctx] && store->done < env_.now)
+        snap.obligations.push_back(store);
+  }
+  if (snap.previous_accept == kNever) snap.previous_accept = reset_time_;
+  if (!op.op.all) open_release_order_[op.op.ctx].push_back({op.serial, op.op.op});
+}
+
+void Model::sop_completed(SopTxn& op) {
+  const Cmpl& cmpl = op.cmpl;
+  if (debug_line != ~uint64_t{0})
+    env_.note("debug: scope op %d ctx %d tag %d completed, status %d lines %d", op.op.op, op.op.ctx, cmpl.tag,
+              cmpl.status, cmpl.lines);
+  const bool device_or_range = op.op.scope != kScopeSystem || op.op.op == kSopInvRange;
+  if (device_or_range) {
+    if (cmpl.status != kStatusOk || cmpl.lines != 0)
+      env_.error("scope op %d scope %d tag %d: status %d lines %d, expected ok and 0", op.op.op, op.op.scope,
+                 cmpl.tag, cmpl.status, cmpl.lines);
+    return;
+  }
+  if (op.is_acquire()) acquires_.push_back({op.accepted, op.completed});
+  if (!op.is_release()) {
+    if (cmpl.status != kStatusOk || cmpl.lines != 0)
+      env_.error("acquire tag %d: status %d lines %d, expected ok and 0", cmpl.tag, cmpl.status, cmpl.lines);
+    return;
+  }
+  ++figures.releases_checked;
+  const ReleaseSnap& snap = op.snap;
+  const char* name = op.op.op == kSopRelAcq ? "REL_ACQ" : "release";
+
+  // Order within a context: a release never completes ahead of an earlier
+  // plain release of its context
+  if (!op.op.all) {
+    auto& order = open_release_order_[op.op.ctx];
+    for (const auto& earlier : order) {
+      if (earlier.first == op.serial) break;
+      if (earlier.second == kSopRel)
+        env_.error("%s of ctx %d tag %d completed ahead of an earlier release of its context", name, op.op.ctx,
+                   cmpl.tag);
+    }
+    for (auto item = order.begin(); item != order.end(); ++item)
+      if (item->first == op.serial) {
+        order.erase(item);
+        break;
+      }
+  }
+
+  // Status
+  if (cmpl.status != kStatusOk && !status_allowed(cmpl.status, snap.previous_accept, env_.now))
+    env_.error("%s of ctx %d%s tag %d: status %d, and no write failed that way since the previous release", name,
+               op.op.ctx, op.op.all ? " (all)" : "", cmpl.tag, cmpl.status);
+
+  // Every byte the contexts dirtied before acceptance is at home
+  for (const StorePtr& store : snap.obligations) {
+    LineRec& rec = line_rec(store->line);
+    const int link = home_link(store->line);
+    for (int offset = 0; offset < kLineBytes; ++offset) {
+      if (!((store->mask >> offset) & 1)) continue;
+      ++figures.obligation_bytes;
+      // The store itself or any store to the byte that is not older than it.
+      // A newer store of another context may already have gone home by a
+      // release of a shared line.
+      std::set<int> allowed;
+      bool wildcard = false;
+      for (const StorePtr& other : rec.stores) {
+        if (other->failed || !((other->mask >> offset) & 1)) continue;
+        if (other->done < store->accepted || other->accepted > env_.now) continue;
+        if (!other->value_known)
+          wildcard = true;
+        else
+          allowed.insert(other->data[offset]);
+        for (const auto& earlier : other->earlier)
+          if (earlier.first == offset && other != store) allowed.insert(earlier.second);
+      }
+      const uint64_t addr = store->line * kLineBytes + offset;
+      const uint8_t held = env_.home[link]->read_byte(addr);
+      if (wildcard || allowed.count(held)) continue;
+      // A write of the byte that failed at home, reported by this release or
+      // an earlier one
+      const bool failed_write = rec.degraded[offset] >= store->accepted;
+      if (failed_write && (cmpl.status != kStatusOk || failure_reported_after(rec.degraded[offset]))) {
+        ++figures.excused_bytes;
+        continue;
+      }
+      // Writes of a line held behind a lost or late answer expire unsent
+      const Cycle blocked = blocked_since(store->line, store->accepted);
+      if (blocked != kNever && (cmpl.status != kStatusOk || failure_reported_after(blocked))) {
+        ++figures.excused_bytes;
+        rec.degraded[offset] = std::max(rec.degraded[offset], blocked);
+        continue;
+      }
+      std::string text;
+      for (int value : allowed) {
+        char item[8];
+        std::snprintf(item, sizeof item, " %02x", value);
+        text += item;
+      }
+      env_.error("%s of ctx %d tag %d (accepted %" PRIu64 "): home byte %#" PRIx64
+                 " holds %02x, expected one of%s (store of ctx %d, B at %" PRIu64 ")",
+                 name, op.op.ctx, cmpl.tag, op.accepted, addr, held, text.c_str(), store->ctx, store->done);
+      break;
+    }
+  }
+
+  // Every write of the contexts sent before acceptance was answered first
+  for (const auto& entry : open_writes_) {
+    const WriteSeen& write = entry.second;
+    if (!write.timely || write.arrived >= op.accepted || write.arrived <= reset_time_) continue;
+    const bool covered = op.op.all || write.ctx == op.op.ctx;
+    if (covered && cmpl.status == kStatusOk)
+      env_.error("%s of ctx %d tag %d completed while write tag %d of ctx %d line %#" PRIx64
+                 " (sent at %" PRIu64 ") was unanswered",
+                 name, op.op.ctx, cmpl.tag, write.tag, write.ctx, write.line, write.arrived);
+  }
+
+  // Lines is at most the writes sent while the release ran
+  const auto first = std::lower_bound(write_times_.begin(), write_times_.end(), op.accepted);
+  const uint64_t sent = static_cast<uint64_t>(write_times_.end() - first);
+  if (static_cast<uint64_t>(cmpl.lines) > sent && !unsent_writes_possible())
+    env_.error("%s of ctx %d tag %d: lines %d, but only %" PRIu64 " writes were sent while it ran", name, op.op.ctx,
+               cmpl.tag, cmpl.lines, sent);
+
+  // Bytes of the CPU are untouched
+  for (const auto& entry : lines_) {
+    const LineRec& rec = entry.second;
+    if (!rec.cpu_mask) continue;
+    const int link = home_link(entry.first);
+    for (int offset = 0; offset < kLineBytes; ++offset) {
+      if (!((rec.cpu_mask >> offset) & 1)) continue;
+      const uint8_t held = env_.home[link]->read_byte(entry.first * kLineBytes + offset);
+      if (held != rec.cpu_value[offset]) {
+        env_.error("at %s completion, CPU byte %#" PRIx64 " holds %02x, the CPU wrote %02x", name,
+                   entry.first * kLineBytes + offset, held, rec.cpu_value[offset]);
+        break;
+      }
+    }
+  }
+
+  // Discharge
+  for (int ctx : snap.contexts) {
+    watermark_[ctx] = std::max(watermark_[ctx], op.accepted);
+    auto& list = ctx_stores_[ctx];
+    list.erase(std::remove_if(list.begin(), list.end(),
+                              [&](const StorePtr& store) { return store->done < op.accepted || store->failed; }),
+               list.end());
+  }
+  reports_.push_back({env_.now, cmpl.status});
+  check_fault_reports(op);
+}
+
+// Start of a wait behind an unanswered write of the same hash that lasted past
+// the given time, or kNever
+Cycle Model::blocked_since(uint64_t line, Cycle after) const {
+  const uint32_t hash = line_hash(line);
+  for (const Fault& fault : faults_) {
+    if (fault.op == kMsgRd || fault.arrived <= reset_time_ || line_hash(fault.line) != hash) continue;
+    if (fault.kind == FaultKind::kLost || (fault.kind == FaultKind::kLate && fault.answered > after))
+      return fault.arrived;
+  }
+  return kNever;
+}
+
+// A write that expired in the link was counted by its pass but never sent
+bool Model::unsent_writes_possible() const {
+  for (const Fault& fault : faults_)
+    if (fault.op == kMsgWr && (fault.kind == FaultKind::kLost || fault.kind == FaultKind::kLate) &&
+        fault.arrived > reset_time_)
+      return true;
+  return false;
+}
+
+bool Model::failure_reported_after(Cycle time) const {
+  for (const Reported& report : reports_)
+    if (report.completed > time && report.status != kStatusOk) return true;
+  return false;
+}
+
+bool Model::status_allowed(int status, Cycle after, Cycle before) const {
+  const Cycle from = after > 8 ? after - 8 : 0;
+  for (const Fault& fault : faults_) {
+    if (fault.op != kMsgWr || severity_of(fault.kind) != status || fault.arrived <= reset_time_) continue;
+    switch (fault.kind) {
+      case FaultKind::kErr:
+      case FaultKind::kPoison:
+        if (fault.answered > from && fault.answered < before) return true;
+        break;
+      case FaultKind::kLost:
+        // A lost answer also blocks later writes of its line, which time out
+        if (fault.arrived < before) return true;
+        break;
+      case FaultKind::kLate:
+        if (fault.answered > from && fault.arrived < before) return true;
+        break;
+    }
+  }
+  return false;
+}
+
+void Model::check_fault_reports(const SopTxn& op) {
+  auto covered = [&](int ctx) { return op.op.all || op.op.ctx == ctx; };
+  for (auto item = must_report_.begin(); item != must_report_.end();) {
+    bool reported = false;
+    for (const Reported& report : reports_)
+      if (report.completed > item->fault_time && report.status >= item->severity) reported = true;
+    if (reported) {
+      item = must_report_.erase(item);
+      continue;
+    }
+    if (covered(item->ctx) && item->due_after < op.accepted) {
+      env_.error("a write of ctx %d failed with status %d at %" PRIu64
+                 ", and release tag %d of the context completed without reporting it",
+                 item->ctx, item->severity, item->fault_time, op.cmpl.tag);
+      item = must_report_.erase(item);
+      continue;
+    }
+    ++item;
+  }
+}
+
+// Home events
+void Model::home_changed(int, uint64_t line, uint64_t mask, const uint8_t* data, HomeSource source) {
+  LineRec& rec = line_rec(line);
+  HomeChange change;
+  change.time = env_.now;
+  change.mask = mask;
+  std::copy(data, data + kLineBytes, change.data);
+  change.source = source;
+  rec.home.push_back(change);
+  if (source == HomeSource::kCpu) {
+    rec.cpu_mask |= mask;
+    for (int offset = 0; offset < kLineBytes; ++offset)
+      if ((mask >> offset) & 1) rec.cpu_value[offset] = data[offset];
+  }
+}
+
+void Model::write_arrived(int link, const LinkMsg& msg, bool applied, bool timely) {
+  if (msg.line_addr == debug_line) {
+    std::string bytes;
+    for (int offset = 0; offset < kLineBytes; ++offset) {
+      char item[4];
+      std::snprintf(item, sizeof item, (msg.mask >> offset) & 1 ? "%02x" : "..", msg.data[offset]);
+      bytes += item;
+    }
+    env_.note("debug: WR tag %#x ctx %d mask %016" PRIx64 " poison %d applied %d data %s", msg.tag, msg.ctx, msg.mask,
+              msg.poison, applied, bytes.c_str());
+  }
+  LineRec& rec = line_rec(msg.line_addr);
+  int reported = 0;
+  for (int offset = 0; offset < kLineBytes; ++offset) {
+    if (!((msg.mask >> offset) & 1)) continue;
+    const uint64_t addr = msg.line_addr * kLineBytes + offset;
+    const char* fault = nullptr;
+    if ((rec.cpu_mask >> offset) & 1)
+      fault = "a byte the CPU owns";
+    else if (!rec.ever[offset].test(msg.data[offset]))
+      fault = "a value the GPU never stored there";
+    if (fault && reported++ < 2)
+      env_.error("link %d WR tag %d ctx %d byte %#" PRIx64 " = %02x: %s", link, msg.tag, msg.ctx, addr,
+                 msg.data[offset], fault);
+    if (!applied) rec.degraded[offset] = env_.now;
+  }
+  WriteSeen write;
+  write.link = link;
+  write.tag = msg.tag;
+  write.ctx = msg.ctx;
+  write.line = msg.line_addr;
+  write.arrived = env_.now;
+  write.timely = timely;
+  open_writes_[{link, msg.tag}] = write;
+  write_times_.push_back(env_.now);
+}
+
+void Model::write_answered(int link, int tag) { open_writes_.erase({link, tag}); }
+
+void Model::fault(const Fault& fault) {
+  faults_.push_back(fault);
+  if (fault.op == kMsgRd) read_faults_[fault.line].push_back(faults_.size() - 1);
+  if (fault.op != kMsgWr) return;
+  PendingReport item;
+  item.ctx = fault.ctx & 15;
+  item.severity = severity_of(fault.kind);
+  switch (fault.kind) {
+    case FaultKind::kErr:
+    case FaultKind::kPoison:
+      item.fault_time = fault.answered;
+      break;
+    case FaultKind::kLost:
+      item.fault_time = fault.arrived;
+      break;
+    case FaultKind::kLate:
+      if (fault.answered - fault.arrived <= timeout_max() + 16) return;
+      item.fault_time = fault.arrived;
+      break;
+  }
+  // An expired write is answered inside the bridge by 1.25 T + 16 cycles
+  item.due_after = fault.kind == FaultKind::kErr || fault.kind == FaultKind::kPoison
+                       ? item.fault_time + 16
+                       : fault.arrived + timeout_max() + 16;
+  must_report_.push_back(item);
+}
+
+void Model::atom_applied(int, const LinkMsg& msg, uint64_t old_value) {
+  atoms_.push_back({msg.line_addr, msg.atom_offset, msg.ctx, old_value, false});
+}
+
+// Stores that every byte has outlived
+void Model::prune(LineRec& rec) {
+  if (rec.stores.size() < 24) return;
+  // Every store a release may still ask for, and every newer one, stays
+  Cycle bound = env_.oldest_live();
+  for (const auto& list : ctx_stores_)
+    for (const StorePtr& store : list) bound = std::min(bound, store->accepted);
+  std::vector<StorePtr> kept;
+  kept.reserve(rec.stores.size());
+  for (const StorePtr& store : rec.stores) {
+    if (store->done == kNever || !store->value_known) {
+      kept.push_back(store);
+      continue;
+    }
+    if (store->failed) {
+      if (store->done >= bound) kept.push_back(store);
+      continue;
+    }
+    uint64_t covered = 0;
+    for (const StorePtr& newer : rec.stores)
+      if (!newer->failed && newer->done < bound && newer->accepted > store->done) covered |= newer->mask;
+    if ((store->mask & ~covered) != 0) kept.push_back(store);
+  }
+  rec.stores.swap(kept);
+}
+
+}  // namespace tb

@@ -1,0 +1,189 @@
+// Transaction-level reference model of the bridge
+#pragma once
+
+#include <bitset>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "axi_txn.h"
+#include "types.h"
+
+namespace tb {
+
+class Env;
+
+// One GPU store, atomic or write-through as it applies to one line
+struct StoreRec {
+  uint64_t serial = 0;
+  int ctx = 0;
+  int scope = 0;
+  bool atomic = false;
+  bool value_known = true;  // an atomic's result is known once its old value returns
+  uint64_t line = 0;
+  uint64_t mask = 0;
+  uint8_t data[kLineBytes] = {};
+  std::vector<std::pair<int, uint8_t>> earlier;  // values of earlier beats, seen only in flight
+  Cycle accepted = 0;
+  Cycle done = kNever;
+  bool failed = false;
+};
+using StorePtr = std::shared_ptr<StoreRec>;
+
+// A change of the home image: a write of the bridge, a far atomic or the CPU
+enum class HomeSource { kBridge, kAtomic, kCpu };
+
+struct HomeChange {
+  Cycle time = 0;
+  uint64_t mask = 0;
+  uint8_t data[kLineBytes] = {};
+  HomeSource source = HomeSource::kBridge;
+};
+
+struct LineRec {
+  std::vector<StorePtr> stores;
+  std::vector<HomeChange> home;
+  uint64_t cpu_mask = 0;
+  uint8_t cpu_value[kLineBytes] = {};
+  Cycle degraded[kLineBytes] = {};  // a write of the byte failed without landing
+  std::bitset<256> ever[kLineBytes];  // every value the GPU stored to the byte
+};
+
+// A request that the home answered badly or not at all
+enum class FaultKind { kErr, kPoison, kLost, kLate };
+
+struct Fault {
+  int link = 0;
+  int op = 0;
+  uint64_t line = 0;
+  int ctx = 0;
+  FaultKind kind = FaultKind::kErr;
+  Cycle arrived = 0;
+  Cycle answered = kNever;
+};
+
+// A write seen at a home, for the release drain rule
+struct WriteSeen {
+  int link = 0;
+  int tag = 0;
+  int ctx = 0;
+  uint64_t line = 0;
+  Cycle arrived = 0;
+  bool timely = true;  // answered by the home before any timeout
+};
+
+struct SopTxn;
+
+// Release state captured at acceptance
+struct ReleaseSnap {
+  std::vector<int> contexts;
+  std::vector<StorePtr> obligations;
+  Cycle previous_accept = 0;
+};
+
+struct Figures {
+  uint64_t loads_checked = 0;
+  uint64_t bytes_checked = 0;
+  uint64_t releases_checked = 0;
+  uint64_t obligation_bytes = 0;
+  uint64_t excused_bytes = 0;
+  uint64_t error_responses_allowed = 0;
+};
+
+class Model {
+ public:
+  explicit Model(Env& env);
+
+  // Reset of the bridge
+  void bridge_reset(Cycle time);
+
+  // GPU port events
+  void txn_accepted(AxiTxn& txn);
+  void read_beat(AxiTxn& txn, int beat);
+  void write_done(AxiTxn& txn);
+  void atomic_old_value(AxiTxn& txn);
+
+  // Scope operations
+  void sop_accepted(SopTxn& op);
+  void sop_completed(SopTxn& op);
+
+  // Home events
+  void home_changed(int link, uint64_t line, uint64_t mask, const uint8_t* data, HomeSource source);
+  void write_arrived(int link, const LinkMsg& msg, bool applied, bool timely);
+  void write_answered(int link, int tag);
+  void fault(const Fault& fault);
+  void atom_applied(int link, const LinkMsg& msg, uint64_t old_value);
+
+  uint64_t timeout_cycles() const { return timeout_cycles_; }
+  uint64_t timeout_max() const { return timeout_cycles_ + timeout_cycles_ / 4 + 16; }
+  Figures figures;
+  uint64_t debug_line = ~uint64_t{0};  // +debug_line=HEX prints every event of one line
+
+  // Expected response of a request from its fields alone
+  int static_response(const AxiTxn& txn) const;
+
+ private:
+  LineRec& line_rec(uint64_t line);
+  const LineRec* find_line(uint64_t line) const;
+  uint8_t home_value_at(const LineRec& rec, uint64_t line, int offset, Cycle time) const;
+  void home_values(const LineRec& rec, uint64_t line, int offset, Cycle from, Cycle to,
+                   std::set<int>& values) const;
+  bool store_values(const LineRec& rec, int offset, Cycle cutoff, Cycle window_end, Cycle inflight_from,
+                    std::set<int>& values, bool& any_completed, const AxiTxn* exclude = nullptr) const;
+  Cycle acquire_window_start(Cycle ar_time) const;
+  bool read_error_allowed(uint64_t line, Cycle accepted, Cycle answered) const;
+  bool status_allowed(int status, Cycle after, Cycle before) const;
+  bool failure_reported_after(Cycle time) const;
+  bool unsent_writes_possible() const;
+  Cycle blocked_since(uint64_t line, Cycle after) const;
+  void check_fault_reports(const SopTxn& op);
+  void prune(LineRec& rec);
+
+  Env& env_;
+  uint64_t timeout_cycles_ = kTimeoutReset;
+  std::unordered_map<uint64_t, LineRec> lines_;
+  uint64_t store_serial_ = 0;
+
+  // Per-context release history
+  Cycle watermark_[16] = {};
+  std::vector<StorePtr> ctx_stores_[16];  // completed stores of each context, not yet discharged
+  Cycle last_release_accept_[16] = {};
+  struct Reported {
+    Cycle completed;
+    int status;
+  };
+  std::vector<Reported> reports_;
+  struct PendingReport {
+    int ctx;
+    int severity;
+    Cycle fault_time;
+    Cycle due_after;  // a release of ctx accepted after this must find it reported
+  };
+  std::vector<PendingReport> must_report_;
+
+  // Acquires, as acceptance and completion times
+  std::vector<std::pair<Cycle, Cycle>> acquires_;
+  Cycle reset_time_ = 0;
+
+  std::vector<Fault> faults_;
+  std::unordered_map<uint64_t, std::vector<size_t>> read_faults_;  // by line
+  std::map<std::pair<int, int>, WriteSeen> open_writes_;  // by link and tag
+  std::vector<Cycle> write_times_;
+  std::map<int, std::deque<std::pair<uint64_t, int>>> open_release_order_;  // ctx to its open releases, serial and op
+
+  struct AtomSeen {
+    uint64_t line;
+    int offset;
+    int ctx;
+    uint64_t old_value;
+    bool used;
+  };
+  std::vector<AtomSeen> atoms_;
+};
+
+}  // namespace tb

@@ -1,0 +1,327 @@
+// Corner cases of the requirements and message-passing litmus runs
+#include "helpers.h"
+#include "traffic.h"
+
+namespace tb {
+
+namespace {
+
+// One line in each of the 64 groups of each slice, `per_group` deep
+std::vector<uint64_t> lines_in_every_group(uint64_t base, int per_group) {
+  std::vector<uint64_t> lines;
+  for (int depth = 0; depth < per_group; ++depth)
+    for (int group = 0; group < 64; ++group)
+      for (int slice = 0; slice < kSlices; ++slice) {
+        uint64_t line = base + (static_cast<uint64_t>(group) * 8 + static_cast<uint64_t>(depth)) * kSlices;
+        if (line_slice(line) != slice) line ^= 1;
+        lines.push_back(line);
+      }
+  return lines;
+}
+
+}  // namespace
+
+// A line the scan has passed is written again, and must go home with this
+// release or the next one
+TOP_TEST(top_rewrite_behind_scan, 400000) {
+  env.start();
+  const std::vector<uint64_t> lines = lines_in_every_group(0x900000, 4);
+  std::vector<TxnPtr> stores;
+  for (size_t index = 0; index < lines.size(); ++index)
+    stores.push_back(env.store(static_cast<int>(index) % kPorts, lines[index] * kLineBytes,
+                               pattern(48, static_cast<int>(index)), 1));
+  env.wait_all(stores);
+
+  std::vector<uint64_t> flushed;
+  for (auto& agent : env.home)
+    agent->arrival_hook = [&flushed](const LinkMsg& msg) {
+      if (msg.op == kMsgWr) flushed.push_back(msg.line_addr);
+    };
+  SopPtr first = env.release(1);
+  env.run_until([&] { return flushed.size() >= lines.size() / 3; }, 20000, "a third of the pass");
+
+  // Behind the scan pointer, and ahead of it
+  stores.clear();
+  for (size_t index = 0; index < 32; ++index)
+    stores.push_back(env.store(static_cast<int>(index) % kPorts, flushed[index] * kLineBytes + 8, pattern(16, 500 + static_cast<int>(index)), 1));
+  for (size_t index = 0; index < 16; ++index)
+    stores.push_back(env.store(static_cast<int>(index) % kPorts, lines[lines.size() - 1 - index] * kLineBytes + 4,
+                               pattern(8, 600 + static_cast<int>(index)), 1));
+  env.wait_all(stores);
+  env.wait(first, 50000);
+  expect_status(env, first, kStatusOk, "release during which lines were written again");
+  SopPtr second = env.release(1);
+  env.wait(second, 50000);
+  expect_status(env, second, kStatusOk, "release of the lines written again");
+  env.wait(env.acquire(2));
+  std::vector<TxnPtr> loads;
+  for (size_t index = 0; index < 32; ++index) loads.push_back(env.load(0, flushed[index] * kLineBytes, 64, 2));
+  env.wait_all(loads);
+  full_flush(env);
+}
+
+// Reset in the middle of a release pass: the release never completes, and the
+// bridge serves the first requests after reset from what reached home
+TOP_TEST(top_reset_during_flush, 400000) {
+  env.start();
+  const std::vector<uint64_t> lines = lines_in_every_group(0xA00000, 3);
+  std::vector<TxnPtr> stores;
+  for (size_t index = 0; index < lines.size(); ++index)
+    stores.push_back(env.store(static_cast<int>(index) % kPorts, lines[index] * kLineBytes,
+                               pattern(64, static_cast<int>(index)), 2));
+  env.wait_all(stores);
+  int writes = 0;
+  for (auto& agent : env.home)
+    agent->arrival_hook = [&writes](const LinkMsg& msg) {
+      if (msg.op == kMsgWr) ++writes;
+    };
+  SopPtr release = env.release(2);
+  env.run_until([&] { return writes >= 60; }, 20000, "60 writes of the pass");
+  env.assert_reset();
+  env.run(3);
+
+  // Requests wait at the ports from the first cycle after reset
+  TxnPtr load = env.load(0, lines[0] * kLineBytes, 64, 2);
+  TxnPtr store = env.store(kPorts - 1, lines[1] * kLineBytes, pattern(64, 99), 3);
+  env.release_reset();
+  env.run_until([&] { return env.links_up(); }, kInitCycles + 2000, "link reset handshake");
+  env.wait(load);
+  env.wait(store);
+  if (!release->abandoned || release->done) env.error("the release in flight at reset completed");
+  std::vector<TxnPtr> loads;
+  for (size_t index = 0; index < lines.size(); index += 5) loads.push_back(env.load(0, lines[index] * kLineBytes, 64, 4));
+  env.wait_all(loads);
+  expect_status(env, env.release(3), kStatusOk, "release after reset");
+  full_flush(env);
+}
+
+// Partly dirty lines keep their dirty bytes through generation wraps, and
+// every other byte is fetched again after each acquire
+TOP_TEST(top_generation_wrap_partial, 600000) {
+  env.start();
+  std::vector<uint64_t> lines;
+  for (int index = 0; index < 8; ++index) lines.push_back(0xB00000 + static_cast<uint64_t>(index) * 129);
+  for (size_t index = 0; index < lines.size(); ++index)
+    env.wait(env.store(0, lines[index] * kLineBytes, pattern(16, static_cast<int>(index)), 1));
+  for (uint64_t line : lines) env.wait(env.load(1 % kPorts, line * kLineBytes, 64, 1));
+  for (int round = 0; round < 40; ++round) {
+    const uint64_t line = lines[static_cast<size_t>(round) % lines.size()];
+    env.cpu.write(line * kLineBytes + 48, pattern(16, 100 + round));
+    env.wait(env.acquire(1), 50000);
+    env.wait(env.load(round % kPorts, line * kLineBytes, 64, 1));
+    if (round % 7 == 3) env.wait(env.store(0, line * kLineBytes + 20, pattern(4, round), 1));
+  }
+  full_flush(env);
+}
+
+// A system-scope atomic to a line another context dirtied: the dirty bytes go
+// home first, and the far atomic sees them
+TOP_TEST(top_sys_atomic_dirty_line, 200000) {
+  env.start();
+  const uint64_t line = 0xB80000;
+  std::vector<int> order;
+  for (auto& agent : env.home)
+    agent->arrival_hook = [&order, line](const LinkMsg& msg) {
+      if (msg.line_addr == line && (msg.op == kMsgWr || msg.op == kMsgAtom)) order.push_back(msg.op);
+    };
+  env.wait(env.store(0, line * kLineBytes, pattern(32, 1), 1));
+  TxnPtr atomic = env.atomic(1 % kPorts, line * kLineBytes + 8, kAtomAdd, 8, 0x100, 0, 2, kScopeSystem, 201);
+  env.wait(atomic);
+  expect_okay(env, atomic, "system-scope atomic");
+  if (order.size() < 2 || order[0] != kMsgWr || order[1] != kMsgAtom)
+    env.error("the dirty bytes did not reach home ahead of the far atomic (%zu messages)", order.size());
+  env.wait(env.load(0, line * kLineBytes, 64, 1));
+  TxnPtr device = env.atomic(0, line * kLineBytes + 16, kAtomXor, 4, 0xFF00FF00u, 0, 1, kScopeDevice, 202);
+  env.wait(device);
+  expect_okay(env, device, "device-scope atomic");
+  full_flush(env);
+}
+
+// Device-scope atomics of every op and width against the model
+TOP_TEST(top_atomics_directed, 200000) {
+  env.start();
+  const uint64_t line = 0xBA0000;
+  env.wait(env.store(0, line * kLineBytes, pattern(64, 7), 1));
+  int id = 0;
+  for (int op = kAtomAdd; op <= kAtomCas; ++op)
+    for (int bytes : {4, 8}) {
+      const uint64_t offset = op == kAtomCas ? 16 : (bytes == 4 ? 4 : 8);
+      TxnPtr txn = env.atomic(id % kPorts, line * kLineBytes + offset, op, bytes, 0x8000000100000003ull + static_cast<uint64_t>(op),
+                              0x1234567890ABCDEFull, 1, kScopeDevice, 210 + (id % 8));
+      env.wait(txn);
+      expect_okay(env, txn, "device-scope atomic");
+      ++id;
+    }
+  TxnPtr far = env.atomic(0, line * kLineBytes + 32, kAtomUmax, 8, 0xFFFF, 0, 1, kScopeSystem, 220);
+  env.wait(far);
+  expect_okay(env, far, "system-scope atomic");
+  full_flush(env);
+}
+
+// A write of a release pass answered with poison
+TOP_TEST(top_poison_during_flush, 200000) {
+  env.start();
+  std::vector<TxnPtr> stores;
+  for (int index = 0; index < 100; ++index)
+    stores.push_back(env.store(index % kPorts, (0xC00000 + static_cast<uint64_t>(index) * 3) * kLineBytes, pattern(64, index), 1));
+  env.wait_all(stores);
+  int writes = 0;
+  for (auto& agent : env.home)
+    agent->plan_hook = [&writes](const LinkMsg& msg, AnswerPlan& plan) {
+      if (msg.op == kMsgWr && ++writes == 40) plan.kind = AnswerPlan::kPoison;
+    };
+  SopPtr release = env.release(1);
+  env.wait(release, 20000);
+  expect_status(env, release, kStatusPoison, "release with a poisoned write");
+  SopPtr next = env.release(1);
+  env.wait(next, 20000);
+  expect_status(env, next, kStatusOk, "next release");
+
+  // A poisoned fill is refused to its load
+  const uint64_t line = 0xC80000;
+  bool poisoned = false;
+  for (auto& agent : env.home)
+    agent->plan_hook = [&poisoned, line](const LinkMsg& msg, AnswerPlan& plan) {
+      if (msg.op == kMsgRd && msg.line_addr == line && !poisoned) {
+        plan.kind = AnswerPlan::kPoison;
+        poisoned = true;
+      }
+    };
+  TxnPtr load = env.load(0, line * kLineBytes, 64, 2);
+  env.wait(load);
+  if (load->beats.empty() || load->beats[0].resp != kRespSlverr) env.error("a poisoned fill was not answered SLVERR");
+  full_flush(env);
+}
+
+// A release flushes a line whose fill is still outstanding: its write must
+// wait for the read to be answered
+TOP_TEST(top_link_write_after_read, 100000) {
+  env.start();
+  const uint64_t line = 0xC90000;
+  bool delayed = false;
+  for (auto& agent : env.home)
+    agent->plan_hook = [&delayed, line](const LinkMsg& msg, AnswerPlan& plan) {
+      if (msg.op == kMsgRd && msg.line_addr == line && !delayed) {
+        plan.extra_delay = 400;
+        delayed = true;
+      }
+    };
+  env.wait(env.store(0, line * kLineBytes, pattern(16, 1), 1));
+  TxnPtr load = env.load(kPorts - 1, line * kLineBytes, 64, 2);
+  env.run_until([&] { return delayed; }, 2000, "the fill request");
+  SopPtr release = env.release(1);
+  env.wait(load);
+  env.wait(release);
+  expect_status(env, release, kStatusOk, "release during the fill");
+  full_flush(env);
+}
+
+// Completions for trackers that hold no request are dropped, and the link
+// goes on in step
+TOP_TEST(top_spurious_completions, 200000) {
+  env.start();
+  env.wait(env.store(0, line_on_link(0, 60) * kLineBytes, pattern(64, 1), 1));
+  env.wait(env.load(0, line_on_link(0, 61) * kLineBytes, 64, 1));
+  env.wait_idle();
+  env.run(300);
+  for (auto& agent : env.home) {
+    agent->send_spurious(kMsgAck, 0x85);
+    agent->send_spurious(kMsgData, 0x07);
+    agent->send_spurious(kMsgErr, 0x90);
+    agent->send_spurious(kMsgPoison, 0x01);
+  }
+  env.run(100);
+  TrafficConfig config;
+  config.sys_store_pct = 5;
+  Traffic traffic(env, config);
+  env.per_cycle.push_back([&traffic] { traffic.tick(); });
+  env.run(6000);
+  traffic.stop();
+  full_flush(env);
+}
+
+// Message passing from the GPU to a CPU: data, release, then a flag written
+// through. A CPU that sees flag k must see data k.
+TOP_TEST(top_litmus_gpu_to_cpu, 400000) {
+  env.start();
+  const uint64_t data = line_on_link(0, 40) * kLineBytes;
+  const uint64_t flag = line_on_link(kLinks - 1, 41) * kLineBytes + 60;
+  env.wait(env.store(0, data, filled(48, 0), 1));
+  env.wait(env.release(1));
+  env.wait(env.store(0, flag, filled(1, 0), 1, kScopeSystem));
+  uint64_t observations = 0;
+  env.per_cycle.push_back([&] {
+    const uint8_t seen = env.cpu.read(flag);
+    if (!seen) return;
+    ++observations;
+    for (int offset = 0; offset < 48; ++offset) {
+      const uint8_t byte = env.cpu.read(data + static_cast<uint64_t>(offset));
+      if (byte < seen || byte >= 40) {
+        env.error("CPU saw flag %d with data byte %d at %d", seen, offset, byte);
+        break;
+      }
+    }
+  });
+  for (int round = 1; round < 40; ++round) {
+    const uint8_t value = static_cast<uint8_t>(round);
+    env.wait(env.store(round % kPorts, data, filled(48, value), 1));
+    SopPtr release = env.release(1);
+    env.wait(release);
+    expect_status(env, release, kStatusOk, "release of the data");
+    env.wait(env.store((round + 1) % kPorts, flag, filled(1, value), 1, kScopeSystem));
+    if (round % 4 == 0) env.run(env.rng.below(200));
+  }
+  env.note("%llu flag observations", static_cast<unsigned long long>(observations));
+  full_flush(env);
+}
+
+// Message passing from a CPU to the GPU: data, then flag, in the home image.
+// A GPU that sees flag k and then acquires must read data k.
+TOP_TEST(top_litmus_cpu_to_gpu, 400000) {
+  env.start();
+  const uint64_t data = line_on_link(kLinks - 1, 42) * kLineBytes;
+  const uint64_t flag = line_on_link(0, 43) * kLineBytes + 4;
+  env.cpu.write(data, filled(48, 0));
+  env.cpu.write(flag, filled(1, 0));
+  env.wait(env.acquire(2));
+  int version = 0;
+  Cycle next_write = env.now + 50;
+  env.per_cycle.push_back([&] {
+    if (env.now < next_write || version >= 60) return;
+    ++version;
+    env.cpu.write(data, filled(48, static_cast<uint8_t>(version)));
+    env.cpu.write(flag, filled(1, static_cast<uint8_t>(version)));
+    next_write = env.now + 150 + env.rng.below(300);
+  });
+  // The GPU keeps the data line cached between rounds
+  env.wait(env.load(0, data, 48, 2));
+  int last_seen = 0;
+  int rounds = 0;
+  while (last_seen < 60 && rounds < 2000) {
+    ++rounds;
+    const bool system_flag = rounds % 2 == 0;
+    if (!system_flag) env.wait(env.acquire(2));
+    TxnPtr flag_load = env.load(rounds % kPorts, flag, 1, 2, system_flag ? kScopeSystem : kScopeDevice);
+    env.wait(flag_load);
+    if (flag_load->beats.empty()) break;
+    const int seen = flag_load->beats[0].data[flag % kBeatBytes];
+    if (seen < last_seen) env.error("flag went back from %d to %d", last_seen, seen);
+    if (seen == last_seen) continue;
+    last_seen = seen;
+    env.wait(env.acquire(2));
+    TxnPtr data_load = env.load((rounds + 1) % kPorts, data, 48, 2);
+    env.wait(data_load);
+    for (int offset = 0; offset < 48 && !data_load->beats.empty(); ++offset) {
+      const int byte = data_load->beats[static_cast<size_t>(offset / kBeatBytes)].data[offset % kBeatBytes];
+      if (byte < seen || byte > 60) {
+        env.error("GPU saw flag %d and then data byte %d at %d", seen, offset, byte);
+        break;
+      }
+    }
+  }
+  env.note("%d rounds, last flag %d", rounds, last_seen);
+  if (last_seen < 60) env.error("the GPU saw only flag %d of 60", last_seen);
+  full_flush(env);
+}
+
+}  // namespace tb

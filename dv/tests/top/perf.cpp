@@ -1,0 +1,176 @@
+// Measurements of the targets
+#include <set>
+
+#include "helpers.h"
+
+namespace tb {
+
+// Hit latency, AR handshake to first R beat
+TOP_TEST(top_perf_hit_latency, 200000) {
+  env.start();
+  std::vector<uint64_t> clean;
+  std::vector<uint64_t> dirty;
+  for (int port = 0; port < kPorts; ++port) {
+    clean.push_back(0xD00000 + static_cast<uint64_t>(port) * 67);
+    dirty.push_back(0xD10000 + static_cast<uint64_t>(port) * 67);
+    env.wait(env.load(port, clean.back() * kLineBytes, 64, 1));
+    env.wait(env.store(port, dirty.back() * kLineBytes, pattern(64, port), 1));
+  }
+  for (auto& port : env.gpu) port->record_latency = true;
+  // One hit at a time, whole lines, narrow and unaligned
+  for (int round = 0; round < 12; ++round)
+    for (int port = 0; port < kPorts; ++port) {
+      const uint64_t line = (round % 2 ? dirty : clean)[static_cast<size_t>(port)];
+      const int offset = (round % 3) * 13;
+      env.wait(env.load(port, line * kLineBytes + static_cast<uint64_t>(offset), round % 3 ? 7 : 64, 1));
+      env.run(4);
+    }
+  Cycle worst = 0;
+  uint64_t count = 0;
+  for (auto& port : env.gpu) {
+    for (const auto& record : port->read_latencies) worst = std::max(worst, record.first_beat - record.ar_accept);
+    count += port->read_latencies.size();
+    port->read_latencies.clear();
+  }
+  env.figure("hit to first read beat", static_cast<double>(worst), "cycles", "<= 8", worst <= kHitLatencyLimit);
+  env.note("%llu hits measured one at a time", static_cast<unsigned long long>(count));
+
+  // Every port at once, for information
+  std::vector<TxnPtr> loads;
+  for (int round = 0; round < 8; ++round)
+    for (int port = 0; port < kPorts; ++port)
+      loads.push_back(env.load(port, clean[static_cast<size_t>(port)] * kLineBytes, 64, 1, kScopeDevice, round));
+  env.wait_all(loads);
+  Cycle busy = 0;
+  for (auto& port : env.gpu)
+    for (const auto& record : port->read_latencies) busy = std::max(busy, record.first_beat - record.ar_accept);
+  env.note("hit latency with every port loading at once: worst %llu cycles", static_cast<unsigned long long>(busy));
+  full_flush(env);
+}
+
+// A release with nothing dirty and nothing in flight
+TOP_TEST(top_perf_empty_release, 200000) {
+  env.start();
+  Cycle worst = 0;
+  auto measure = [&](const SopPtr& op) {
+    env.wait(op);
+    worst = std::max(worst, op_latency(op));
+  };
+  for (int ctx = 0; ctx < kContexts; ++ctx) measure(env.release(ctx));
+  measure(env.release(0, true));
+
+  // After lines were dirtied and written back
+  std::vector<TxnPtr> stores;
+  for (int index = 0; index < 64; ++index)
+    stores.push_back(env.store(index % kPorts, (0xD20000 + static_cast<uint64_t>(index) * 17) * kLineBytes, pattern(64, index), 1));
+  env.wait_all(stores);
+  env.wait(env.release(1));
+  env.run(50);
+  measure(env.release(1));
+  measure(env.release(2));
+  env.wait(env.acquire(1));
+  measure(env.release(1));
+  env.figure("empty release", static_cast<double>(worst), "cycles", "<= 24", worst <= kEmptyReleaseLimit);
+  full_flush(env);
+}
+
+namespace {
+
+// A context owning a quarter of the cache's frames, two lines per set, split
+// between the links by the 4 KiB interleave. Other contexts may fill more ways
+// of the same sets.
+void release_busy(Env& env, int other_contexts) {
+  env.start();
+  const int lines = kSlices * kFramesPerSlice / 4;
+  for (auto& port : env.gpu) port->config.max_outstanding = 64;
+  std::vector<TxnPtr> stores;
+  for (int ctx = 1; ctx <= 1 + other_contexts; ++ctx) {
+    const uint64_t base = 0x1000000 + static_cast<uint64_t>(ctx) * 0x100000;
+    for (int index = 0; index < lines; ++index)
+      stores.push_back(env.store(index % kPorts, (base + static_cast<uint64_t>(index)) * kLineBytes, pattern(64, index), ctx,
+                                 kScopeDevice, index % 64));
+  }
+  env.wait_all(stores, 200000);
+  env.wait_idle();
+  env.run(200);
+  for (auto& agent : env.home) agent->clear_activity();
+  SopPtr release = env.release(1);
+  env.wait(release, 100000);
+  expect_status(env, release, kStatusOk, "the measured release");
+  if (release->done && release->cmpl.lines != lines)
+    env.error("the release reported %d lines, and the context owned %d", release->cmpl.lines, lines);
+  double worst = 100.0;
+  for (int link = 0; link < kLinks; ++link) {
+    const auto& activity = env.home[static_cast<size_t>(link)]->activity;
+    if (activity.wr == 0) {
+      env.error("no write reached link %d", link);
+      continue;
+    }
+    const double span = static_cast<double>(activity.last_wr - activity.first_wr + 1);
+    const double busy = 100.0 * static_cast<double>(activity.wr) / span;
+    env.note("link %d: %llu writes in %.0f cycles", link, static_cast<unsigned long long>(activity.wr), span);
+    worst = std::min(worst, busy);
+  }
+  const std::string name =
+      other_contexts ? "release write channel busy, other contexts' lines mixed in" : "release write channel busy";
+  env.figure(name.c_str(), worst, "% of cycles", ">= 85%", worst >= 85.0);
+  full_flush(env);
+}
+
+}  // namespace
+
+TOP_TEST(top_perf_release_busy, 400000) { release_busy(env, 0); }
+
+TOP_TEST(top_perf_release_busy_mixed, 600000) { release_busy(env, 2); }
+
+// Random read misses, each to a line never read before. The GPU gives every
+// request its own ID in one run, and spreads them over four IDs per port in
+// the other.
+namespace {
+
+double read_miss_rate(Env& env, int count, int ids, std::set<uint64_t>& used) {
+  std::vector<TxnPtr> loads;
+  for (auto& agent : env.home) {
+    agent->record_times = true;
+    agent->clear_activity();
+  }
+  for (int index = 0; index < count; ++index) {
+    uint64_t line;
+    do {
+      line = 0x4000000 + env.rng.below(uint64_t{1} << 24);
+    } while (!used.insert(line).second);
+    loads.push_back(env.load(index % kPorts, line * kLineBytes, 64, 1, kScopeDevice, (index / kPorts) % ids));
+  }
+  env.wait_all(loads, 200000);
+  double worst = 1000.0;
+  for (int link = 0; link < kLinks; ++link) {
+    const auto& times = env.home[static_cast<size_t>(link)]->activity.rd_times;
+    if (times.size() < 100) {
+      env.error("only %zu reads reached link %d", times.size(), link);
+      continue;
+    }
+    // Steady state, from the 10th to the 90th percentile of the reads
+    const size_t low = times.size() / 10;
+    const size_t high = times.size() * 9 / 10;
+    const double rate = 100.0 * static_cast<double>(high - low) / static_cast<double>(times[high] - times[low]);
+    env.note("link %d, %d IDs per port: %zu reads, %.1f%% of a line per cycle in steady state", link, ids, times.size(),
+             rate);
+    worst = std::min(worst, rate);
+  }
+  return worst;
+}
+
+}  // namespace
+
+TOP_TEST(top_perf_read_miss, 600000) {
+  env.start();
+  for (auto& port : env.gpu) port->config.max_outstanding = 128;
+  std::set<uint64_t> used;
+  const double many = read_miss_rate(env, 3000 * kLinks, 256 / kPorts, used);
+  env.figure("random read-miss throughput per link, distinct IDs", many, "% of 64 B per cycle", ">= 80%", many >= 80.0);
+  const double few = read_miss_rate(env, 3000 * kLinks, 4, used);
+  env.figure("random read-miss throughput per link, 4 IDs per port", few, "% of 64 B per cycle", ">= 80%", few >= 80.0);
+  full_flush(env);
+}
+
+}  // namespace tb
