@@ -169,7 +169,7 @@ scope  2      0 device, 1 system
 tag    8      returned in the completion
 =====  =====  =================================================
 
-Completions leave on a valid/ready port in any order. ``cmpl_t`` is tag (8), status (2) and lines (16). Each operation gets exactly one completion.
+A context at or above ``NUM_CTX`` is taken as all contexts. Completions leave on a valid/ready port in any order. ``cmpl_t`` is tag (8), status (2) and lines (16). Each operation gets exactly one completion.
 
 ======  ==========  =========================================================
 status  name        meaning
