@@ -102,25 +102,10 @@ bind bth_link_cmp bth_link_cmp_chk #(
     .track_cmp_timeout_starved(track_cmp_timeout_starved)
 );
 
-bind bth_xbar_lreq_queue bth_xbar_lreq_chk #(
+bind bth_ram_queue bth_xbar_lreq_chk #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_bth_xbar_lreq_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(push_valid),
-    .push_ready(push_ready),
-    .push_data (push_data),
-    .pop_valid (pop_valid),
-    .pop_ready (pop_ready),
-    .pop_data  (pop_data),
-    .count_q   (count_q)
-);
-
-bind bth_link_hreq_queue bth_xbar_lreq_chk #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
-) u_bth_link_hreq_queue_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .push_valid(push_valid),

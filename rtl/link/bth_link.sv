@@ -290,8 +290,10 @@ module bth_link
 
     // Host requests wait in a buffer covered by the grant. The host
     // completions pass straight through, gated by the hcmp credits.
-    bth_link_hreq_queue #(
-        .DEPTH(HREQ_DEPTH)
+    bth_ram_queue #(
+        .WIDTH        ($bits(link_msg_t)),
+        .DEPTH        (HREQ_DEPTH),
+        .FLOP_MAX_BITS(0)
     ) u_hreq_queue (
         .clk       (clk),
         .rst_n     (rst_n),

@@ -1,5 +1,4 @@
 rtl/link/bth_link_pkg.sv
-rtl/link/bth_link_hreq_queue.sv
 rtl/link/bth_link_track.sv
 rtl/link/bth_link_issue.sv
 rtl/link/bth_link_cmp.sv

@@ -40,7 +40,7 @@ module bth_xbar_lreq
 
       assign push_valid = slice_xbar_lreq_valid[slice] && home_link == LINK_ID_W'(link);
 
-      bth_xbar_lreq_queue #(
+      bth_ram_queue #(
           .WIDTH(REQ_W),
           .DEPTH(QUEUE_DEPTH)
       ) u_queue (

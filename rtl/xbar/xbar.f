@@ -1,4 +1,3 @@
-rtl/xbar/bth_xbar_lreq_queue.sv
 rtl/xbar/bth_xbar_lreq.sv
 rtl/xbar/bth_xbar_fill.sv
 rtl/xbar/bth_xbar_req.sv

@@ -63,7 +63,7 @@ run: $(call binary,$(BUILD_KIND))
 lint:
 	@cd $(ROOT) && status=0; \
 	for define in "" "+define+BTH_SMALL"; do \
-	  for top in bth_link bth_xbar_lreq bth_xbar_fill bth_link_hreq_queue; do \
+	  for top in bth_link bth_xbar_lreq bth_xbar_fill bth_ram_queue; do \
 	    $(VERILATOR) --lint-only -Wall $$define -f $(RTL_LIST) --top-module $$top || status=1; \
 	    $(SLANG) -q $$define -f $(RTL_LIST) --top $$top || status=1; \
 	  done; \

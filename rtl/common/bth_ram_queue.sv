@@ -1,11 +1,13 @@
-// Host-request buffer of one link, held in a 1R1W RAM. The head is read from
-// the RAM again every cycle that it waits, because the RAM output is valid
-// for one cycle after a read only. An entry pushed in cycle N is at the head
-// in cycle N+2.
-module bth_link_hreq_queue #(
-    parameter int WIDTH = $bits(bth_pkg::link_msg_t),
-    parameter int DEPTH = 4,
-    parameter int FLOP_MAX_BITS = 0,
+// In-order queue held in a 1R1W RAM, used for the slice-to-link queues and
+// the link's host-request buffer. The head is presented straight from the RAM
+// read port: the RAM output is
+// valid for one cycle after a read only, so we read the head row again every
+// cycle that it waits, and read the next row in the cycle the head leaves.
+// An entry pushed in cycle N reaches the head in cycle N+2.
+module bth_ram_queue #(
+    parameter int WIDTH = 64,
+    parameter int DEPTH = 32,
+    parameter int FLOP_MAX_BITS = 4096,
     localparam int POINTER_WIDTH = $clog2(DEPTH),
     localparam int COUNT_WIDTH = $clog2(DEPTH + 1)
 ) (
@@ -20,7 +22,7 @@ module bth_link_hreq_queue #(
 );
 
   if ((1 << POINTER_WIDTH) != DEPTH) begin : g_depth_check
-    $error("bth_link_hreq_queue: DEPTH must be a power of two");
+    $error("bth_ram_queue: DEPTH must be a power of two");
   end
 
   logic                     active_q;
