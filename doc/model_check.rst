@@ -1,0 +1,369 @@
+========================
+Protocol model checking
+========================
+
+The release, acquire, scan and generation protocol and the link's ordering and replay rules are checked with rumur on two Murphi models in ``dv/model``. The messages model, ``bth_protocol.m``, follows every message between the slices, the scope engine, the links and the two sockets. The pipeline model, ``bth_pipeline.m``, follows one slice's tag pipeline cycle by cycle, because the pipeline reads the protocol's state in one stage and writes it in another. Both run at the smallest size at which requests collide: two contexts, two lines, two sockets, and two bytes per line so that a line can be partly dirty.
+
+``make model`` generates each checker, compiles it with ``gcc -O2 -mcx16`` and runs it for at most 300 seconds. It is not part of CI.
+
+Messages model
+==============
+
+What is modelled
+----------------
+
+Each line has one cache frame with its tag (valid, full-valid, generation, owner, shared, dirty mask, poison), its leaf bit and its MSHR (pending, keep mask, generation of the fetch). Each slice has the per-context summaries of its one group, the pass vector, the scan (row read, then one flush per frame, each checking the tag again) and the counts of dirty frames per context and of shared dirty frames.
+
+The scope engine keeps, per context, a queued release (later releases merge into it), a release in the running pass and a draining release. It keeps two counters and two sticky statuses per context and for the shared lines, the per-context record of failed shared-line writes, the generation with the scrub base and a scrub that walks the sets, the range walk, and one system-scope atomic at a time. Passes, empty releases that skip the scan, epoch flips and completions follow the plan, with the rules below.
+
+Each link has one read and one write tracker, one queue per slice and link pair with two entries and one aside slot, and the same-line rule at the queue head. Requests are aged from their entry into the link, so a request may expire in its queue, in the aside slot or in its tracker. An expiry counts as one of the run's faults, except behind an answer that will never come, where it is free. A tracker that times out answers its requester and stays held, with its same-line entry, until the late answer arrives. After a reset of the bridge alone the link runs the link-reset handshake while the socket still holds old requests.
+
+Each socket's home agent holds up to two requests and answers them in any order. It may refuse a write with or without applying it, answer a read with poison, or lose an answer. A write of a poisoned line is answered with POISON. A CPU agent reads the home image whenever a release that covers the watched store has completed (see Checks).
+
+The GPU side issues device-scope and system-scope stores, device-scope loads, system-scope atomics, evictions, releases, acquires and range invalidations, each at any time.
+
+Abstractions
+------------
+
+* One store to line 0 byte 0 is chosen as the watched store, at any point of any run. Every copy of that byte (in the cache, in a request, in an answer, at home) is held as old or new relative to it, which is enough to see any byte older than the watched one. Contexts are a scalarset.
+* Generations are held as ages relative to the current one, and epochs as current and draining, so that equal states compare equal. Two generation values are enough for the scrub window to matter on every second acquire.
+* A status is ok or failed. Which failure was worst is not checked.
+* A socket's answer reaches the bridge in the same step as the socket produces it. Credits are not counted: a request is sent when the socket has room.
+* Line 1 takes whole-line device-scope stores and evictions only. It is there to load the counters, queues and trackers that line 0 shares with it.
+
+Configurations
+--------------
+
+Five start states fix the configuration of a run. All five are explored in one run of ``make model``. The budgets bound how many GPU operations (stores, load misses, atomics, evictions) and commands (releases, acquires, range invalidations) a run may issue, which keeps every run finite while every interleaving within the budget is explored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 10 10 8 8 26
+
+   * - configuration
+     - layout
+     - operations
+     - commands
+     - faults
+     - resets
+     - used for
+   * - release
+     - line n in slice n and socket n
+     - 3
+     - 2
+     - 0
+     - 0
+     - passes, epochs, data, acquire and scrub
+   * - queue
+     - both lines in slice 0 and socket 0
+     - 3
+     - 2
+     - 0
+     - 0
+     - shared link queue, aside slot, tracker contention
+   * - fault
+     - split
+     - 2
+     - 2
+     - 1
+     - 0
+     - errors, poison, lost answers, timeouts, aging
+   * - reset
+     - split
+     - 2
+     - 2
+     - 0
+     - 1
+     - reset in mid-traffic, link-reset handshake
+   * - shared failure
+     - split
+     - 4
+     - 2
+     - 1
+     - 0
+     - device stores, evictions and releases only
+
+Pipeline model
+==============
+
+The slice has one set of two ways, so both lines meet in one set, with the tags (valid, line, full-valid, generation, dirty, owner, shared), the byte-dirty masks and the watched byte in the data array, the leaf bitmap, the owner plane, the per-context summaries, one MSHR CAM entry and keep mask per way, the port request register, a replay buffer for secondary loads, the fill buffer, the release pass with its scan, the acquire with the generation window, and the scrub.
+
+Stages
+------
+
+We assumed the four lookup stages of the plan and a data write-back cycle for operations that write the data array:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - stage
+     - name
+     - work
+   * - 0
+     - arbitrate
+     - a replay, then the scrub while an acquire waits on it, then the scan's flushes, then the port, then a due scrub
+   * - 1
+     - tag read
+     - reads the set's tags (1R1W macro, read before the cycle's write)
+   * - 2
+     - compare and data address
+     - hit or miss, MSHR CAM lookup, way choice, tag write, keep bits, MSHR allocation
+   * - 3
+     - data read
+     - reads the way's data and dirty mask (single-port bank)
+   * - 4
+     - data write
+     - writes data and mask, and in the same cycle the leaf bit, owner plane and summary. The store's B, or the flush's write and counter increment, leave here
+
+Only the stalls and bypasses of the plan are modelled:
+
+* Stage 1 holds while stage 2 writes the set's tags, and reads again in the next cycle (hazard interlock).
+* Stage 3 waits while its bank is written by stage 4 or by a fill (bank conflict stalls the younger operation).
+* The MSHR CAM is read live in stage 2, so a pending frame is seen in the cycle after its allocation.
+* A fill uses the data bank for one read and one write cycle and never a lookup slot. It writes the bytes outside the keep mask and answers the load that allocated the MSHR.
+* A load that meets a pending frame goes to the replay buffer and looks up again after the fill.
+
+The pipeline model's budget is two port operations, one release and two acquires. Line 1 takes whole-line stores and loads of byte 0. Acquires bump the generation between lookups, and the compare stage uses the generation of its own cycle.
+
+Checks
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 55 15
+
+   * - property
+     - how it is checked
+     - model
+   * - no dirty byte absent from the leaf bitmap and its writers' summaries
+     - invariant on every dirty frame: leaf bit set, and each writer's summary set or the running pass still owing the frame
+     - both
+   * - no release completes while an earlier write of its context is unacknowledged
+     - assertion at completion: no unanswered write carrying the context's bytes that was issued before the release's epoch flip
+     - messages
+   * - no clean line survives an acquire
+     - invariant on the frames (messages) and assertion on every load hit (pipeline) that clean bytes come from a fetch after the last acquire
+     - both
+   * - a load sees the last release it must observe
+     - a load by the watched store's context, or by a context whose acquire followed a covering release, returns the watched byte or newer, unless the byte was lost
+     - both
+   * - home image after a release
+     - the CPU agent's read: after a covering release reports ok, home holds the watched byte or newer
+     - messages
+   * - failures are reported
+     - once the watched byte is lost, a release of its context reports a failure no later than the first covering release
+     - messages
+   * - range invalidation
+     - an INV_RANGE that reports ok leaves its line's latest bytes at home
+     - messages
+   * - a pass writes what it owes
+     - at the slice's done marker, a store answered before the release was accepted is at home
+     - pipeline
+   * - same-line writes applied at the home in order
+     - each write carries the count of older live writes of its line, which must be zero when the socket takes it
+     - messages
+   * - one line in one way
+     - invariant on the set
+     - pipeline
+   * - no deadlock
+     - messages: a state other than the drained one with no rule enabled is an error. Pipeline: liveness, the pipeline can always drain
+     - both
+   * - acquire not starved
+     - an acquire waits at most 6 cycles for the scrub
+     - pipeline
+   * - counts of dirty frames
+     - the per-slice counts equal the tags
+     - messages
+   * - no unexpected message
+     - an answer for a free tracker, a reset acknowledgement out of turn, or an answer from before the reset reaching a tracker is an error
+     - messages
+
+A covering release is a release of the watched store's context accepted after the store's response.
+
+Results
+=======
+
+Measured with ``make model`` on the 8-core build machine while other builds shared it (load average between 1 and 8 during the run). The compile times are those of the same run, and are not part of the 300-second limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - model
+     - states
+     - rules fired
+     - run
+     - C compile
+   * - messages
+     - 7,412,772
+     - 30,896,096
+     - 105 s
+     - 172 s
+   * - pipeline
+     - 436,222
+     - 862,242
+     - 13 s
+     - 29 s
+
+Every invariant, assertion and cover passed, and neither model deadlocked. The pipeline model was also run once outside ``make model`` with a budget of three port operations: 13,346,870 states, 551 s, no error.
+
+Covers
+------
+
+Each case of the design review is reachable, and every cover below was hit in the last run (a cover that is never hit fails the run).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 77 15
+
+   * - case
+     - covers
+     - model
+   * - R1
+     - read waits aside behind a write of its line. Request passes a request waiting aside
+     - messages
+   * - R2
+     - system atomic writes back a dirty line. Store allocates a line whose far atomic is outstanding
+     - messages
+   * - R3
+     - scrub clears a pending frame's full-valid. Fill lands on a frame whose full-valid the scrub cleared
+     - both
+   * - R4
+     - release accepted while its context's pass runs. Empty release drains a shared write
+     - messages
+   * - R5
+     - late write answer frees a held tracker. Late read answer dropped
+     - messages
+   * - R6
+     - reset with requests at a socket. Completion dropped while waiting for the reset acknowledgement
+     - messages
+   * - R7
+     - scrub pass opens the window for a waiting acquire (messages). Acquire waits for the scrub (pipeline)
+     - both
+   * - R8
+     - range walk meets a pending frame. Scrub clears a pending frame's full-valid. Load meets a pending frame
+     - both
+   * - S1
+     - range walk waits for writes of other contexts. Range walk reports a failed write it drained
+     - messages
+   * - S2
+     - write-through over another context's dirty line counted as shared
+     - messages
+   * - S3
+     - request waiting aside expires behind a lost answer
+     - messages
+   * - S4
+     - failure of the watched byte reported (failed shared-line writes included)
+     - messages
+   * - S5
+     - empty release drains a shared write, which sits in the rule by which an empty release skips the scan
+     - messages
+   * - other
+     - store lands behind the scan pointer. Flush finds its frame changed since the row read. Poisoned line written back. Far atomic cancelled after its writeback failed. Tag read waits for the tag write of compare. Data read waits for its bank. Store to a pending frame sets keep bits. Store updates a frame whose flush is in the data stages. Row read in the cycle a store writes the leaf bitmap. Pass starts in the cycle a store sets its summary. Load of a stale line allocates over its dirty bytes. Acquire waits for a fill of the generation it would reuse
+     - both
+
+What the models leave out
+=========================
+
+* Sizes: two contexts, two lines, two sockets, one group per slice, one read and one write tracker per link, two-entry link queues with one aside slot, two generation values, and the budgets above. The context-ALL release and REL_ACQ (a release then an acquire) are not modelled as commands of their own.
+* Status is ok or failed, and the count of lines written is not kept.
+* Credits and the completion channel's own delay, beyond the order of the link-reset acknowledgement behind older answers.
+* Device-scope atomics (a load and a store of one operation in the slice), system-scope loads, the inbound host path, the registers, the command and completion queues, and victim choice (evictions happen at any time instead).
+* Secondary reads joining an MSHR's waiting list: in the pipeline model they replay after the fill, and in the messages model a load waits while its line is pending.
+* Same-line hash collisions (a false match only delays a request).
+* After a reset, the watched store is dropped and checking starts again with a new one, so releases completed before the reset are not checked after it.
+* After a release of the watched store's context reports a failure, that store is no longer checked.
+* The pipeline model has no eviction, system-scope operation or link: a flush reaches home in its data-write cycle, and a fill carries home data as of its fetch or later.
+
+Findings
+========
+
+Writing and running the models found two faults in the plan as written, one rule the plan implies but does not state, and decisions that the plan left open. The faults and the rule are settled in the models as described below, and each becomes a directed test. The decisions follow in the next section. The other counterexamples met while the models were written were faults in the models' own checks, which were fixed there and are not listed.
+
+Far atomic behind a failed writeback
+------------------------------------
+
+A system-scope atomic writes back the dirty bytes of its line and sends the far atomic behind that write. When the writeback is refused, expires in its queue, or times out, the plan let the far atomic go ahead: it read home data without the written-back bytes and answered OKAY, and the line's dirty bytes were gone. The model now cancels the far atomic, which is still waiting behind the write under the same-line rule, and answers it with SLVERR.
+
+Directed test: context 1 stores line X at device scope. Context 1 then issues a system-scope atomic to X. The home agent model answers the writeback WR of X with ERR. Expected: no ATOM for X leaves the link, the atomic's R and B carry SLVERR, and the next REL of context 1 completes with status link error. Run it also with the WR held past the TIMEOUT, and with every write tracker held so that the WR expires before it is sent (timeout status in both).
+
+Range invalidation over a failed write
+--------------------------------------
+
+INV_RANGE drains every context's epochs and, as S1 was worded, leaves their sticky status to the next releases. The model found it then completing with status ok although an earlier write-through to its range had timed out, so the range was dropped with its bytes missing and the command said nothing. The model now reports, in the INV_RANGE completion, the worst status of every write the walk drained, and still leaves the sticky status for the next releases. This is the wording of the interface specification's status table ("a write drained by the operation").
+
+Directed test: context 1 stores line X at system scope. The home agent model holds the write-through of X past the TIMEOUT. INV_RANGE over X is pushed after the store's B. Expected: INV_RANGE completes only after the write-through has timed out, with status timeout, and the next REL of context 1 also reports timeout. Repeat with ERR in place of the delay (status link error).
+
+Secondary reads ahead of the scrub
+----------------------------------
+
+With room for one secondary read, the pipeline model held a second secondary read in compare until the fill came. The scrub slot queued behind it, and an acquire that waited on the scrub waited for the fill, which the plan rules out (lookups never wait on fills). The model now lets every secondary read leave compare (decision 16).
+
+Directed test: a load of line X misses and the home agent model holds its DATA. Two more loads of X from other ports follow, then 20 back-to-back ACQs, with the ports otherwise idle, so that some ACQs wait on the scrub. Expected: the first 15 ACQs complete while the DATA is held (the 16th would reuse the fetch's generation and waits for it), and the loads of X return once the DATA is released.
+
+Decisions the models forced
+===========================
+
+These rules were needed to make the models pass, or were chosen where the plan left a choice. They belong in the interface specification or the microarchitecture.
+
+#. A shared-line failure recorded for a context is taken by that context's next release to flip its epoch. A release that is already draining does not take it. A copy of the messages model in which the next release to complete takes it also passed (7,305,055 states), so the specification may choose either, but it must say which.
+#. A failure is reported once, by the release that drains the failed write's epoch (or takes it as above), which may be a release accepted before the store whose bytes were lost. Later releases of the context report ok and do not bring the bytes back.
+#. An epoch flip of a pass waits until every context of the pass has no release still draining and an empty draining epoch. A flip of the shared epoch finishes the shared-line wait of every release still waiting on it, and hands it that epoch's status.
+#. When a range walk has drained a context's epoch, the status left there moves to the context's current epoch at its next flip, so the next release of that context reports it.
+#. INV_RANGE reports the worst status of every write it drained, of every context, and leaves their sticky status for the next releases.
+#. A far atomic whose writeback fails, expires or times out is not sent, and the atomic answers SLVERR.
+#. A release that skips the scan (S5) leaves its context's summary bits as they are.
+#. The link-reset acknowledgement arrives behind every completion that the socket sent before it, on the one completion channel, so every answer to an old request is dropped.
+#. A system-scope store to a pending frame sets keep bits for its bytes, like a device-scope store.
+#. A write refused with ERR may or may not have been applied, and a far atomic behind it does not run (decision 6). A WR answered POISON counts as a failure of the written bytes.
+#. Keep bits are set in compare, before the store's data write, and a fill answers its load from the cache only for bytes that were dirty when the fetch was issued.
+#. The leaf bit, owner plane and summary of a store are written in the data-write cycle, together with the byte mask, and the B follows. A flush clears leaf and mask in the same cycle.
+#. A summary bit set in the cycle a pass starts stays set, and the pass vector takes the summaries as they were before that cycle.
+#. The scan's row read sees the leaf bitmap as it was before a store's leaf write in the same cycle.
+#. A load of a line that is present but not full-valid and current allocates an MSHR in compare, before its byte mask is read, and is answered when the fill arrives even if its bytes were dirty.
+#. A secondary read never holds the compare stage: the waiting list (or replay buffer) must take every read that the ports can have outstanding, or the scrub and an acquire waiting on it are blocked behind a fill.
+#. Compare uses the generation of its own cycle. An MSHR allocated in the cycle of a bump carries the old generation and ages with it.
+#. While an acquire waits on the scrub, the scrub wins arbitration, and the acquire's wait is bounded by the scrub pass. Waiting for a fill of the generation to be reused is bounded only by the link timeout.
+
+Planted faults
+==============
+
+Each known fault of the review was planted in a copy of the messages model outside the repository, and the copy was run with the same compiler flags. Depth is the number of rules in the counterexample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 8 8 46
+
+   * - planted fault
+     - found
+     - depth
+     - failing check
+   * - R1: a read leaves the link queue ahead of an older write of its line
+     - found
+     - 5
+     - a load by the watched store's context returns the old byte, because the fill installed home data as clean
+   * - R2: the system atomic drops its line only when the far atomic is answered
+     - found
+     - 7
+     - home image after a release: a store that landed before the answer was dropped
+   * - R4: a release with an empty summary and zero counters completes at once
+     - found
+     - 4
+     - home image after a release
+   * - R5: a timed-out write tracker is freed
+     - found
+     - 4
+     - the late answer reaches a free tracker. With such answers dropped silently, the same-line order at the home fails at depth 6
+   * - S2: a write-through is counted only against the storing context
+     - found
+     - 5
+     - release ordering: the release completes while the write-through over its bytes is unanswered
+   * - S3: requests are aged only once sent
+     - found
+     - 9
+     - deadlock: a lost answer holds the tracker, the next write to the line stays aside, and the release never completes
+   * - S1: the range walk completes after its own writes only
+     - found
+     - 7
+     - range invalidation completed before its line reached home
