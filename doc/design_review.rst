@@ -22,7 +22,7 @@ The plan was reviewed before design by readers who had no part in it, working co
      - A system-scope atomic writes back line L and waits for the acknowledgement, a store of another context lands in L meanwhile, and the atomic then drops L with the store's bytes.
      - high
      - Writeback and invalidation are one tag-pipeline operation, and the far atomic follows behind the write under the same-line rule.
-     - top_r2_sys_atomic_store, which fails until atomics are built
+     - top_r2_sys_atomic_store, which fails until atomics are built, and the protocol models (make model)
    * - R3
      - A fill stamped with an old generation lands full-valid after the scrub passed its set, and the line comes back to life when the generation wraps.
      - high
@@ -32,27 +32,27 @@ The plan was reviewed before design by readers who had no part in it, working co
      - A release of context 3 arrives while a running pass holds its summary bits, finds nothing and completes before the pass flushes its bytes. A shared line still counted in the shared counter fails the same way.
      - high
      - Releases of one context complete in acceptance order. An empty release skips only the scan and still flips and drains its own and the shared counters.
-     - top_r4_release_during_pass, scope_large_second_during_pass, scope_large_shared_after_pass
+     - top_r4_release_during_pass, scope_large_second_during_pass, scope_large_shared_after_pass, and the protocol models (make model)
    * - R5
      - A write times out and its tracker is freed. The line is written again, and the home applies the second write and then the late first one.
      - high
      - A timed-out tracker answers its requester but stays held, with its same-line entry, until the late answer arrives.
-     - top_r5_late_write_answer, link_large_late_rewrite_1
+     - top_r5_late_write_answer, link_large_late_rewrite_1, and the protocol models (make model)
    * - R6
      - A reset in mid-traffic leaves the socket holding old messages. Credits go out of step, and an old acknowledgement matches a reused tracker.
      - high
      - Link-reset handshake. Credits stay at zero until the socket's reset acknowledgement, and completions before it are dropped and counted.
-     - top_r6_reset_with_answers_pending, top_reset_during_flush, link_large_reset_1
+     - top_r6_reset_with_answers_pending, top_reset_during_flush, link_large_reset_1, and the protocol models (make model)
    * - R7
      - Ports keep every lookup slot busy, the scrub never completes a pass, and an acquire waiting on the generation window hangs.
      - high
      - The scrub takes at least one slot in 16 while a pass is due, and takes priority with a bounded port share while an acquire waits on it.
-     - top_r7_acquires_under_hits, scope_large_acquire_window
+     - top_r7_acquires_under_hits, scope_large_acquire_window, and the protocol models (make model)
    * - R8
      - The scrub or a range invalidation drops a clean pending frame, a later miss allocates a second frame, and two ways hold one line.
      - high
      - Nothing invalidates a pending frame. The scrub only clears its full-valid, and a range walk revisits it after the fill.
-     - top_r8_pending_frame, slice_range_walk, and the slice checker that no set holds one address twice
+     - top_r8_pending_frame, slice_range_walk, and the slice checker that no set holds one address twice, and the protocol models (make model)
    * - R9
      - A victim writeback or write-through fails, but the next release reports ok because only pass writes set its status.
      - medium
@@ -82,24 +82,24 @@ The plan was reviewed before design by readers who had no part in it, working co
      - INV_RANGE finds an evicted line absent and completes while that line's writeback is still in flight, so the old write lands on a reused page.
      - high
      - After its walk, INV_RANGE flips and drains the counters of every context and the shared counter, leaving their sticky status alone.
-     - scope_large_range_waits. The top-level test top_s1_inv_range_evicted fails until the control unit is built
+     - scope_large_range_waits. The top-level test top_s1_inv_range_evicted fails until the control unit is built, and the protocol models (make model)
    * - S2
      - A system-scope store over another context's dirty bytes is counted only against the storing context, so the other context's release completes while the write is in flight.
      - high
      - Such a write-through is counted against the shared counter, which every release drains.
-     - top_s2_sys_store_over_dirty
+     - top_s2_sys_store_over_dirty, and the protocol models (make model)
    * - S3
      - A lost write acknowledgement holds its same-line entry, and a later write to the line waits aside with no tracker and no age, so every later release hangs.
      - high
      - Requests are aged from their entry into the link, waiting ones included. An expired request that was not sent is discarded and answered with SLVERR or timeout status.
-     - top_s3_lost_ack_same_line, link_large_mass_expiry_1
+     - top_s3_lost_ack_same_line, link_large_mass_expiry_1, and the protocol models (make model)
    * - S4
      - A failed write of a shared line is reported by the one release that drains its shared epoch, and the line's other writer later reports ok.
      - medium
      - A failed shared write is recorded in a sticky field of every context, cleared by that context's next release.
-     - top_s4_shared_failure, scope_large_shared_failure
+     - top_s4_shared_failure, scope_large_shared_failure, and the protocol models (make model)
    * - S5
      - Summary bits outlive dirty lines, so a release with nothing dirty runs a 64-group pass and misses the 24-cycle target.
      - medium
      - Each slice counts dirty unshared frames per context and shared dirty frames, and a release whose counts are zero skips the pass.
-     - top_s5_empty_after_flush, top_perf_empty_release
+     - top_s5_empty_after_flush, top_perf_empty_release, and the protocol models (make model)

@@ -119,21 +119,22 @@ Exclusive accesses (AxLOCK set) are performed as normal accesses and answered OK
 Responses
 ---------
 
-===================================================================================  ========
-condition                                                                            response
-===================================================================================  ========
-line outside the host window (address map registers)                                 DECERR
-context at or above ``NUM_CTX``                                                      SLVERR
-scope 2 or 3, ARUSER atomic field not 0, atomic op 11 to 15                          SLVERR
-AxBURST 3                                                                            SLVERR
-AxSIZE above 5, WRAP length not 2, 4, 8 or 16, WRAP address not aligned to the size  SLVERR
-INCR burst crossing a 4 KiB boundary                                                 SLVERR
-atomic with AWLEN not 0, wrong AWSIZE, misaligned, burst not INCR                    SLVERR
-atomic whose strobes do not cover exactly the operand                                SLVERR
-load of a line marked poisoned                                                       SLVERR
-fill answered with link error, poison or timeout                                     SLVERR
-system-scope load or atomic answered with error or timeout                           SLVERR
-===================================================================================  ========
+==================================================================================================  ========
+condition                                                                                           response
+==================================================================================================  ========
+line outside the host window (address map registers)                                                DECERR
+context at or above ``NUM_CTX``                                                                     SLVERR
+scope 2 or 3, ARUSER atomic field not 0, atomic op 11 to 15                                         SLVERR
+AxBURST 3                                                                                           SLVERR
+AxSIZE above 5, WRAP length not 2, 4, 8 or 16, WRAP address not aligned to the size                 SLVERR
+INCR burst crossing a 4 KiB boundary                                                                SLVERR
+atomic with AWLEN not 0, wrong AWSIZE, misaligned, burst not INCR                                   SLVERR
+atomic whose strobes do not cover exactly the operand                                               SLVERR
+load of a line marked poisoned                                                                      SLVERR
+fill answered with link error, poison or timeout                                                    SLVERR
+system-scope load or atomic answered with error or timeout                                          SLVERR
+system-scope atomic whose writeback of dirty bytes fails or times out (the far atomic is not sent)  SLVERR
+==================================================================================================  ========
 
 A request that is answered with an error is not performed. The W beats of a refused write are still accepted and dropped. R beats answered with an error carry zero data, and an atomic gets its one R beat even when it is refused. A read burst returns every beat, each with the response of its line. A write burst returns one B with the worst response of its lines (DECERR above SLVERR above OKAY).
 
@@ -199,12 +200,12 @@ The release of a context with nothing dirty and nothing in flight completes with
 Sticky status
 -------------
 
-A write that fails is reported by a later release even if no release was waiting for it. Each context and the shared-line counter keep a sticky status per epoch. A release reports the worst status among the writes it drained (its own pass, earlier writebacks and write-throughs of its context, and shared lines). A failed write of a shared line is also recorded for every context and is reported by the next release of each.
+A write that fails is reported by a later release even if no release was waiting for it. Each context and the shared-line counter keep a sticky status per epoch. A release reports the worst status among the writes it drained (its own pass, earlier writebacks and write-throughs of its context, and shared lines). A failed write of a shared line is also recorded for every context and is reported by the next release of each to flip its epoch.
 
 Range invalidation
 ------------------
 
-INV_RANGE (command queue only) writes back every dirty byte of the range, of any context, drops every line of the range, and completes after every write to the range that was sent before the command completes has been acknowledged. To guarantee that, it waits for every outstanding write of every context, without clearing their sticky status. Lines is the number of lines it wrote back. A line of the range with a fill in flight is dropped after the fill.
+INV_RANGE (command queue only) writes back every dirty byte of the range, of any context, drops every line of the range, and completes after every write to the range that was sent before the command completes has been acknowledged. To guarantee that, it waits for every outstanding write of every context, and reports the worst status among all the writes it drained, without clearing their sticky status. Lines is the number of lines it wrote back. A line of the range with a fill in flight is dropped after the fill.
 
 Link ports
 ==========
@@ -273,7 +274,7 @@ A request is aged from the cycle it reaches the link, whether it is waiting for 
 Link reset
 ----------
 
-After reset the bridge holds its outbound credits at zero. Once its cache arrays are initialised, it sends LRST on the rd channel, granting its inbound credits. The socket answers LRST_ACK once it has finished or discarded every message older than the LRST, granting its own credits. Completions that arrive before LRST_ACK are dropped and counted in the DROP_COUNT register. The link then runs normally.
+After reset the bridge holds its outbound credits at zero. Once its cache arrays are initialised, it sends LRST on the rd channel, granting its inbound credits. The socket answers LRST_ACK once it has finished or discarded every message older than the LRST, granting its own credits, and sends it behind every earlier completion on the cmp channel. Completions that arrive before LRST_ACK are dropped and counted in the DROP_COUNT register. The link then runs normally.
 
 Home agent
 ----------
