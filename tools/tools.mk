@@ -94,6 +94,9 @@ else
 $(error SIM=$(SIM) is neither verilator nor poppy)
 endif
 
+# Test names the simulator's build folders take
+SIM_RESERVED_NAMES := poppy
+
 # Team tools that CI runs
 CI_TEAM_TOOLS := gatesyn
 
