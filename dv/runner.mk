@@ -26,7 +26,7 @@
 TEST_REGISTRATIONS ?= $(sort $(wildcard dv/tests/*.mk))
 KNOWN_FAILING ?= dv/tests/known_failing.list
 TEST_TIMEOUT ?= 600
-RESERVED_TEST_NAMES := lint elab synth poppy coverage
+RESERVED_TEST_NAMES := lint elab synth coverage $(SIM_RESERVED_NAMES)
 
 TESTS :=
 include $(TEST_REGISTRATIONS)
