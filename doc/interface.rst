@@ -312,7 +312,7 @@ offset  name            type  contents
 0x054   SPLIT_LO        RW    [31:12] first page of socket 1 in split mode
 0x058   SPLIT_HI        RW    [15:0] address bits 47:32
 0x060   TIMEOUT         RW    [23:0] link timeout T in cycles (reset 4096, values below 64 read back as 64)
-0x064   SCRUB           RW    [1:0] scrub share while a pass is due: 0 one slot in 16 (reset), 1 in 8, 2 in 4, 3 in 2
+0x064   SCRUB           RW    [1:0] scrub share of tag-pipeline slots while the scrub is due: 0 one slot in 16 (reset), 1 in 8, 2 in 4, 3 in 2
 0x080   ERR_STATUS      W1C   [0] error captured, [1] more errors since, [2] command dropped on a full queue
 0x084   ERR_INFO        RO    [3:0] type, [4] link, [11:8] ctx, [17:16] status
 0x088   ERR_ADDR_LO     RO    [31:6] line address bits 31:6
@@ -325,7 +325,7 @@ offset  name            type  contents
 0x0C4   IRQ_MASK        RW    bit per IRQ_STATUS bit, 1 enables (reset 0)
 ======  ==============  ====  ===================================================================================================================================
 
-Error types in ERR_INFO: 1 link error answer, 2 poison answer, 3 timeout, 4 completion for a free tracker, 5 completion dropped before LRST_ACK.
+Error types in ERR_INFO: 1 link error answer, 2 poison answer, 3 timeout, 4 completion for a free tracker, 5 completion dropped before LRST_ACK, 6 a B or R on the host-access master for an ID with nothing outstanding.
 
 Commands
 --------

@@ -581,7 +581,7 @@ module bth_slice_scan_chk
   else $error("traffic before the init walk is done");
 
   logic unused_scope_fields;
-  assign unused_scope_fields = ^{scope_slice_ctl.epoch, scope_slice_ctl.epoch_shared,
+  assign unused_scope_fields = ^{scope_slice_ctl.scrub_share, scope_slice_ctl.epoch, scope_slice_ctl.epoch_shared,
                                  scope_slice_ctl.gen_bump, scope_slice_ctl.scrub_due,
                                  scope_slice_ctl.scrub_urgent};
 

@@ -321,6 +321,25 @@ package bth_pkg;
     logic [LINE_OFFSET_W-1:0] atom_offset;
   } link_msg_t;
 
+  // Error and drop report of a link, or of the host-access master, to the
+  // control unit. The type codes are those of the ERR_INFO register.
+  typedef enum logic [3:0] {
+    LINK_ERR_NONE       = 4'd0,
+    LINK_ERR_ANSWER     = 4'd1,
+    LINK_ERR_POISON     = 4'd2,
+    LINK_ERR_TIMEOUT    = 4'd3,
+    LINK_ERR_FREE_TAG   = 4'd4,
+    LINK_ERR_BEFORE_ACK = 4'd5,
+    LINK_ERR_HOST_STRAY = 4'd6   // host-access master answer with nothing outstanding
+  } link_err_type_e;
+
+  typedef struct packed {
+    link_err_type_e type_code;
+    cmpl_status_e   status;
+    ctx_t           ctx;
+    line_addr_t     line_addr;
+  } link_err_t;
+
   // ---------------------------------------------------------------------------
   // Scope operations and completions
   // ---------------------------------------------------------------------------
@@ -363,6 +382,7 @@ package bth_pkg;
   // ---------------------------------------------------------------------------
   // Broadcast from the engine to every slice
   typedef struct packed {
+    logic [1:0] scrub_share;  // SCRUB register: one slot in 16 >> scrub_share
     logic     pass_start;     // pulse
     ctx_vec_t pass_ctx;       // contexts of the starting pass
     logic     pass_all;       // every group with a dirty frame
@@ -448,6 +468,7 @@ package bth_pkg;
   localparam int unsigned TIMEOUT_W = 24;
 
   typedef struct packed {
+    logic [1:0]           scrub_share; // scrub slots while due, one in 16 >> scrub_share
     logic [PAGE_W-1:0]    host_base;   // first host page
     logic [PAGE_W-1:0]    host_limit;  // last host page
     logic                 map_split;   // 0 interleave, 1 split at split_page
@@ -457,6 +478,7 @@ package bth_pkg;
   } cfg_t;
 
   localparam cfg_t CFG_RESET = '{
+    scrub_share: 2'd0,
     host_base: '0,
     host_limit: '1,
     map_split: 1'b0,

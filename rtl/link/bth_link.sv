@@ -345,6 +345,6 @@ module bth_link
   end
 
   logic unused_cfg;
-  assign unused_cfg = ^{cfg.host_base, cfg.host_limit, cfg.map_split, cfg.ilv_bit, cfg.split_page};
+  assign unused_cfg = ^{cfg.scrub_share, cfg.host_base, cfg.host_limit, cfg.map_split, cfg.ilv_bit, cfg.split_page};
 
 endmodule

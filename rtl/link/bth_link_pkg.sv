@@ -61,24 +61,6 @@ package bth_link_pkg;
     line_addr_t            line_addr;
   } requester_info_t;
 
-  // Error and drop report to the control unit. The type codes are those of
-  // the ERR_INFO register.
-  typedef enum logic [3:0] {
-    LINK_ERR_NONE       = 4'd0,
-    LINK_ERR_ANSWER     = 4'd1,
-    LINK_ERR_POISON     = 4'd2,
-    LINK_ERR_TIMEOUT    = 4'd3,
-    LINK_ERR_FREE_TAG   = 4'd4,
-    LINK_ERR_BEFORE_ACK = 4'd5
-  } link_err_type_e;
-
-  typedef struct packed {
-    link_err_type_e type_code;
-    cmpl_status_e   status;
-    ctx_t           ctx;
-    line_addr_t     line_addr;
-  } link_err_t;
-
   localparam int unsigned DROP_COUNT_W = 16;
 
   /* verilator lint_on UNUSEDPARAM */

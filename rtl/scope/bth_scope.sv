@@ -14,6 +14,7 @@ module bth_scope
 ) (
     input  logic            clk,
     input  logic            rst_n,
+    input  cfg_t            cfg,
     // Scope-operation port
     input  logic            sop_bth_valid,
     input  scope_op_t       sop_bth_op,
@@ -320,9 +321,15 @@ module bth_scope
     );
   end
 
+  // Only the scrub share reaches the engine; the ports and links take the rest
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg.host_base, cfg.host_limit, cfg.map_split, cfg.ilv_bit, cfg.split_page,
+                        cfg.timeout};
+
   // Broadcast to the slices
   always_comb begin
     scope_slice_ctl = '0;
+    scope_slice_ctl.scrub_share = cfg.scrub_share;
     scope_slice_ctl.pass_start = release_slice_pass_start;
     scope_slice_ctl.pass_ctx = release_slice_pass_ctx;
     scope_slice_ctl.pass_all = release_slice_pass_all;

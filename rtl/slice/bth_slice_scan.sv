@@ -331,7 +331,7 @@ module bth_slice_scan
   // vectors and counts that only the checkers read
   logic unused_scope_fields;
   logic unused_check_signals;
-  assign unused_scope_fields = ^{scope_slice_ctl.epoch, scope_slice_ctl.epoch_shared,
+  assign unused_scope_fields = ^{scope_slice_ctl.scrub_share, scope_slice_ctl.epoch, scope_slice_ctl.epoch_shared,
                                  scope_slice_ctl.gen_bump, scope_slice_ctl.scrub_due,
                                  scope_slice_ctl.scrub_urgent};
   assign unused_check_signals = ^{group_summary, group_dirty_rows, count_ctx_frames,

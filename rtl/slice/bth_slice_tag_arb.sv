@@ -81,6 +81,7 @@ module bth_slice_tag_arb
   logic                            retry_request;
   logic                            scrub_due;
   logic                            scrub_force;
+  logic        [              3:0] scrub_last;
   logic                            port_force;
   logic        [              2:0] side_request;
   logic        [              2:0] side_grant;
@@ -156,7 +157,8 @@ module bth_slice_tag_arb
 
   // Slot shares
   assign scrub_due = scope_slice_ctl.scrub_due || scope_slice_ctl.scrub_urgent;
-  assign scrub_force = scrub_due && scrub_slots_q == 4'(SCRUB_PERIOD - 1);
+  assign scrub_last = 4'(SCRUB_PERIOD - 1) >> scope_slice_ctl.scrub_share;
+  assign scrub_force = scrub_due && scrub_slots_q == scrub_last;
   assign port_force = port_wait_q == 2'(PORT_SHARE - 1);
 
   always_comb begin
@@ -232,7 +234,7 @@ module bth_slice_tag_arb
     end else begin
       if (!scrub_due || grant_scrub) begin
         scrub_slots_q <= '0;
-      end else if (grant_any && scrub_slots_q != 4'(SCRUB_PERIOD - 1)) begin
+      end else if (grant_any && scrub_slots_q != scrub_last) begin
         scrub_slots_q <= scrub_slots_q + 4'd1;
       end
       if (!(port_request || retry_request) || grant_port || grant_retry) begin

@@ -140,7 +140,7 @@ module bth_slice_tag_pipe
   end
 
   logic unused_scope_fields;
-  assign unused_scope_fields = ^{scope_slice_ctl.pass_start, scope_slice_ctl.pass_ctx,
+  assign unused_scope_fields = ^{scope_slice_ctl.scrub_share, scope_slice_ctl.pass_start, scope_slice_ctl.pass_ctx,
                                  scope_slice_ctl.pass_all, scope_slice_ctl.epoch,
                                  scope_slice_ctl.epoch_shared, scope_slice_ctl.scrub_due,
                                  scope_slice_ctl.scrub_urgent};

@@ -373,7 +373,7 @@ module bth_top
     logic                                                     link_inb_hcmp_ready;
     logic                                                     link_ctrl_up;
     logic                                                     link_ctrl_err_valid;
-    bth_link_pkg::link_err_t                                  link_ctrl_err;
+    link_err_t                                                link_ctrl_err;
     logic                    [bth_link_pkg::DROP_COUNT_W-1:0] link_ctrl_drop_count;
 
     bth_link #(
@@ -435,6 +435,7 @@ module bth_top
   ) u_scope (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
+      .cfg                  (cfg),
       .sop_bth_valid        (sop_bth_valid),
       .sop_bth_op           (sop_bth_op),
       .bth_sop_ready        (bth_sop_ready),

@@ -108,6 +108,7 @@ module tb_link
   logic            slice_xbar_fill_ready[NUM_SLICES];
 
   assign cfg = '{
+          scrub_share: 2'd0,
           host_base: '0,
           host_limit: '1,
           map_split: cfg_map_split,

@@ -71,6 +71,7 @@ module tb_scan
 
   // Engine fields the scan ignores carry a changing pattern
   assign control = '{
+          scrub_share: {mark_valid, flush_ready},
           pass_start: pass_start,
           pass_ctx: pass_ctx,
           pass_all: pass_all,

@@ -167,6 +167,7 @@ module bth_scope_tb
   ) u_scope (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .cfg                  (CFG_RESET),
       .sop_bth_valid        (sop_valid),
       .sop_bth_op           (sop_op_packed),
       .bth_sop_ready        (sop_ready),

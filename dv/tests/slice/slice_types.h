@@ -80,9 +80,9 @@ constexpr int kAtomOffset = 0, kAtomWide = 6, kAtomOp = 7, kMshr = 11, kSlice = 
 namespace fill_f {  // link_slice_rsp_t, 522 bits
 constexpr int kData = 0, kStatus = 512, kMshr = 514, kSlice = 521, kWidth = 522;
 }
-namespace ctl_f {  // scope_slice_t, 38 bits
+namespace ctl_f {  // scope_slice_t, 40 bits
 constexpr int kScrubUrgent = 0, kScrubDue = 1, kGenBump = 2, kEpochShared = 3, kEpoch = 4,
-              kPassAll = 20, kPassCtx = 21, kPassStart = 37, kWidth = 38;
+              kPassAll = 20, kPassCtx = 21, kPassStart = 37, kScrubShare = 38, kWidth = 40;
 }
 namespace inv_f {  // inv_op_t, 127 bits
 constexpr int kLimit = 0, kBase = 42, kLine = 84, kBySet = 126, kWidth = 127;
