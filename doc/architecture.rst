@@ -79,6 +79,19 @@ A lookup takes four cycles from arbitration to data: arbitrate, read tags, compa
 
 A miss, or a read whose bytes are not all valid, allocates an MSHR and writes the frame into the tag at once, full-valid and stamped with the current generation, so a miss costs one tag write. A flop CAM of the set and way of every live MSHR lets a lookup see a pending frame in the same cycle. A pending frame is never a victim and nothing invalidates it. The fill is merged under the MSHR's keep mask, which starts as the line's dirty mask and gathers every byte stored while the fetch is outstanding, so a fill never overwrites a newer store.
 
+Ordering inside the pipeline
+----------------------------
+
+A store, a fill and a flush can meet on one frame within a few cycles, and which stage reads or writes each table decides whether bytes survive. The protocol models settled these rules, and the RTL follows them.
+
+- Keep bits are set in compare, before the store's data write. A fill answers its load from the cache only for the bytes that were dirty when the fetch was issued, and merges home data under every byte that is not kept.
+- A store writes its leaf bit, owner-plane entry, summary bit and byte mask in its data-write cycle, and the B follows. A flush clears the leaf bit and the mask in one cycle.
+- A summary bit set in the cycle a pass starts stays set for the next release, and the pass takes the summaries as they were before that cycle. The scan's row read sees the leaf bitmap as it was before a store's leaf write in the same cycle, so that store is caught by the next release.
+- A load of a present line that is not full-valid and current allocates an MSHR in compare, before its byte mask is read, and is answered from the fill even if its bytes turn out to be dirty.
+- A secondary read never holds compare. It joins its MSHR's waiting list or goes to the retry queue, because a read held in compare would stop the scrub, and an acquire waiting on the scrub would then wait for a fill.
+- Compare uses the generation of its own cycle, so an MSHR allocated in the cycle of a bump carries the old generation and ages with it.
+- A system-scope store to a pending frame sets keep bits for its bytes, as a device-scope store does.
+
 Release
 =======
 

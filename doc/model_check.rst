@@ -305,7 +305,7 @@ Directed test: a load of line X misses and the home agent model holds its DATA. 
 Decisions the models forced
 ===========================
 
-These rules were needed to make the models pass, or were chosen where the plan left a choice. They belong in the interface specification or the microarchitecture.
+These rules were needed to make the models pass, or were chosen where the plan left a choice. Rules 1 to 8 and 10 are stated in the interface specification, and the others in the microarchitecture note (Tag pipeline, Ordering inside the pipeline, and Release).
 
 #. A shared-line failure recorded for a context is taken by that context's next release to flip its epoch. A release that is already draining does not take it. A copy of the messages model in which the next release to complete takes it also passed (7,305,055 states), so the specification may choose either, but it must say which.
 #. A failure is reported once, by the release that drains the failed write's epoch (or takes it as above), which may be a release accepted before the store whose bytes were lost. Later releases of the context report ok and do not bring the bytes back.
