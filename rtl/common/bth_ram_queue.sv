@@ -1,9 +1,9 @@
 // In-order queue held in a 1R1W RAM, used for the slice-to-link queues and
-// the link's host-request buffer. The head is presented straight from the RAM
-// read port: the RAM output is
-// valid for one cycle after a read only, so we read the head row again every
-// cycle that it waits, and read the next row in the cycle the head leaves.
-// An entry pushed in cycle N reaches the head in cycle N+2.
+// the link's host-request buffer. The head sits in a register, and the RAM
+// port keeps the oldest stored row on its output, so that the head checks of
+// the reader start from a flop and a macro's read data only ever reaches a
+// register. A push into an empty queue goes straight to the head register and
+// is presented in the next cycle.
 module bth_ram_queue #(
     parameter int WIDTH = 64,
     parameter int DEPTH = 32,
@@ -27,14 +27,22 @@ module bth_ram_queue #(
 
   logic                     active_q;
   logic [POINTER_WIDTH-1:0] write_pointer_q;
-  logic [POINTER_WIDTH-1:0] head_pointer_q;
+  logic [POINTER_WIDTH-1:0] read_pointer_q;
+  logic [  COUNT_WIDTH-1:0] stored_count_q;
   logic [  COUNT_WIDTH-1:0] count_q;
+  logic                     stored_ready_q;
   logic                     head_valid_q;
+  logic [        WIDTH-1:0] head_data_q;
 
   logic                     push_fire;
   logic                     pop_fire;
-  logic [POINTER_WIDTH-1:0] read_pointer;
+  logic                     head_open;
+  logic                     head_from_ram;
+  logic                     head_from_push;
+  logic                     ram_write;
+  logic [POINTER_WIDTH-1:0] read_address;
   logic                     read_enable;
+  logic [        WIDTH-1:0] read_data;
 
   // Ready only from the second cycle after reset, so that nothing is taken
   // while the queue is held in reset
@@ -50,12 +58,19 @@ module bth_ram_queue #(
   assign push_ready = active_q && count_q < COUNT_WIDTH'(DEPTH);
   assign push_fire = push_valid && push_ready;
   assign pop_valid = head_valid_q;
+  assign pop_data = head_data_q;
   assign pop_fire = head_valid_q && pop_ready;
 
-  // Head read. count_q holds only rows written before this cycle, so the
-  // row read is never the one being written.
-  assign read_pointer = head_pointer_q + POINTER_WIDTH'(pop_fire);
-  assign read_enable = count_q > COUNT_WIDTH'(pop_fire);
+  // Head refill, from the RAM output or, with nothing stored, from the push
+  assign head_open = !head_valid_q || pop_fire;
+  assign head_from_ram = head_open && stored_ready_q;
+  assign head_from_push = head_open && stored_count_q == '0 && push_fire;
+  assign ram_write = push_fire && !head_from_push;
+
+  // RAM read of the oldest stored row. stored_count_q holds only rows written
+  // before this cycle, so the row read is never the one being written.
+  assign read_address = read_pointer_q + POINTER_WIDTH'(head_from_ram);
+  assign read_enable = stored_count_q > COUNT_WIDTH'(head_from_ram);
 
   bth_ram_1r1w #(
       .DEPTH        (DEPTH),
@@ -64,28 +79,54 @@ module bth_ram_queue #(
   ) u_ram (
       .clk          (clk),
       .read_enable  (read_enable),
-      .read_address (read_pointer),
-      .read_data    (pop_data),
-      .write_enable (push_fire),
+      .read_address (read_address),
+      .read_data    (read_data),
+      .write_enable (ram_write),
       .write_address(write_pointer_q),
       .write_data   (push_data),
       .write_mask   ({WIDTH{1'b1}})
   );
 
-  // Pointers and count
+  // Head register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+    end else if (head_open) begin
+      head_valid_q <= head_from_ram || head_from_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_from_ram) begin
+      head_data_q <= read_data;
+    end else if (head_from_push) begin
+      head_data_q <= push_data;
+    end
+  end
+
+  // Pointers and counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pointer_q <= '0;
-    end else if (push_fire) begin
+    end else if (ram_write) begin
       write_pointer_q <= write_pointer_q + POINTER_WIDTH'(1);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_pointer_q <= '0;
-    end else if (pop_fire) begin
-      head_pointer_q <= head_pointer_q + POINTER_WIDTH'(1);
+      read_pointer_q <= '0;
+    end else if (head_from_ram) begin
+      read_pointer_q <= read_pointer_q + POINTER_WIDTH'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_count_q <= '0;
+    end else if (ram_write != head_from_ram) begin
+      stored_count_q <= ram_write ? stored_count_q + COUNT_WIDTH'(1)
+                                  : stored_count_q - COUNT_WIDTH'(1);
     end
   end
 
@@ -99,9 +140,9 @@ module bth_ram_queue #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_valid_q <= 1'b0;
+      stored_ready_q <= 1'b0;
     end else begin
-      head_valid_q <= read_enable;
+      stored_ready_q <= read_enable;
     end
   end
 
