@@ -200,7 +200,9 @@ The release of a context with nothing dirty and nothing in flight completes with
 Sticky status
 -------------
 
-A write that fails is reported by a later release even if no release was waiting for it. Each context and the shared-line counter keep a sticky status per epoch. A release reports the worst status among the writes it drained (its own pass, earlier writebacks and write-throughs of its context, and shared lines). A failed write of a shared line is also recorded for every context and is reported by the next release of each to flip its epoch.
+A write that fails is reported by a later release even if no release was waiting for it. Each context keeps a sticky status per epoch of its counter. A release reports the worst status among the writes of its context that it drained (its own pass, earlier writebacks and write-throughs of its context), and the shared-line failures owed to its context.
+
+A failed write of a shared line is reported once to every context. When its answer reaches the scope engine, the failure is recorded for every context, and the first release of each context to complete after that reports it and clears it. A release of all contexts counts as a release of each. The release that waits for the write (because it drains the shared epoch that the write was counted in) always completes after the answer, so it reports the failure, and no later release of its context reports it again. A release that did not wait for the write and completes within 16 cycles of the write's answer at the link port may report the failure or leave it to the next release of its context.
 
 Range invalidation
 ------------------
@@ -291,50 +293,71 @@ CPU reads and writes of GPU memory arrive as HRD and HWR messages and leave on o
 Registers
 =========
 
-The register port is APB4 with a 12-bit address and 32-bit data. Every access completes without wait states. An access to an unlisted address reads 0 and answers PSLVERR. The register header ``bth_regs.h`` lists the same map for software.
+The register port is APB4 with a 12-bit address and 32-bit data. Once the control unit is out of reset, ``bth_apb_pready`` is high in every cycle, so every access completes in its first access phase without wait states. The access takes effect in that cycle: a write changes its register at the end of it, and a read returns the value the register holds during it. PPROT is ignored, so every access is served whatever its protection attributes.
 
-======  ==============  ====  ===================================================================================================================================
-offset  name            type  contents
-======  ==============  ====  ===================================================================================================================================
-0x000   ID              RO    [7:0] 0x01 version, [11:8] ports, [15:12] slices, [19:16] links, [24:20] contexts
-0x004   STATUS          RO    [0] init done, [2:1] link up per link, [8] command queue full, [22:16] command queue free entries, [30:24] completion queue entries
-0x010   CMD_OP          RW    [1:0] op, [4] all, [11:8] ctx, [16] scope (1 system), [31:24] tag
-0x014   CMD_BASE_LO     RW    [31:6] base address bits 31:6
-0x018   CMD_BASE_HI     RW    [15:0] base address bits 47:32
-0x01C   CMD_LEN         RW    INV_RANGE length in 64-byte lines
-0x020   CMD_DOORBELL    WO    any write pushes the command staged in CMD_*
-0x030   CMPL_DATA       RO    read pops: [31] valid, [25:24] status, [23:16] tag, [15:0] lines
-0x040   HOST_BASE_LO    RW    [31:12] first host page address bits 31:12 (reset 0)
-0x044   HOST_BASE_HI    RW    [15:0] address bits 47:32 (reset 0)
-0x048   HOST_LIMIT_LO   RW    [31:12] last host page address bits 31:12 (reset all ones)
-0x04C   HOST_LIMIT_HI   RW    [15:0] address bits 47:32 (reset all ones)
-0x050   MAP_CTRL        RW    [0] split mode, [12:8] interleave line-address bit (reset 6, 4 KiB)
-0x054   SPLIT_LO        RW    [31:12] first page of socket 1 in split mode
-0x058   SPLIT_HI        RW    [15:0] address bits 47:32
-0x060   TIMEOUT         RW    [23:0] link timeout T in cycles (reset 4096, values below 64 read back as 64)
-0x064   SCRUB           RW    [1:0] scrub share of tag-pipeline slots while the scrub is due: 0 one slot in 16 (reset), 1 in 8, 2 in 4, 3 in 2
-0x080   ERR_STATUS      W1C   [0] error captured, [1] more errors since, [2] command dropped on a full queue
-0x084   ERR_INFO        RO    [3:0] type, [4] link, [11:8] ctx, [17:16] status
-0x088   ERR_ADDR_LO     RO    [31:6] line address bits 31:6
-0x08C   ERR_ADDR_HI     RO    [15:0] address bits 47:32
-0x090   POISON_COUNT    RO    poisoned answers received (saturating)
-0x094   POISON_ADDR_LO  RO    [31:6] first poisoned line, address bits 31:6
-0x098   POISON_ADDR_HI  RO    [15:0] address bits 47:32
-0x0A0   DROP_COUNT      RO    [15:0] link 0, [31:16] link 1: completions dropped before LRST_ACK
-0x0C0   IRQ_STATUS      W1C   [0] completion queue not empty (level, not cleared by writing), [1] error, [2] poison, [3] command dropped
-0x0C4   IRQ_MASK        RW    bit per IRQ_STATUS bit, 1 enables (reset 0)
-======  ==============  ====  ===================================================================================================================================
+PSTRB selects the bytes that a write changes. In a RW register a byte lane whose strobe is clear keeps its bits, and in a W1C register it clears nothing. A write to CMD_DOORBELL pushes the staged command whatever its strobes. An access to an unlisted address, a write to a RO register and a read of CMD_DOORBELL are ignored, read 0 and answer PSLVERR. Bits that the table does not list read 0 and ignore writes. The register header ``bth_regs.h`` lists the same map for software, with the reset value of every register.
+
+======  ==============  ====  ==========  ===================================================================================================================================
+offset  name            type  reset       contents
+======  ==============  ====  ==========  ===================================================================================================================================
+0x000   ID              RO    see below   [7:0] 0x01 version, [11:8] ports, [15:12] slices, [19:16] links, [24:20] contexts
+0x004   STATUS          RO    0x00400000  [0] init done, [2:1] link up per link, [8] command queue full, [22:16] command queue free entries, [30:24] completion queue entries
+0x010   CMD_OP          RW    0x00000000  [1:0] op, [4] all, [11:8] ctx, [16] scope (1 system), [31:24] tag
+0x014   CMD_BASE_LO     RW    0x00000000  [31:6] base address bits 31:6
+0x018   CMD_BASE_HI     RW    0x00000000  [15:0] base address bits 47:32
+0x01C   CMD_LEN         RW    0x00000000  INV_RANGE length in 64-byte lines
+0x020   CMD_DOORBELL    WO    0x00000000  any write pushes the command staged in CMD_*
+0x030   CMPL_DATA       RO    0x00000000  read pops: [31] valid, [25:24] status, [23:16] tag, [15:0] lines
+0x040   HOST_BASE_LO    RW    0x00000000  [31:12] first host page address bits 31:12
+0x044   HOST_BASE_HI    RW    0x00000000  [15:0] address bits 47:32
+0x048   HOST_LIMIT_LO   RW    0xFFFFF000  [31:12] last host page address bits 31:12
+0x04C   HOST_LIMIT_HI   RW    0x0000FFFF  [15:0] address bits 47:32
+0x050   MAP_CTRL        RW    0x00000600  [0] split mode, [12:8] interleave line-address bit (6 is bit 12 of the byte address, 4 KiB)
+0x054   SPLIT_LO        RW    0x00000000  [31:12] first page of socket 1 in split mode
+0x058   SPLIT_HI        RW    0x00000000  [15:0] address bits 47:32
+0x060   TIMEOUT         RW    0x00001000  [23:0] link timeout T in cycles (a value written below 64 is stored as 64)
+0x064   SCRUB           RW    0x00000000  [1:0] scrub share of tag-pipeline slots while the scrub is due: 0 one slot in 16, 1 in 8, 2 in 4, 3 in 2
+0x080   ERR_STATUS      W1C   0x00000000  [0] error captured, [1] more errors since, [2] command dropped on a full queue
+0x084   ERR_INFO        RO    0x00000000  [3:0] type, [4] link, [11:8] ctx, [17:16] status
+0x088   ERR_ADDR_LO     RO    0x00000000  [31:6] line address bits 31:6
+0x08C   ERR_ADDR_HI     RO    0x00000000  [15:0] address bits 47:32
+0x090   POISON_COUNT    RO    0x00000000  poisoned answers received (saturating at 0xFFFFFFFF)
+0x094   POISON_ADDR_LO  RO    0x00000000  [31:6] first poisoned line, address bits 31:6
+0x098   POISON_ADDR_HI  RO    0x00000000  [15:0] address bits 47:32
+0x0A0   DROP_COUNT      RO    0x00000000  [15:0] link 0, [31:16] link 1: completions dropped before LRST_ACK (each saturating)
+0x0C0   IRQ_STATUS      W1C   0x00000000  [0] completion queue not empty (level, not cleared by writing), [1] error, [2] poison, [3] command dropped
+0x0C4   IRQ_MASK        RW    0x00000000  bit per IRQ_STATUS bit, 1 enables
+======  ==============  ====  ==========  ===================================================================================================================================
+
+ID reads 0x01022401 in the large build and 0x00811201 in the small one. STATUS reads 0x00400000 until the slices finish their init walk, and then shows init done and each link as it comes up. In the small build the link 1 fields of STATUS and DROP_COUNT read 0.
+
+Configuration
+-------------
+
+HOST_*, MAP_CTRL, SPLIT_*, TIMEOUT and SCRUB form the configuration that the ports, links and scope engine read. Each of these registers is a flop that every unit reads directly, so a write reaches every unit in the cycle after its access phase, and all units see the same value in every cycle. Software changes the two kinds at different times:
+
+- TIMEOUT and SCRUB may be written at any time. A new TIMEOUT applies to every request in flight from the link's next age tick, so a request that was waiting when it changed expires between the smaller of the old and new T and 1.25 times the larger plus 16 cycles after it reached the link. A new SCRUB share applies from the next scrub slot.
+- HOST_*, MAP_CTRL and SPLIT_* may be changed only while the bridge is quiet: no GPU request outstanding, nothing dirty (after a release of all contexts has completed) and no write unanswered on a link. An acquire must follow before loads rely on the new map, because clean lines fetched from the old home stay valid until then. Note that the two halves of an address are separate writes, so the bridge may act on the half-written value in between.
+
+A write to HOST_*, MAP_CTRL or SPLIT_* under traffic takes effect in the same way, and the bridge keeps working: it never hangs, and every request gets its response, every command and operation its completion. Requests decoded before the change keep their decode. The outcome for the lines that changed home or left the window is then undefined: a write of such a line can reach either socket, and the same-line rule orders it only against requests sent to the same link.
+
+Errors and interrupt
+--------------------
+
+Every link reports its error answers, timeouts, completions for free trackers and completions dropped before LRST_ACK, one report per cycle, and the host-access master reports stray answers. The first report is captured: ERR_INFO takes its type, link, context and completion status, ERR_ADDR its line address, and ERR_STATUS bit 0 is set. Later reports set bit 1 and change nothing else, until software clears bit 0. When reports of several sources arrive in one cycle, link 0 is captured ahead of link 1, and link 1 ahead of the host-access master, and bit 1 is set as well. Clearing bit 0 in the cycle a report arrives captures that report. ERR_INFO and ERR_ADDR hold the captured error until the next capture. A report of the host-access master (type 6) has link 0, context 0 and line address 0.
 
 Error types in ERR_INFO: 1 link error answer, 2 poison answer, 3 timeout, 4 completion for a free tracker, 5 completion dropped before LRST_ACK, 6 a B or R on the host-access master for an ID with nothing outstanding.
+
+Each poisoned answer (type 2) adds one to POISON_COUNT, which stops at 0xFFFFFFFF. POISON_ADDR keeps the line of the first poisoned answer since reset, which is link 0's when two arrive in the first cycle.
+
+IRQ_STATUS bit 0 is high while the completion queue holds a record. Bit 1 is set by every error report, bit 2 by every poisoned answer and bit 3 by every dropped doorbell, and a write of 1 clears each of them. An event in the cycle of the clearing write sets its bit again. ``bth_irq`` is the OR of the IRQ_STATUS bits enabled in IRQ_MASK, driven from flops and the completion queue's count.
 
 Commands
 --------
 
-Software stages a command in CMD_OP (and CMD_BASE and CMD_LEN for INV_RANGE) and writes CMD_DOORBELL. The queue holds 64 commands. A doorbell written while the queue is full answers PSLVERR, drops the command and sets ERR_STATUS bit 2, so software reads STATUS first when it may run ahead. INV_RANGE takes a line-aligned base and a length in lines, and ignores the context fields. Op 0 to 2 take context or all, and scope, as on the scope-operation port.
+Software stages a command in CMD_OP (and CMD_BASE and CMD_LEN for INV_RANGE) and writes CMD_DOORBELL. The staging registers keep their values, so the same command can be rung again. The queue holds 64 commands. A doorbell written while the queue holds 64 answers PSLVERR, drops the command and sets ERR_STATUS bit 2 and IRQ_STATUS bit 3, so software reads STATUS first when it may run ahead. INV_RANGE takes a line-aligned base and a length in lines, and ignores the context and scope fields. Op 0 to 2 take context or all, and scope, as on the scope-operation port. A command can be rung before the slices finish their init walk, and it starts after it.
 
-Each command posts one completion record to a 64-entry completion queue. Reading CMPL_DATA pops the oldest record, with bit 31 set. A read of an empty queue returns 0. While the completion queue is full, commands finish their work but wait to post. ``bth_irq`` is the OR of IRQ_STATUS bits enabled in IRQ_MASK.
-
-The control unit is not built yet. Until it is, the configuration holds its reset values, the command queue is idle and every APB access answers PSLVERR.
+Each command posts one completion record to a 64-entry completion queue. Reading CMPL_DATA pops the oldest record, with bit 31 set. A read of an empty queue returns 0. While the completion queue is full, commands finish their work but wait to post. Completions of the scope-operation port never enter this queue.
 
 Where requests meet
 ===================
@@ -364,6 +387,8 @@ Reset
 =====
 
 ``rst_n`` resets every flop asynchronously and is released to the logic through a two-flop synchronizer. Reset discards the cache contents, dirty bytes included, and every queue, tracker, MSHR, counter and sticky status. A release or command in flight at reset never completes, and its completion is never posted.
+
+Reset returns every register to its reset value and empties the command and completion queues. The captured error, the counters and the interrupt status are cleared, and ``bth_irq`` is low. ``bth_apb_pready`` is low from ``rst_n`` falling until the third rising edge of ``clk`` after ``rst_n`` rises (the two synchronizer edges and one more), so an access in that time waits, and nothing is written or popped. From that edge on ``bth_apb_pready`` is high, and an access whose access phase falls in the first cycle is served like any other. The registers can be read and written during the slices' init walk.
 
 After reset is released the slices clear their tag arrays, leaf bitmaps and owner planes, which takes 512 cycles. Until that is done no GPU port raises a ready, the scope-operation port is not ready, and no credit is granted to a link. Each link then runs its reset handshake. The first AXI transfer can be accepted in the cycle ready first rises, and must be served like any other.
 

@@ -5,4 +5,5 @@ rtl/common/bth_pkg.sv
 -f rtl/xbar/xbar.f
 -f rtl/link/link.f
 -f rtl/scope/scope.f
+-f rtl/ctrl/ctrl.f
 -f rtl/top/top.f

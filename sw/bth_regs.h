@@ -87,11 +87,44 @@
 #define BTH_ERR_TYPE_TIMEOUT      3u
 #define BTH_ERR_TYPE_FREE_TAG     4u
 #define BTH_ERR_TYPE_DROPPED      5u
+#define BTH_ERR_TYPE_HOST_STRAY   6u
 
 /* IRQ_STATUS and IRQ_MASK */
 #define BTH_IRQ_CMPL              (1u << 0)
 #define BTH_IRQ_ERROR             (1u << 1)
 #define BTH_IRQ_POISON            (1u << 2)
 #define BTH_IRQ_CMD_DROPPED       (1u << 3)
+
+/* Reset values, and queue depths */
+#define BTH_ID_RESET_LARGE        0x01022401u
+#define BTH_ID_RESET_SMALL        0x00811201u
+#define BTH_STATUS_RESET          0x00400000u
+#define BTH_CMD_OP_RESET          0x00000000u
+#define BTH_CMD_BASE_LO_RESET     0x00000000u
+#define BTH_CMD_BASE_HI_RESET     0x00000000u
+#define BTH_CMD_LEN_RESET         0x00000000u
+#define BTH_CMPL_DATA_RESET       0x00000000u
+#define BTH_HOST_BASE_LO_RESET    0x00000000u
+#define BTH_HOST_BASE_HI_RESET    0x00000000u
+#define BTH_HOST_LIMIT_LO_RESET   0xFFFFF000u
+#define BTH_HOST_LIMIT_HI_RESET   0x0000FFFFu
+#define BTH_MAP_CTRL_RESET        0x00000600u
+#define BTH_SPLIT_LO_RESET        0x00000000u
+#define BTH_SPLIT_HI_RESET        0x00000000u
+#define BTH_TIMEOUT_RESET         0x00001000u
+#define BTH_TIMEOUT_MIN           64u
+#define BTH_SCRUB_RESET           0x00000000u
+#define BTH_ERR_STATUS_RESET      0x00000000u
+#define BTH_ERR_INFO_RESET        0x00000000u
+#define BTH_ERR_ADDR_LO_RESET     0x00000000u
+#define BTH_ERR_ADDR_HI_RESET     0x00000000u
+#define BTH_POISON_COUNT_RESET    0x00000000u
+#define BTH_POISON_ADDR_LO_RESET  0x00000000u
+#define BTH_POISON_ADDR_HI_RESET  0x00000000u
+#define BTH_DROP_COUNT_RESET      0x00000000u
+#define BTH_IRQ_STATUS_RESET      0x00000000u
+#define BTH_IRQ_MASK_RESET        0x00000000u
+#define BTH_CMD_QUEUE_DEPTH       64u
+#define BTH_CMPL_QUEUE_DEPTH      64u
 
 #endif

@@ -1,9 +1,10 @@
 // bathurst-ccb top level. GPU ports feed the slices through the request
 // crossbar and take their answers back through the response crossbar; the
 // slices reach their home links through per-pair queues and get their fills
-// back through the fill crossbar. The scope engine drives every slice. The
-// inbound host-access unit and the control unit are not built yet, so their
-// outputs stand idle and the configuration is the reset one.
+// back through the fill crossbar. The scope engine drives every slice, and
+// the control unit holds the registers, the configuration and the command
+// queue. The inbound host-access unit is not built yet, so its master stands
+// idle.
 module bth_top
   import bth_pkg::*;
 #(
@@ -139,54 +140,63 @@ module bth_top
     output logic                                         bth_irq
 );
 
-  logic                                             rst_sync_n;
-  cfg_t                                             cfg;
-  logic                                             init_done_q;
-  logic            [NUM_SLICES-1:0]                 slice_init_done;
+  logic rst_sync_n;
+  cfg_t cfg;
+  logic init_done_q;
+  logic [NUM_SLICES-1:0] slice_init_done;
 
   // Ports and the request and response crossbars
-  logic            [ NUM_PORTS-1:0]                 port_xbar_req_valid;
-  port_slice_req_t [ NUM_PORTS-1:0]                 port_xbar_req;
-  logic            [ NUM_PORTS-1:0][SLICE_ID_W-1:0] port_xbar_req_slice;
-  logic            [ NUM_PORTS-1:0]                 xbar_port_req_ready;
-  logic            [ NUM_PORTS-1:0]                 xbar_port_rsp_valid;
-  slice_port_rsp_t [ NUM_PORTS-1:0]                 xbar_port_rsp;
-  logic            [ NUM_PORTS-1:0]                 port_xbar_rsp_ready;
-  logic            [NUM_SLICES-1:0]                 xbar_slice_req_valid;
-  port_slice_req_t [NUM_SLICES-1:0]                 xbar_slice_req;
-  logic            [NUM_SLICES-1:0]                 slice_xbar_req_ready;
-  logic            [NUM_SLICES-1:0]                 slice_xbar_rsp_valid;
-  slice_port_rsp_t [NUM_SLICES-1:0]                 slice_xbar_rsp;
-  logic            [NUM_SLICES-1:0]                 xbar_slice_rsp_ready;
+  logic [NUM_PORTS-1:0] port_xbar_req_valid;
+  port_slice_req_t [NUM_PORTS-1:0] port_xbar_req;
+  logic [NUM_PORTS-1:0][SLICE_ID_W-1:0] port_xbar_req_slice;
+  logic [NUM_PORTS-1:0] xbar_port_req_ready;
+  logic [NUM_PORTS-1:0] xbar_port_rsp_valid;
+  slice_port_rsp_t [NUM_PORTS-1:0] xbar_port_rsp;
+  logic [NUM_PORTS-1:0] port_xbar_rsp_ready;
+  logic [NUM_SLICES-1:0] xbar_slice_req_valid;
+  port_slice_req_t [NUM_SLICES-1:0] xbar_slice_req;
+  logic [NUM_SLICES-1:0] slice_xbar_req_ready;
+  logic [NUM_SLICES-1:0] slice_xbar_rsp_valid;
+  slice_port_rsp_t [NUM_SLICES-1:0] slice_xbar_rsp;
+  logic [NUM_SLICES-1:0] xbar_slice_rsp_ready;
 
   // Slices, links and their crossbars
-  logic                                             slice_xbar_lreq_valid [NUM_SLICES];
-  slice_link_req_t                                  slice_xbar_lreq       [NUM_SLICES];
-  logic                                             xbar_slice_lreq_ready [NUM_SLICES];
-  logic                                             xbar_slice_fill_valid [NUM_SLICES];
-  link_slice_rsp_t                                  xbar_slice_fill       [NUM_SLICES];
-  logic                                             slice_xbar_fill_ready [NUM_SLICES];
-  logic                                             xbar_link_lreq_valid  [ NUM_LINKS] [NUM_SLICES];
-  slice_link_req_t                                  xbar_link_lreq        [ NUM_LINKS] [NUM_SLICES];
-  logic                                             link_xbar_lreq_ready  [ NUM_LINKS] [NUM_SLICES];
-  logic                                             link_xbar_fill_valid  [ NUM_LINKS];
-  link_slice_rsp_t                                  link_xbar_fill        [ NUM_LINKS];
-  logic                                             xbar_link_fill_ready  [ NUM_LINKS];
+  logic slice_xbar_lreq_valid[NUM_SLICES];
+  slice_link_req_t slice_xbar_lreq[NUM_SLICES];
+  logic xbar_slice_lreq_ready[NUM_SLICES];
+  logic xbar_slice_fill_valid[NUM_SLICES];
+  link_slice_rsp_t xbar_slice_fill[NUM_SLICES];
+  logic slice_xbar_fill_ready[NUM_SLICES];
+  logic xbar_link_lreq_valid[NUM_LINKS][NUM_SLICES];
+  slice_link_req_t xbar_link_lreq[NUM_LINKS][NUM_SLICES];
+  logic link_xbar_lreq_ready[NUM_LINKS][NUM_SLICES];
+  logic link_xbar_fill_valid[NUM_LINKS];
+  link_slice_rsp_t link_xbar_fill[NUM_LINKS];
+  logic xbar_link_fill_ready[NUM_LINKS];
 
   // Scope engine
-  scope_slice_t                                     scope_slice_ctl;
-  logic                                             scope_slice_inv_valid [NUM_SLICES];
-  inv_op_t                                          scope_slice_inv       [NUM_SLICES];
-  logic                                             slice_scope_inv_ready [NUM_SLICES];
-  logic                                             slice_scope_inc_valid [NUM_SLICES];
-  acct_inc_t                                        slice_scope_inc       [NUM_SLICES];
-  logic                                             slice_scope_pass_done [NUM_SLICES];
-  slice_scope_t                                     slice_scope_stat      [NUM_SLICES];
-  logic                                             link_scope_ack_valid  [ NUM_LINKS];
-  link_scope_ack_t                                  link_scope_ack        [ NUM_LINKS];
-  logic                                             scope_ctrl_cmd_ready;
-  logic                                             scope_ctrl_cmpl_valid;
-  cmpl_t                                            scope_ctrl_cmpl;
+  scope_slice_t scope_slice_ctl;
+  logic scope_slice_inv_valid[NUM_SLICES];
+  inv_op_t scope_slice_inv[NUM_SLICES];
+  logic slice_scope_inv_ready[NUM_SLICES];
+  logic slice_scope_inc_valid[NUM_SLICES];
+  acct_inc_t slice_scope_inc[NUM_SLICES];
+  logic slice_scope_pass_done[NUM_SLICES];
+  slice_scope_t slice_scope_stat[NUM_SLICES];
+  logic link_scope_ack_valid[NUM_LINKS];
+  link_scope_ack_t link_scope_ack[NUM_LINKS];
+  logic scope_ctrl_cmd_ready;
+  logic scope_ctrl_cmpl_valid;
+  cmpl_t scope_ctrl_cmpl;
+
+  // Control unit
+  logic ctrl_scope_cmd_valid;
+  scope_cmd_t ctrl_scope_cmd;
+  logic ctrl_scope_cmpl_ready;
+  logic [NUM_LINKS-1:0] link_ctrl_up;
+  logic [NUM_LINKS-1:0] link_ctrl_err_valid;
+  link_err_t [NUM_LINKS-1:0] link_ctrl_err;
+  logic [NUM_LINKS-1:0][bth_link_pkg::DROP_COUNT_W-1:0] link_ctrl_drop_count;
 
   // ---------------------------------------------------------------------------
   // Reset, configuration and start-up
@@ -196,8 +206,6 @@ module bth_top
       .rst_n     (rst_n),
       .rst_sync_n(rst_sync_n)
   );
-
-  assign cfg = CFG_RESET;
 
   // Ports and links start once every slice has cleared its arrays
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_init
@@ -368,13 +376,9 @@ module bth_top
   );
 
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
-    logic                                                     link_inb_hreq_valid;
-    link_msg_t                                                link_inb_hreq;
-    logic                                                     link_inb_hcmp_ready;
-    logic                                                     link_ctrl_up;
-    logic                                                     link_ctrl_err_valid;
-    link_err_t                                                link_ctrl_err;
-    logic                    [bth_link_pkg::DROP_COUNT_W-1:0] link_ctrl_drop_count;
+    logic      link_inb_hreq_valid;
+    link_msg_t link_inb_hreq;
+    logic      link_inb_hcmp_ready;
 
     bth_link #(
         .LINK_ID   (link),
@@ -413,16 +417,15 @@ module bth_top
         .link_bth_hreq_msg   (link_bth_hreq_msg[link]),
         .bth_link_cmp_credit (bth_link_cmp_credit[link]),
         .bth_link_hreq_credit(bth_link_hreq_credit[link]),
-        .link_ctrl_up        (link_ctrl_up),
-        .link_ctrl_err_valid (link_ctrl_err_valid),
-        .link_ctrl_err       (link_ctrl_err),
-        .link_ctrl_drop_count(link_ctrl_drop_count)
+        .link_ctrl_up        (link_ctrl_up[link]),
+        .link_ctrl_err_valid (link_ctrl_err_valid[link]),
+        .link_ctrl_err       (link_ctrl_err[link]),
+        .link_ctrl_drop_count(link_ctrl_drop_count[link])
     );
 
-    // The inbound and control units are not built, so these go nowhere yet
+    // The inbound unit is not built, so these go nowhere yet
     logic unused_link;
-    assign unused_link = ^{link_inb_hreq_valid, link_inb_hreq, link_inb_hcmp_ready, link_ctrl_up,
-                           link_ctrl_err_valid, link_ctrl_err, link_ctrl_drop_count};
+    assign unused_link = ^{link_inb_hreq_valid, link_inb_hreq, link_inb_hcmp_ready};
   end
 
   // ---------------------------------------------------------------------------
@@ -442,12 +445,12 @@ module bth_top
       .bth_sop_cmpl_valid   (bth_sop_cmpl_valid),
       .bth_sop_cmpl         (bth_sop_cmpl),
       .sop_bth_cmpl_ready   (sop_bth_cmpl_ready),
-      .ctrl_scope_cmd_valid (1'b0),
-      .ctrl_scope_cmd       ('0),
+      .ctrl_scope_cmd_valid (ctrl_scope_cmd_valid),
+      .ctrl_scope_cmd       (ctrl_scope_cmd),
       .scope_ctrl_cmd_ready (scope_ctrl_cmd_ready),
       .scope_ctrl_cmpl_valid(scope_ctrl_cmpl_valid),
       .scope_ctrl_cmpl      (scope_ctrl_cmpl),
-      .ctrl_scope_cmpl_ready(1'b1),
+      .ctrl_scope_cmpl_ready(ctrl_scope_cmpl_ready),
       .scope_slice_ctl      (scope_slice_ctl),
       .scope_slice_inv_valid(scope_slice_inv_valid),
       .scope_slice_inv      (scope_slice_inv),
@@ -461,7 +464,46 @@ module bth_top
   );
 
   // ---------------------------------------------------------------------------
-  // Units not built yet
+  // Control unit
+  // ---------------------------------------------------------------------------
+  // The inbound unit's error report is tied off until that unit is built
+  bth_ctrl #(
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_LINKS (NUM_LINKS),
+      .NUM_CTX   (NUM_CTX)
+  ) u_ctrl (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .apb_bth_psel         (apb_bth_psel),
+      .apb_bth_penable      (apb_bth_penable),
+      .apb_bth_pwrite       (apb_bth_pwrite),
+      .apb_bth_paddr        (apb_bth_paddr),
+      .apb_bth_pwdata       (apb_bth_pwdata),
+      .apb_bth_pstrb        (apb_bth_pstrb),
+      .apb_bth_pprot        (apb_bth_pprot),
+      .bth_apb_pready       (bth_apb_pready),
+      .bth_apb_prdata       (bth_apb_prdata),
+      .bth_apb_pslverr      (bth_apb_pslverr),
+      .bth_irq              (bth_irq),
+      .cfg                  (cfg),
+      .init_done            (init_done_q),
+      .link_ctrl_up         (link_ctrl_up),
+      .link_ctrl_err_valid  (link_ctrl_err_valid),
+      .link_ctrl_err        (link_ctrl_err),
+      .link_ctrl_drop_count (link_ctrl_drop_count),
+      .inb_ctrl_err_valid   (1'b0),
+      .inb_ctrl_err         ('0),
+      .ctrl_scope_cmd_valid (ctrl_scope_cmd_valid),
+      .ctrl_scope_cmd       (ctrl_scope_cmd),
+      .scope_ctrl_cmd_ready (scope_ctrl_cmd_ready),
+      .scope_ctrl_cmpl_valid(scope_ctrl_cmpl_valid),
+      .scope_ctrl_cmpl      (scope_ctrl_cmpl),
+      .ctrl_scope_cmpl_ready(ctrl_scope_cmpl_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Inbound host access, not built yet
   // ---------------------------------------------------------------------------
   // Host-access master, idle
   assign bth_gmem_awid = '0;
@@ -491,18 +533,9 @@ module bth_top
   assign bth_gmem_arvalid = 1'b0;
   assign bth_gmem_rready = 1'b0;
 
-  // Register port: every access completes at once with an error
-  assign bth_apb_pready = 1'b1;
-  assign bth_apb_prdata = '0;
-  assign bth_apb_pslverr = 1'b1;
-  assign bth_irq = 1'b0;
-
   logic unused_inputs;
   assign unused_inputs = ^{gmem_bth_awready, gmem_bth_wready, gmem_bth_bid, gmem_bth_bresp,
                            gmem_bth_bvalid, gmem_bth_arready, gmem_bth_rid, gmem_bth_rdata,
-                           gmem_bth_rresp, gmem_bth_rlast, gmem_bth_rvalid, apb_bth_psel,
-                           apb_bth_penable, apb_bth_pwrite, apb_bth_paddr, apb_bth_pwdata,
-                           apb_bth_pstrb, apb_bth_pprot, scope_ctrl_cmd_ready,
-                           scope_ctrl_cmpl_valid, scope_ctrl_cmpl};
+                           gmem_bth_rresp, gmem_bth_rlast, gmem_bth_rvalid};
 
 endmodule
