@@ -22,3 +22,4 @@ rtl/checkers/bth_port_bind.sv
 rtl/checkers/bth_xbar_req_chk.sv
 rtl/checkers/bth_xbar_rsp_chk.sv
 rtl/checkers/bth_xbar_port_bind.sv
+rtl/checkers/bth_ctrl_chk.sv
