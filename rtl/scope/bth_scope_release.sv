@@ -188,7 +188,6 @@ module bth_scope_release
     logic         leave_pass;
     logic         flushed;
     logic         own_drained;
-    logic         shared_drained;
     logic         fold;
     cmpl_status_e sticky_next;
 
@@ -201,7 +200,6 @@ module bth_scope_release
     assign leave_pass = phase_q[c] == GROUP_PASS && pass_end;
     assign flushed = (start && clean) || leave_pass;
     assign own_drained = own_q[c] == DRAIN_FLIPPED && count_release_drain_ready[c];
-    assign shared_drained = shared_q[c] == DRAIN_FLIPPED && count_release_drain_ready[SHARED_INDEX];
 
     assign release_slots_ctx_start[c] = start || join_group;
     assign ctx_wait_pass[c] = phase_q[c] == GROUP_WAIT_PASS;
@@ -240,19 +238,17 @@ module bth_scope_release
       end
     end
 
-    // Status of the drained epochs
+    // Status of the drained own epoch. Shared-line failures reach the
+    // release through the sticky status alone: the drained shared epoch would
+    // report them a second time to a context whose sticky field was already
+    // reported and cleared.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         status_q[c] <= CMPL_OK;
       end else if (start) begin
         status_q[c] <= CMPL_OK;
-      end else if (own_drained || shared_drained) begin
-        status_q[c] <= status_worst(
-            status_worst(
-                status_q[c], own_drained ? count_release_drained_status[c] : CMPL_OK
-            ),
-            shared_drained ? count_release_drained_status[SHARED_INDEX] : CMPL_OK
-        );
+      end else if (own_drained) begin
+        status_q[c] <= status_worst(status_q[c], count_release_drained_status[c]);
       end
     end
 
@@ -318,11 +314,12 @@ module bth_scope_release
   assign all_complete = all_phase_q == GROUP_DRAIN && (&all_drained);
   assign release_slots_all_start = all_start;
 
+  // The shared counter's drained status is left out, as for a context group
   always_comb begin
     all_capture = CMPL_OK;
     for (int x = 0; x < NUM_COUNTERS; x++) begin
       all_drained[x] = all_drain_q[x] == DRAIN_DONE;
-      if (all_drain_q[x] == DRAIN_FLIPPED && count_release_drain_ready[x]) begin
+      if (x != SHARED_INDEX && all_drain_q[x] == DRAIN_FLIPPED && count_release_drain_ready[x]) begin
         all_capture = status_worst(all_capture, count_release_drained_status[x]);
       end
     end

@@ -166,6 +166,50 @@ void test_shared_failure(Env& env, Result&) {
   }
 }
 
+// A shared-line write that fails while a release of context 3 waits for its
+// own writeback is reported by that release, and never again to context 3.
+// The write is counted in the shared epoch that the release has just opened,
+// so the next release of context 3 drains that epoch.
+void test_shared_failure_once(Env& env, Result&) {
+  wait_init(env);
+  const int ctx = 3;
+  const int writer = 5;
+  int own = env.add_dirty(next_addr(env, 0), ctx, false);
+  env.run(2);
+  env.force_next_write(ST_OK, 300);
+  int first = env.issue(kSrcSop, OP_REL, ctx);
+  env.run_until([&] { return env.items[own].cleaned >= 0; }, 400, "the pass writeback");
+  env.run(20);
+  int shared = env.add_dirty(next_addr(env, kSlices - 1), writer, true);
+  env.force_next_write(ST_LINK_ERR, 20);
+  env.evict(shared);
+  env.wait_done(first);
+  const Write& w = env.writes[env.items[shared].write];
+  expect(env, w.acked >= 0 && w.acked < env.cmds[first].first_valid,
+         "the shared write was answered at %ld, after the release completed at %ld", w.acked,
+         env.cmds[first].first_valid);
+  expect(env, env.cmds[first].status == ST_LINK_ERR, "first release status %d, expected link error",
+         env.cmds[first].status);
+  int second = env.issue(kSrcCmd, OP_REL, ctx);
+  env.wait_done(second);
+  expect(env, env.cmds[second].status == ST_OK, "shared failure reported twice to context %d (status %d)",
+         ctx, env.cmds[second].status);
+  int other = env.issue(kSrcSop, OP_REL, writer);
+  env.wait_done(other);
+  expect(env, env.cmds[other].status == ST_LINK_ERR, "writer release status %d, expected link error",
+         env.cmds[other].status);
+  int again = env.issue(kSrcSop, OP_REL, writer);
+  env.wait_done(again);
+  expect(env, env.cmds[again].status == ST_OK, "shared failure reported twice to context %d", writer);
+  int all = env.issue(kSrcCmd, OP_REL, 0, true);
+  env.wait_done(all);
+  expect(env, env.cmds[all].status == ST_LINK_ERR, "release of all contexts status %d, expected link error",
+         env.cmds[all].status);
+  int all_again = env.issue(kSrcCmd, OP_REL, 0, true);
+  env.wait_done(all_again);
+  expect(env, env.cmds[all_again].status == ST_OK, "shared failure reported twice to the release of all");
+}
+
 // A range invalidation waits for an unrelated context's write in flight, and
 // its own failed writeback reaches the owner's next release as well
 void test_range_waits(Env& env, Result& result) {
@@ -450,6 +494,7 @@ int main(int argc, char** argv) {
   else if (test == "shared_after_pass") test_shared_after_pass(env, result);
   else if (test == "eviction_failure") test_eviction_failure(env, result);
   else if (test == "shared_failure") test_shared_failure(env, result);
+  else if (test == "shared_failure_once") test_shared_failure_once(env, result);
   else if (test == "range_waits") test_range_waits(env, result);
   else if (test == "acquire_window") test_acquire_window(env, result);
   else if (test == "range_walks") test_range_walks(env, result);
