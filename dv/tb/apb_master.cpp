@@ -12,9 +12,10 @@ ApbPtr ApbMaster::read(uint32_t addr) {
   return txn;
 }
 
-ApbPtr ApbMaster::write(uint32_t addr, uint32_t data) {
+ApbPtr ApbMaster::write(uint32_t addr, uint32_t data, uint32_t strb) {
   auto txn = std::make_shared<ApbTxn>();
   txn->write = true;
+  txn->strb = strb;
   txn->addr = addr;
   txn->wdata = data;
   queue_.push_back(txn);
@@ -40,8 +41,8 @@ void ApbMaster::drive(Pins& pins) {
     apb.pwrite = current_->write;
     apb.paddr = current_->addr;
     apb.pwdata = current_->wdata;
-    apb.pstrb = current_->write ? 0xF : 0;
-    apb.pprot = 0;
+    apb.pstrb = current_->write ? current_->strb : 0;
+    apb.pprot = current_->prot;
   }
 }
 

@@ -14,6 +14,8 @@ struct ApbTxn {
   bool write = false;
   uint32_t addr = 0;
   uint32_t wdata = 0;
+  uint32_t strb = 0xF;
+  uint32_t prot = 0;
   uint32_t rdata = 0;
   bool slverr = false;
   bool done = false;
@@ -30,7 +32,7 @@ class ApbMaster : public Agent {
   void bridge_reset() override;
 
   ApbPtr read(uint32_t addr);
-  ApbPtr write(uint32_t addr, uint32_t data);
+  ApbPtr write(uint32_t addr, uint32_t data, uint32_t strb = 0xF);
   bool idle() const { return queue_.empty() && !current_; }
 
  private:

@@ -19,7 +19,7 @@ std::vector<TestEntry>& test_registry() {
 }
 
 Env::Env(int argc, char** argv, uint64_t seed, Cycle limit)
-    : rng(seed), model(*this), sop(*this), cpu(*this), apb(*this), cycle_limit(limit), dut_(new Dut(argc, argv)) {
+    : rng(seed), model(*this), sop(*this), cpu(*this), apb(*this), ctrl(*this), cycle_limit(limit), dut_(new Dut(argc, argv)) {
   for (int port = 0; port < kPorts; ++port) {
     gpu.emplace_back(new GpuPort(*this, port));
     agents_.push_back(gpu.back().get());
@@ -31,6 +31,7 @@ Env::Env(int argc, char** argv, uint64_t seed, Cycle limit)
   agents_.push_back(&sop);
   agents_.push_back(&cpu);
   agents_.push_back(&apb);
+  agents_.push_back(&ctrl);
   pins.rst_n = false;
   for (int index = 1; index < argc; ++index)
   {

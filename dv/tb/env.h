@@ -10,6 +10,7 @@
 
 #include "apb_master.h"
 #include "cpu_agent.h"
+#include "ctrl_model.h"
 #include "dut.h"
 #include "gpu_port.h"
 #include "home_agent.h"
@@ -49,6 +50,7 @@ class Env {
   ScopePort sop;
   CpuAgent cpu;
   ApbMaster apb;
+  CtrlModel ctrl;
   std::vector<std::function<void()>> per_cycle;  // test hooks, run before the agents drive
 
   // Clock and reset

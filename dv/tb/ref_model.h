@@ -120,6 +120,7 @@ class Model {
   void atom_applied(int link, const LinkMsg& msg, uint64_t old_value);
 
   uint64_t timeout_cycles() const { return timeout_cycles_; }
+  void set_timeout_cycles(uint64_t cycles) { timeout_cycles_ = cycles; }
   uint64_t timeout_max() const { return timeout_cycles_ + timeout_cycles_ / 4 + 16; }
   Figures figures;
   uint64_t debug_line = ~uint64_t{0};  // +debug_line=HEX prints every event of one line

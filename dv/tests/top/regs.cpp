@@ -177,6 +177,8 @@ TOP_TEST(top_regs_drop_count, 200000) {
     expected |= static_cast<uint32_t>(env.home[static_cast<size_t>(link)]->drops_counted & 0xFFFF) << (16 * link);
   if (!expected) env.error("no answer reached the bridge before LRST_ACK, so the case was not exercised");
   expect_register(env, kRegDropCount, 0xFFFFFFFF, expected, "DROP_COUNT");
+  expect_register(env, kRegErrStatus, 0x1, 0x1, "ERR_STATUS after dropped completions");
+  expect_register(env, kRegErrInfo, 0xF, 5, "ERR_INFO type of a completion dropped before LRST_ACK");
 }
 
 }  // namespace tb
