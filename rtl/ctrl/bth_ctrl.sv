@@ -408,9 +408,12 @@ module bth_ctrl
   // ---------------------------------------------------------------------------
   assign cmpl_pop = read_access && apb_bth_paddr == REG_CMPL_DATA;
 
+  // Its 1,664 bits are under the flop limit, but one register-file macro
+  // takes less area than that many flops
   bth_fifo #(
-      .WIDTH($bits(cmpl_t)),
-      .DEPTH(CMPL_QUEUE_DEPTH)
+      .WIDTH        ($bits(cmpl_t)),
+      .DEPTH        (CMPL_QUEUE_DEPTH),
+      .FLOP_MAX_BITS(0)
   ) u_cmpl_queue (
       .clk       (clk),
       .rst_n     (rst_n),
