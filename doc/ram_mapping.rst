@@ -143,15 +143,20 @@ The table gives what the wrappers select for the arrays of the plan, per instanc
      - 1r1w
      - ``fakeregfile_128x64``
      - 1 x 4
-   * - command or completion queue (``FLOP_MAX_BITS`` 0)
-     - 64 x 64
+   * - command queue
+     - 64 x 91
+     - 1r1w
+     - ``fakeregfile_64x64``
+     - 1 x 2
+   * - completion queue (``FLOP_MAX_BITS`` 0)
+     - 64 x 26
      - 1r1w
      - ``fakeregfile_64x64``
      - 1 x 1
 
 A tag array per way wastes 18 bits of every macro word, so eight of them take 32 macros where one 368-bit array takes 24. Because the register file has a bit mask, the single array can still write one way at a time.
 
-The leaf bitmap and the command and completion queues hold exactly 4,096 bits, which is flops by default. Each of them costs 4,096 flip-flops that way, so their instances must set ``FLOP_MAX_BITS`` to 0 to keep them in macros within the flip-flop budget.
+The leaf bitmap holds exactly 4,096 bits, which is flops by default. It would cost 4,096 flip-flops that way, so its instance sets ``FLOP_MAX_BITS`` to 0 to keep it in a macro within the flip-flop budget. The completion queue holds only 1,664 bits, but one macro takes less area than that many flops, so its instance does the same.
 
 FIFOs in RAM
 ============
