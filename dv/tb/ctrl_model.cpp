@@ -135,6 +135,7 @@ bool CtrlModel::ring(const CmdPtr& cmd) {
   cmd->rung = env_.now;
   cmd->sop.serial = ++serial;
   cmd->sop.op = cmd->op;
+  cmd->sop.command = true;
   cmd->sop.queued = env_.now;
   cmd->sop.accepted = env_.now;
   const bool system = cmd->op.scope == kScopeSystem;
@@ -148,6 +149,9 @@ bool CtrlModel::ring(const CmdPtr& cmd) {
     cmd->expected_lines = exact_lines || !release ? lines : -1;
     if (!system) cmd->expected_status = kStatusOk;
   }
+  if (env_.model.debug_line != ~uint64_t{0})
+    env_.note("debug: command %s ctx %d all %d scope %d tag %#x rung, %d lines expected", op_name(cmd->op.op),
+              cmd->op.ctx, cmd->op.all, cmd->op.scope, cmd->op.tag, cmd->expected_lines);
   open_.push_back(cmd);
   return true;
 }
@@ -208,6 +212,16 @@ void CtrlModel::record_popped(uint32_t record) {
     env_.error("completion record %#010x: no open command has tag %#x", record, tag);
     return;
   }
+
+  // Records leave in the order they were posted, so releases of one context
+  // pop in doorbell order
+  if (cmd->sop.is_release() && !cmd->op.all)
+    for (const CmdPtr& earlier : open_)
+      if (earlier->rung < cmd->rung && earlier->op.scope == kScopeSystem && !earlier->op.all &&
+          earlier->op.op == kSopRel && earlier->op.ctx == cmd->op.ctx)
+        env_.error("%s ctx %d tag %#x posted ahead of REL tag %#x of its context", op_name(cmd->op.op), cmd->op.ctx,
+                   tag, earlier->op.tag);
+  if (env_.model.debug_line != ~uint64_t{0}) env_.note("debug: record %#010x popped", record);
   cmd->record = record;
   cmd->done = true;
   cmd->sop.cmpl.tag = tag;
@@ -327,6 +341,17 @@ void CtrlModel::bridge_reset() {
   open_.clear();
   dirty_.clear();
   env_.model.set_timeout_cycles(BTH_TIMEOUT_RESET);
+  env_.model.host_first_page = 0;
+  env_.model.host_last_page = (uint64_t{1} << 36) - 1;
+}
+
+void CtrlModel::set_host_window(uint64_t first_page, uint64_t last_page) {
+  write(BTH_HOST_BASE_LO, static_cast<uint32_t>(first_page << 12));
+  write(BTH_HOST_BASE_HI, static_cast<uint32_t>(first_page >> 20) & 0xFFFFu);
+  write(BTH_HOST_LIMIT_LO, static_cast<uint32_t>(last_page << 12));
+  write(BTH_HOST_LIMIT_HI, static_cast<uint32_t>(last_page >> 20) & 0xFFFFu);
+  env_.model.host_first_page = first_page;
+  env_.model.host_last_page = last_page;
 }
 
 }  // namespace tb

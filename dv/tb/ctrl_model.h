@@ -82,6 +82,7 @@ class CtrlModel : public Agent {
 
   // Configuration the model follows
   void set_timeout(uint32_t cycles);
+  void set_host_window(uint64_t first_page, uint64_t last_page);  // only while the bridge is quiet
 
   // Stores whose dirty bytes the model follows
   TxnPtr store(int port, uint64_t addr, const std::vector<uint8_t>& bytes, int ctx, int scope = kScopeDevice);

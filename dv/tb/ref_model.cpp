@@ -105,6 +105,9 @@ void Model::bridge_reset(Cycle time) {
 int Model::static_response(const AxiTxn& txn) const {
   const AxPins& ax = txn.ax;
   const int atom = txn.atom_op();
+  // A legal burst stays in one 4 KiB page
+  const uint64_t page = ax.addr >> 12;
+  if (page < host_first_page || page > host_last_page) return kRespDecerr;
   if (txn.ctx() >= kContexts) return kRespSlverr;
   if (txn.scope() >= 2) return kRespSlverr;
   if (!txn.write && atom != 0) return kRespSlverr;
@@ -450,7 +453,9 @@ void Model::sop_accepted(SopTxn& op) {
         snap.obligations.push_back(store);
   }
   if (snap.previous_accept == kNever) snap.previous_accept = reset_time_;
-  if (!op.op.all) open_release_order_[op.op.ctx].push_back({op.serial, op.op.op});
+  // The order of the two sources is not judged, because a record's pop time
+  // says nothing of when it was posted
+  if (!op.op.all && !op.command) open_release_order_[op.op.ctx].push_back({op.serial, op.op.op});
 }
 
 void Model::sop_completed(SopTxn& op) {
@@ -477,7 +482,7 @@ void Model::sop_completed(SopTxn& op) {
 
   // Order within a context: a release never completes ahead of an earlier
   // plain release of its context
-  if (!op.op.all) {
+  if (!op.op.all && !op.command) {
     auto& order = open_release_order_[op.op.ctx];
     for (const auto& earlier : order) {
       if (earlier.first == op.serial) break;

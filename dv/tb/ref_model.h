@@ -121,6 +121,9 @@ class Model {
 
   uint64_t timeout_cycles() const { return timeout_cycles_; }
   void set_timeout_cycles(uint64_t cycles) { timeout_cycles_ = cycles; }
+  // Host window of the HOST_* registers, in 4 KiB pages
+  uint64_t host_first_page = 0;
+  uint64_t host_last_page = (uint64_t{1} << 36) - 1;
   uint64_t timeout_max() const { return timeout_cycles_ + timeout_cycles_ / 4 + 16; }
   Figures figures;
   uint64_t debug_line = ~uint64_t{0};  // +debug_line=HEX prints every event of one line

@@ -21,6 +21,7 @@ struct SopTxn {
   bool done = false;
   bool abandoned = false;
   ReleaseSnap snap;
+  bool command = false;  // from the command queue, whose records are seen only when popped
   std::function<void(SopTxn&)> on_done;
 
   bool is_release() const { return op.scope == kScopeSystem && (op.op == kSopRel || op.op == kSopRelAcq); }

@@ -889,6 +889,91 @@ TOP_TEST(top_ctrl_config_traffic, 600000) {
   full_flush(env);
 }
 
+// The host window moved while the bridge is quiet: lines outside it are
+// refused with DECERR, the high halves included
+TOP_TEST(top_ctrl_host_window, 100000) {
+  env.start();
+  CtrlModel& ctrl = env.ctrl;
+  const uint64_t first_page = 0x14000;
+  const uint64_t last_page = 0x1400F;
+  ctrl.set_host_window(first_page, last_page);
+  ctrl.expect(BTH_HOST_BASE_LO, ~0u, 0x14000000u, "HOST_BASE_LO");
+  ctrl.expect(BTH_HOST_LIMIT_LO, ~0u, 0x1400F000u, "HOST_LIMIT_LO");
+  ctrl.expect(BTH_HOST_LIMIT_HI, ~0u, 0, "HOST_LIMIT_HI");
+
+  const uint64_t inside = (first_page + 3) << 12;
+  const uint64_t outside[] = {(first_page - 1) << 12, (last_page + 1) << 12, ((first_page + 3) << 12) | (uint64_t{1} << 32),
+                              ((first_page + 3) << 12) | (uint64_t{1} << 44)};
+  std::vector<TxnPtr> txns;
+  txns.push_back(ctrl.store(0, inside, pattern(64, 1), 1));
+  for (uint64_t addr : outside) {
+    txns.push_back(env.load(0, addr, 64, 1));
+    txns.push_back(env.store(kPorts - 1, addr + 64, pattern(32, 2), 1));
+  }
+  env.wait_all(txns);
+  for (size_t index = 1; index < txns.size(); ++index) {
+    const TxnPtr& txn = txns[index];
+    const int resp = txn->write ? txn->bresp : (txn->beats.empty() ? -1 : txn->beats[0].resp);
+    if (resp != kRespDecerr) env.error("access to %#" PRIx64 " outside the host window answered %d", txn->ax.addr, resp);
+  }
+  expect_okay(env, txns[0], "store inside the host window");
+  CmdPtr release = run_command(env, kSopRel, 1, false, kScopeSystem, 0x5A, kStatusOk);
+  expect_record(env, release, 0x5A, kStatusOk, 1, "REL of the line inside the window");
+
+  // Back to the whole address space
+  ctrl.set_host_window(0, (uint64_t{1} << 36) - 1);
+  for (uint32_t offset : {BTH_HOST_BASE_LO, BTH_HOST_BASE_HI, BTH_HOST_LIMIT_LO, BTH_HOST_LIMIT_HI})
+    ctrl.expect(offset, ~0u, find_register(offset)->reset, find_register(offset)->name);
+  TxnPtr load = env.load(0, outside[0], 64, 1);
+  env.wait(load);
+  expect_okay(env, load, "load once the window is whole again");
+  full_flush(env);
+}
+
+// Random commands through the queue beside random traffic, popped at random
+TOP_TEST(top_ctrl_random_commands, 600000) {
+  env.start();
+  CtrlModel& ctrl = env.ctrl;
+  ctrl.exact_lines = false;
+  TrafficConfig config;
+  config.sys_load_pct = 5;
+  config.sys_store_pct = 5;
+  config.release_permille = 2;
+  config.acquire_permille = 2;
+  Traffic traffic(env, config);
+  env.per_cycle.push_back([&traffic] { traffic.tick(); });
+  std::vector<CmdPtr> cmds;
+  for (int round = 0; round < 60; ++round) {
+    env.run(static_cast<Cycle>(env.rng.range(20, 400)));
+    const int kind = env.rng.range(0, 9);
+    const int ctx = env.rng.range(0, kContexts - 1);
+    if (kind <= 3) {
+      cmds.push_back(ctrl.command(kSopRel, ctx, false, kScopeSystem, round));
+    } else if (kind == 4) {
+      cmds.push_back(ctrl.command(kSopRel, ctx, true, kScopeSystem, round));
+    } else if (kind == 5) {
+      cmds.push_back(ctrl.command(kSopAcq, ctx, false, kScopeSystem, round));
+    } else if (kind == 6) {
+      cmds.push_back(ctrl.command(kSopRelAcq, ctx, env.rng.chance(30), kScopeSystem, round));
+    } else if (kind <= 8) {
+      const uint64_t line = 0x40000 + env.rng.below(224);
+      cmds.push_back(ctrl.command(kSopInvRange, 0, false, kScopeSystem, round, line * kLineBytes,
+                                  static_cast<uint32_t>(env.rng.range(1, 64))));
+    } else {
+      cmds.push_back(ctrl.command(env.rng.range(0, 2), ctx, env.rng.chance(30), kScopeDevice, round));
+    }
+    if (env.rng.chance(40))
+      while (ctrl.pop_one()) {
+      }
+  }
+  traffic.stop();
+  ctrl.drain(200000);
+  for (const CmdPtr& cmd : cmds)
+    if (!cmd->done) env.error("command tag %#x never posted its record", cmd->op.tag);
+  env.wait_idle(200000);
+  full_flush(env);
+}
+
 // TIMEOUT lowered while a write waits for its answer: the write expires
 // between the smaller T and 1.25 times the larger plus 16 cycles
 TOP_TEST(top_ctrl_timeout_change, 100000) {
