@@ -10,6 +10,7 @@ namespace tb {
 
 namespace {
 
+// Serials of commands, apart from those of the scope-operation port
 constexpr uint64_t kCommandSerialBase = uint64_t{1} << 40;
 
 const char* op_name(int op) {
@@ -21,33 +22,33 @@ const char* op_name(int op) {
 
 const std::vector<RegSpec>& register_map() {
   static const std::vector<RegSpec> map = {
-      {BTH_ID, "ID", RegType::kRo, 0x01FFFFFFu, kPorts == 4 ? BTH_ID_RESET_LARGE : BTH_ID_RESET_SMALL, true},
-      {BTH_STATUS, "STATUS", RegType::kRo, kLinks == 2 ? 0x7F7F0107u : 0x7F7F0103u, BTH_STATUS_RESET, true},
-      {BTH_CMD_OP, "CMD_OP", RegType::kRw, 0xFF010F13u, BTH_CMD_OP_RESET, true},
-      {BTH_CMD_BASE_LO, "CMD_BASE_LO", RegType::kRw, 0xFFFFFFC0u, BTH_CMD_BASE_LO_RESET, true},
-      {BTH_CMD_BASE_HI, "CMD_BASE_HI", RegType::kRw, 0x0000FFFFu, BTH_CMD_BASE_HI_RESET, true},
-      {BTH_CMD_LEN, "CMD_LEN", RegType::kRw, 0xFFFFFFFFu, BTH_CMD_LEN_RESET, true},
-      {BTH_CMD_DOORBELL, "CMD_DOORBELL", RegType::kWo, 0, 0, true},
-      {BTH_CMPL_DATA, "CMPL_DATA", RegType::kPop, 0x83FFFFFFu, BTH_CMPL_DATA_RESET, true},
-      {BTH_HOST_BASE_LO, "HOST_BASE_LO", RegType::kRw, 0xFFFFF000u, BTH_HOST_BASE_LO_RESET, true},
-      {BTH_HOST_BASE_HI, "HOST_BASE_HI", RegType::kRw, 0x0000FFFFu, BTH_HOST_BASE_HI_RESET, true},
-      {BTH_HOST_LIMIT_LO, "HOST_LIMIT_LO", RegType::kRw, 0xFFFFF000u, BTH_HOST_LIMIT_LO_RESET, true},
-      {BTH_HOST_LIMIT_HI, "HOST_LIMIT_HI", RegType::kRw, 0x0000FFFFu, BTH_HOST_LIMIT_HI_RESET, true},
-      {BTH_MAP_CTRL, "MAP_CTRL", RegType::kRw, 0x00001F01u, BTH_MAP_CTRL_RESET, true},
-      {BTH_SPLIT_LO, "SPLIT_LO", RegType::kRw, 0xFFFFF000u, BTH_SPLIT_LO_RESET, true},
-      {BTH_SPLIT_HI, "SPLIT_HI", RegType::kRw, 0x0000FFFFu, BTH_SPLIT_HI_RESET, true},
-      {BTH_TIMEOUT, "TIMEOUT", RegType::kRw, 0x00FFFFFFu, BTH_TIMEOUT_RESET, true},
-      {BTH_SCRUB, "SCRUB", RegType::kRw, 0x3u, BTH_SCRUB_RESET, true},
-      {BTH_ERR_STATUS, "ERR_STATUS", RegType::kW1c, 0x7u, BTH_ERR_STATUS_RESET, true},
-      {BTH_ERR_INFO, "ERR_INFO", RegType::kRo, 0x00030F1Fu, BTH_ERR_INFO_RESET, true},
-      {BTH_ERR_ADDR_LO, "ERR_ADDR_LO", RegType::kRo, 0xFFFFFFC0u, BTH_ERR_ADDR_LO_RESET, true},
-      {BTH_ERR_ADDR_HI, "ERR_ADDR_HI", RegType::kRo, 0x0000FFFFu, BTH_ERR_ADDR_HI_RESET, true},
-      {BTH_POISON_COUNT, "POISON_COUNT", RegType::kRo, 0xFFFFFFFFu, BTH_POISON_COUNT_RESET, true},
-      {BTH_POISON_ADDR_LO, "POISON_ADDR_LO", RegType::kRo, 0xFFFFFFC0u, BTH_POISON_ADDR_LO_RESET, true},
-      {BTH_POISON_ADDR_HI, "POISON_ADDR_HI", RegType::kRo, 0x0000FFFFu, BTH_POISON_ADDR_HI_RESET, true},
-      {BTH_DROP_COUNT, "DROP_COUNT", RegType::kRo, kLinks == 2 ? 0xFFFFFFFFu : 0x0000FFFFu, BTH_DROP_COUNT_RESET, true},
-      {BTH_IRQ_STATUS, "IRQ_STATUS", RegType::kW1c, 0xFu, BTH_IRQ_STATUS_RESET, true},
-      {BTH_IRQ_MASK, "IRQ_MASK", RegType::kRw, 0xFu, BTH_IRQ_MASK_RESET, true},
+      {BTH_ID, "ID", RegType::kRo, 0x01FFFFFFu, kPorts == 4 ? BTH_ID_RESET_LARGE : BTH_ID_RESET_SMALL},
+      {BTH_STATUS, "STATUS", RegType::kRo, kLinks == 2 ? 0x7F7F0107u : 0x7F7F0103u, BTH_STATUS_RESET},
+      {BTH_CMD_OP, "CMD_OP", RegType::kRw, 0xFF010F13u, BTH_CMD_OP_RESET},
+      {BTH_CMD_BASE_LO, "CMD_BASE_LO", RegType::kRw, 0xFFFFFFC0u, BTH_CMD_BASE_LO_RESET},
+      {BTH_CMD_BASE_HI, "CMD_BASE_HI", RegType::kRw, 0x0000FFFFu, BTH_CMD_BASE_HI_RESET},
+      {BTH_CMD_LEN, "CMD_LEN", RegType::kRw, 0xFFFFFFFFu, BTH_CMD_LEN_RESET},
+      {BTH_CMD_DOORBELL, "CMD_DOORBELL", RegType::kWo, 0, 0},
+      {BTH_CMPL_DATA, "CMPL_DATA", RegType::kPop, 0x83FFFFFFu, BTH_CMPL_DATA_RESET},
+      {BTH_HOST_BASE_LO, "HOST_BASE_LO", RegType::kRw, 0xFFFFF000u, BTH_HOST_BASE_LO_RESET},
+      {BTH_HOST_BASE_HI, "HOST_BASE_HI", RegType::kRw, 0x0000FFFFu, BTH_HOST_BASE_HI_RESET},
+      {BTH_HOST_LIMIT_LO, "HOST_LIMIT_LO", RegType::kRw, 0xFFFFF000u, BTH_HOST_LIMIT_LO_RESET},
+      {BTH_HOST_LIMIT_HI, "HOST_LIMIT_HI", RegType::kRw, 0x0000FFFFu, BTH_HOST_LIMIT_HI_RESET},
+      {BTH_MAP_CTRL, "MAP_CTRL", RegType::kRw, 0x00001F01u, BTH_MAP_CTRL_RESET},
+      {BTH_SPLIT_LO, "SPLIT_LO", RegType::kRw, 0xFFFFF000u, BTH_SPLIT_LO_RESET},
+      {BTH_SPLIT_HI, "SPLIT_HI", RegType::kRw, 0x0000FFFFu, BTH_SPLIT_HI_RESET},
+      {BTH_TIMEOUT, "TIMEOUT", RegType::kRw, 0x00FFFFFFu, BTH_TIMEOUT_RESET},
+      {BTH_SCRUB, "SCRUB", RegType::kRw, 0x3u, BTH_SCRUB_RESET},
+      {BTH_ERR_STATUS, "ERR_STATUS", RegType::kW1c, 0x7u, BTH_ERR_STATUS_RESET},
+      {BTH_ERR_INFO, "ERR_INFO", RegType::kRo, 0x00030F1Fu, BTH_ERR_INFO_RESET},
+      {BTH_ERR_ADDR_LO, "ERR_ADDR_LO", RegType::kRo, 0xFFFFFFC0u, BTH_ERR_ADDR_LO_RESET},
+      {BTH_ERR_ADDR_HI, "ERR_ADDR_HI", RegType::kRo, 0x0000FFFFu, BTH_ERR_ADDR_HI_RESET},
+      {BTH_POISON_COUNT, "POISON_COUNT", RegType::kRo, 0xFFFFFFFFu, BTH_POISON_COUNT_RESET},
+      {BTH_POISON_ADDR_LO, "POISON_ADDR_LO", RegType::kRo, 0xFFFFFFC0u, BTH_POISON_ADDR_LO_RESET},
+      {BTH_POISON_ADDR_HI, "POISON_ADDR_HI", RegType::kRo, 0x0000FFFFu, BTH_POISON_ADDR_HI_RESET},
+      {BTH_DROP_COUNT, "DROP_COUNT", RegType::kRo, kLinks == 2 ? 0xFFFFFFFFu : 0x0000FFFFu, BTH_DROP_COUNT_RESET},
+      {BTH_IRQ_STATUS, "IRQ_STATUS", RegType::kW1c, 0xFu, BTH_IRQ_STATUS_RESET},
+      {BTH_IRQ_MASK, "IRQ_MASK", RegType::kRw, 0xFu, BTH_IRQ_MASK_RESET},
   };
   return map;
 }

@@ -22,9 +22,8 @@ struct RegSpec {
   uint32_t offset;
   const char* name;
   RegType type;
-  uint32_t fields;    // bits the specification defines
-  uint32_t reset;     // value under fields after reset and init
-  bool reset_known;   // the specification gives the reset value
+  uint32_t fields;  // every other bit reads 0
+  uint32_t reset;
 };
 
 // The register table of the interface specification, Registers
@@ -103,7 +102,6 @@ class CtrlModel : public Agent {
   Env& env_;
   std::deque<CmdPtr> open_;
   std::map<uint64_t, DirtyLine> dirty_;
-  int busy_ops_ = 0;  // commands and fences the model has open
 };
 
 }  // namespace tb

@@ -753,6 +753,85 @@ TOP_TEST(top_ctrl_error_same_cycle, 100000) {
   full_flush(env);
 }
 
+// Clearing ERR_STATUS bit 0 while a report arrives: the report is either
+// counted as more (it came first) or captured anew, and never lost
+TOP_TEST(top_ctrl_clear_race, 100000) {
+  env.start();
+  CtrlModel& ctrl = env.ctrl;
+  HomeAgent& home = *env.home[0];
+  home.send_spurious(kMsgAck, 0x80 | 0x40);
+  env.run(100);
+  ctrl.expect(BTH_ERR_STATUS, ~0u, BTH_ERR_CAPTURED, "ERR_STATUS after the first stray completion");
+  int captured = 0;
+  int counted = 0;
+  for (int delay = 0; delay < 24; ++delay) {
+    ctrl.write(BTH_ERR_STATUS, 0x7);
+    home.send_spurious(kMsgAck, 0x80 | 0x41);
+    env.run(100);
+    ctrl.expect(BTH_ERR_STATUS, ~0u, BTH_ERR_CAPTURED, "ERR_STATUS after a stray completion");
+    home.send_spurious(kMsgAck, 0x80 | 0x42);
+    env.run(static_cast<Cycle>(delay));
+    ctrl.write(BTH_ERR_STATUS, BTH_ERR_CAPTURED);
+    env.run(100);
+    const uint32_t status = ctrl.read(BTH_ERR_STATUS);
+    if (status == BTH_ERR_MORE)
+      ++counted;
+    else if (status & BTH_ERR_CAPTURED)
+      ++captured;
+    else
+      env.error("a stray completion %d cycles before the clear of ERR_STATUS bit 0 was lost (ERR_STATUS %#x)", delay,
+                status);
+  }
+  env.note("%d reports counted before the clear, %d captured at or after it", counted, captured);
+  if (!counted || !captured) env.error("the sweep did not put the report on both sides of the clear");
+}
+
+// INV_RANGE ignores the context and scope fields
+TOP_TEST(top_ctrl_inv_range_fields, 100000) {
+  env.start();
+  CtrlModel& ctrl = env.ctrl;
+  const uint64_t line = line_on_link(kLinks - 1, 260, 9);
+  std::vector<TxnPtr> stores{ctrl.store(0, line * kLineBytes, pattern(16, 3), 1)};
+  wait_stores(env, stores);
+  CmdPtr range = ctrl.command(kSopInvRange, 5, true, kScopeDevice, 0x5C, (line - 2) * kLineBytes, 4);
+  range->expected_status = kStatusOk;
+  ctrl.complete(range);
+  expect_record(env, range, 0x5C, kStatusOk, 1, "INV_RANGE staged with device scope and all contexts");
+  env.cpu.write(line * kLineBytes + 32, pattern(8, 4));
+  TxnPtr load = env.load(0, line * kLineBytes, 64, 1);
+  env.wait(load);
+  if (loaded_byte(load, 32) != pattern(8, 4)[0]) env.error("the line was still cached after INV_RANGE");
+  full_flush(env);
+}
+
+// A release of one context through the command queue, then one through the
+// scope-operation port: the second never completes first
+TOP_TEST(top_ctrl_release_order_sources, 100000) {
+  env.start();
+  CtrlModel& ctrl = env.ctrl;
+  const uint64_t line = line_on_link(0, 270, 3);
+  for (auto& agent : env.home)
+    agent->plan_hook = [&](const LinkMsg& msg, AnswerPlan& plan) {
+      if (msg.op == kMsgWr && msg.line_addr == line) plan.extra_delay = 800;
+    };
+  std::vector<TxnPtr> stores{ctrl.store(0, line * kLineBytes, pattern(64, 5), 3)};
+  wait_stores(env, stores);
+  CmdPtr first = ctrl.command(kSopRel, 3, false, kScopeSystem, 0x5D);
+  env.run(100);
+  SopPtr second = env.release(3);
+  Cycle posted = kNever;
+  env.run_until([&] {
+    if (posted == kNever && BTH_STATUS_CMPL_COUNT(ctrl.read(BTH_STATUS))) posted = env.now;
+    return posted != kNever && second->done;
+  }, 20000, "both releases");
+  if (second->done && posted != kNever && second->completed + 4 < posted)
+    env.error("the port's REL of ctx 3 completed at %" PRIu64 ", before the queue's earlier REL posted at %" PRIu64,
+              second->completed, posted);
+  ctrl.complete(first);
+  expect_record(env, first, 0x5D, kStatusOk, 1, "REL of ctx 3 through the queue");
+  full_flush(env);
+}
+
 // The completion bit is a level, and the mask gates the pin
 TOP_TEST(top_ctrl_interrupt, 100000) {
   env.start();
