@@ -96,8 +96,8 @@ The plan was reviewed before design by readers who had no part in it, working co
    * - S4
      - A failed write of a shared line is reported by the one release that drains its shared epoch, and the line's other writer later reports ok.
      - medium
-     - A failed shared write is recorded in a sticky field of every context, cleared by that context's next release.
-     - top_s4_shared_failure, scope_large_shared_failure, and the protocol models (make model)
+     - A failed shared write is recorded in a sticky field of every context, cleared by that context's next release. A release does not take the drained shared epoch's status, so no context hears of the failure twice.
+     - top_s4_shared_failure, scope_large_shared_failure, scope_large_shared_failure_once, and the protocol models (make model)
    * - S5
      - Summary bits outlive dirty lines, so a release with nothing dirty runs a 64-group pass and misses the 24-cycle target.
      - medium
