@@ -344,6 +344,17 @@ void CtrlModel::bridge_reset() {
   env_.model.set_timeout_cycles(BTH_TIMEOUT_RESET);
   env_.model.host_first_page = 0;
   env_.model.host_last_page = (uint64_t{1} << 36) - 1;
+  address_map() = AddressMap();
+}
+
+void CtrlModel::set_address_map(bool split, int interleave_bit, uint64_t split_page) {
+  write(BTH_SPLIT_LO, static_cast<uint32_t>(split_page << 12));
+  write(BTH_SPLIT_HI, static_cast<uint32_t>(split_page >> 20) & 0xFFFFu);
+  write(BTH_MAP_CTRL, (split ? BTH_MAP_CTRL_SPLIT : 0) | BTH_MAP_CTRL_ILV_BIT(interleave_bit));
+  AddressMap& map = address_map();
+  map.split = split;
+  map.interleave_bit = interleave_bit;
+  map.split_page = split_page;
 }
 
 void CtrlModel::set_host_window(uint64_t first_page, uint64_t last_page) {

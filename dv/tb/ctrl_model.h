@@ -81,7 +81,9 @@ class CtrlModel : public Agent {
 
   // Configuration the model follows
   void set_timeout(uint32_t cycles);
-  void set_host_window(uint64_t first_page, uint64_t last_page);  // only while the bridge is quiet
+  // Only while the bridge is quiet, as the specification's Configuration asks
+  void set_host_window(uint64_t first_page, uint64_t last_page);
+  void set_address_map(bool split, int interleave_bit, uint64_t split_page);
 
   // Stores whose dirty bytes the model follows
   TxnPtr store(int port, uint64_t addr, const std::vector<uint8_t>& bytes, int ctx, int scope = kScopeDevice);

@@ -255,10 +255,24 @@ struct Pins {
   bool irq = false;
 };
 
-// Address map at its reset configuration
+// Address map of MAP_CTRL and SPLIT, at its reset configuration unless a test
+// writes those registers
+struct AddressMap {
+  bool split = false;
+  int interleave_bit = 6;
+  uint64_t split_page = 0;
+};
+
+inline AddressMap& address_map() {
+  static AddressMap map;
+  return map;
+}
+
 inline int home_link(uint64_t line_addr) {
   if (kLinks == 1) return 0;
-  return static_cast<int>((line_addr >> 6) & 1);
+  const AddressMap& map = address_map();
+  if (map.split) return (line_addr >> 6) >= map.split_page ? 1 : 0;
+  return static_cast<int>((line_addr >> map.interleave_bit) & 1);
 }
 
 inline int line_slice(uint64_t line_addr) {

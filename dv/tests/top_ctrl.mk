@@ -4,7 +4,7 @@ TOP_CTRL_TESTS := \
   top_ctrl_register_map top_ctrl_unaligned_address top_ctrl_release_ctx3 top_ctrl_acquire_ctx5 \
   top_ctrl_release_acquire_all top_ctrl_inv_range top_ctrl_fence top_ctrl_status_codes top_ctrl_queues_full \
   top_ctrl_errors top_ctrl_interrupt top_ctrl_reset top_ctrl_config_traffic top_ctrl_host_window top_ctrl_random_commands top_ctrl_timeout_change top_ctrl_inv_range_failed_write \
-  top_ctrl_clear_race top_ctrl_inv_range_fields top_ctrl_release_order_sources
+  top_ctrl_clear_race top_ctrl_inv_range_fields top_ctrl_release_order_sources top_ctrl_address_map
 
 TOP_CTRL_LARGE_TESTS := $(TOP_CTRL_TESTS) top_ctrl_error_same_cycle \
   top_regs_command_release top_regs_error_capture top_regs_drop_count top_s1_inv_range_evicted

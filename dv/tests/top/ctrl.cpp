@@ -1009,6 +1009,67 @@ TOP_TEST(top_ctrl_host_window, 100000) {
   full_flush(env);
 }
 
+// The home socket follows MAP_CTRL and SPLIT, changed while the bridge is
+// quiet and followed by an acquire. Each map gets lines never used before, so
+// no line has bytes at two homes.
+TOP_TEST(top_ctrl_address_map, 300000) {
+  env.start();
+  CtrlModel& ctrl = env.ctrl;
+  struct Map {
+    bool split;
+    int bit;
+    uint64_t page;
+    uint64_t first_line;
+    uint64_t stride;
+  };
+  const Map maps[] = {{false, 9, 0, 0x5D0000, 37},
+                      {true, 6, 0x17000, 0x5BFF80, 17},
+                      {false, 31, 0, 0x5E0000, 37},
+                      {false, 6, 0, 0x5F0000, 37}};
+  int tag = 0x10;
+  for (const Map& map : maps) {
+    ctrl.set_address_map(map.split, map.bit, map.page);
+    ctrl.expect(BTH_MAP_CTRL, ~0u, (map.split ? BTH_MAP_CTRL_SPLIT : 0) | BTH_MAP_CTRL_ILV_BIT(map.bit), "MAP_CTRL");
+    env.wait(env.acquire(0));
+    int per_link[2] = {};
+    std::vector<uint64_t> lines;
+    for (int index = 0; index < 16; ++index) {
+      lines.push_back(map.first_line + static_cast<uint64_t>(index) * map.stride);
+      ++per_link[home_link(lines.back())];
+    }
+    if (kLinks > 1 && map.bit != 31 && (!per_link[0] || !per_link[1])) env.error("the lines of a map do not reach both homes");
+    std::vector<TxnPtr> stores;
+    for (size_t index = 0; index < lines.size(); index += 2)
+      stores.push_back(ctrl.store(static_cast<int>(index) % kPorts, lines[index] * kLineBytes + 8, pattern(24, tag + static_cast<int>(index)), 2));
+    wait_stores(env, stores);
+    std::vector<TxnPtr> loads;
+    for (uint64_t line : lines) loads.push_back(env.load(1 % kPorts, line * kLineBytes, 64, 2));
+    env.wait_all(loads);
+    CmdPtr release = run_command(env, kSopRel, 2, false, kScopeSystem, tag, kStatusOk);
+    expect_record(env, release, tag, kStatusOk, static_cast<int>(stores.size()), "REL under a new address map");
+    // The CPU's bytes go to both images, because the model's later checks of
+    // these lines look them up under the maps still to come
+    std::vector<uint8_t> cpu_bytes(kLineBytes);
+    const std::vector<uint8_t> written = pattern(8, tag);
+    std::copy(written.begin(), written.end(), cpu_bytes.begin() + 40);
+    for (uint64_t line : lines)
+      for (auto& home : env.home) home->cpu_write(line, uint64_t{0xFF} << 40, cpu_bytes.data());
+    CmdPtr acquire = run_command(env, kSopAcq, 2, false, kScopeSystem, tag + 1, kStatusOk);
+    loads.clear();
+    for (uint64_t line : lines) loads.push_back(env.load(0, line * kLineBytes, 64, 2));
+    env.wait_all(loads);
+    for (size_t index = 0; index < lines.size(); ++index)
+      if (loaded_byte(loads[index], 40) != pattern(8, tag)[0]) {
+        env.error("line %#" PRIx64 " did not return its home's byte under the new map", lines[index]);
+        break;
+      }
+    full_flush(env);
+    tag += 2;
+  }
+  for (uint32_t offset : {BTH_MAP_CTRL, BTH_SPLIT_LO, BTH_SPLIT_HI})
+    ctrl.expect(offset, ~0u, offset == BTH_MAP_CTRL ? BTH_MAP_CTRL_RESET : 0u, find_register(offset)->name);
+}
+
 // Random commands through the queue beside random traffic, popped at random
 TOP_TEST(top_ctrl_random_commands, 600000) {
   env.start();
