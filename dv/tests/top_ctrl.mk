@@ -11,3 +11,6 @@ TOP_CTRL_LARGE_TESTS := $(TOP_CTRL_TESTS) top_ctrl_error_same_cycle \
 
 $(foreach test,$(TOP_CTRL_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test))))
 $(foreach test,$(TOP_CTRL_LARGE_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))
+
+# The random commands on another seed, with another random initial state
+$(eval $(call top_test,top_ctrl_random_commands_seed2,top_smoke,top_ctrl_random_commands,+seed=2 +verilator+seed+2))

@@ -112,8 +112,22 @@ TOP_TEST(top_ctrl_register_map, 200000) {
     if (reg.type == RegType::kWo) continue;
     ctrl.expect(reg.offset, ~0u, reg.reset, reg.name);
   }
-  env.run_until([&] { return env.links_up(); }, kInitCycles + 2000, "link reset handshake after reset");
-  env.run(20);
+
+  // Init done after the walk, and each link up only once its handshake is done
+  uint32_t seen = 0;
+  env.run_until([&] {
+    const uint32_t status = ctrl.read(BTH_STATUS);
+    if ((status & BTH_STATUS_INIT_DONE) && !(seen & BTH_STATUS_INIT_DONE) &&
+        env.now < env.reset_released + static_cast<Cycle>(kInitCycles))
+      env.error("STATUS shows init done %" PRIu64 " cycles after reset", env.now - env.reset_released);
+    for (int link = 0; link < kLinks; ++link)
+      if ((status & BTH_STATUS_LINK_UP(link)) && !env.home[static_cast<size_t>(link)]->up())
+        env.error("STATUS shows link %d up before its LRST_ACK", link);
+    if ((status & ~BTH_STATUS_INIT_DONE & 0x6u) && !(status & BTH_STATUS_INIT_DONE))
+      env.error("STATUS shows a link up before init done");
+    seen |= status;
+    return status == status_ready();
+  }, kInitCycles + 2000, "STATUS with init done and every link up");
   ctrl.expect(BTH_STATUS, ~0u, status_ready(), "STATUS with the links up");
 
   // Read-write: every field bit, byte strobes, and back to reset
@@ -639,6 +653,32 @@ TOP_TEST(top_ctrl_queues_full, 400000) {
   ctrl.write(BTH_ERR_STATUS, BTH_ERR_CMD_DROPPED);
   ctrl.expect(BTH_ERR_STATUS, ~0u, 0, "ERR_STATUS after clearing bit 2");
   pop_in_order(cmds);
+
+  // Behind a full completion queue a release still writes its lines
+  cmds.clear();
+  for (uint32_t tag = 0; tag < depth; ++tag) {
+    cmds.push_back(ring_release(static_cast<int>(tag)));
+    ctrl.ring(cmds.back());
+  }
+  wait_records(depth);
+  std::vector<TxnPtr> stores;
+  for (int index = 0; index < 6; ++index)
+    stores.push_back(ctrl.store(index % kPorts, line_on_link(index % kLinks, 280 + index, 1) * kLineBytes, pattern(64, index), 4));
+  wait_stores(env, stores);
+  const int writes = ctrl.writes_seen;
+  auto late = std::make_shared<CmdTxn>();
+  late->op.op = kSopRel;
+  late->op.ctx = 4;
+  late->op.scope = kScopeSystem;
+  late->op.tag = 0xF0;
+  late->expected_status = kStatusOk;
+  ctrl.write(BTH_CMD_OP, BTH_CMD_OP_WORD(kSopRel, 0, 4, kScopeSystem, 0xF0));
+  ctrl.ring(late);
+  cmds.push_back(late);
+  env.run_until([&] { return ctrl.writes_seen >= writes + 6; }, 5000, "the writes of a release behind a full completion queue");
+  if (BTH_STATUS_CMPL_COUNT(ctrl.read(BTH_STATUS)) != depth) env.error("the completion queue did not stay full");
+  pop_in_order(cmds);
+  expect_record(env, late, 0xF0, kStatusOk, 6, "REL of ctx 4 behind a full completion queue");
   full_flush(env);
 }
 
@@ -882,6 +922,9 @@ TOP_TEST(top_ctrl_reset, 400000) {
   wait_stores(env, stores);
   ctrl.set_timeout(3000);
   ctrl.write(BTH_IRQ_MASK, 0xF);
+  env.home[0]->send_spurious(kMsgAck, 0x80 | 0x7F);
+  env.run(100);
+  ctrl.expect(BTH_ERR_STATUS, ~0u, BTH_ERR_CAPTURED, "ERR_STATUS before reset");
   CmdPtr left = ctrl.command(kSopRel, 1, false, kScopeDevice, 0x4F);
   const int writes = ctrl.writes_seen;
   CmdPtr cut = ctrl.command(kSopRel, 2, false, kScopeSystem, 0x50);
