@@ -438,7 +438,13 @@ module bth_ctrl
       err_report_link[link] = 1'(link);
     end
     err_report_valid[NUM_LINKS] = inb_ctrl_err_valid;
-    err_report[NUM_LINKS] = inb_ctrl_err;
+    // A stray answer on the host-access master has no context or line
+    err_report[NUM_LINKS] = '{
+        type_code: inb_ctrl_err.type_code,
+        status: inb_ctrl_err.status,
+        ctx: '0,
+        line_addr: '0
+    };
     err_report_link[NUM_LINKS] = 1'b0;
   end
 
@@ -512,9 +518,9 @@ module bth_ctrl
 
   assign bth_irq = |(irq_status & irq_mask_q);
 
-  // PPROT is not checked, and the queue flags below are read only by the
-  // bound checker
+  // PPROT is not checked, the host report's context and line are dropped,
+  // and the queue flags below are read only by the bound checker
   logic unused_inputs;
-  assign unused_inputs = ^{apb_bth_pprot, cmd_empty, cmpl_full};
+  assign unused_inputs = ^{apb_bth_pprot, inb_ctrl_err.ctx, inb_ctrl_err.line_addr, cmd_empty, cmpl_full};
 
 endmodule
