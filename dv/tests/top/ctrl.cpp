@@ -864,6 +864,7 @@ TOP_TEST(top_ctrl_release_order_sources, 100000) {
     if (posted == kNever && BTH_STATUS_CMPL_COUNT(ctrl.read(BTH_STATUS))) posted = env.now;
     return posted != kNever && second->done;
   }, 20000, "both releases");
+  if (second->accepted >= posted) env.error("the port's REL was accepted after the queue's REL posted, so nothing was tested");
   if (second->done && posted != kNever && second->completed + 4 < posted)
     env.error("the port's REL of ctx 3 completed at %" PRIu64 ", before the queue's earlier REL posted at %" PRIu64,
               second->completed, posted);
