@@ -184,27 +184,24 @@ A covering release is a release of the watched store's context accepted after th
 Results
 =======
 
-Measured with ``make model`` on the 8-core build machine while other builds shared it (load average between 1 and 8 during the run). The compile times are those of the same run, and are not part of the 300-second limit.
+Measured with ``make model`` on the 8-core build machine while several simulator builds shared it. Generating and compiling the two checkers took 206 s more in that run, which is not part of the 300-second limit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 20 20
+   :widths: 25 25 25 25
 
    * - model
      - states
      - rules fired
      - run
-     - C compile
    * - messages
-     - 7,412,772
-     - 30,896,096
-     - 105 s
-     - 172 s
+     - 7,305,056
+     - 30,555,655
+     - 235 s
    * - pipeline
      - 436,222
      - 862,242
-     - 13 s
-     - 29 s
+     - 16 s
 
 Every invariant, assertion and cover passed, and neither model deadlocked. The pipeline model was also run once outside ``make model`` with a budget of three port operations: 13,346,870 states, 551 s, no error.
 
@@ -307,9 +304,9 @@ Decisions the models forced
 
 These rules were needed to make the models pass, or were chosen where the plan left a choice. Rules 1 to 8 and 10 are stated in the interface specification, and the others in the microarchitecture note (Tag pipeline, Ordering inside the pipeline, and Release).
 
-#. A shared-line failure recorded for a context is taken by that context's next release to flip its epoch. A release that is already draining does not take it. A copy of the messages model in which the next release to complete takes it also passed (7,305,055 states), so the specification may choose either, but it must say which.
+#. A shared-line failure recorded for a context is taken by that context's first release to complete after it. A first version of the model gave it to the next release to flip its epoch, and both passed, so the specification chose the one that the scope engine builds.
 #. A failure is reported once, by the release that drains the failed write's epoch (or takes it as above), which may be a release accepted before the store whose bytes were lost. Later releases of the context report ok and do not bring the bytes back.
-#. An epoch flip of a pass waits until every context of the pass has no release still draining and an empty draining epoch. A flip of the shared epoch finishes the shared-line wait of every release still waiting on it, and hands it that epoch's status.
+#. An epoch flip of a pass waits until every context of the pass has no release still draining and an empty draining epoch. A flip of the shared epoch finishes the shared-line wait of every release still waiting on it. Only a waiting range walk takes that epoch's status, because every context already holds a shared-line failure in its own record, and taking it twice would report it twice.
 #. When a range walk has drained a context's epoch, the status left there moves to the context's current epoch at its next flip, so the next release of that context reports it.
 #. INV_RANGE reports the worst status of every write it drained, of every context, and leaves their sticky status for the next releases.
 #. A far atomic whose writeback fails, expires or times out is not sent, and the atomic answers SLVERR.

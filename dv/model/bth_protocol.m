@@ -848,7 +848,9 @@ begin
 end;
 
 -- A release or range walk still waiting on the drained shared epoch is done
--- with it when the epoch is reused.
+-- with it when the epoch is reused. A release does not take the shared
+-- epoch's status, because every writer of a failed shared line already has
+-- it in its own record; only a range walk reports it.
 procedure flip_shared();
 var
   retagged: boolean;
@@ -857,7 +859,6 @@ begin
   for c: context_t do
     if drain[c] = drain_both then
       drain[c] := drain_context;
-      drain_status[c] := drain_status[c] | shared_sticky[1];
     end;
   end;
   if range_wait_shared then
@@ -903,12 +904,9 @@ begin
   end;
 end;
 
--- A release takes the shared-line failures recorded since its context's
--- last flip.
 procedure start_drain(c: context_t);
 begin
-  drain_status[c] := shared_failure[c];
-  shared_failure[c] := false;
+  drain_status[c] := false;
   flip_context(c, true);
   drain[c] := drain_both;
   mark_owed(c);
@@ -1477,10 +1475,10 @@ ruleset c: context_t do
   var
     failed: boolean;
   begin
-    failed := drain_status[c] | sticky[c][1];
-    if drain[c] = drain_both then
-      failed := failed | shared_sticky[1];
-    end;
+    -- The shared-line failures recorded for the context go to its first
+    -- release to complete after them.
+    failed := drain_status[c] | sticky[c][1] | shared_failure[c];
+    shared_failure[c] := false;
     sticky[c][1] := false;
     drain[c] := drain_none;
     undefine drain_status[c];
