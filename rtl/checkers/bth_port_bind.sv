@@ -62,46 +62,24 @@ bind bth_port_slots bth_port_slots_chk u_bth_port_slots_chk (
     .state        (slots_state)
 );
 
-bind bth_port_rd_order bth_port_order_chk #(
-    .IDS (IDS),
-    .READ(1'b1)
-) u_bth_port_order_chk (
+bind bth_port_order bth_port_order_chk u_bth_port_order_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .lookup_match(lookup_match),
-    .occupied(table_occupied_q),
-    .head_ready(head_ready),
-    .lookup_ok(rd_port_lookup_ok),
-    .issue_valid(port_rd_issue_valid),
-    .take_valid(take_valid),
-    .take_is_tail(take_is_tail),
-    .take_link_read(take_link_read),
-    .append_same_id(issue_id_index == take_id_index),
-    .advance_valid(advance_valid_q && issue_id_index == advance_id_q),
-    .write_back_with_response(|(head_advancing & ~(take_valid ? (IDS'(1) << take_id_index) : '0))
-                              && port_rd_rsp_valid && port_rd_rsp_slot == link_read_data.next),
-    .read_stall_first(read_stall && read_kind_q == READ_FIRST),
-    .bypass_multi_beat(select == SELECT_BYPASS && !table_head_single_q[bypass_index])
-);
-
-bind bth_port_wr_order bth_port_order_chk #(
-    .IDS (IDS),
-    .READ(1'b0)
-) u_bth_port_order_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .lookup_match(lookup_match),
-    .occupied(table_occupied_q),
-    .head_ready(head_ready),
-    .lookup_ok(wr_port_lookup_ok),
-    .issue_valid(port_wr_issue_valid),
-    .take_valid(take_valid),
-    .take_is_tail(take_is_tail),
-    .take_link_read(take_link_read),
-    .append_same_id(issue_id_index == take_id_index),
-    .advance_valid(advance_valid_q && issue_id_index == advance_id_q),
-    .write_back_with_response(|(head_advancing & ~(take_valid ? (IDS'(1) << take_id_index) : '0))
-                              && port_wr_rsp_valid && port_wr_rsp_slot == link_read_data.next),
-    .read_stall_first(1'b0),
-    .bypass_multi_beat(1'b0)
+    .issue_valid(port_order_issue_valid),
+    .issue_slot(port_order_issue_slot),
+    .take_valid(port_order_take_valid),
+    .take_slot(port_order_take_slot),
+    .offered(order_port_heads),
+    .heads(heads_q),
+    .live_tail(live_tail_q),
+    .linked(stage_b_linked),
+    .link_previous(stage_b_q.previous),
+    .advance_valid(advance_valid_q),
+    .advance_slot(link_read_data),
+    .stage_b_valid(stage_b_q.valid),
+    .forward_from_a(stage_a_q.valid && stage_a_q.id == port_order_issue_id),
+    .forward_from_b(stage_b_q.valid && stage_b_q.id == port_order_issue_id),
+    .previous_taken(port_order_take_valid && port_order_take_slot == stage_b_q.previous
+                    && live_tail_q[stage_b_q.previous]),
+    .stale_owner(!stage_b_q.owner_known && !stage_b_owner_match && live_tail_q[stage_b_q.previous])
 );

@@ -8,10 +8,8 @@ module bth_port
   import bth_pkg::*;
   import bth_port_pkg::*;
 #(
-    parameter int unsigned PORT_ID   = 0,
-    parameter int unsigned NUM_CTX   = BUILD_CTX,
-    parameter int unsigned READ_IDS  = 16,
-    parameter int unsigned WRITE_IDS = 16
+    parameter int unsigned PORT_ID = 0,
+    parameter int unsigned NUM_CTX = BUILD_CTX
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -81,7 +79,6 @@ module bth_port
   scope_e                               rd_line_scope;
   slot_state_e                          rd_line_state;
   rd_visit_t                            rd_line_visit;
-  logic                                 rd_lookup_ok;
 
   // Write lines
   logic                                 wr_line_valid;
@@ -97,7 +94,6 @@ module bth_port
   atom_op_e                             wr_line_atom_op;
   logic                                 wr_line_atom_wide;
   logic        [LINE_OFFSET_W-1:0]      wr_line_atom_offset;
-  logic                                 wr_lookup_ok;
 
   // Issue
   logic                                 reserve_valid;
@@ -212,8 +208,8 @@ module bth_port
   // A line issues with the reserved slot, either to the crossbar or, for an
   // error or a store without strobes, completed here. A request shown to the
   // crossbar is held until it is taken, so the choice of side is kept.
-  assign rd_issue_ready = rd_line_valid && rd_lookup_ok && reserve_valid;
-  assign wr_issue_ready = wr_line_valid && wr_lookup_ok && reserve_valid;
+  assign rd_issue_ready = rd_line_valid && reserve_valid;
+  assign wr_issue_ready = wr_line_valid && reserve_valid;
 
   always_comb begin
     if (hold_valid_q) begin
@@ -322,17 +318,13 @@ module bth_port
   // ---------------------------------------------------------------------------
   // Response order
   // ---------------------------------------------------------------------------
-  bth_port_rd_order #(
-      .IDS(READ_IDS)
-  ) u_rd_order (
+  bth_port_rd_order u_rd_order (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .port_rd_lookup_id   (rd_line_id),
-      .rd_port_lookup_ok   (rd_lookup_ok),
       .port_rd_issue_valid (rd_issue_fire),
+      .port_rd_issue_id    (rd_line_id),
       .port_rd_issue_slot  (reserve_slot),
       .port_rd_issue_visit (rd_line_visit),
-      .port_rd_issue_done  (rd_line_state != SLOT_PENDING),
       .slots_state         (slots_state),
       .port_rd_rsp_valid   (rsp_valid),
       .port_rd_rsp_slot    (rsp_slot),
@@ -354,22 +346,16 @@ module bth_port
       .gpu_bth_rready      (gpu_bth_rready)
   );
 
-  bth_port_wr_order #(
-      .IDS(WRITE_IDS)
-  ) u_wr_order (
+  bth_port_wr_order u_wr_order (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .port_wr_lookup_id   (wr_line_id),
-      .wr_port_lookup_ok   (wr_lookup_ok),
       .port_wr_issue_valid (wr_issue_fire),
+      .port_wr_issue_id    (wr_line_id),
       .port_wr_issue_slot  (reserve_slot),
       .port_wr_issue_last  (wr_line_last),
       .port_wr_issue_atomic(wr_line_atomic),
       .port_wr_issue_half  (wr_line_atom_offset[LINE_OFFSET_W-1]),
-      .port_wr_issue_done  (wr_line_state != SLOT_PENDING),
       .slots_state         (slots_state),
-      .port_wr_rsp_valid   (rsp_valid),
-      .port_wr_rsp_slot    (rsp_slot),
       .wr_rd_atom_valid    (atom_valid),
       .wr_rd_atom          (atom_job),
       .rd_wr_atom_ready    (atom_ready),

@@ -49,22 +49,6 @@ package bth_port_pkg;
     logic                     last;             // last visit of the burst
   } rd_visit_t;
 
-  // Per-ID list links. An entry also holds the flags of the slot it points
-  // to, so that a list head carries them without a second RAM read.
-  typedef struct packed {
-    logic [SLOT_W-1:0] next;
-    logic              next_half;
-    logic              next_single;
-    logic              next_last;
-  } rd_link_t;
-
-  typedef struct packed {
-    logic [SLOT_W-1:0] next;
-    logic              next_last;
-    logic              next_atomic;
-    logic              next_half;
-  } wr_link_t;
-
   // Old value of an atomic, waiting for the R channel
   typedef struct packed {
     logic [SLOT_W-1:0]   slot;

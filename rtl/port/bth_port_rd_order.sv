@@ -1,25 +1,21 @@
-// Read response order. Each active ARID holds a list of its slots in issue
-// order, linked through a RAM, and the R engine takes the head slot of any ID
-// whose response is in, so a hit never waits behind another ID's miss. A
-// taken slot is read from the response buffer one beat per cycle through a
-// select stage and a read stage; a response that arrives for an idle R channel
-// goes straight to the R register for its first beat.
+// Read response engine. The order table offers the head slot of every ARID,
+// and a ready head is taken round robin over the slots, so a hit never waits
+// behind another ID's miss. A taken slot is read from the response buffer one
+// beat per cycle through a select stage and a read stage. A response that
+// arrives for a head while the R path is idle goes straight to the R register
+// for its first beat, and its ID and RLAST follow from the record RAM in the
+// next cycle.
 module bth_port_rd_order
   import bth_pkg::*;
   import bth_port_pkg::*;
-#(
-    parameter int unsigned IDS = 16
-) (
+(
     input  logic                              clk,
     input  logic                              rst_n,
-    // ID lookup for the next read line
-    input  logic        [  AXI_ID_W-1:0]      port_rd_lookup_id,
-    output logic                              rd_port_lookup_ok,
     // Issued read line
     input  logic                              port_rd_issue_valid,
+    input  logic        [  AXI_ID_W-1:0]      port_rd_issue_id,
     input  logic        [    SLOT_W-1:0]      port_rd_issue_slot,
     input  rd_visit_t                         port_rd_issue_visit,
-    input  logic                              port_rd_issue_done,
     // Slot state and responses
     input  logic        [     SLOTS-1:0][1:0] slots_state,
     input  logic                              port_rd_rsp_valid,
@@ -46,15 +42,11 @@ module bth_port_rd_order
     input  logic                              gpu_bth_rready
 );
 
-  localparam int unsigned ID_INDEX_W = $clog2(IDS);
-  localparam int unsigned REQUESTERS = IDS + 1;
-  localparam int unsigned ATOM_REQUESTER = IDS;
-
   // Read stage contents
   typedef enum logic [1:0] {
-    READ_FIRST = 2'd0,  // first beat, visit record from its RAM
+    READ_FIRST = 2'd0,  // first beat, record from its RAM
     READ_NEXT  = 2'd1,  // later beat or atomic, fields held here
-    READ_META  = 2'd2   // visit record only, first beat already bypassed
+    READ_META  = 2'd2   // record only, first beat already bypassed
   } read_kind_e;
 
   typedef enum logic [2:0] {
@@ -64,6 +56,12 @@ module bth_port_rd_order
     SELECT_ATOM   = 3'd3,
     SELECT_BYPASS = 3'd4
   } select_e;
+
+  // Record of a slot, written at issue
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    rd_visit_t           visit;
+  } rd_record_t;
 
   // Beats of the visit in progress
   typedef struct packed {
@@ -76,51 +74,27 @@ module bth_port_rd_order
     logic                     last;
   } visit_state_t;
 
-  // ID table
-  logic         [       IDS-1:0] table_occupied_q;
-  logic         [  AXI_ID_W-1:0] table_id_q          [IDS];
-  logic         [    SLOT_W-1:0] table_head_q        [IDS];
-  logic         [    SLOT_W-1:0] table_tail_q        [IDS];
-  logic         [       IDS-1:0] table_head_done_q;
-  logic         [       IDS-1:0] table_head_half_q;
-  logic         [       IDS-1:0] table_head_single_q;
-  logic         [       IDS-1:0] table_head_last_q;
-  logic                          burst_id_valid_q;
-  logic         [ID_INDEX_W-1:0] burst_id_q;
-
-  logic         [       IDS-1:0] lookup_match;
-  logic         [       IDS-1:0] lookup_free;
-  logic         [ID_INDEX_W-1:0] lookup_match_index;
-  logic         [ID_INDEX_W-1:0] lookup_free_index;
-  logic                          lookup_free_found;
-  logic         [ID_INDEX_W-1:0] issue_id_index;
-  logic                          issue_half;
-  logic                          issue_single;
-
-  // Advancing head, read from the link RAM in the previous cycle
-  logic                          advance_valid_q;
-  logic         [ID_INDEX_W-1:0] advance_id_q;
-  rd_link_t                      link_read_data;
-  logic                          advance_next_done;
-
-  logic         [       IDS-1:0] head_advancing;
-  logic         [    SLOT_W-1:0] head_slot           [IDS];
-  logic         [       IDS-1:0] head_last;
-  logic         [       IDS-1:0] head_ready;
+  // Order and heads
+  logic         [     SLOTS-1:0] heads;
+  logic                          advance_valid;
+  logic         [    SLOT_W-1:0] advance_slot;
+  logic         [     SLOTS-1:0] slot_done;
+  logic         [     SLOTS-1:0] ready;
+  logic         [     SLOTS-1:0] ready_above;
+  logic         [    SLOT_W-1:0] ready_above_index;
+  logic                          ready_above_found;
+  logic         [    SLOT_W-1:0] ready_first_index;
+  logic                          ready_found;
+  logic         [    SLOT_W-1:0] pick_slot;
+  logic         [    SLOT_W-1:0] pointer_q;
+  logic         [     SLOTS-1:0] first_half_q;
+  logic                          atom_turn_q;
+  logic                          bypass_ok;
 
   // Select
-  logic         [REQUESTERS-1:0] arbiter_request;
-  logic         [REQUESTERS-1:0] arbiter_grant;
-  logic                          arbiter_advance;
-  logic         [ID_INDEX_W-1:0] grant_index;
-  logic         [       IDS-1:0] bypass_match;
-  logic         [ID_INDEX_W-1:0] bypass_index;
   select_e                       select;
   logic                          take_valid;
-  logic         [ID_INDEX_W-1:0] take_id_index;
   logic         [    SLOT_W-1:0] take_slot;
-  logic                          take_is_tail;
-  logic                          take_link_read;
 
   // Read stage
   logic                          read_valid_q;
@@ -130,11 +104,13 @@ module bth_port_rd_order
   logic                          read_half_q;
   logic                          read_rlast_q;
   logic                          read_slot_last_q;
-  rd_visit_t                     meta_read_data;
+  rd_record_t                    record_read_data;
+  logic                          record_slot_last;
   logic                          read_beat;
   logic                          read_moves;
   logic                          read_stall;
   logic                          select_free;
+  logic         [  AXI_ID_W-1:0] beat_id;
   logic                          beat_half;
   logic                          beat_rlast;
   logic                          beat_slot_last;
@@ -148,6 +124,7 @@ module bth_port_rd_order
   // R register
   logic                          r_free;
   logic                          r_load;
+  logic                          r_bypass_q;
   logic                          r_valid_q;
   logic         [  AXI_ID_W-1:0] r_id_q;
   logic         [AXI_DATA_W-1:0] r_data_q;
@@ -158,80 +135,83 @@ module bth_port_rd_order
   logic         [AXI_RESP_W-1:0] r_load_resp;
   logic                          r_load_last;
 
-  // RAM ports
-  logic                          link_write_valid;
-  logic         [    SLOT_W-1:0] link_write_slot;
-  rd_link_t                      link_write_data;
-  logic                          meta_read_valid;
-  logic         [    SLOT_W-1:0] meta_read_slot;
+  // Record RAM port
+  logic                          record_read_valid;
+  logic         [    SLOT_W-1:0] record_read_slot;
 
   // ---------------------------------------------------------------------------
-  // ID lookup
+  // Order
   // ---------------------------------------------------------------------------
-  for (genvar index = 0; index < IDS; index++) begin : g_lookup
-    assign lookup_match[index] = table_occupied_q[index] && table_id_q[index] == port_rd_lookup_id;
-    assign lookup_free[index] = !table_occupied_q[index]
-        && !(burst_id_valid_q && burst_id_q == ID_INDEX_W'(index));
-  end
+  bth_port_order u_order (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .port_order_issue_valid  (port_rd_issue_valid),
+      .port_order_issue_id     (port_rd_issue_id),
+      .port_order_issue_slot   (port_rd_issue_slot),
+      .port_order_issue_hold   (1'b0),
+      .port_order_take_valid   (take_valid),
+      .port_order_take_slot    (take_slot),
+      .order_port_heads        (heads),
+      .order_port_advance_valid(advance_valid),
+      .order_port_advance_slot (advance_slot)
+  );
 
-  always_comb begin
-    lookup_match_index = '0;
-    for (int index = 0; index < IDS; index++) begin
-      if (lookup_match[index]) begin
-        lookup_match_index = ID_INDEX_W'(index);
+  // Half of the first beat, for a response that bypasses the buffer
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    assign slot_done[slot] = slot_state_e'(slots_state[slot]) != SLOT_PENDING;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        first_half_q[slot] <= 1'b0;
+      end else if (port_rd_issue_valid && port_rd_issue_slot == SLOT_W'(slot)) begin
+        first_half_q[slot] <= port_rd_issue_visit.offset[LINE_OFFSET_W-1];
       end
     end
   end
 
-  bth_ffs #(
-      .N(IDS)
-  ) u_free_first (
-      .vector(lookup_free),
-      .index (lookup_free_index),
-      .found (lookup_free_found)
-  );
-
-  assign rd_port_lookup_ok = burst_id_valid_q || lookup_match != '0 || lookup_free_found;
+  // Round robin over the slots, starting above the last one taken
+  assign ready = heads & slot_done;
 
   always_comb begin
-    if (burst_id_valid_q) begin
-      issue_id_index = burst_id_q;
-    end else if (lookup_match != '0) begin
-      issue_id_index = lookup_match_index;
-    end else begin
-      issue_id_index = lookup_free_index;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      ready_above[slot] = ready[slot] && SLOT_W'(slot) > pointer_q;
     end
   end
 
-  assign issue_half   = port_rd_issue_visit.offset[LINE_OFFSET_W-1];
-  assign issue_single = port_rd_issue_visit.beats_minus_one == '0;
+  bth_ffs #(
+      .N(SLOTS)
+  ) u_ready_above (
+      .vector(ready_above),
+      .index (ready_above_index),
+      .found (ready_above_found)
+  );
 
-  // A burst keeps the entry of its first line until its last line is issued
+  bth_ffs #(
+      .N(SLOTS)
+  ) u_ready_first (
+      .vector(ready),
+      .index (ready_first_index),
+      .found (ready_found)
+  );
+
+  assign pick_slot = ready_above_found ? ready_above_index : ready_first_index;
+  assign bypass_ok = port_rd_rsp_valid && heads[port_rd_rsp_slot];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      burst_id_valid_q <= 1'b0;
-      burst_id_q       <= '0;
-    end else if (port_rd_issue_valid) begin
-      burst_id_valid_q <= !port_rd_issue_visit.last;
-      burst_id_q       <= issue_id_index;
+      pointer_q <= '0;
+    end else if (select == SELECT_TAKE) begin
+      pointer_q <= pick_slot;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // List heads
-  // ---------------------------------------------------------------------------
-  assign advance_next_done = slot_state_e'(slots_state[link_read_data.next]) != SLOT_PENDING;
-
-  for (genvar index = 0; index < IDS; index++) begin : g_head
-    assign head_advancing[index] = advance_valid_q && advance_id_q == ID_INDEX_W'(index);
-    assign head_slot[index] = head_advancing[index] ? link_read_data.next : table_head_q[index];
-    assign head_last[index] = head_advancing[index] ? link_read_data.next_last
-        : table_head_last_q[index];
-    assign head_ready[index] = table_occupied_q[index]
-        && (head_advancing[index] ? advance_next_done : table_head_done_q[index]);
-    assign bypass_match[index] = table_occupied_q[index] && !head_advancing[index]
-        && !table_head_done_q[index] && port_rd_rsp_valid
-        && port_rd_rsp_slot == table_head_q[index];
+  // Atomic old values and list heads take turns
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      atom_turn_q <= 1'b0;
+    end else if (select == SELECT_ATOM || select == SELECT_TAKE) begin
+      atom_turn_q <= select == SELECT_TAKE;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -242,13 +222,16 @@ module bth_port_rd_order
   assign read_moves = read_valid_q && (!read_beat || r_free);
   assign read_stall = read_valid_q && !read_moves;
   assign select_free = !read_valid_q || read_moves;
+  assign record_slot_last = record_read_data.visit.beats_minus_one == '0;
 
   always_comb begin
     if (read_kind_q == READ_FIRST) begin
-      beat_half = meta_read_data.offset[LINE_OFFSET_W-1];
-      beat_slot_last = meta_read_data.beats_minus_one == '0;
-      beat_rlast = meta_read_data.last && beat_slot_last;
+      beat_id = record_read_data.id;
+      beat_half = record_read_data.visit.offset[LINE_OFFSET_W-1];
+      beat_slot_last = record_slot_last;
+      beat_rlast = record_read_data.visit.last && record_slot_last;
     end else begin
+      beat_id = read_id_q;
       beat_half = read_half_q;
       beat_slot_last = read_slot_last_q;
       beat_rlast = read_rlast_q;
@@ -263,12 +246,13 @@ module bth_port_rd_order
   always_comb begin
     if (read_valid_q && read_kind_q != READ_NEXT) begin
       visit.slot = read_slot_q;
-      visit.id = read_id_q;
-      visit.remaining = meta_read_data.beats_minus_one;
-      visit.offset = beat_step(meta_read_data.offset, meta_read_data.size, meta_read_data.wrap_log);
-      visit.size = meta_read_data.size;
-      visit.wrap_log = meta_read_data.wrap_log;
-      visit.last = meta_read_data.last;
+      visit.id = record_read_data.id;
+      visit.remaining = record_read_data.visit.beats_minus_one;
+      visit.offset = beat_step(record_read_data.visit.offset, record_read_data.visit.size,
+                               record_read_data.visit.wrap_log);
+      visit.size = record_read_data.visit.size;
+      visit.wrap_log = record_read_data.visit.wrap_log;
+      visit.last = record_read_data.visit.last;
     end else begin
       visit = visit_q;
     end
@@ -279,203 +263,50 @@ module bth_port_rd_order
   // ---------------------------------------------------------------------------
   // Select
   // ---------------------------------------------------------------------------
-  assign arbiter_request = {wr_rd_atom_valid, head_ready};
-
-  bth_rr_arb #(
-      .N(REQUESTERS)
-  ) u_arbiter (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(arbiter_request),
-      .advance(arbiter_advance),
-      .grant  (arbiter_grant)
-  );
-
-  always_comb begin
-    grant_index = '0;
-    for (int index = 0; index < IDS; index++) begin
-      if (arbiter_grant[index]) begin
-        grant_index = ID_INDEX_W'(index);
-      end
-    end
-  end
-
-  always_comb begin
-    bypass_index = '0;
-    for (int index = 0; index < IDS; index++) begin
-      if (bypass_match[index]) begin
-        bypass_index = ID_INDEX_W'(index);
-      end
-    end
-  end
-
-  // A visit with beats left goes first, then a ready list head or an atomic,
-  // and only an idle R path takes a response straight from the crossbar
+  // A visit with beats left goes first, then a ready head or an atomic, and
+  // only an idle R path takes a response straight from the crossbar
   always_comb begin
     select = SELECT_NONE;
     if (select_free) begin
       if (visit_more) begin
         select = SELECT_NEXT;
-      end else if (arbiter_grant[ATOM_REQUESTER]) begin
+      end else if (wr_rd_atom_valid && (atom_turn_q || !ready_found)) begin
         select = SELECT_ATOM;
-      end else if (arbiter_grant != '0) begin
+      end else if (ready_found) begin
         select = SELECT_TAKE;
-      end else if (!read_valid_q && r_free && bypass_match != '0) begin
+      end else if (!read_valid_q && r_free && bypass_ok) begin
         select = SELECT_BYPASS;
       end
     end
   end
 
-  assign arbiter_advance = select == SELECT_ATOM
-      || (select == SELECT_TAKE && head_last[grant_index]);
   assign rd_wr_atom_ready = select == SELECT_ATOM;
-
   assign take_valid = select == SELECT_TAKE || select == SELECT_BYPASS;
-  assign take_id_index = (select == SELECT_BYPASS) ? bypass_index : grant_index;
-  assign take_slot = head_slot[take_id_index];
-  assign take_is_tail = take_slot == table_tail_q[take_id_index];
-  assign take_link_read = take_valid && !take_is_tail;
+  assign take_slot = (select == SELECT_BYPASS) ? port_rd_rsp_slot : pick_slot;
 
-  // ---------------------------------------------------------------------------
-  // ID table
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      advance_valid_q <= 1'b0;
-      advance_id_q    <= '0;
-    end else begin
-      advance_valid_q <= take_link_read;
-      advance_id_q    <= take_id_index;
-    end
-  end
-
-  for (genvar index = 0; index < IDS; index++) begin : g_table
-    logic taken;
-    logic emptied;
-    logic appended;
-    logic append_to_empty;
-    logic written_back;
-    logic rsp_at_head;
-
-    assign taken = take_valid && take_id_index == ID_INDEX_W'(index);
-    assign emptied = taken && take_is_tail;
-    assign appended = port_rd_issue_valid && issue_id_index == ID_INDEX_W'(index);
-    assign append_to_empty = appended && (!table_occupied_q[index] || emptied);
-    assign written_back = head_advancing[index] && !taken;
-    assign rsp_at_head = port_rd_rsp_valid && port_rd_rsp_slot == head_slot[index];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        table_occupied_q[index] <= 1'b0;
-      end else if (appended || emptied) begin
-        table_occupied_q[index] <= appended;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        table_id_q[index] <= '0;
-      end else if (append_to_empty) begin
-        table_id_q[index] <= port_rd_lookup_id;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        table_tail_q[index] <= '0;
-      end else if (appended) begin
-        table_tail_q[index] <= port_rd_issue_slot;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        table_head_q[index]        <= '0;
-        table_head_half_q[index]   <= 1'b0;
-        table_head_single_q[index] <= 1'b0;
-        table_head_last_q[index]   <= 1'b0;
-      end else if (append_to_empty) begin
-        table_head_q[index]        <= port_rd_issue_slot;
-        table_head_half_q[index]   <= issue_half;
-        table_head_single_q[index] <= issue_single;
-        table_head_last_q[index]   <= port_rd_issue_visit.last;
-      end else if (written_back) begin
-        table_head_q[index]        <= link_read_data.next;
-        table_head_half_q[index]   <= link_read_data.next_half;
-        table_head_single_q[index] <= link_read_data.next_single;
-        table_head_last_q[index]   <= link_read_data.next_last;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        table_head_done_q[index] <= 1'b0;
-      end else if (append_to_empty) begin
-        table_head_done_q[index] <= port_rd_issue_done;
-      end else if (written_back) begin
-        table_head_done_q[index] <= advance_next_done || rsp_at_head;
-      end else if (rsp_at_head) begin
-        table_head_done_q[index] <= 1'b1;
-      end
-    end
-  end
-
-  // Links
+  // Records
   always_comb begin
-    link_write_valid = 1'b0;
-    link_write_slot = table_tail_q[issue_id_index];
-    link_write_data.next = port_rd_issue_slot;
-    link_write_data.next_half = issue_half;
-    link_write_data.next_single = issue_single;
-    link_write_data.next_last = port_rd_issue_visit.last;
-    if (port_rd_issue_valid && table_occupied_q[issue_id_index]
-        && !(take_valid && take_id_index == issue_id_index && take_is_tail)) begin
-      link_write_valid = 1'b1;
-    end
-  end
-
-  bth_ram_1r1w #(
-      .DEPTH        (SLOTS),
-      .WIDTH        ($bits(rd_link_t)),
-      .FLOP_MAX_BITS(0)
-  ) u_link_ram (
-      .clk          (clk),
-      .read_enable  (take_link_read),
-      .read_address (take_slot),
-      .read_data    (link_read_data),
-      .write_enable (link_write_valid),
-      .write_address(link_write_slot),
-      .write_data   (link_write_data),
-      .write_mask   ({$bits(rd_link_t) {1'b1}})
-  );
-
-  // Visit records
-  always_comb begin
-    meta_read_valid = 1'b0;
-    meta_read_slot  = take_slot;
+    record_read_valid = take_valid;
+    record_read_slot  = take_slot;
     if (read_stall) begin
-      meta_read_valid = read_kind_q == READ_FIRST;
-      meta_read_slot  = read_slot_q;
-    end else if (select == SELECT_TAKE) begin
-      meta_read_valid = 1'b1;
-    end else if (select == SELECT_BYPASS) begin
-      meta_read_valid = !table_head_single_q[bypass_index];
+      record_read_valid = read_kind_q == READ_FIRST;
+      record_read_slot  = read_slot_q;
     end
   end
 
   bth_ram_1r1w #(
       .DEPTH        (SLOTS),
-      .WIDTH        ($bits(rd_visit_t)),
+      .WIDTH        ($bits(rd_record_t)),
       .FLOP_MAX_BITS(0)
-  ) u_meta_ram (
+  ) u_record_ram (
       .clk          (clk),
-      .read_enable  (meta_read_valid),
-      .read_address (meta_read_slot),
-      .read_data    (meta_read_data),
+      .read_enable  (record_read_valid),
+      .read_address (record_read_slot),
+      .read_data    (record_read_data),
       .write_enable (port_rd_issue_valid),
       .write_address(port_rd_issue_slot),
-      .write_data   (port_rd_issue_visit),
-      .write_mask   ({$bits(rd_visit_t) {1'b1}})
+      .write_data   ({port_rd_issue_id, port_rd_issue_visit}),
+      .write_mask   ({$bits(rd_record_t) {1'b1}})
   );
 
   // Response buffer read. A stalled read stage reads its slot again, because
@@ -500,8 +331,7 @@ module bth_port_rd_order
     if (!rst_n) begin
       read_valid_q <= 1'b0;
     end else if (select_free) begin
-      read_valid_q <= select == SELECT_NEXT || select == SELECT_TAKE || select == SELECT_ATOM
-          || (select == SELECT_BYPASS && !table_head_single_q[bypass_index]);
+      read_valid_q <= select != SELECT_NONE;
     end
   end
 
@@ -534,12 +364,10 @@ module bth_port_rd_order
         SELECT_TAKE: begin
           read_kind_q <= READ_FIRST;
           read_slot_q <= take_slot;
-          read_id_q   <= table_id_q[take_id_index];
         end
         SELECT_BYPASS: begin
           read_kind_q <= READ_META;
           read_slot_q <= take_slot;
-          read_id_q   <= table_id_q[take_id_index];
         end
         default: ;
       endcase
@@ -565,7 +393,7 @@ module bth_port_rd_order
   // ---------------------------------------------------------------------------
   always_comb begin
     r_load = 1'b0;
-    r_load_id = read_id_q;
+    r_load_id = beat_id;
     r_load_data = beat_data;
     r_load_resp = slot_resp(beat_state);
     r_load_last = beat_rlast;
@@ -573,11 +401,9 @@ module bth_port_rd_order
       r_load = 1'b1;
     end else if (select == SELECT_BYPASS) begin
       r_load = 1'b1;
-      r_load_id = table_id_q[bypass_index];
-      r_load_data = table_head_half_q[bypass_index] ? port_rd_rsp_data[LINE_W-1:AXI_DATA_W]
+      r_load_data = first_half_q[port_rd_rsp_slot] ? port_rd_rsp_data[LINE_W-1:AXI_DATA_W]
           : port_rd_rsp_data[AXI_DATA_W-1:0];
       r_load_resp = slot_resp(port_rd_rsp_state);
-      r_load_last = table_head_last_q[bypass_index] && table_head_single_q[bypass_index];
     end
     // Data of an error beat reads as zero
     if (r_load_resp != AXI_RESP_OKAY) begin
@@ -595,13 +421,32 @@ module bth_port_rd_order
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      r_bypass_q <= 1'b0;
+    end else begin
+      r_bypass_q <= select == SELECT_BYPASS;
+    end
+  end
+
+  // A bypassed beat learns its ID and RLAST from the record RAM one cycle
+  // after it is loaded, and they are held here from then on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       r_id_q   <= '0;
-      r_resp_q <= '0;
       r_last_q <= 1'b0;
+    end else if (r_bypass_q) begin
+      r_id_q   <= record_read_data.id;
+      r_last_q <= record_read_data.visit.last && record_slot_last;
     end else if (r_load) begin
       r_id_q   <= r_load_id;
-      r_resp_q <= r_load_resp;
       r_last_q <= r_load_last;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_resp_q <= '0;
+    end else if (r_load) begin
+      r_resp_q <= r_load_resp;
     end
   end
 
@@ -612,21 +457,24 @@ module bth_port_rd_order
   end
 
   assign bth_gpu_rvalid = r_valid_q;
-  assign bth_gpu_rid = r_id_q;
+  assign bth_gpu_rid = r_bypass_q ? record_read_data.id : r_id_q;
   assign bth_gpu_rdata = r_data_q;
   assign bth_gpu_rresp = r_resp_q;
-  assign bth_gpu_rlast = r_last_q;
+  assign bth_gpu_rlast = r_bypass_q ? record_read_data.visit.last && record_slot_last : r_last_q;
 
-  // Slot release after the last beat of the slot has left the read stage
+  // Slot release once its last beat has left the read stage, or with the
+  // record of a one-beat bypass
   always_comb begin
     rd_slots_free_valid = 1'b0;
     rd_slots_free_slot  = read_slot_q;
     if (read_beat && r_free && beat_slot_last) begin
       rd_slots_free_valid = 1'b1;
-    end else if (select == SELECT_BYPASS && table_head_single_q[bypass_index]) begin
+    end else if (read_valid_q && read_kind_q == READ_META && record_slot_last) begin
       rd_slots_free_valid = 1'b1;
-      rd_slots_free_slot  = take_slot;
     end
   end
+
+  logic unused_advance;
+  assign unused_advance = ^{advance_valid, advance_slot};
 
 endmodule

@@ -21,7 +21,7 @@ CHECKER_LIST = $(CHECKER_FILES)
 LIST_FILES := rtl/common/common.f rtl/common/macro_models.f rtl/port/port.f
 SOURCES = $(shell cd $(ROOT) && cat $(LIST_FILES)) rtl/common/bth_pkg.sv $(CHECKER_FILES) \
           $(TEST_DIR)/tb_port.sv $(TEST_DIR)/test_port.cpp
-VERILATOR_FLAGS := --cc --exe --build -j 0 --assert -Wall \
+VERILATOR_FLAGS := --cc --exe --build -j 3 --assert -Wall \
   --x-assign unique --x-initial unique -CFLAGS -O1
 
 XBAR_LIST := rtl/common/bth_pkg.sv -f rtl/common/common.f rtl/xbar/bth_xbar_req.sv rtl/xbar/bth_xbar_rsp.sv

@@ -101,8 +101,9 @@ module tb_port
   assign idle_free_slots = 8'($countones(
       u_port.u_slots.free_q
   )) + 8'(u_port.u_slots.reserve_valid_q);
-  assign idle_tables_empty = u_port.u_rd_order.table_occupied_q == '0
-      && u_port.u_wr_order.table_occupied_q == '0;
+  assign idle_tables_empty = u_port.u_rd_order.u_order.heads_q == '0
+      && u_port.u_rd_order.u_order.live_tail_q == '0 && u_port.u_wr_order.u_order.heads_q == '0
+      && u_port.u_wr_order.u_order.live_tail_q == '0;
 
   bth_port #(
       .PORT_ID(PORT_ID)
