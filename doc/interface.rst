@@ -141,7 +141,7 @@ A request that is answered with an error is not performed. The W beats of a refu
 Ordering
 --------
 
-Responses of one ID return in request order, separately for reads and writes. Responses of different IDs may return in any order, so a hit is never held behind a miss of another ID, and read data of different IDs may interleave at line boundaries. A read burst returns its beats in address order. An atomic's R beat belongs to the write side, so an ID must not be used by an outstanding atomic and an outstanding read at the same time.
+Responses of one ID return in request order, separately for reads and writes. Responses of different IDs may return in any order, so a hit is never held behind a miss of another ID, and read data of different IDs may interleave at line boundaries. Any mix of the 256 IDs may be outstanding at once, from one ID to a new ID per request, and the only limit on outstanding requests is the response buffer. A read burst returns its beats in address order. An atomic's R beat belongs to the write side, so an ID must not be used by an outstanding atomic and an outstanding read at the same time.
 
 Limits
 ------
@@ -150,7 +150,6 @@ Limits
 limit                                                        value
 ===========================================================  ==================================
 line requests outstanding per port (response buffer slots)   128
-distinct IDs outstanding per port, each of reads and writes  16 (a 17th waits until one drains)
 MSHRs per slice                                              128
 hit latency, AR handshake to first R beat                    8 cycles at most
 ===========================================================  ==================================

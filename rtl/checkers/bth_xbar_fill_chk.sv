@@ -37,30 +37,35 @@ module bth_xbar_fill_chk
         xbar_slice_fill_valid[slice] |-> xbar_slice_fill[slice].slice == SLICE_ID_W'(slice))
     else $error("slice %0d got a fill for another slice", slice);
 
-    // The fill taken by the slice register is the one the granted link
-    // offered. The offer is registered here, because it comes from a RAM
-    // read port and changes right after the edge.
-    for (genvar link = 0; link < NUM_LINKS; link++) begin : g_taken
-      logic            taken_q;
-      link_slice_rsp_t taken_fill_q;
+    // Every fill a link hands over leaves toward its slice unchanged, and in
+    // order among the fills of one link for this slice
+    link_slice_rsp_t sent_q[NUM_LINKS][$];
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          taken_q <= 1'b0;
-        end else begin
-          taken_q <= xbar_link_fill_ready[link]
-              && (NUM_SLICES == 1 || int'(link_xbar_fill[link].slice) == slice);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int link = 0; link < NUM_LINKS; link++) begin
+          sent_q[link].delete();
+        end
+      end else begin
+        if (xbar_slice_fill_valid[slice] && slice_xbar_fill_ready[slice]) begin
+          automatic bit found = 1'b0;
+          for (int link = 0; link < NUM_LINKS; link++) begin
+            if (!found && sent_q[link].size() != 0 && sent_q[link][0] == xbar_slice_fill[slice]) begin
+              void'(sent_q[link].pop_front());
+              found = 1'b1;
+            end
+          end
+          a_taken_fill_passes :
+          assert (found)
+          else $error("slice %0d got a fill that no link handed over next", slice);
+        end
+        for (int link = 0; link < NUM_LINKS; link++) begin
+          if (link_xbar_fill_valid[link] && xbar_link_fill_ready[link]
+              && (NUM_SLICES == 1 || int'(link_xbar_fill[link].slice) == slice)) begin
+            sent_q[link].push_back(link_xbar_fill[link]);
+          end
         end
       end
-
-      always_ff @(posedge clk) begin
-        taken_fill_q <= link_xbar_fill[link];
-      end
-
-      a_taken_fill_passes :
-      assert property (@(posedge clk) disable iff (checks_off)
-          taken_q |-> xbar_slice_fill_valid[slice] && xbar_slice_fill[slice] == taken_fill_q)
-      else $error("slice %0d fill register lost the fill of link %0d", slice, link);
     end
 
     bth_handshake_chk #(

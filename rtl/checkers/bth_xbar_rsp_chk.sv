@@ -1,5 +1,6 @@
 // Response crossbar: every response a slice hands over reaches the port it
-// names exactly once, in order, and unchanged, and outputs hold until taken
+// names exactly once, in order among those of one slice, and unchanged, and
+// outputs hold until taken
 module bth_xbar_rsp_chk
   import bth_pkg::*;
 #(
@@ -34,10 +35,6 @@ module bth_xbar_rsp_chk
           && slice_xbar_rsp[slice].requester.port == PORT_W'(port);
     end
 
-    a_one_slice_per_port :
-    assert property (@(posedge clk) disable iff (checks_off) $onehot0(taken))
-    else $error("port %0d takes two responses in a cycle", port);
-
     a_routed :
     assert property (@(posedge clk) disable iff (checks_off)
         xbar_port_rsp_valid[port] |-> xbar_port_rsp[port].requester.port == PORT_W'(port))
@@ -53,36 +50,41 @@ module bth_xbar_rsp_chk
         .payload(xbar_port_rsp[port])
     );
 
-    // Responses in flight toward this port, oldest first
-    slice_port_rsp_t flight_q[$];
+    // Responses in flight toward this port, oldest first for each slice
+    slice_port_rsp_t flight_q[NUM_SLICES][$];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        flight_q.delete();
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          flight_q[slice].delete();
+        end
       end else begin
+        automatic int in_flight = 0;
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          in_flight += flight_q[slice].size();
+        end
+        a_no_loss :
+        assert ((in_flight != 0) == xbar_port_rsp_valid[port] && in_flight <= 2 * NUM_SLICES)
+        else $error("port %0d output does not match the responses in flight", port);
         if (xbar_port_rsp_valid[port] && port_xbar_rsp_ready[port]) begin
-          a_no_duplicate :
-          assert (flight_q.size() != 0)
-          else $error("port %0d gets a response that no slice sent", port);
-          if (flight_q.size() != 0) begin
-            a_no_change :
-            assert (flight_q[0] == xbar_port_rsp[port])
-            else $error("port %0d gets a response other than the next one sent", port);
-            void'(flight_q.pop_front());
+          automatic bit found = 1'b0;
+          for (int slice = 0; slice < NUM_SLICES; slice++) begin
+            if (!found && flight_q[slice].size() != 0 && flight_q[slice][0] == xbar_port_rsp[port]) begin
+              void'(flight_q[slice].pop_front());
+              found = 1'b1;
+            end
           end
+          a_no_change :
+          assert (found)
+          else $error("port %0d gets a response other than the next one of a slice", port);
         end
         for (int slice = 0; slice < NUM_SLICES; slice++) begin
           if (taken[slice]) begin
-            flight_q.push_back(slice_xbar_rsp[slice]);
+            flight_q[slice].push_back(slice_xbar_rsp[slice]);
           end
         end
       end
     end
-
-    a_no_loss :
-    assert property (@(posedge clk) disable iff (checks_off)
-        flight_q.size() <= 1 && (flight_q.size() == 1) == xbar_port_rsp_valid[port])
-    else $error("port %0d output does not match the responses in flight", port);
   end
 
 endmodule

@@ -1,7 +1,8 @@
-// Link-to-slice crossbar for fills. Each slice takes one fill per cycle from
-// the links that address it, round-robin, into its output register, which is
-// the only register on the path. A link is ready when its slice grants it and
-// the slice register is empty or draining.
+// Link-to-slice crossbar for fills. Each slice takes one fill per cycle into
+// its output register. A link whose fill loses its slice to the other link
+// parks it in a register of its own and goes on with its next fill, so one
+// busy slice does not hold up the link's fills for the other slice. A parked
+// fill goes before new fills to its slice.
 module bth_xbar_fill
   import bth_pkg::*;
 #(
@@ -22,11 +23,15 @@ module bth_xbar_fill
     input  logic            slice_xbar_fill_ready[NUM_SLICES]
 );
 
-  logic                 active_q;
-  logic [NUM_LINKS-1:0] link_grant   [NUM_SLICES];
-  logic [NUM_LINKS-1:0] link_accepted[NUM_SLICES];
+  logic                             active_q;
+  logic                             park_valid_q[ NUM_LINKS];
+  link_slice_rsp_t                  park_q      [ NUM_LINKS];
+  logic                             park_free   [ NUM_LINKS];
+  logic            [NUM_SLICES-1:0] park_taken  [ NUM_LINKS];
+  logic            [NUM_SLICES-1:0] head_taken  [ NUM_LINKS];
+  logic            [ NUM_LINKS-1:0] park_grant  [NUM_SLICES];
+  logic            [ NUM_LINKS-1:0] head_grant  [NUM_SLICES];
 
-  // No fill is taken while in reset or in the first cycle after it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
@@ -35,58 +40,79 @@ module bth_xbar_fill
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Slice registers
+  // ---------------------------------------------------------------------------
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
-    logic            [NUM_LINKS-1:0] request;
+    logic            [NUM_LINKS-1:0] park_request;
+    logic            [NUM_LINKS-1:0] head_request;
     logic                            take;
+    logic                            use_park;
     logic                            out_valid_q;
     link_slice_rsp_t                 out_q;
     link_slice_rsp_t                 chosen;
 
-    // Requests addressed to this slice
     for (genvar link = 0; link < NUM_LINKS; link++) begin : g_request
       if (NUM_SLICES > 1) begin : g_by_slice
-        assign request[link] = link_xbar_fill_valid[link]
+        assign park_request[link] = park_valid_q[link] && park_q[link].slice == SLICE_ID_W'(slice);
+        assign head_request[link] = link_xbar_fill_valid[link]
             && link_xbar_fill[link].slice == SLICE_ID_W'(slice);
       end else begin : g_one_slice
-        assign request[link] = link_xbar_fill_valid[link];
+        assign park_request[link] = park_valid_q[link];
+        assign head_request[link] = link_xbar_fill_valid[link];
       end
     end
 
     assign take = active_q && (!out_valid_q || slice_xbar_fill_ready[slice]);
+    assign use_park = park_request != '0;
 
     bth_rr_arb #(
         .N(NUM_LINKS)
-    ) u_arb (
+    ) u_park_arb (
         .clk    (clk),
         .rst_n  (rst_n),
-        .request(request),
-        .advance(take),
-        .grant  (link_grant[slice])
+        .request(park_request),
+        .advance(take && use_park),
+        .grant  (park_grant[slice])
     );
 
-    assign link_accepted[slice] = take ? link_grant[slice] : '0;
+    bth_rr_arb #(
+        .N(NUM_LINKS)
+    ) u_head_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .request(head_request),
+        .advance(take && !use_park),
+        .grant  (head_grant[slice])
+    );
 
-    // Granted fill
     always_comb begin
       chosen = '0;
       for (int link = 0; link < NUM_LINKS; link++) begin
-        if (link_grant[slice][link]) begin
+        if (use_park && park_grant[slice][link]) begin
+          chosen = park_q[link];
+        end
+        if (!use_park && head_grant[slice][link]) begin
           chosen = link_xbar_fill[link];
         end
       end
     end
 
-    // Output register
+    for (genvar link = 0; link < NUM_LINKS; link++) begin : g_taken
+      assign park_taken[link][slice] = take && use_park && park_grant[slice][link];
+      assign head_taken[link][slice] = take && !use_park && head_grant[slice][link];
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         out_valid_q <= 1'b0;
       end else if (take) begin
-        out_valid_q <= request != '0;
+        out_valid_q <= use_park || head_request != '0;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (take && request != '0) begin
+      if (take && (use_park || head_request != '0)) begin
         out_q <= chosen;
       end
     end
@@ -95,12 +121,30 @@ module bth_xbar_fill
     assign xbar_slice_fill[slice] = out_q;
   end
 
-  // Link ready
-  always_comb begin
-    for (int link = 0; link < NUM_LINKS; link++) begin
-      xbar_link_fill_ready[link] = 1'b0;
-      for (int slice = 0; slice < NUM_SLICES; slice++) begin
-        xbar_link_fill_ready[link] = xbar_link_fill_ready[link] || link_accepted[slice][link];
+  // ---------------------------------------------------------------------------
+  // Parking
+  // ---------------------------------------------------------------------------
+  // A fill that its slice did not take this cycle parks if the register is
+  // empty or leaving, and the link is then ready for its next fill
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
+    logic park_load;
+
+    assign park_free[link] = !park_valid_q[link] || park_taken[link] != '0;
+    assign park_load = active_q && link_xbar_fill_valid[link] && head_taken[link] == '0
+        && park_free[link];
+    assign xbar_link_fill_ready[link] = head_taken[link] != '0 || park_load;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        park_valid_q[link] <= 1'b0;
+      end else if (park_load || park_taken[link] != '0) begin
+        park_valid_q[link] <= park_load;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (park_load) begin
+        park_q[link] <= link_xbar_fill[link];
       end
     end
   end

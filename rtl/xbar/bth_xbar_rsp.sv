@@ -1,6 +1,8 @@
-// Slice-to-port response crossbar, routed by the requester's port. Each port
-// has a round-robin arbiter over the slices and one output register on its
-// side.
+// Slice-to-port response crossbar, routed by the requester's port. Each slice
+// has an output register and a park register. A response that its port does
+// not take moves to the park, so the slice can hand over its next response to
+// another port, and a parked response goes before newer ones to its port. A
+// port waiting with its ready low keeps the response it shows.
 module bth_xbar_rsp
   import bth_pkg::*;
 #(
@@ -19,68 +21,132 @@ module bth_xbar_rsp
     input  logic            [ NUM_PORTS-1:0] port_xbar_rsp_ready
 );
 
-  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] port_request;
-  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] port_grant;
-  logic [NUM_PORTS-1:0]                 port_load;
+  // Candidates of a port: the parks of the slices, then their output registers
+  localparam int unsigned CANDIDATES = 2 * NUM_SLICES;
+
+  logic            [NUM_SLICES-1:0]                 out_valid_q;
+  slice_port_rsp_t [NUM_SLICES-1:0]                 out_q;
+  logic            [NUM_SLICES-1:0]                 park_valid_q;
+  slice_port_rsp_t [NUM_SLICES-1:0]                 park_q;
+  slice_port_rsp_t [CANDIDATES-1:0]                 candidate;
+  logic            [CANDIDATES-1:0]                 candidate_valid;
+  logic            [CANDIDATES-1:0]                 candidate_taken;
+  logic            [CANDIDATES-1:0]                 candidate_shown;
+  logic            [ NUM_PORTS-1:0][CANDIDATES-1:0] port_grant;
+  logic            [NUM_SLICES-1:0]                 out_taken;
+  logic            [NUM_SLICES-1:0]                 park_taken;
+  logic            [NUM_SLICES-1:0]                 out_parks;
+  logic            [NUM_SLICES-1:0]                 out_free;
+
+  assign candidate_valid = {out_valid_q, park_valid_q};
+  assign candidate = {out_q, park_q};
+
+  // ---------------------------------------------------------------------------
+  // Port side
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    candidate_taken = '0;
+    candidate_shown = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (xbar_port_rsp_valid[port]) begin
+        candidate_shown = candidate_shown | port_grant[port];
+        if (port_xbar_rsp_ready[port]) begin
+          candidate_taken = candidate_taken | port_grant[port];
+        end
+      end
+    end
+  end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    slice_port_rsp_t selected;
-    logic            out_valid_q;
-    slice_port_rsp_t out_rsp_q;
+    logic            [CANDIDATES-1:0] request;
+    logic            [CANDIDATES-1:0] park_request;
+    logic            [CANDIDATES-1:0] arbiter_request;
+    logic            [CANDIDATES-1:0] arbiter_grant;
+    logic            [CANDIDATES-1:0] grant;
+    logic            [CANDIDATES-1:0] held_grant_q;
+    logic                             held_q;
+    slice_port_rsp_t                  selected;
 
-    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_request
-      assign port_request[port][slice] = slice_xbar_rsp_valid[slice]
-          && slice_xbar_rsp[slice].requester.port == PORT_W'(port);
+    for (genvar index = 0; index < CANDIDATES; index++) begin : g_request
+      assign request[index] = candidate_valid[index]
+          && candidate[index].requester.port == PORT_W'(port);
     end
 
+    // Parks hold the older responses
+    assign park_request = request & {{NUM_SLICES{1'b0}}, {NUM_SLICES{1'b1}}};
+    assign arbiter_request = (park_request != '0) ? park_request : request;
+
     bth_rr_arb #(
-        .N(NUM_SLICES)
+        .N(CANDIDATES)
     ) u_arbiter (
         .clk    (clk),
         .rst_n  (rst_n),
-        .request(port_request[port]),
-        .advance(port_load[port]),
-        .grant  (port_grant[port])
+        .request(arbiter_request),
+        .advance(xbar_port_rsp_valid[port] && port_xbar_rsp_ready[port] && !held_q),
+        .grant  (arbiter_grant)
     );
 
-    assign port_load[port] = port_request[port] != '0
-        && (!out_valid_q || port_xbar_rsp_ready[port]);
+    assign grant = held_q ? held_grant_q : arbiter_grant;
+    assign port_grant[port] = grant;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q       <= 1'b0;
+        held_grant_q <= '0;
+      end else begin
+        held_q       <= xbar_port_rsp_valid[port] && !port_xbar_rsp_ready[port];
+        held_grant_q <= grant;
+      end
+    end
 
     // One-hot select
     always_comb begin
       selected = '0;
-      for (int slice = 0; slice < NUM_SLICES; slice++) begin
-        if (port_grant[port][slice]) begin
-          selected = selected | slice_xbar_rsp[slice];
+      for (int index = 0; index < CANDIDATES; index++) begin
+        if (grant[index]) begin
+          selected = selected | candidate[index];
         end
       end
     end
 
-    // Output register
+    assign xbar_port_rsp_valid[port] = request != '0;
+    assign xbar_port_rsp[port] = selected;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slice side
+  // ---------------------------------------------------------------------------
+  assign park_taken = candidate_taken[NUM_SLICES-1:0];
+  assign out_taken  = candidate_taken[CANDIDATES-1:NUM_SLICES];
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+    // An output that no port takes moves to the park when it is empty or
+    // leaving, unless a waiting port shows it
+    assign out_parks[slice] = out_valid_q[slice] && !candidate_shown[NUM_SLICES+slice]
+        && (!park_valid_q[slice] || park_taken[slice]);
+    assign out_free[slice] = !out_valid_q[slice] || out_taken[slice] || out_parks[slice];
+    assign xbar_slice_rsp_ready[slice] = slice_xbar_rsp_valid[slice] && out_free[slice];
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        out_valid_q <= 1'b0;
-      end else if (port_load[port] || port_xbar_rsp_ready[port]) begin
-        out_valid_q <= port_load[port];
+        out_valid_q[slice]  <= 1'b0;
+        park_valid_q[slice] <= 1'b0;
+      end else begin
+        if (out_free[slice]) begin
+          out_valid_q[slice] <= slice_xbar_rsp_valid[slice];
+        end
+        if (out_parks[slice] || park_taken[slice]) begin
+          park_valid_q[slice] <= out_parks[slice];
+        end
       end
     end
 
     always_ff @(posedge clk) begin
-      if (port_load[port]) begin
-        out_rsp_q <= selected;
+      if (xbar_slice_rsp_ready[slice]) begin
+        out_q[slice] <= slice_xbar_rsp[slice];
       end
-    end
-
-    assign xbar_port_rsp_valid[port] = out_valid_q;
-    assign xbar_port_rsp[port] = out_rsp_q;
-  end
-
-  // A slice is taken by the port its response names
-  always_comb begin
-    xbar_slice_rsp_ready = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (port_load[port]) begin
-        xbar_slice_rsp_ready = xbar_slice_rsp_ready | port_grant[port];
+      if (out_parks[slice]) begin
+        park_q[slice] <= out_q[slice];
       end
     end
   end

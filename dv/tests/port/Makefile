@@ -39,6 +39,7 @@ define run_modes
 	  $(1) +seed=$$seed +mode=random +transfers=$(TRANSFERS) +verilator+rand+reset+2 \
 	    +verilator+seed+$$seed || status=1; \
 	  $(1) +seed=$$seed +mode=reset +verilator+rand+reset+2 +verilator+seed+$$seed || status=1; \
+	  $(1) +seed=$$seed +mode=order +verilator+rand+reset+2 +verilator+seed+$$seed || status=1; \
 	done; \
 	$(1) +seed=1 +mode=latency || status=1; \
 	$(1) +seed=1 +mode=throughput || status=1; \

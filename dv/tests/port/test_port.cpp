@@ -319,6 +319,9 @@ class Bench {
   void phase_latency();
   void phase_throughput();
   void reset_pulse(bool mid_traffic);
+  TransferPtr line_transfer(bool write, unsigned id);
+  void run_script(uint64_t limit);
+  void phase_order();
 
   Options options_;
   Random random_;
@@ -334,6 +337,7 @@ class Bench {
   // Master side
   TransferPtr ar_current_, aw_current_;
   std::deque<TransferPtr> w_queue_;
+  std::deque<TransferPtr> ar_script_, aw_script_;
   std::map<unsigned, std::deque<TransferPtr>> reads_by_id_;
   std::map<unsigned, std::deque<TransferPtr>> writes_by_id_;
   std::map<unsigned, std::deque<TransferPtr>> atomics_by_id_;
@@ -345,6 +349,7 @@ class Bench {
   std::deque<std::pair<TransferPtr, int>> expect_read_lines_, expect_write_lines_;
   std::vector<Pending> pending_;
   bool rsp_presented_ = false;
+  bool rsp_hold_ = false;
   Pending rsp_current_;
   bool req_ready_ = false;
   std::map<uint64_t, Line> memory_;
@@ -519,6 +524,8 @@ void Bench::reset_model() {
   ar_current_.reset();
   aw_current_.reset();
   w_queue_.clear();
+  ar_script_.clear();
+  aw_script_.clear();
   reads_by_id_.clear();
   writes_by_id_.clear();
   atomics_by_id_.clear();
@@ -531,7 +538,8 @@ void Bench::reset_model() {
 }
 
 bool Bench::idle() const {
-  return !ar_current_ && !aw_current_ && w_queue_.empty() && outstanding_reads_ == 0
+  return !ar_current_ && !aw_current_ && ar_script_.empty() && aw_script_.empty() && w_queue_.empty()
+      && outstanding_reads_ == 0
       && outstanding_writes_ == 0 && pending_.empty() && !rsp_presented_;
 }
 
@@ -555,6 +563,17 @@ void Bench::drive() {
       w_queue_.push_back(aw_current_);
       generated_++;
     }
+  }
+
+  // Directed transfers, in script order
+  if (init_done_ && !ar_current_ && !ar_script_.empty()) {
+    ar_current_ = ar_script_.front();
+    ar_script_.pop_front();
+  }
+  if (init_done_ && !aw_current_ && !aw_script_.empty()) {
+    aw_current_ = aw_script_.front();
+    aw_script_.pop_front();
+    w_queue_.push_back(aw_current_);
   }
 
   top->arvalid = ar_current_ != nullptr;
@@ -598,7 +617,7 @@ void Bench::drive() {
 
   // Fake slice
   top->req_ready = req_ready_ = random_.chance(shape_.slice_ready_percent);
-  if (!rsp_presented_) {
+  if (!rsp_presented_ && !rsp_hold_) {
     std::vector<size_t> due;
     for (size_t index = 0; index < pending_.size(); ++index)
       if (pending_[index].due <= g_cycle) due.push_back(index);
@@ -626,7 +645,9 @@ void Bench::check_r() {
   Vtb_port* top = top_.get();
   unsigned id = top->rid;
   TransferPtr t;
-  bool atomic = id >= kAtomIdBase;
+  // Atomics take the top IDs in random traffic, and the directed order cases
+  // read with any ID while no atomic is outstanding
+  bool atomic = id >= kAtomIdBase && reads_by_id_[id].empty();
   auto& queue = atomic ? atomics_by_id_[id] : reads_by_id_[id];
   if (queue.empty()) {
     fail("R beat for ID %02x with nothing outstanding", id);
@@ -1026,6 +1047,119 @@ void Bench::phase_throughput() {
   generate_ = true;
 }
 
+// One full line of one ID, inside the window and without errors
+TransferPtr Bench::line_transfer(bool write, unsigned id) {
+  TransferPtr t = make_transfer(write);
+  stat_bursts_[t->burst]--;
+  stat_bursts_[kIncr]++;
+  t->id = id;
+  t->burst = kIncr;
+  t->size = 5;
+  t->len = 1;
+  t->atomic = false;
+  t->slverr = false;
+  t->lock = false;
+  t->addr = ((window_.base + random_.below(1 << 16)) << 12) | (random_.below(64) << 6);
+  t->user = random_.below(kNumCtx) | (random_.below(2) << 4);
+  t->visits.clear();
+  t->wdata.clear();
+  t->wstrb.clear();
+  if (write) {
+    for (int beat = 0; beat < 2; ++beat) {
+      std::array<uint8_t, kBusBytes> data;
+      for (auto& byte : data) byte = static_cast<uint8_t>(random_.next());
+      t->wdata.push_back(data);
+      t->wstrb.push_back(0xffffffffu);
+    }
+  }
+  build_visits(*t, window_);
+  return t;
+}
+
+// Run the scripted transfers until the model is idle or the limit passes
+void Bench::run_script(uint64_t limit) {
+  uint64_t stop = g_cycle + limit;
+  while (!idle() && g_cycle < stop) {
+    drive();
+    clock();
+  }
+}
+
+// Directed order cases, checked by the model of AXI order: reuse of an ID
+// while older responses of it are outstanding, and a response buffer filled
+// with lines of distinct IDs, over every value of the 8-bit ID space. The
+// buffer holds 128 lines, so at most 128 IDs of a direction are outstanding
+// at once.
+void Bench::phase_order() {
+  Vtb_port* top = top_.get();
+  shape_ = Shape();
+  shape_.error_percent = shape_.atomic_percent = shape_.outside_percent = 0;
+  shape_.slice_error_percent = 5;
+  shape_.rready_percent = shape_.bready_percent = 70;
+  shape_.slice_ready_percent = 90;
+  generate_ = false;
+
+  // Reuse of one ID with older lines of it still unanswered
+  for (int round = 0; round < 20; ++round) {
+    unsigned id = random_.below(256);
+    rsp_hold_ = true;
+    for (int index = 0; index < 6; ++index) {
+      ar_script_.push_back(line_transfer(false, index % 3 ? id : random_.below(256)));
+      aw_script_.push_back(line_transfer(true, index % 3 ? id : random_.below(256)));
+    }
+    for (int cycle = 0; cycle < 60; ++cycle) {
+      drive();
+      clock();
+    }
+    // Part of the lines answered, then the same ID again
+    rsp_hold_ = false;
+    unsigned open = 3 + random_.below(12);
+    for (unsigned cycle = 0; cycle < open; ++cycle) {
+      drive();
+      clock();
+    }
+    rsp_hold_ = true;
+    for (int index = 0; index < 4; ++index) {
+      ar_script_.push_back(line_transfer(false, id));
+      aw_script_.push_back(line_transfer(true, id));
+    }
+    for (int cycle = 0; cycle < 40; ++cycle) {
+      drive();
+      clock();
+    }
+    rsp_hold_ = false;
+    run_script(20000);
+    if (!idle()) fail("ID reuse round %d did not drain", round);
+  }
+
+  // A full buffer of distinct IDs, reads then writes, every ID value once
+  // in each direction
+  for (int quarter = 0; quarter < 4; ++quarter) {
+    bool write = quarter >= 2;
+    rsp_hold_ = true;
+    for (int index = 0; index < kSlots; ++index) {
+      unsigned id = static_cast<unsigned>((quarter % 2) * kSlots + index);
+      (write ? aw_script_ : ar_script_).push_back(line_transfer(write, id));
+    }
+    uint64_t stop = g_cycle + 3000;
+    while (pending_.size() < static_cast<size_t>(kSlots) && g_cycle < stop) {
+      drive();
+      clock();
+    }
+    for (int cycle = 0; cycle < 8; ++cycle) {
+      drive();
+      clock();
+    }
+    if (pending_.size() != static_cast<size_t>(kSlots) || top->idle_free_slots != 0)
+      fail("buffer not full: %zu lines at the slice, %u slots free", pending_.size(), top->idle_free_slots);
+    rsp_hold_ = false;
+    run_script(20000);
+    if (!idle()) fail("full-buffer round %d did not drain", quarter);
+  }
+  check_idle();
+  generate_ = true;
+}
+
 int Bench::run() {
   Vtb_port* top = top_.get();
   // A falling reset edge applies the asynchronous reset at once
@@ -1051,6 +1185,8 @@ int Bench::run() {
     phase_latency();
   } else if (options_.mode == "throughput") {
     phase_throughput();
+  } else if (options_.mode == "order") {
+    phase_order();
   } else if (options_.mode == "reset") {
     for (int round = 0; round < 6; ++round) {
       new_shape();

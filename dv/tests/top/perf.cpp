@@ -123,23 +123,37 @@ TOP_TEST(top_perf_release_busy, 400000) { release_busy(env, 0); }
 
 TOP_TEST(top_perf_release_busy_mixed, 600000) { release_busy(env, 2); }
 
-// Random read misses, each to a line never read before. The GPU gives every
-// request its own ID in one run, and spreads them over four IDs per port in
-// the other.
+// Random read misses, each to a line never read before, at the home agents'
+// 144-cycle answer latency. The ID pattern of the GPU is the variable: a new
+// ID per load, random IDs, four IDs per port or one ID per port.
 namespace {
 
-double read_miss_rate(Env& env, int count, int ids, std::set<uint64_t>& used) {
-  std::vector<TxnPtr> loads;
+enum class ReadIds { kNew, kRandom, kFour, kOne };
+
+double read_miss_rate(Env& env, ReadIds pattern, const char* name) {
+  env.start();
+  for (auto& port : env.gpu) port->config.max_outstanding = 128;
   for (auto& agent : env.home) {
     agent->record_times = true;
     agent->clear_activity();
   }
+  std::set<uint64_t> used;
+  std::vector<TxnPtr> loads;
+  const int count = 3000 * kLinks;
   for (int index = 0; index < count; ++index) {
     uint64_t line;
     do {
       line = 0x4000000 + env.rng.below(uint64_t{1} << 24);
     } while (!used.insert(line).second);
-    loads.push_back(env.load(index % kPorts, line * kLineBytes, 64, 1, kScopeDevice, (index / kPorts) % ids));
+    const int serial = index / kPorts;
+    int id = 0;
+    switch (pattern) {
+      case ReadIds::kNew: id = serial % 256; break;
+      case ReadIds::kRandom: id = static_cast<int>(env.rng.below(256)); break;
+      case ReadIds::kFour: id = serial % 4; break;
+      case ReadIds::kOne: id = 0; break;
+    }
+    loads.push_back(env.load(index % kPorts, line * kLineBytes, 64, 1, kScopeDevice, id));
   }
   env.wait_all(loads, 200000);
   double worst = 1000.0;
@@ -153,24 +167,23 @@ double read_miss_rate(Env& env, int count, int ids, std::set<uint64_t>& used) {
     const size_t low = times.size() / 10;
     const size_t high = times.size() * 9 / 10;
     const double rate = 100.0 * static_cast<double>(high - low) / static_cast<double>(times[high] - times[low]);
-    env.note("link %d, %d IDs per port: %zu reads, %.1f%% of a line per cycle in steady state", link, ids, times.size(),
-             rate);
+    env.note("link %d, %s: %zu reads, %.1f%% of a line per cycle in steady state", link, name, times.size(), rate);
     worst = std::min(worst, rate);
   }
+  const std::string figure = std::string("random read-miss throughput per link, ") + name;
+  env.figure(figure.c_str(), worst, "% of 64 B per cycle", ">= 80%", worst >= 80.0);
+  full_flush(env);
   return worst;
 }
 
 }  // namespace
 
-TOP_TEST(top_perf_read_miss, 600000) {
-  env.start();
-  for (auto& port : env.gpu) port->config.max_outstanding = 128;
-  std::set<uint64_t> used;
-  const double many = read_miss_rate(env, 3000 * kLinks, 256 / kPorts, used);
-  env.figure("random read-miss throughput per link, distinct IDs", many, "% of 64 B per cycle", ">= 80%", many >= 80.0);
-  const double few = read_miss_rate(env, 3000 * kLinks, 4, used);
-  env.figure("random read-miss throughput per link, 4 IDs per port", few, "% of 64 B per cycle", ">= 80%", few >= 80.0);
-  full_flush(env);
-}
+TOP_TEST(top_perf_read_miss, 600000) { read_miss_rate(env, ReadIds::kNew, "a new ID per load"); }
+
+TOP_TEST(top_perf_read_miss_random_ids, 600000) { read_miss_rate(env, ReadIds::kRandom, "random IDs"); }
+
+TOP_TEST(top_perf_read_miss_four_ids, 600000) { read_miss_rate(env, ReadIds::kFour, "4 IDs per port"); }
+
+TOP_TEST(top_perf_read_miss_one_id, 600000) { read_miss_rate(env, ReadIds::kOne, "1 ID per port"); }
 
 }  // namespace tb

@@ -1,0 +1,5 @@
+# Read-miss throughput under other GPU ID patterns, on the shared top builds
+PORT_READ_MISS_TESTS := top_perf_read_miss_random_ids top_perf_read_miss_four_ids top_perf_read_miss_one_id
+
+$(foreach test,$(PORT_READ_MISS_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test))))
+$(foreach test,$(PORT_READ_MISS_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))
