@@ -98,9 +98,11 @@ Read misses
 
 A port keeps every line it has issued in a response slot until the line's response has left on R or B, so a port has as many lines outstanding as its 128-slot buffer holds, whatever IDs they carry. The slots of one ID form a list in issue order, linked through a RAM, and a RAM indexed by ID holds the last slot issued per ID. A new slot is linked behind that slot two cycles after issue, once the owner of the slot has been read back and the slot is still a live tail. Otherwise the new slot starts a list of its own. Only list heads are offered to the R engine and the B walker, which take ready heads round robin over the slots. The same table serves reads and writes.
 
-Beyond the ports, the read-miss rate is set by MSHR life: 128 MSHRs per slice at 80% of a line per cycle per link leave at most 160 cycles per miss. In the two-link build the fills of both links meet at each slice, and each slice answers four ports. With one register per slice in the fill crossbar and one per port in the response crossbar, a fill that lost its slice to the other link's fill held its link's completion buffer, and a response that lost its port held the slice's fill engine, which takes one fill at a time. A run of the large build's read-miss test with occupancy probes, before the change, showed the completion buffers 10 to 14 rows full of 16 against 4 in the small build, tracker life of 155 to 174 cycles against 146, because buffered completions hold their credits, and MSHR life of 183 to 190 cycles against 156. Each crossbar now parks a fill or response that loses in a register of its link or slice and sends it first next time, so the link or slice can hand over its next one. The fill crossbar gained one register per link, and the response crossbar keeps two registers per slice in place of one per port. After the change the large build shows 146-cycle tracker life and 157-cycle MSHR life, as the small build does.
+Beyond the ports, the read-miss rate is set by MSHR life: 128 MSHRs per slice at 80% of a line per cycle per link leave at most 160 cycles per miss. In the two-link build the fills of both links meet at each slice, and each slice answers four ports. With one register per slice in the fill crossbar and one per port in the response crossbar, a fill that lost its slice to the other link's fill held its link's completion buffer, and a response that lost its port held the slice's fill engine, which takes one fill at a time. Before the change the completion buffers of the large build ran 10 to 14 rows full of 16, against 4 in the small build. Buffered completions hold their credits, so read trackers lived 155 to 174 cycles against 146, and MSHRs 183 to 190 cycles against 156.
 
-What still holds the large build below 80% is MSHR occupancy. The MSHRs of a slice are full now and then, and the ports whose next line goes to that slice wait at the request crossbar, so the other slice is fed by fewer ports. The MSHRs of the large build run about 94% full on average against 99% in the small build, and the two links share the misses unevenly (3,042 and 2,958 of 6,000 in the measured run). The weaker link reaches 75.2% (``make build/top_perf_read_miss_large/result``).
+Each crossbar now parks a fill or response that loses in a register of its link or slice and sends it first next time, so the link or slice can hand over its next one. The fill crossbar gained one register per link, and the response crossbar keeps two registers per slice in place of one per port. The large build now shows 3 to 4 completion rows in use, 146-cycle tracker life and 157-cycle MSHR life, as the small build does.
+
+What still holds the large build below 80% is MSHR occupancy. The MSHRs of a slice are full now and then, and the ports whose next line goes to that slice wait at the request crossbar, so the other slice is fed by fewer ports. The MSHRs of the large build run 119 to 121 of 128 full on average against 126 in the small build, and the two links share the misses unevenly (3,042 and 2,958 of 6,000 in the measured run). The weaker link reaches 75.2% (``make build/top_perf_read_miss_large/result``). The figures of this section come from probes that print occupancy and life per 1,000 cycles, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``, and those before the change from the same probes on the design before it.
 
 Budgets
 =======

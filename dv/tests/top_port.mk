@@ -3,3 +3,10 @@ PORT_READ_MISS_TESTS := top_perf_read_miss_random_ids top_perf_read_miss_four_id
 
 $(foreach test,$(PORT_READ_MISS_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test))))
 $(foreach test,$(PORT_READ_MISS_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))
+
+# With PORT_PROBES set, both top builds carry the occupancy and lifetime
+# probes of dv/tests/top/read_miss_probes.sv, which print averages to run.log
+ifneq ($(PORT_PROBES),)
+top_smoke.sources += dv/tests/top/read_miss_probes.sv
+top_smoke_large.sources += dv/tests/top/read_miss_probes.sv
+endif
