@@ -1,5 +1,6 @@
 // Request crossbar: every request a port hands over leaves toward the slice
-// it names exactly once, in order, and unchanged, and outputs hold until taken
+// it names exactly once, unchanged and in that port's order, and outputs hold
+// until taken
 module bth_xbar_req_chk
   import bth_pkg::*;
 #(
@@ -27,6 +28,14 @@ module bth_xbar_req_chk
       (xbar_port_req_ready & ~port_xbar_req_valid) == '0)
   else $error("request crossbar ready without a request");
 
+  // Requests are matched to their port by the requester field
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_requester
+    a_requester_is_port :
+    assert property (@(posedge clk) disable iff (checks_off)
+        port_xbar_req_valid[port] |-> port_xbar_req[port].requester.port == PORT_W'(port))
+    else $error("port %0d names another port as requester", port);
+  end
+
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
     logic [NUM_PORTS-1:0] taken;
 
@@ -34,10 +43,6 @@ module bth_xbar_req_chk
       assign taken[port] = port_xbar_req_valid[port] && xbar_port_req_ready[port]
           && port_xbar_req_slice[port] == SLICE_ID_W'(slice);
     end
-
-    a_one_port_per_slice :
-    assert property (@(posedge clk) disable iff (checks_off) $onehot0(taken))
-    else $error("slice %0d takes two requests in a cycle", slice);
 
     bth_handshake_chk #(
         .WIDTH($bits(port_slice_req_t))
@@ -49,37 +54,59 @@ module bth_xbar_req_chk
         .payload(xbar_slice_req[slice])
     );
 
-    // Requests in flight toward this slice, oldest first
-    port_slice_req_t flight_q[$];
+    // Requests in flight from each port toward this slice, oldest first. Each
+    // port keeps its own order, and ports may pass one another.
+    port_slice_req_t flight_q[NUM_PORTS][$];
+    int unsigned in_flight;
+
+    always_comb begin
+      in_flight = 0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        in_flight += flight_q[port].size();
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        flight_q.delete();
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          flight_q[port].delete();
+        end
       end else begin
         if (xbar_slice_req_valid[slice] && slice_xbar_req_ready[slice]) begin
-          a_no_duplicate :
-          assert (flight_q.size() != 0)
+          automatic int unsigned source = int'(xbar_slice_req[slice].requester.port);
+          a_known_source :
+          assert (source < NUM_PORTS && flight_q[source].size() != 0)
           else $error("slice %0d gets a request that no port sent", slice);
-          if (flight_q.size() != 0) begin
+          if (source < NUM_PORTS && flight_q[source].size() != 0) begin
             a_no_change :
-            assert (flight_q[0] == xbar_slice_req[slice])
-            else $error("slice %0d gets a request other than the next one sent", slice);
-            void'(flight_q.pop_front());
+            assert (flight_q[source][0] == xbar_slice_req[slice])
+            else
+              $error(
+                  "slice %0d gets a request other than the next one port %0d sent", slice, source
+              );
+            void'(flight_q[source].pop_front());
           end
         end
         for (int port = 0; port < NUM_PORTS; port++) begin
           if (taken[port]) begin
-            flight_q.push_back(port_xbar_req[port]);
+            flight_q[port].push_back(port_xbar_req[port]);
           end
         end
       end
     end
 
-    // One output register, so a request is never held back behind another
+    // One queue entry per port and one output register, so a slice never has
+    // more in flight, and its output is idle only when nothing is in flight
     a_no_loss :
     assert property (@(posedge clk) disable iff (checks_off)
-        flight_q.size() <= 1 && (flight_q.size() == 1) == xbar_slice_req_valid[slice])
+        in_flight <= NUM_PORTS + 1 && (in_flight != 0) == xbar_slice_req_valid[slice])
     else $error("slice %0d output does not match the requests in flight", slice);
+
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_depth
+      a_one_parked :
+      assert property (@(posedge clk) disable iff (checks_off) flight_q[port].size() <= 2)
+      else $error("port %0d has more than two requests in flight toward slice %0d", port, slice);
+    end
   end
 
 endmodule

@@ -1,6 +1,10 @@
-// Port-to-slice request crossbar. Each slice has a round-robin arbiter over
-// the ports that address it and one output register on its side, which takes
-// a new request whenever it is empty or the slice accepts the one it holds.
+// Port-to-slice request crossbar. Every port has a one-entry queue toward
+// each slice, so a request to a slice whose MSHRs are full waits there while
+// the port goes on sending to the other slices. A port is taken whenever its
+// queue toward the addressed slice was empty at the start of the cycle, which
+// keeps slice ready out of port ready. Each slice has a round-robin arbiter
+// over the queue heads, where a request into an empty queue may win in the
+// cycle it arrives, and one output register.
 module bth_xbar_req
   import bth_pkg::*;
 #(
@@ -20,18 +24,51 @@ module bth_xbar_req
     input  logic            [NUM_SLICES-1:0]                 slice_xbar_req_ready
 );
 
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_request;
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_grant;
-  logic [NUM_SLICES-1:0]                slice_load;
+  logic            [NUM_SLICES-1:0][NUM_PORTS-1:0] queue_valid_q;
+  port_slice_req_t [NUM_SLICES-1:0][NUM_PORTS-1:0] queue_req_q;
+  logic            [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_request;
+  logic            [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_grant;
+  logic            [NUM_SLICES-1:0]                slice_load;
+  logic            [ NUM_PORTS-1:0]                port_take;
+
+  // Port accept on queue occupancy
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_take[port] = 1'b0;
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        if (port_xbar_req_slice[port] == SLICE_ID_W'(slice)) begin
+          port_take[port] = port_xbar_req_valid[port] && !queue_valid_q[slice][port];
+        end
+      end
+    end
+  end
+
+  assign xbar_port_req_ready = port_take;
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
-    port_slice_req_t selected;
-    logic            out_valid_q;
-    port_slice_req_t out_req_q;
+    port_slice_req_t                 selected;
+    logic                            out_valid_q;
+    port_slice_req_t                 out_req_q;
+    logic            [NUM_PORTS-1:0] arriving;
 
-    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_request
-      assign slice_request[slice][port] = port_xbar_req_valid[port]
-          && port_xbar_req_slice[port] == SLICE_ID_W'(slice);
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_queue
+      assign arriving[port] = port_take[port] && port_xbar_req_slice[port] == SLICE_ID_W'(slice);
+      assign slice_request[slice][port] = queue_valid_q[slice][port] || arriving[port];
+
+      // An arriving request is parked only if it does not leave at once
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          queue_valid_q[slice][port] <= 1'b0;
+        end else if (slice_request[slice][port]) begin
+          queue_valid_q[slice][port] <= !(slice_load[slice] && slice_grant[slice][port]);
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (arriving[port]) begin
+          queue_req_q[slice][port] <= port_xbar_req[port];
+        end
+      end
     end
 
     bth_rr_arb #(
@@ -47,12 +84,13 @@ module bth_xbar_req
     assign slice_load[slice] = slice_request[slice] != '0
         && (!out_valid_q || slice_xbar_req_ready[slice]);
 
-    // One-hot select
+    // One-hot select, the parked request ahead of an arriving one
     always_comb begin
       selected = '0;
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (slice_grant[slice][port]) begin
-          selected = selected | port_xbar_req[port];
+          selected = selected
+              | (queue_valid_q[slice][port] ? queue_req_q[slice][port] : port_xbar_req[port]);
         end
       end
     end
@@ -74,16 +112,6 @@ module bth_xbar_req
 
     assign xbar_slice_req_valid[slice] = out_valid_q;
     assign xbar_slice_req[slice] = out_req_q;
-  end
-
-  // A port is taken by the slice it addresses
-  always_comb begin
-    xbar_port_req_ready = '0;
-    for (int slice = 0; slice < NUM_SLICES; slice++) begin
-      if (slice_load[slice]) begin
-        xbar_port_req_ready = xbar_port_req_ready | slice_grant[slice];
-      end
-    end
   end
 
 endmodule
