@@ -24,12 +24,11 @@ module bth_xbar_req
     input  logic            [NUM_SLICES-1:0]                 slice_xbar_req_ready
 );
 
-  logic            [NUM_SLICES-1:0][NUM_PORTS-1:0] queue_valid_q;
-  port_slice_req_t [NUM_SLICES-1:0][NUM_PORTS-1:0] queue_req_q;
-  logic            [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_request;
-  logic            [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_grant;
-  logic            [NUM_SLICES-1:0]                slice_load;
-  logic            [ NUM_PORTS-1:0]                port_take;
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] queue_valid_q;
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_request;
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_grant;
+  logic [NUM_SLICES-1:0]                slice_load;
+  logic [ NUM_PORTS-1:0]                port_take;
 
   // Port accept on queue occupancy
   always_comb begin
@@ -50,6 +49,7 @@ module bth_xbar_req
     logic                            out_valid_q;
     port_slice_req_t                 out_req_q;
     logic            [NUM_PORTS-1:0] arriving;
+    port_slice_req_t [NUM_PORTS-1:0] candidate;
 
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_queue
       assign arriving[port] = port_take[port] && port_xbar_req_slice[port] == SLICE_ID_W'(slice);
@@ -64,11 +64,17 @@ module bth_xbar_req
         end
       end
 
+      // One register per queue. The queues are written and read independently
+      // in the same cycle, so they stay in flops rather than share a macro.
+      port_slice_req_t parked_q;
+
       always_ff @(posedge clk) begin
         if (arriving[port]) begin
-          queue_req_q[slice][port] <= port_xbar_req[port];
+          parked_q <= port_xbar_req[port];
         end
       end
+
+      assign candidate[port] = queue_valid_q[slice][port] ? parked_q : port_xbar_req[port];
     end
 
     bth_rr_arb #(
@@ -89,8 +95,7 @@ module bth_xbar_req
       selected = '0;
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (slice_grant[slice][port]) begin
-          selected = selected
-              | (queue_valid_q[slice][port] ? queue_req_q[slice][port] : port_xbar_req[port]);
+          selected = selected | candidate[port];
         end
       end
     end
