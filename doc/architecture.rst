@@ -102,7 +102,7 @@ Beyond the ports, the read-miss rate is set by MSHR life: 128 MSHRs per slice at
 
 Each crossbar now parks a fill or response that loses in a register of its link or slice and sends it first next time, so the link or slice can hand over its next one. The fill crossbar gained one register per link, and the response crossbar keeps two registers per slice in place of one per port. The large build now shows 3 to 4 completion rows in use, 146-cycle tracker life and 157-cycle MSHR life, as the small build does.
 
-The request crossbar then held the large build back. The MSHRs of a slice are full now and then, and a port whose next line went to that slice waited at the crossbar with its lines for the other slice behind it, so the other slice was fed by fewer ports. The MSHRs ran 119 to 121 of 128 full on average, against 126 in the small build. Every port now has a one-entry queue toward each slice, and a line for a full slice waits there while the port goes on with the other slice. A port is taken whenever its queue toward the addressed slice was empty at the start of the cycle, so slice ready never reaches port ready. A line into an empty queue can still win the slice's arbitration in the cycle it arrives, which keeps the hit at 8 cycles. Queues reorder lines of one port to different slices, and this is allowed because lines of one address always meet in one slice and the port's response slots restore ID order. The queues cost 5,176 flip-flops in the large build (eight of 647 bits) and 1,294 in the small one.
+The request crossbar then held the large build back. The MSHRs of a slice are full now and then, and a port whose next line went to that slice waited at the crossbar with its lines for the other slice behind it, so the other slice was fed by fewer ports. The MSHRs ran 119 to 121 of 128 full on average, against 126 in the small build. Every port now has a one-entry queue toward each slice, and a line for a full slice waits there while the port goes on with the other slice. A port is taken whenever its queue toward the addressed slice was empty at the start of the cycle, so slice ready never reaches port ready. A line into an empty queue can still win the slice's arbitration in the cycle it arrives, which keeps the hit at 8 cycles. Queues reorder lines of one port to different slices, and this is allowed because lines of one address always meet in one slice and the port's response slots restore ID order. The queues cost 5,176 flip-flops in the large build (eight of 647 bits) and 1,294 in the small one. Each stays in flops because the queues are written and read independently in the same cycle. This takes the crossbars of the large build to 10,620 flip-flops against their budget of 6,000, within the 90,000 of the whole build (``make synth``).
 
 With the queues, the MSHRs of the large build run 122 to 125 full at a 158-cycle life, and a port that waits at the crossbar waits for a queue whose slice is busy. The weaker link reaches 76.7% with a new ID per load (``make build/top_perf_read_miss_large/result``) and 75.5% with random IDs. A second entry per queue was tried and gave 77.3% for twice the flip-flops, so it was not kept. What is left is MSHR life and the uneven split of misses between the links (3,042 and 2,958 of 6,000 in the measured run). Each slice serves both links, so the weaker link gets its share of the total, and 80% on that link needs about 162% of a line per cycle in total. With 124 of 128 MSHRs busy per slice, that takes an MSHR life of about 153 cycles. The figures of this section come from probes that print occupancy and life per 1,000 cycles, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``, and those before a change from the same probes on the design before it.
 
