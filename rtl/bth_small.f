@@ -5,5 +5,6 @@ rtl/common/bth_pkg.sv
 -f rtl/port/port.f
 -f rtl/xbar/xbar.f
 -f rtl/link/link.f
+-f rtl/inbound/inbound.f
 -f rtl/scope/scope.f
 -f rtl/top/top.f

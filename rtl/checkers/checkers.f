@@ -10,6 +10,8 @@ rtl/checkers/bth_link_cmp_chk.sv
 rtl/checkers/bth_xbar_lreq_chk.sv
 rtl/checkers/bth_xbar_fill_chk.sv
 rtl/checkers/bth_link_bind.sv
+rtl/checkers/bth_inbound_chk.sv
+rtl/checkers/bth_inbound_bind.sv
 rtl/checkers/bth_scope_chk.sv
 rtl/checkers/bth_slice_tag_chk.sv
 rtl/checkers/bth_slice_mshr_chk.sv

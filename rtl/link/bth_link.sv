@@ -1,8 +1,8 @@
 // Link request layer of one socket link. It runs the link reset handshake,
 // keeps the outbound credit counters, and joins the request side, the
-// trackers and the completion side. Host requests and completions pass
-// through to the inbound unit when it is built in; without it the link grants
-// no host-request credits and its host channels stay idle.
+// trackers and the completion side. Host requests wait in a buffer covered by
+// the link's host-request grant, and host completions from the inbound unit
+// pass straight to the wire under the socket's hcmp credits.
 module bth_link
   import bth_pkg::*;
   import bth_link_pkg::*;
@@ -12,7 +12,6 @@ module bth_link
     parameter int LINK_ID = 0,
     /* verilator lint_on UNUSEDPARAM */
     parameter int NUM_SLICES = BUILD_SLICES,
-    parameter bit HAS_INBOUND = 1'b0,
     parameter int CMP_DEPTH = 16,
     // The host-request buffer fills the 32 rows of its RAM macros
     parameter int HREQ_DEPTH = 32
@@ -71,7 +70,7 @@ module bth_link
 );
 
   localparam logic [7:0] CMP_GRANT = 8'(CMP_DEPTH);
-  localparam logic [7:0] HREQ_GRANT = HAS_INBOUND ? 8'(HREQ_DEPTH) : 8'd0;
+  localparam logic [7:0] HREQ_GRANT = 8'(HREQ_DEPTH);
 
   link_state_e                      link_state_q;
   logic                             link_running;
@@ -284,65 +283,43 @@ module bth_link
   // ---------------------------------------------------------------------------
   // Host channels
   // ---------------------------------------------------------------------------
-  if (HAS_INBOUND) begin : g_inbound
-    logic hreq_push_ready;
-    logic hreq_pop;
+  logic hreq_push_ready;
+  logic hreq_pop;
 
-    // Host requests wait in a buffer covered by the grant. The host
-    // completions pass straight through, gated by the hcmp credits.
-    bth_ram_queue #(
-        .WIDTH        ($bits(link_msg_t)),
-        .DEPTH        (HREQ_DEPTH),
-        .FLOP_MAX_BITS(0)
-    ) u_hreq_queue (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .push_valid(link_bth_hreq_valid && link_running),
-        .push_ready(hreq_push_ready),
-        .push_data (link_bth_hreq_msg),
-        .pop_valid (link_inb_hreq_valid),
-        .pop_ready (inb_link_hreq_ready),
-        .pop_data  (link_inb_hreq)
-    );
+  bth_ram_queue #(
+      .WIDTH        ($bits(link_msg_t)),
+      .DEPTH        (HREQ_DEPTH),
+      .FLOP_MAX_BITS(0)
+  ) u_hreq_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(link_bth_hreq_valid && link_running),
+      .push_ready(hreq_push_ready),
+      .push_data (link_bth_hreq_msg),
+      .pop_valid (link_inb_hreq_valid),
+      .pop_ready (inb_link_hreq_ready),
+      .pop_data  (link_inb_hreq)
+  );
 
-    assign hreq_pop = link_inb_hreq_valid && inb_link_hreq_ready;
+  assign hreq_pop = link_inb_hreq_valid && inb_link_hreq_ready;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        bth_link_hreq_credit <= 1'b0;
-      end else begin
-        bth_link_hreq_credit <= hreq_pop;
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bth_link_hreq_credit <= 1'b0;
+    end else begin
+      bth_link_hreq_credit <= hreq_pop;
     end
-
-    assign link_inb_hcmp_ready = link_running && hcmp_credit_q != '0;
-    assign hcmp_sent = inb_link_hcmp_valid && link_inb_hcmp_ready;
-    assign bth_link_hcmp_valid = hcmp_sent;
-    assign bth_link_hcmp_msg = inb_link_hcmp;
-
-    logic unused_hreq_push_ready;
-    assign unused_hreq_push_ready = hreq_push_ready;
-
-  end else begin : g_no_inbound
-    logic unused_inbound;
-
-    assign unused_inbound = ^{
-            inb_link_hreq_ready,
-            inb_link_hcmp_valid,
-            inb_link_hcmp,
-            link_bth_hreq_valid,
-            link_bth_hreq_msg,
-            link_bth_hcmp_credit,
-            hcmp_credit_q
-        };
-    assign link_inb_hreq_valid = 1'b0;
-    assign link_inb_hreq = '0;
-    assign link_inb_hcmp_ready = 1'b0;
-    assign hcmp_sent = 1'b0;
-    assign bth_link_hcmp_valid = 1'b0;
-    assign bth_link_hcmp_msg = '0;
-    assign bth_link_hreq_credit = 1'b0;
   end
+
+  assign link_inb_hcmp_ready = link_running && hcmp_credit_q != '0;
+  assign hcmp_sent = inb_link_hcmp_valid && link_inb_hcmp_ready;
+  assign bth_link_hcmp_valid = hcmp_sent;
+  assign bth_link_hcmp_msg = inb_link_hcmp;
+
+  // The buffer holds every message the grant allows. A socket that sends past
+  // its credits loses the extra messages.
+  logic unused_hreq_push_ready;
+  assign unused_hreq_push_ready = hreq_push_ready;
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg.scrub_share, cfg.host_base, cfg.host_limit, cfg.map_split, cfg.ilv_bit, cfg.split_page};

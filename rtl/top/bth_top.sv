@@ -2,8 +2,9 @@
 // crossbar and take their answers back through the response crossbar; the
 // slices reach their home links through per-pair queues and get their fills
 // back through the fill crossbar. The scope engine drives every slice. The
-// inbound host-access unit and the control unit are not built yet, so their
-// outputs stand idle and the configuration is the reset one.
+// inbound host-access unit takes host requests from every link onto the
+// host-access master. The control unit is not built yet, so the configuration
+// is the reset one and the register port answers every access with an error.
 module bth_top
   import bth_pkg::*;
 #(
@@ -185,6 +186,17 @@ module bth_top
   logic                                             link_scope_ack_valid  [ NUM_LINKS];
   link_scope_ack_t                                  link_scope_ack        [ NUM_LINKS];
   logic                                             scope_ctrl_cmd_ready;
+
+  // Links and the inbound unit
+  logic                                             inb_ready;
+  logic                                             link_inb_hreq_valid   [ NUM_LINKS];
+  link_msg_t                                        link_inb_hreq         [ NUM_LINKS];
+  logic                                             inb_link_hreq_ready   [ NUM_LINKS];
+  logic                                             inb_link_hcmp_valid   [ NUM_LINKS];
+  link_msg_t                                        inb_link_hcmp         [ NUM_LINKS];
+  logic                                             link_inb_hcmp_ready   [ NUM_LINKS];
+  logic                                             inb_ctrl_err_valid;
+  link_err_t                                        inb_ctrl_err;
   logic                                             scope_ctrl_cmpl_valid;
   cmpl_t                                            scope_ctrl_cmpl;
 
@@ -368,9 +380,6 @@ module bth_top
   );
 
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
-    logic                                                     link_inb_hreq_valid;
-    link_msg_t                                                link_inb_hreq;
-    logic                                                     link_inb_hcmp_ready;
     logic                                                     link_ctrl_up;
     logic                                                     link_ctrl_err_valid;
     link_err_t                                                link_ctrl_err;
@@ -383,7 +392,7 @@ module bth_top
         .clk                 (clk),
         .rst_n               (rst_sync_n),
         .cfg                 (cfg),
-        .init_done           (init_done_q),
+        .init_done           (init_done_q && inb_ready),
         .xbar_link_lreq_valid(xbar_link_lreq_valid[link]),
         .xbar_link_lreq      (xbar_link_lreq[link]),
         .link_xbar_lreq_ready(link_xbar_lreq_ready[link]),
@@ -392,12 +401,12 @@ module bth_top
         .xbar_link_fill_ready(xbar_link_fill_ready[link]),
         .link_scope_ack_valid(link_scope_ack_valid[link]),
         .link_scope_ack      (link_scope_ack[link]),
-        .link_inb_hreq_valid (link_inb_hreq_valid),
-        .link_inb_hreq       (link_inb_hreq),
-        .inb_link_hreq_ready (1'b0),
-        .inb_link_hcmp_valid (1'b0),
-        .inb_link_hcmp       ('0),
-        .link_inb_hcmp_ready (link_inb_hcmp_ready),
+        .link_inb_hreq_valid (link_inb_hreq_valid[link]),
+        .link_inb_hreq       (link_inb_hreq[link]),
+        .inb_link_hreq_ready (inb_link_hreq_ready[link]),
+        .inb_link_hcmp_valid (inb_link_hcmp_valid[link]),
+        .inb_link_hcmp       (inb_link_hcmp[link]),
+        .link_inb_hcmp_ready (link_inb_hcmp_ready[link]),
         .bth_link_rd_valid   (bth_link_rd_valid[link]),
         .bth_link_rd_msg     (bth_link_rd_msg[link]),
         .bth_link_wr_valid   (bth_link_wr_valid[link]),
@@ -419,11 +428,70 @@ module bth_top
         .link_ctrl_drop_count(link_ctrl_drop_count)
     );
 
-    // The inbound and control units are not built, so these go nowhere yet
+    // The control unit is not built, so these go nowhere yet
     logic unused_link;
-    assign unused_link = ^{link_inb_hreq_valid, link_inb_hreq, link_inb_hcmp_ready, link_ctrl_up,
-                           link_ctrl_err_valid, link_ctrl_err, link_ctrl_drop_count};
+    assign unused_link = ^{link_ctrl_up, link_ctrl_err_valid, link_ctrl_err, link_ctrl_drop_count};
   end
+
+  // ---------------------------------------------------------------------------
+  // Inbound host access
+  // ---------------------------------------------------------------------------
+  bth_inbound #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_inbound (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .inb_ready          (inb_ready),
+      .link_inb_hreq_valid(link_inb_hreq_valid),
+      .link_inb_hreq      (link_inb_hreq),
+      .inb_link_hreq_ready(inb_link_hreq_ready),
+      .inb_link_hcmp_valid(inb_link_hcmp_valid),
+      .inb_link_hcmp      (inb_link_hcmp),
+      .link_inb_hcmp_ready(link_inb_hcmp_ready),
+      .bth_gmem_awid      (bth_gmem_awid),
+      .bth_gmem_awaddr    (bth_gmem_awaddr),
+      .bth_gmem_awlen     (bth_gmem_awlen),
+      .bth_gmem_awsize    (bth_gmem_awsize),
+      .bth_gmem_awburst   (bth_gmem_awburst),
+      .bth_gmem_awlock    (bth_gmem_awlock),
+      .bth_gmem_awcache   (bth_gmem_awcache),
+      .bth_gmem_awprot    (bth_gmem_awprot),
+      .bth_gmem_awqos     (bth_gmem_awqos),
+      .bth_gmem_awvalid   (bth_gmem_awvalid),
+      .gmem_bth_awready   (gmem_bth_awready),
+      .bth_gmem_wdata     (bth_gmem_wdata),
+      .bth_gmem_wstrb     (bth_gmem_wstrb),
+      .bth_gmem_wlast     (bth_gmem_wlast),
+      .bth_gmem_wvalid    (bth_gmem_wvalid),
+      .gmem_bth_wready    (gmem_bth_wready),
+      .gmem_bth_bid       (gmem_bth_bid),
+      .gmem_bth_bresp     (gmem_bth_bresp),
+      .gmem_bth_bvalid    (gmem_bth_bvalid),
+      .bth_gmem_bready    (bth_gmem_bready),
+      .bth_gmem_arid      (bth_gmem_arid),
+      .bth_gmem_araddr    (bth_gmem_araddr),
+      .bth_gmem_arlen     (bth_gmem_arlen),
+      .bth_gmem_arsize    (bth_gmem_arsize),
+      .bth_gmem_arburst   (bth_gmem_arburst),
+      .bth_gmem_arlock    (bth_gmem_arlock),
+      .bth_gmem_arcache   (bth_gmem_arcache),
+      .bth_gmem_arprot    (bth_gmem_arprot),
+      .bth_gmem_arqos     (bth_gmem_arqos),
+      .bth_gmem_arvalid   (bth_gmem_arvalid),
+      .gmem_bth_arready   (gmem_bth_arready),
+      .gmem_bth_rid       (gmem_bth_rid),
+      .gmem_bth_rdata     (gmem_bth_rdata),
+      .gmem_bth_rresp     (gmem_bth_rresp),
+      .gmem_bth_rlast     (gmem_bth_rlast),
+      .gmem_bth_rvalid    (gmem_bth_rvalid),
+      .bth_gmem_rready    (bth_gmem_rready),
+      .inb_ctrl_err_valid (inb_ctrl_err_valid),
+      .inb_ctrl_err       (inb_ctrl_err)
+  );
+
+  // The control unit takes the stray-answer report once it is built
+  logic unused_inbound_err;
+  assign unused_inbound_err = ^{inb_ctrl_err_valid, inb_ctrl_err};
 
   // ---------------------------------------------------------------------------
   // Scope engine
@@ -461,36 +529,8 @@ module bth_top
   );
 
   // ---------------------------------------------------------------------------
-  // Units not built yet
+  // Control unit, not built yet
   // ---------------------------------------------------------------------------
-  // Host-access master, idle
-  assign bth_gmem_awid = '0;
-  assign bth_gmem_awaddr = '0;
-  assign bth_gmem_awlen = '0;
-  assign bth_gmem_awsize = '0;
-  assign bth_gmem_awburst = '0;
-  assign bth_gmem_awlock = 1'b0;
-  assign bth_gmem_awcache = '0;
-  assign bth_gmem_awprot = '0;
-  assign bth_gmem_awqos = '0;
-  assign bth_gmem_awvalid = 1'b0;
-  assign bth_gmem_wdata = '0;
-  assign bth_gmem_wstrb = '0;
-  assign bth_gmem_wlast = 1'b0;
-  assign bth_gmem_wvalid = 1'b0;
-  assign bth_gmem_bready = 1'b0;
-  assign bth_gmem_arid = '0;
-  assign bth_gmem_araddr = '0;
-  assign bth_gmem_arlen = '0;
-  assign bth_gmem_arsize = '0;
-  assign bth_gmem_arburst = '0;
-  assign bth_gmem_arlock = 1'b0;
-  assign bth_gmem_arcache = '0;
-  assign bth_gmem_arprot = '0;
-  assign bth_gmem_arqos = '0;
-  assign bth_gmem_arvalid = 1'b0;
-  assign bth_gmem_rready = 1'b0;
-
   // Register port: every access completes at once with an error
   assign bth_apb_pready = 1'b1;
   assign bth_apb_prdata = '0;
@@ -498,9 +538,7 @@ module bth_top
   assign bth_irq = 1'b0;
 
   logic unused_inputs;
-  assign unused_inputs = ^{gmem_bth_awready, gmem_bth_wready, gmem_bth_bid, gmem_bth_bresp,
-                           gmem_bth_bvalid, gmem_bth_arready, gmem_bth_rid, gmem_bth_rdata,
-                           gmem_bth_rresp, gmem_bth_rlast, gmem_bth_rvalid, apb_bth_psel,
+  assign unused_inputs = ^{apb_bth_psel,
                            apb_bth_penable, apb_bth_pwrite, apb_bth_paddr, apb_bth_pwdata,
                            apb_bth_pstrb, apb_bth_pprot, scope_ctrl_cmd_ready,
                            scope_ctrl_cmpl_valid, scope_ctrl_cmpl};

@@ -67,8 +67,6 @@ lint:
 	    $(VERILATOR) --lint-only -Wall $$define -f $(RTL_LIST) --top-module $$top || status=1; \
 	    $(SLANG) -q $$define -f $(RTL_LIST) --top $$top || status=1; \
 	  done; \
-	  $(VERILATOR) --lint-only -Wall $$define -GHAS_INBOUND=1 -f $(RTL_LIST) --top-module bth_link || status=1; \
-	  $(SLANG) -q $$define -G HAS_INBOUND=1 -f $(RTL_LIST) --top bth_link || status=1; \
 	  $(VERILATOR) --lint-only -Wall $$define -f $(RTL_LIST) $(TEST_DIR)/tb_link.sv --top-module tb_link || status=1; \
 	  $(SLANG) -q $$define -f $(RTL_LIST) $(TEST_DIR)/tb_link.sv --top tb_link || status=1; \
 	done; \

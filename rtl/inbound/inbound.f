@@ -1,0 +1,1 @@
+rtl/inbound/bth_inbound.sv
