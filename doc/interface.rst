@@ -242,24 +242,24 @@ atom_wide    1      64-bit operand (ATOM)
 atom_offset  6      operand byte offset in the line (ATOM)
 ===========  =====  ======================================================================================
 
-====  ========  =========  =====================================================================
+====  ========  =========  ============================================================================================
 code  message   direction  use
-====  ========  =========  =====================================================================
+====  ========  =========  ============================================================================================
 0x1   RD        out        coherent read of a whole line, answered by DATA, POISON or ERR
 0x2   WR        out        masked write of the bytes in mask, answered by ACK, POISON or ERR
 0x3   ATOM      out        far atomic, answered by DATA (old value at the operand bytes) or ERR
-0x4   LRST      out        link reset, data[7:0] cmp credits and data[15:8] hreq credits granted
-0x5   HRD_DATA  out        host read data, tag of the HRD
+0x4   LRST      out        link reset, data[7:0] cmp credits and data[15:8] hreq credits granted, data[31:24] sequence
+0x5   HRD_DATA  out        host read data, tag of the HRD, mask all ones
 0x6   HWR_ACK   out        host write done, tag of the HWR
-0x7   HERR      out        host access failed, tag of the host request
+0x7   HERR      out        host access failed, tag of the host request, data[1:0] the AXI response
 0x8   ACK       in         write done
 0x9   DATA      in         read data or far-atomic old value
 0xA   ERR       in         request failed, nothing returned (a WR may or may not be applied)
 0xB   POISON    in         read data that is poisoned, or a write applied to a poisoned line
-0xC   LRST_ACK  in         reset done, data[7:0] rd, data[15:8] wr, data[23:16] hcmp credits
+0xC   LRST_ACK  in         reset done, data[7:0] rd, data[15:8] wr, data[23:16] hcmp credits, data[31:24] sequence
 0xD   HRD       in         host read of one line of GPU memory (line_addr), host tag
 0xE   HWR       in         host write of the masked bytes of one line, host tag
-====  ========  =========  =====================================================================
+====  ========  =========  ============================================================================================
 
 Tags
 ----
@@ -276,6 +276,8 @@ Link reset
 
 After reset the bridge holds its outbound credits at zero. Once its cache arrays are initialised, it sends LRST on the rd channel, granting its inbound credits. The socket answers LRST_ACK once it has finished or discarded every message older than the LRST, granting its own credits, and sends it behind every earlier completion on the cmp channel. Completions that arrive before LRST_ACK are dropped and counted in the DROP_COUNT register. The link then runs normally.
 
+An LRST carries an 8-bit sequence number, and the socket echoes it in its LRST_ACK. The bridge takes only an LRST_ACK with the sequence number of its latest LRST. Any other LRST_ACK that arrives while the bridge waits is dropped like a completion (counted in DROP_COUNT and reported as error type 5), so an acknowledgement left over from a handshake before a reset is never taken for the current one. The sequence number is kept through reset and goes up by one with every LRST, so that it differs from the one of the handshake before. Its value after power-up is arbitrary.
+
 Home agent
 ----------
 
@@ -286,7 +288,32 @@ A completion whose tag names a free tracker is dropped, reported as error type 4
 Host-access master
 ==================
 
-CPU reads and writes of GPU memory arrive as HRD and HWR messages and leave on one 512-bit AXI4 master with 64 transactions outstanding. Every host write uses AWID 0, so writes complete in order. Host reads use IDs 1 to 63. A read of a line with an outstanding write waits for that write's B, and other reads may pass writes. Read data returns as HRD_DATA, a write's B as HWR_ACK, and an AXI error as HERR, each on the hcmp channel of the requesting link. The inbound host-access unit is not built yet: the bridge grants no hreq credits, and the master's outputs are idle.
+CPU reads and writes of GPU memory arrive as HRD and HWR messages and leave on one 512-bit AXI4 master. Every message is one transfer of one whole line: a single beat with AxLEN 0, AxSIZE 6 (64 bytes), AxBURST INCR, the line address in AxADDR with bits 5:0 zero, AxCACHE 0b0010, and AxLOCK, AxPROT and AxQOS zero. An HWR writes the bytes of its mask (WSTRB is the mask, WLAST is set), and an HRD reads the whole line. Each link buffers 32 host requests, and that is the hreq grant in its LRST. Messages of other opcodes on the hreq channel are dropped.
+
+==========================  ===============================================================
+rule                        value
+==========================  ===============================================================
+transactions outstanding    64 at most, reads and writes together
+write IDs                   AWID 0 for every write, so writes complete in order
+read IDs                    1 to 63, a read's ID is not reused until its answer has left
+throughput                  one read and one write per cycle while the master never stalls
+==========================  ===============================================================
+
+Each request is answered exactly once, on the hcmp channel of the link it came from, under that channel's credits:
+
+==========  ========================================  ===================================================
+request     AXI answer                                message
+==========  ========================================  ===================================================
+HRD         R with OKAY or EXOKAY                     HRD_DATA, tag of the HRD, mask all ones, line data
+HWR         B with OKAY or EXOKAY                     HWR_ACK, tag of the HWR
+HRD or HWR  SLVERR or DECERR                          HERR, tag of the request, data[1:0] the AXI response
+==========  ========================================  ===================================================
+
+Fields that a message does not name are zero, so HERR carries 2 for SLVERR and 3 for DECERR in data[1:0]. Answers of different requests may leave in any order, also within one link.
+
+A read of a line waits until every write to that line that arrived earlier on the same link has its B, and is sent on AR only then, so it returns the written bytes. Other reads pass writes. The check compares the 20-bit line hash of the Tags section, so a read can also wait behind a write to another line of the same hash. A write may pass an earlier read of its line, so a host that needs the old value waits for HRD_DATA before it writes. Requests from different links are ordered only by the rules above. They meet in a free order otherwise.
+
+A B with a BID other than 0, or with no write outstanding, and an R whose RID has no read outstanding, are taken and dropped. Each is reported as error type 6 (a stray answer on the host-access master), with status link error and no context or line. The unit takes no B or R and grants no hreq credit while it is in reset. R and B may be held off while the answer before them waits for an hcmp credit.
 
 Registers
 =========
