@@ -274,7 +274,7 @@ A request is aged from the cycle it reaches the link, whether it is waiting for 
 Link reset
 ----------
 
-After reset the bridge holds its outbound credits at zero. Once its cache arrays are initialised, it sends LRST on the rd channel, granting its inbound credits. The socket answers LRST_ACK once it has finished or discarded every message older than the LRST, granting its own credits, and sends it behind every earlier completion on the cmp channel. Completions that arrive before LRST_ACK are dropped and counted in the DROP_COUNT register. The link then runs normally.
+After reset the bridge holds its outbound credits at zero. Once its cache arrays are initialised, it sends LRST on the rd channel, granting its inbound credits. The socket answers LRST_ACK once it has finished or discarded every message older than the LRST, granting its own credits, and sends it behind every earlier completion on the cmp channel. Completions that arrive before LRST_ACK are dropped and counted in the DROP_COUNT register. The link then runs normally, and the socket may send host requests from the cycle after its LRST_ACK.
 
 An LRST carries an 8-bit sequence number, and the socket echoes it in its LRST_ACK. The bridge takes only an LRST_ACK with the sequence number of its latest LRST. Any other LRST_ACK that arrives while the bridge waits is dropped like a completion (counted in DROP_COUNT and reported as error type 5), so an acknowledgement left over from a handshake before a reset is never taken for the current one. The sequence number is kept through reset and goes up by one with every LRST, so that it differs from the one of the handshake before. Its value after power-up is arbitrary.
 

@@ -147,12 +147,19 @@ void Dut::write_inputs(const Pins& pins) {
   top.apb_bth_pstrb = pins.apb.pstrb;
   top.apb_bth_pprot = pins.apb.pprot;
 
-  // The host-access slave takes every transfer and answers none
-  top.gmem_bth_awready = 1;
-  top.gmem_bth_wready = 1;
-  top.gmem_bth_arready = 1;
-  top.gmem_bth_bvalid = 0;
-  top.gmem_bth_rvalid = 0;
+  // Host-access master, answered by the GPU-memory model
+  const GmemPins& gmem = pins.gmem;
+  top.gmem_bth_awready = gmem.awready;
+  top.gmem_bth_wready = gmem.wready;
+  top.gmem_bth_arready = gmem.arready;
+  top.gmem_bth_bvalid = gmem.bvalid;
+  top.gmem_bth_bid = gmem.bid;
+  top.gmem_bth_bresp = gmem.bresp;
+  top.gmem_bth_rvalid = gmem.rvalid;
+  top.gmem_bth_rid = gmem.rid;
+  top.gmem_bth_rresp = gmem.rresp;
+  top.gmem_bth_rlast = gmem.rlast;
+  set_bytes(top.gmem_bth_rdata, 0, gmem.rdata, kGmemBytes);
 }
 
 void Dut::read_outputs(Pins& pins) {
@@ -190,9 +197,33 @@ void Dut::read_outputs(Pins& pins) {
   pins.apb.prdata = top.bth_apb_prdata;
   pins.apb.pslverr = top.bth_apb_pslverr;
 
-  pins.gmem.awvalid = top.bth_gmem_awvalid;
-  pins.gmem.wvalid = top.bth_gmem_wvalid;
-  pins.gmem.arvalid = top.bth_gmem_arvalid;
+  GmemPins& gmem = pins.gmem;
+  gmem.aw.valid = top.bth_gmem_awvalid;
+  gmem.aw.id = top.bth_gmem_awid;
+  gmem.aw.addr = top.bth_gmem_awaddr;
+  gmem.aw.len = top.bth_gmem_awlen;
+  gmem.aw.size = top.bth_gmem_awsize;
+  gmem.aw.burst = top.bth_gmem_awburst;
+  gmem.aw.lock = top.bth_gmem_awlock;
+  gmem.aw.cache = top.bth_gmem_awcache;
+  gmem.aw.prot = top.bth_gmem_awprot;
+  gmem.aw.qos = top.bth_gmem_awqos;
+  gmem.ar.valid = top.bth_gmem_arvalid;
+  gmem.ar.id = top.bth_gmem_arid;
+  gmem.ar.addr = top.bth_gmem_araddr;
+  gmem.ar.len = top.bth_gmem_arlen;
+  gmem.ar.size = top.bth_gmem_arsize;
+  gmem.ar.burst = top.bth_gmem_arburst;
+  gmem.ar.lock = top.bth_gmem_arlock;
+  gmem.ar.cache = top.bth_gmem_arcache;
+  gmem.ar.prot = top.bth_gmem_arprot;
+  gmem.ar.qos = top.bth_gmem_arqos;
+  gmem.wvalid = top.bth_gmem_wvalid;
+  get_bytes(top.bth_gmem_wdata, 0, gmem.wdata, kGmemBytes);
+  gmem.wstrb = top.bth_gmem_wstrb;
+  gmem.wlast = top.bth_gmem_wlast;
+  gmem.bready = top.bth_gmem_bready;
+  gmem.rready = top.bth_gmem_rready;
   pins.irq = top.bth_irq;
 }
 

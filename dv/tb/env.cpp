@@ -19,7 +19,7 @@ std::vector<TestEntry>& test_registry() {
 }
 
 Env::Env(int argc, char** argv, uint64_t seed, Cycle limit)
-    : rng(seed), model(*this), sop(*this), cpu(*this), apb(*this), cycle_limit(limit), dut_(new Dut(argc, argv)) {
+    : rng(seed), model(*this), sop(*this), cpu(*this), apb(*this), gmem(*this), host_model(*this), cycle_limit(limit), dut_(new Dut(argc, argv)) {
   for (int port = 0; port < kPorts; ++port) {
     gpu.emplace_back(new GpuPort(*this, port));
     agents_.push_back(gpu.back().get());
@@ -31,6 +31,14 @@ Env::Env(int argc, char** argv, uint64_t seed, Cycle limit)
   agents_.push_back(&sop);
   agents_.push_back(&cpu);
   agents_.push_back(&apb);
+
+  // GPU memory answers first and the host agents drive hreq last
+  agents_.insert(agents_.begin(), &gmem);
+  for (int link = 0; link < kLinks; ++link) {
+    host.emplace_back(new HostAgent(*this, link));
+    agents_.push_back(host.back().get());
+    home[link]->hcmp_hook = [this, link](const LinkMsg& msg) { host[link]->answer(msg); };
+  }
   pins.rst_n = false;
   for (int index = 1; index < argc; ++index)
   {
@@ -124,6 +132,7 @@ void Env::assert_reset() {
   reset_asserted = now;
   for (Agent* agent : agents_) agent->bridge_reset();
   model.bridge_reset(now);
+  host_model.bridge_reset();
 }
 
 void Env::release_reset() {

@@ -11,8 +11,11 @@
 #include "apb_master.h"
 #include "cpu_agent.h"
 #include "dut.h"
+#include "gmem_model.h"
 #include "gpu_port.h"
 #include "home_agent.h"
+#include "host_agent.h"
+#include "host_model.h"
 #include "ref_model.h"
 #include "scope_port.h"
 
@@ -49,6 +52,9 @@ class Env {
   ScopePort sop;
   CpuAgent cpu;
   ApbMaster apb;
+  GmemModel gmem;
+  HostModel host_model;
+  std::vector<std::unique_ptr<HostAgent>> host;  // CPU host access, per link
   std::vector<std::function<void()>> per_cycle;  // test hooks, run before the agents drive
 
   // Clock and reset

@@ -64,7 +64,11 @@ void HomeAgent::send_spurious(int op, int tag) {
   spurious_.push_back(msg);
 }
 
-void HomeAgent::bridge_reset() { awaiting_lrst_ = true; }
+void HomeAgent::bridge_reset() {
+  awaiting_lrst_ = true;
+  stale_pending_ = config.stale_ack == 1 && have_seq_;
+  stale_due_ = env_.now + kInitCycles / 4;
+}
 
 void HomeAgent::drive(Pins& pins) {
   LinkPins& link = pins.link[link_];
@@ -73,7 +77,8 @@ void HomeAgent::drive(Pins& pins) {
 
   // Freed buffer slots go back as credits, one per cycle and class
   for (int channel = 0; channel < 3; ++channel)
-    credit_out_[channel] = credit_backlog_[channel] > 0 && rng.chance(config.credit_pct);
+    credit_out_[channel] = credit_backlog_[channel] > 0 &&
+                           rng.chance(channel == kChannelHcmp ? config.hcmp_credit_pct : config.credit_pct);
   link.rd_credit = credit_out_[kChannelRd];
   link.wr_credit = credit_out_[kChannelWr];
   link.hcmp_credit = credit_out_[kChannelHcmp];
@@ -81,7 +86,16 @@ void HomeAgent::drive(Pins& pins) {
   // One answer per cycle while the home holds a completion credit
   cmp_out_ = false;
   cmp_kind_ = kCmpNone;
-  if (cmp_credits_ > 0) {
+  if (stale_pending_ && now >= stale_due_ && !env_.in_reset()) {
+    // LRST_ACK takes no completion credit
+    cmp_msg_ = LinkMsg();
+    cmp_msg_.op = kMsgLrstAck;
+    cmp_msg_.data[0] = static_cast<uint8_t>(config.rd_credits);
+    cmp_msg_.data[1] = static_cast<uint8_t>(config.wr_credits);
+    cmp_msg_.data[2] = static_cast<uint8_t>(config.hcmp_credits);
+    cmp_msg_.data[3] = static_cast<uint8_t>(awaiting_lrst_ ? lrst_seq_ : previous_seq_);
+    cmp_kind_ = kCmpStaleAck;
+  } else if (cmp_credits_ > 0) {
     if (lrst_pending_) {
       if (now >= lrst_ack_due_) {
         cmp_msg_ = LinkMsg();
@@ -89,6 +103,7 @@ void HomeAgent::drive(Pins& pins) {
         cmp_msg_.data[0] = static_cast<uint8_t>(config.rd_credits);
         cmp_msg_.data[1] = static_cast<uint8_t>(config.wr_credits);
         cmp_msg_.data[2] = static_cast<uint8_t>(config.hcmp_credits);
+        cmp_msg_.data[3] = static_cast<uint8_t>(lrst_seq_);
         cmp_kind_ = kCmpLrstAck;
       }
     } else if (!spurious_.empty()) {
@@ -154,7 +169,10 @@ void HomeAgent::monitor(const Pins& pins) {
   const Cycle now = env_.now;
 
   // Answer out
-  if (cmp_out_) {
+  if (cmp_out_ && cmp_kind_ == kCmpStaleAck) {
+    stale_pending_ = false;
+    ++stale_acks_sent;
+  } else if (cmp_out_) {
     --cmp_credits_;
     if (cmp_kind_ == kCmpLrstAck) {
       lrst_pending_ = false;
@@ -195,7 +213,20 @@ void HomeAgent::monitor(const Pins& pins) {
 
   if (link.rd_valid) arrive(link.rd, kChannelRd);
   if (link.wr_valid) arrive(link.wr, kChannelWr);
-  if (link.hcmp_valid) env_.error("link %d: %s on hcmp with no host request made", link_, link_op_name(link.hcmp.op));
+  if (link.hcmp_valid) {
+    if (!hcmp_hook) {
+      env_.error("link %d: %s on hcmp with no host request made", link_, link_op_name(link.hcmp.op));
+    } else if (!up_) {
+      env_.error("link %d: %s on hcmp before the link reset handshake finished", link_, link_op_name(link.hcmp.op));
+    } else {
+      if (bridge_credits_[kChannelHcmp] <= 0)
+        env_.error("link %d: %s tag %#x on hcmp without a credit", link_, link_op_name(link.hcmp.op), link.hcmp.tag);
+      else
+        --bridge_credits_[kChannelHcmp];
+      ++credit_backlog_[kChannelHcmp];
+      hcmp_hook(link.hcmp);
+    }
+  }
 }
 
 void HomeAgent::arrive(const LinkMsg& msg, int channel) {
@@ -209,6 +240,16 @@ void HomeAgent::arrive(const LinkMsg& msg, int channel) {
     if (now < env_.reset_released + kInitCycles)
       env_.error("link %d: LRST %" PRIu64 " cycles after reset, before the 512-cycle initialisation", link_,
                  now - env_.reset_released);
+    const int seq = msg.data[3];
+    if (have_seq_ && seq != ((lrst_seq_ + 1) & 0xFF))
+      env_.error("link %d: LRST sequence %d after %d, it goes up by one with every LRST", link_, seq, lrst_seq_);
+    previous_seq_ = have_seq_ ? lrst_seq_ : -1;
+    lrst_seq_ = seq;
+    have_seq_ = true;
+    if (config.stale_ack == 2 && previous_seq_ >= 0) {
+      stale_pending_ = true;
+      stale_due_ = now + 2;
+    }
     cmp_grant_ = msg.data[0];
     if (cmp_grant_ == 0) env_.error("link %d: LRST grants no completion credit", link_);
     cmp_credits_ = cmp_grant_;

@@ -26,7 +26,11 @@ struct HomeConfig {
   int wr_credits = 32;
   int hcmp_credits = 8;
   int credit_pct = 100;       // chance per cycle that a freed credit goes back
+  int hcmp_credit_pct = 100;  // the same for the CPU's host-completion buffer
   int lrst_ack_delay = 16;
+  // A stale LRST_ACK, with the sequence of the handshake before the last
+  // reset: 1 while the bridge initialises, 2 just after its new LRST
+  int stale_ack = 0;
   // Injected faults, in parts per thousand of requests
   int rd_err_permille = 0;
   int rd_poison_permille = 0;
@@ -62,6 +66,7 @@ class HomeAgent : public Agent {
   HomeConfig config;
   std::function<void(const LinkMsg&, AnswerPlan&)> plan_hook;
   std::function<void(const LinkMsg&)> arrival_hook;
+  std::function<void(const LinkMsg&)> hcmp_hook;  // host completions, to the CPU agent
 
   // Activity, for the measurements
   struct Activity {
@@ -79,6 +84,7 @@ class HomeAgent : public Agent {
   uint64_t reads_beside_writes = 0;  // writes that met an unanswered read of their line
   uint64_t drops_sent = 0;     // answers sent between a bridge reset and LRST
   uint64_t drops_counted = 0;  // of those, the ones sent after reset was released
+  uint64_t stale_acks_sent = 0;
 
  private:
   struct Open {
@@ -117,7 +123,12 @@ class HomeAgent : public Agent {
   int bridge_credits_[3] = {};  // rd, wr, hcmp held by the bridge
   int credit_backlog_[3] = {};  // freed buffer slots not yet returned
   bool credit_out_[3] = {};
-  enum CmpKind { kCmpNone, kCmpLrstAck, kCmpSpurious, kCmpAnswer };
+  enum CmpKind { kCmpNone, kCmpLrstAck, kCmpSpurious, kCmpAnswer, kCmpStaleAck };
+  bool have_seq_ = false;
+  int lrst_seq_ = 0;        // of the latest LRST
+  int previous_seq_ = -1;   // of the LRST before it
+  bool stale_pending_ = false;
+  Cycle stale_due_ = 0;
   bool cmp_out_ = false;
   CmpKind cmp_kind_ = kCmpNone;
   uint64_t cmp_order_ = 0;

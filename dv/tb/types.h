@@ -236,13 +236,49 @@ struct ApbPins {
   bool pslverr = false;
 };
 
-// Host-access master, observed for activity only while the inbound unit is absent
+// Host-access master, 512-bit AXI4 with 6-bit IDs
+constexpr int kGmemBytes = 64;
+
+struct GmemAxPins {
+  bool valid = false;
+  int id = 0;
+  uint64_t addr = 0;
+  int len = 0;
+  int size = 0;
+  int burst = 0;
+  int lock = 0;
+  int cache = 0;
+  int prot = 0;
+  int qos = 0;
+  bool operator==(const GmemAxPins& other) const {
+    return valid == other.valid && id == other.id && addr == other.addr && len == other.len && size == other.size &&
+           burst == other.burst && lock == other.lock && cache == other.cache && prot == other.prot &&
+           qos == other.qos;
+  }
+};
+
 struct GmemPins {
-  bool awvalid = false;
+  // Master outputs
+  GmemAxPins aw;
+  GmemAxPins ar;
   bool wvalid = false;
-  bool arvalid = false;
+  uint8_t wdata[kGmemBytes] = {};
+  uint64_t wstrb = 0;
+  bool wlast = false;
   bool bready = false;
   bool rready = false;
+  // Slave outputs, driven by the GPU-memory model
+  bool awready = false;
+  bool wready = false;
+  bool arready = false;
+  bool bvalid = false;
+  int bid = 0;
+  int bresp = 0;
+  bool rvalid = false;
+  int rid = 0;
+  uint8_t rdata[kGmemBytes] = {};
+  int rresp = 0;
+  bool rlast = false;
 };
 
 struct Pins {

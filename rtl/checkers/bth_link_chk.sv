@@ -63,6 +63,21 @@ module bth_link_chk
   ) != LINK_RUN |-> !bth_link_wr_valid && !(bth_link_rd_valid && bth_link_rd_msg.op != MSG_LRST))
   else $error("link %0d: request sent before the reset acknowledgement", LINK_ID);
 
+  // The acknowledgement taken names the latest link reset sent
+  logic [7:0] sent_seq_q;
+
+  always_ff @(posedge clk) begin
+    if (bth_link_rd_valid && bth_link_rd_msg.op == MSG_LRST) begin
+      sent_seq_q <= bth_link_rd_msg.data[31:24];
+    end
+  end
+
+  a_ack_sequence :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmp_reset_ack_valid |-> link_bth_cmp_msg.op == MSG_LRST_ACK
+      && link_bth_cmp_msg.data[31:24] == sent_seq_q)
+  else $error("link %0d: reset acknowledgement taken with a stale sequence number", LINK_ID);
+
   a_ack_only_when_waiting :
   assert property (@(posedge clk) disable iff (checks_off)
       cmp_reset_ack_valid |-> link_state_q == LINK_WAIT_ACK)

@@ -73,6 +73,7 @@ module bth_link
   localparam logic [7:0] HREQ_GRANT = 8'(HREQ_DEPTH);
 
   link_state_e                      link_state_q;
+  logic            [           7:0] reset_seq_q;
   logic                             link_running;
   logic                             issue_reset_sent;
   logic                             cmp_reset_ack_valid;
@@ -147,6 +148,15 @@ module bth_link
     end
   end
 
+  // The sequence number is not reset, because it must differ from the one of
+  // the handshake before the reset; an acknowledgement of that one may still
+  // be on its way. Any power-up value serves.
+  always_ff @(posedge clk) begin
+    if (issue_reset_sent) begin
+      reset_seq_q <= reset_seq_q + 8'd1;
+    end
+  end
+
   assign link_running = link_state_q == LINK_RUN;
   assign link_ctrl_up = link_running;
 
@@ -183,6 +193,7 @@ module bth_link
       .link_running             (link_running),
       .link_reset_due           (link_state_q == LINK_SEND_RST),
       .link_reset_grants        ({HREQ_GRANT, CMP_GRANT}),
+      .link_reset_seq           (reset_seq_q + 8'd1),
       .issue_reset_sent         (issue_reset_sent),
       .read_credit_available    (read_credit_q != '0),
       .write_credit_available   (write_credit_q != '0),
@@ -253,6 +264,7 @@ module bth_link
       .clk                      (clk),
       .rst_n                    (rst_n),
       .link_state               (link_state_q),
+      .link_reset_seq           (reset_seq_q),
       .link_bth_cmp_valid       (link_bth_cmp_valid),
       .link_bth_cmp_msg         (link_bth_cmp_msg),
       .bth_link_cmp_credit      (bth_link_cmp_credit),

@@ -18,6 +18,7 @@ module bth_link_issue
     input  logic        link_running,
     input  logic        link_reset_due,
     input  logic [15:0] link_reset_grants,
+    input  logic [ 7:0] link_reset_seq,
     output logic        issue_reset_sent,
     input  logic        read_credit_available,
     input  logic        write_credit_available,
@@ -106,6 +107,7 @@ module bth_link_issue
   line_addr_t                       rd_line_addr_q;
   ctx_t                             rd_ctx_q;
   logic            [          15:0] rd_grants_q;
+  logic            [           7:0] rd_seq_q;
   logic                             wr_valid_q;
   link_msg_t                        wr_msg_q;
   link_msg_t                        wr_msg_next;
@@ -377,12 +379,14 @@ module bth_link_issue
       rd_line_addr_q <= '0;
       rd_ctx_q       <= '0;
       rd_grants_q    <= link_reset_grants;
+      rd_seq_q       <= link_reset_seq;
     end else if (read_go) begin
       rd_op_q        <= MSG_RD;
       rd_tag_q       <= {1'b0, track_issue_read_index};
       rd_line_addr_q <= read_chosen.line_addr;
       rd_ctx_q       <= read_chosen.ctx;
       rd_grants_q    <= '0;
+      rd_seq_q       <= '0;
     end
   end
 
@@ -395,6 +399,7 @@ module bth_link_issue
     bth_link_rd_msg.line_addr  = rd_line_addr_q;
     bth_link_rd_msg.ctx        = rd_ctx_q;
     bth_link_rd_msg.data[15:0] = rd_grants_q;
+    bth_link_rd_msg.data[31:24] = rd_seq_q;
   end
 
   always_comb begin

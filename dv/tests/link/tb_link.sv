@@ -71,7 +71,35 @@ module tb_link
     output logic [NUM_LINKS-1:0][              3:0] wr_atom_op,
     output logic [NUM_LINKS-1:0]                    wr_atom_wide,
     output logic [NUM_LINKS-1:0][LINE_OFFSET_W-1:0] wr_atom_offset,
-    output logic [NUM_LINKS-1:0]                    hcmp_valid,
+
+    // Wire, host channels
+    input  logic [NUM_LINKS-1:0]                  hreq_valid,
+    input  logic [NUM_LINKS-1:0][            3:0] hreq_op,
+    input  logic [NUM_LINKS-1:0][ LINK_TAG_W-1:0] hreq_tag,
+    input  logic [NUM_LINKS-1:0][LINE_ADDR_W-1:0] hreq_line,
+    input  logic [NUM_LINKS-1:0][     MASK_W-1:0] hreq_mask,
+    input  logic [NUM_LINKS-1:0][     LINE_W-1:0] hreq_data,
+    output logic [NUM_LINKS-1:0]                  hcmp_valid,
+    output logic [NUM_LINKS-1:0][            3:0] hcmp_op,
+    output logic [NUM_LINKS-1:0][ LINK_TAG_W-1:0] hcmp_tag,
+    output logic [NUM_LINKS-1:0][     MASK_W-1:0] hcmp_mask,
+    output logic [NUM_LINKS-1:0][     LINE_W-1:0] hcmp_data,
+    input  logic [NUM_LINKS-1:0]                  hcmp_credit,
+
+    // Inbound unit side of the host channels
+    output logic [NUM_LINKS-1:0]                  inb_hreq_valid,
+    input  logic [NUM_LINKS-1:0]                  inb_hreq_ready,
+    output logic [NUM_LINKS-1:0][            3:0] inb_hreq_op,
+    output logic [NUM_LINKS-1:0][ LINK_TAG_W-1:0] inb_hreq_tag,
+    output logic [NUM_LINKS-1:0][LINE_ADDR_W-1:0] inb_hreq_line,
+    output logic [NUM_LINKS-1:0][     MASK_W-1:0] inb_hreq_mask,
+    output logic [NUM_LINKS-1:0][     LINE_W-1:0] inb_hreq_data,
+    input  logic [NUM_LINKS-1:0]                  inb_hcmp_valid,
+    output logic [NUM_LINKS-1:0]                  inb_hcmp_ready,
+    input  logic [NUM_LINKS-1:0][            3:0] inb_hcmp_op,
+    input  logic [NUM_LINKS-1:0][ LINK_TAG_W-1:0] inb_hcmp_tag,
+    input  logic [NUM_LINKS-1:0][     MASK_W-1:0] inb_hcmp_mask,
+    input  logic [NUM_LINKS-1:0][     LINE_W-1:0] inb_hcmp_data,
 
     // Wire, credits and completions
     input  logic [NUM_LINKS-1:0]                 rd_credit,
@@ -167,8 +195,8 @@ module tb_link
     link_msg_t       cmp_msg;
     link_msg_t       hcmp_msg;
     link_msg_t       inb_hreq;
-    logic            inb_hreq_valid;
-    logic            inb_hcmp_ready;
+    link_msg_t       inb_hcmp;
+    link_msg_t       hreq_msg;
     link_err_t       err;
     logic            scope_ack_valid;
     link_scope_ack_t scope_ack;
@@ -178,6 +206,20 @@ module tb_link
       cmp_msg.op   = link_op_e'(cmp_op[link]);
       cmp_msg.tag  = cmp_tag[link];
       cmp_msg.data = cmp_data[link];
+    end
+
+    always_comb begin
+      hreq_msg           = '0;
+      hreq_msg.op        = link_op_e'(hreq_op[link]);
+      hreq_msg.tag       = hreq_tag[link];
+      hreq_msg.line_addr = hreq_line[link];
+      hreq_msg.mask      = hreq_mask[link];
+      hreq_msg.data      = hreq_data[link];
+      inb_hcmp           = '0;
+      inb_hcmp.op        = link_op_e'(inb_hcmp_op[link]);
+      inb_hcmp.tag       = inb_hcmp_tag[link];
+      inb_hcmp.mask      = inb_hcmp_mask[link];
+      inb_hcmp.data      = inb_hcmp_data[link];
     end
 
     bth_link #(
@@ -196,12 +238,12 @@ module tb_link
         .xbar_link_fill_ready(xbar_link_fill_ready[link]),
         .link_scope_ack_valid(scope_ack_valid),
         .link_scope_ack      (scope_ack),
-        .link_inb_hreq_valid (inb_hreq_valid),
+        .link_inb_hreq_valid (inb_hreq_valid[link]),
         .link_inb_hreq       (inb_hreq),
-        .inb_link_hreq_ready (1'b0),
-        .inb_link_hcmp_valid (1'b0),
-        .inb_link_hcmp       ('0),
-        .link_inb_hcmp_ready (inb_hcmp_ready),
+        .inb_link_hreq_ready (inb_hreq_ready[link]),
+        .inb_link_hcmp_valid (inb_hcmp_valid[link]),
+        .inb_link_hcmp       (inb_hcmp),
+        .link_inb_hcmp_ready (inb_hcmp_ready[link]),
         .bth_link_rd_valid   (rd_valid[link]),
         .bth_link_rd_msg     (rd_msg),
         .bth_link_wr_valid   (wr_valid[link]),
@@ -210,11 +252,11 @@ module tb_link
         .bth_link_hcmp_msg   (hcmp_msg),
         .link_bth_rd_credit  (rd_credit[link]),
         .link_bth_wr_credit  (wr_credit[link]),
-        .link_bth_hcmp_credit(1'b0),
+        .link_bth_hcmp_credit(hcmp_credit[link]),
         .link_bth_cmp_valid  (cmp_valid[link]),
         .link_bth_cmp_msg    (cmp_msg),
-        .link_bth_hreq_valid (1'b0),
-        .link_bth_hreq_msg   ('0),
+        .link_bth_hreq_valid (hreq_valid[link]),
+        .link_bth_hreq_msg   (hreq_msg),
         .bth_link_cmp_credit (cmp_credit[link]),
         .bth_link_hreq_credit(hreq_credit[link]),
         .link_ctrl_up        (link_up[link]),
@@ -244,6 +286,17 @@ module tb_link
     assign wr_atom_wide[link] = wr_msg.atom_wide;
     assign wr_atom_offset[link] = wr_msg.atom_offset;
 
+    assign hcmp_op[link] = hcmp_msg.op;
+    assign hcmp_tag[link] = hcmp_msg.tag;
+    assign hcmp_mask[link] = hcmp_msg.mask;
+    assign hcmp_data[link] = hcmp_msg.data;
+
+    assign inb_hreq_op[link] = inb_hreq.op;
+    assign inb_hreq_tag[link] = inb_hreq.tag;
+    assign inb_hreq_line[link] = inb_hreq.line_addr;
+    assign inb_hreq_mask[link] = inb_hreq.mask;
+    assign inb_hreq_data[link] = inb_hreq.data;
+
     assign err_type[link] = err.type_code;
     assign err_status[link] = err.status;
     assign err_line[link] = err.line_addr;
@@ -255,8 +308,7 @@ module tb_link
 
     // Fields the harness does not look at
     logic unused_outputs;
-    assign unused_outputs = ^{inb_hreq_valid, inb_hreq, inb_hcmp_ready, hcmp_msg, rd_msg,
-                              wr_msg, err};
+    assign unused_outputs = ^{inb_hreq, hcmp_msg, rd_msg, wr_msg, err};
   end
 
   bth_xbar_fill #(

@@ -39,6 +39,7 @@ constexpr int kLinks = 2;
 // Link specification figures
 constexpr int kTrackers = 128;
 constexpr int kCmpGrant = 16;
+constexpr int kHreqGrant = 32;
 constexpr int kLineBits = 512;
 constexpr int kLineAddrBits = 42;
 
@@ -48,11 +49,16 @@ enum Op : int {
   kMsgWr = 0x2,
   kMsgAtom = 0x3,
   kMsgLrst = 0x4,
+  kMsgHrdData = 0x5,
+  kMsgHwrAck = 0x6,
+  kMsgHerr = 0x7,
   kMsgAck = 0x8,
   kMsgData = 0x9,
   kMsgErr = 0xA,
   kMsgPoison = 0xB,
   kMsgLrstAck = 0xC,
+  kMsgHrd = 0xD,
+  kMsgHwr = 0xE,
 };
 
 enum Kind : int { kRead = 0, kWrite = 1, kAtomic = 2 };
@@ -245,6 +251,14 @@ struct Scenario {
   uint64_t stall_length = 0;
   uint64_t ack_delay = 40;      // cycles from LRST to LRST_ACK
   int stale_per_reset = 0;      // stale answers sent after a reset
+  bool replay_reset_ack = false; // the LRST_ACK of the handshake before a reset comes again
+
+  // Host channels: the home sends host requests, a stand-in inbound unit
+  // takes them and answers
+  int host_pct = 20;            // chance per cycle of a host request
+  int inbound_ready_pct = 70;   // chance per cycle that the stand-in takes one
+  int host_credit_delay = 3;    // cycles before the home returns an hcmp credit
+  int hcmp_grant = 6;
 
   // Resets in mid-traffic
   int resets = 0;
@@ -310,7 +324,7 @@ int expected_status(Kind kind, int op) {
 class Bench {
  public:
   Bench(const Scenario& scenario, uint64_t seed, VerilatedContext* context)
-      : s_(scenario), random_(seed), context_(context) {
+      : s_(scenario), random_(seed), host_random_(seed ^ 0x5eed0000ull), context_(context) {
     dut_ = std::make_unique<Vtb_link>(context);
 #ifdef TRACE_ON
     context->traceEverOn(true);
@@ -349,6 +363,7 @@ class Bench {
     Line data{};
     Request* request = nullptr;
     bool stale = false;
+    bool replay = false;  // an old LRST_ACK
   };
 
   struct LineState {
@@ -358,6 +373,19 @@ class Bench {
   };
 
   enum HomeState { kWaitLrst, kAckPending, kRun };
+
+  // One host message, on either host channel
+  struct HostMsg {
+    int op = 0;
+    int tag = 0;
+    uint64_t line = 0;
+    uint64_t mask = 0;
+    Line data{};
+    int64_t due = 0;
+    bool operator==(const HostMsg& other) const {
+      return op == other.op && tag == other.tag && line == other.line && mask == other.mask && data == other.data;
+    }
+  };
 
   struct Home {
     HomeState state = kWaitLrst;
@@ -370,6 +398,20 @@ class Bench {
     std::vector<Answer> answers;
     std::unordered_map<int, Request*> tags;
     int stale_left = 0;
+    bool seq_known = false;
+    int lrst_seq = 0;              // sequence number of the latest LRST
+    bool replay_pending = false;   // an old LRST_ACK still to be sent
+    // Host channels
+    int hreq_credits = 0;          // host requests the home may still send
+    int hcmp_credits = 0;          // host completions the bridge may still send
+    std::deque<int64_t> hcmp_returns;
+    std::deque<HostMsg> hreq_in_link;   // sent, not yet at the inbound side
+    std::deque<HostMsg> hcmp_pending;   // answers the stand-in will offer
+    std::deque<HostMsg> hcmp_in_link;   // offered and taken, not yet on the wire
+    uint64_t hreq_sent = 0;
+    uint64_t hreq_taken = 0;
+    uint64_t hcmp_seen = 0;
+    int next_host_tag = 0;
     uint64_t drops_expected = 0;  // since the last reset
     uint64_t drops_total = 0;
     // Measurement
@@ -405,10 +447,13 @@ class Bench {
   void apply_reset(bool asserted);
   void home_receive_read(int link, int op, int tag, uint64_t line, int ctx, uint32_t data_low);
   void home_receive_write(int link);
+  void drive_host(int link, bool stalled);
+  void sample_host(int link);
   void home_answer(Home& home, Request* request, int tag, LineState& state);
   void check_fill(int slice);
   void check_ack(int link, int acct, int status);
   void check_timeout_answer(Request* request, int status);
+  void check_unsent_timeout(const Request* request);
   void finish_request(Request* request, int status);
   void check_deadlines();
   bool quiet() const;
@@ -420,6 +465,7 @@ class Bench {
 
   Scenario s_;
   Random random_;
+  Random host_random_;  // host channels, apart so that slice traffic keeps its seeds
   VerilatedContext* context_;
 #ifdef TRACE_ON
   std::unique_ptr<VerilatedFstC> trace_;
@@ -429,6 +475,9 @@ class Bench {
   std::array<Slice, kSlices> slices_;
   std::array<Home, kLinks> homes_;
   std::array<LinkBook, kLinks> books_;
+  // Per link and cycle, as the home sees it: bit 0 a read could be sent (link
+  // up, a read credit and a free read tracker), bit 1 the same for a write
+  std::array<std::vector<uint8_t>, kLinks> open_history_;
   std::deque<std::unique_ptr<Request>> store_;
   std::deque<int> free_accts_;
   std::unordered_map<uint64_t, uint64_t> next_seq_;
@@ -601,6 +650,10 @@ void Bench::drive() {
     set_bits(dut.cmp_valid, link, 1, 0);
     set_bits(dut.rd_credit, link, 1, 0);
     set_bits(dut.wr_credit, link, 1, 0);
+    set_bits(dut.hreq_valid, link, 1, 0);
+    set_bits(dut.hcmp_credit, link, 1, 0);
+    set_bits(dut.inb_hreq_ready, link, 1, 0);
+    set_bits(dut.inb_hcmp_valid, link, 1, 0);
     if (reset_asserted_) continue;
 
     bool stalled = g_cycle >= s_.stall_start && g_cycle < s_.stall_start + s_.stall_length;
@@ -619,15 +672,21 @@ void Bench::drive() {
     }
 
     // Link reset acknowledgement, once the stale answers are out
-    if (home.state == kAckPending && int64_t(g_cycle) >= home.ack_due && home.stale_left == 0) {
+    drive_host(link, stalled);
+
+    if (home.state == kAckPending && int64_t(g_cycle) >= home.ack_due && home.stale_left == 0
+        && !home.replay_pending) {
       set_bits(dut.cmp_valid, link, 1, 1);
       set_bits(dut.cmp_op, link * 4, 4, kMsgLrstAck);
       set_bits(dut.cmp_tag, link * 8, 8, 0);
       Line grants{};
       grants[0] = uint8_t(s_.rd_grant);
       grants[1] = uint8_t(s_.wr_grant);
-      grants[2] = 0;
+      grants[2] = uint8_t(s_.hcmp_grant);
+      grants[3] = uint8_t(home.lrst_seq);
       set_line(dut.cmp_data, link, grants);
+      home.hcmp_credits = s_.hcmp_grant;
+      home.hcmp_returns.clear();
       home.state = kRun;
       home.bridge_rd_credits = s_.rd_grant;
       home.bridge_wr_credits = s_.wr_grant;
@@ -674,6 +733,7 @@ void Bench::drive() {
     set_bits(dut.cmp_tag, link * 8, 8, answer.tag);
     set_line(dut.cmp_data, link, answer.data);
     if (answer.stale) {
+      if (answer.replay) home.replay_pending = false;
       if (home.stale_left > 0) home.stale_left--;
       home.drops_expected++;
       home.drops_total++;
@@ -716,6 +776,125 @@ void Bench::drive() {
     } else {
       bogus_sent_++;
     }
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Host channels
+// -----------------------------------------------------------------------------
+// The home sends host requests under the bridge's grant from the cycle after
+// its LRST_ACK, and returns hcmp credits. The stand-in inbound unit takes
+// requests at random and offers one answer per request after a delay.
+void Bench::drive_host(int link, bool stalled) {
+  Vtb_link& dut = *dut_;
+  Home& home = homes_[link];
+  Random& random = host_random_;
+  if (home.state == kRun && !stalled && drain_phase_ == 0 && home.hreq_credits > 0
+      && random.percent(s_.host_pct)) {
+    HostMsg message;
+    message.op = random.percent(50) ? kMsgHrd : kMsgHwr;
+    message.tag = home.next_host_tag;
+    home.next_host_tag = (home.next_host_tag + 1) & 0xff;
+    message.line = random.next() & field_mask(kLineAddrBits);
+    if (message.op == kMsgHwr) {
+      message.mask = random.next();
+      message.data = random.line();
+    }
+    set_bits(dut.hreq_valid, link, 1, 1);
+    set_bits(dut.hreq_op, link * 4, 4, message.op);
+    set_bits(dut.hreq_tag, link * 8, 8, message.tag);
+    set_bits(dut.hreq_line, link * kLineAddrBits, kLineAddrBits, message.line);
+    set_bits(dut.hreq_mask, link * 64, 64, message.mask);
+    set_line(dut.hreq_data, link, message.data);
+    home.hreq_credits--;
+    home.hreq_in_link.push_back(message);
+    home.hreq_sent++;
+  }
+  if (home.state == kRun && !home.hcmp_returns.empty() && home.hcmp_returns.front() <= int64_t(g_cycle)) {
+    home.hcmp_returns.pop_front();
+    home.hcmp_credits++;
+    set_bits(dut.hcmp_credit, link, 1, 1);
+  }
+
+  set_bits(dut.inb_hreq_ready, link, 1, random.percent(s_.inbound_ready_pct));
+  bool offer = !home.hcmp_pending.empty() && home.hcmp_pending.front().due <= int64_t(g_cycle);
+  set_bits(dut.inb_hcmp_valid, link, 1, offer);
+  if (offer) {
+    const HostMsg& answer = home.hcmp_pending.front();
+    set_bits(dut.inb_hcmp_op, link * 4, 4, answer.op);
+    set_bits(dut.inb_hcmp_tag, link * 8, 8, answer.tag);
+    set_bits(dut.inb_hcmp_mask, link * 64, 64, answer.mask);
+    set_line(dut.inb_hcmp_data, link, answer.data);
+  }
+}
+
+// Host requests reach the inbound side intact and in order, and host answers
+// reach the wire intact, in order and within the hcmp credits
+void Bench::sample_host(int link) {
+  Vtb_link& dut = *dut_;
+  Home& home = homes_[link];
+  if (get_bits(dut.inb_hreq_valid, link, 1) && get_bits(dut.inb_hreq_ready, link, 1)) {
+    HostMsg seen;
+    seen.op = int(get_bits(dut.inb_hreq_op, link * 4, 4));
+    seen.tag = int(get_bits(dut.inb_hreq_tag, link * 8, 8));
+    seen.line = get_bits(dut.inb_hreq_line, link * kLineAddrBits, kLineAddrBits);
+    seen.mask = get_bits(dut.inb_hreq_mask, link * 64, 64);
+    seen.data = get_line(dut.inb_hreq_data, link);
+    if (home.hreq_in_link.empty()) {
+      fail("link %d: host request op %d tag %02x that the home never sent", link, seen.op, seen.tag);
+    } else {
+      if (!(seen == home.hreq_in_link.front())) {
+        fail("link %d: host request op %d tag %02x line %011" PRIx64 ", expected op %d tag %02x line %011" PRIx64,
+             link, seen.op, seen.tag, seen.line, home.hreq_in_link.front().op, home.hreq_in_link.front().tag,
+             home.hreq_in_link.front().line);
+      }
+      home.hreq_in_link.pop_front();
+      home.hreq_taken++;
+      HostMsg answer;
+      answer.tag = seen.tag;
+      answer.due = int64_t(g_cycle) + 1 + host_random_.below(30);
+      if (host_random_.percent(10)) {
+        answer.op = kMsgHerr;
+        answer.data[0] = uint8_t(2 + host_random_.below(2));
+      } else if (seen.op == kMsgHrd) {
+        answer.op = kMsgHrdData;
+        answer.mask = ~0ull;
+        answer.data = host_random_.line();
+      } else {
+        answer.op = kMsgHwrAck;
+      }
+      home.hcmp_pending.push_back(answer);
+    }
+  }
+  if (get_bits(dut.inb_hcmp_valid, link, 1) && get_bits(dut.inb_hcmp_ready, link, 1)) {
+    home.hcmp_in_link.push_back(home.hcmp_pending.front());
+    home.hcmp_pending.pop_front();
+  }
+  if (get_bits(dut.hcmp_valid, link, 1)) {
+    HostMsg seen;
+    seen.op = int(get_bits(dut.hcmp_op, link * 4, 4));
+    seen.tag = int(get_bits(dut.hcmp_tag, link * 8, 8));
+    seen.mask = get_bits(dut.hcmp_mask, link * 64, 64);
+    seen.data = get_line(dut.hcmp_data, link);
+    if (home.state != kRun) fail("link %d: host answer before LRST_ACK", link);
+    if (home.hcmp_credits <= 0) fail("link %d: host answer without an hcmp credit", link);
+    home.hcmp_credits--;
+    home.hcmp_returns.push_back(int64_t(g_cycle) + s_.host_credit_delay + host_random_.below(8));
+    if (home.hcmp_in_link.empty()) {
+      fail("link %d: host answer op %d tag %02x that the inbound side never offered", link, seen.op, seen.tag);
+    } else {
+      if (!(seen == home.hcmp_in_link.front())) {
+        fail("link %d: host answer op %d tag %02x, expected op %d tag %02x", link, seen.op, seen.tag,
+             home.hcmp_in_link.front().op, home.hcmp_in_link.front().tag);
+      }
+      home.hcmp_in_link.pop_front();
+      home.hcmp_seen++;
+    }
+  }
+  if (get_bits(dut.hreq_credit, link, 1)) {
+    if (home.state != kRun) fail("link %d: host-request credit before LRST_ACK", link);
+    home.hreq_credits++;
+    if (home.hreq_credits > kHreqGrant) fail("link %d: more host-request credits than granted", link);
   }
 }
 
@@ -803,7 +982,16 @@ void Bench::home_receive_read(int link, int op, int tag, uint64_t line, int ctx,
   if (op == kMsgLrst) {
     if (home.state != kWaitLrst) fail("link %d: second LRST without a reset", link);
     if ((data_low & 0xff) != kCmpGrant) fail("link %d: LRST grants %u completion credits", link, data_low & 0xff);
-    if (((data_low >> 8) & 0xff) != 0) fail("link %d: LRST grants host-request credits", link);
+    if (((data_low >> 8) & 0xff) != kHreqGrant) {
+      fail("link %d: LRST grants %u host-request credits", link, (data_low >> 8) & 0xff);
+    }
+    int seq = int(data_low >> 24);
+    if (home.seq_known && seq != ((home.lrst_seq + 1) & 0xff)) {
+      fail("link %d: LRST sequence %d after %d", link, seq, home.lrst_seq);
+    }
+    home.seq_known = true;
+    home.lrst_seq = seq;
+    home.hreq_credits = int((data_low >> 8) & 0xff);
     home.state = kAckPending;
     home.cmp_credits = int(data_low & 0xff);
     home.ack_due = int64_t(g_cycle) + int64_t(s_.ack_delay);
@@ -966,10 +1154,52 @@ void Bench::check_timeout_answer(Request* request, int status) {
     fail("request %" PRIu64 " timed out although its answer arrived %" PRId64 " cycles after entry",
          request->id, request->home_answer_cycle - request->entry_cycle);
   }
+  if (request->send_cycle < 0) check_unsent_timeout(request);
   if (s_.strict_timeout && elapsed > int64_t(bound_high())) {
     fail("request %" PRIu64 " timeout answer %" PRId64 " cycles after entry, bound %" PRIu64, request->id,
          elapsed, bound_high());
   }
+}
+
+// A request that expires unsent must have been held, in the cycles before
+// it could expire, by something the home caused: no credit, no free tracker
+// or no link, an older request of its slice still waiting, or a write to its
+// line hash that the home had not answered. A request free to go in enough
+// of those cycles would have been sent.
+void Bench::check_unsent_timeout(const Request* request) {
+  constexpr int64_t kWindow = 64;
+  constexpr int64_t kOpenLimit = 8;
+  const int64_t window_end = request->entry_cycle + int64_t(cfg_.timeout);
+  const int64_t window_start = window_end - kWindow;
+  const int bit = request->kind == kRead ? 1 : 2;
+  const auto& history = open_history_[request->link];
+  int64_t open = 0;
+  for (int64_t cycle = std::max<int64_t>(window_start, 0); cycle < window_end; ++cycle) {
+    if (cycle < int64_t(history.size()) && (history[size_t(cycle)] & bit)) open++;
+  }
+  if (open < kOpenLimit) return;
+
+  // Older requests of the same slice queue that were still waiting, and the
+  // last cycle one of them left, when this one took its place aside
+  int64_t moved = request->entry_cycle;
+  const uint32_t hash = line_hash(request->line);
+  for (const auto& stored : store_) {
+    const Request* other = stored.get();
+    if (other == request || other->link != request->link || other->slice != request->slice) continue;
+    if (other->entry_cycle < 0 || other->entry_cycle >= request->entry_cycle || other->abandoned) continue;
+    int64_t left = other->send_cycle >= 0 ? other->send_cycle : (other->done ? other->done_cycle : INT64_MAX);
+    if (left >= window_start) return;
+    moved = std::max(moved, left);
+  }
+  for (const auto& stored : store_) {
+    const Request* other = stored.get();
+    if (other == request || other->link != request->link || other->kind == kRead || other->abandoned) continue;
+    if (other->send_cycle < 0 || other->send_cycle > moved + 2 || line_hash(other->line) != hash) continue;
+    if (other->home_answer_cycle < 0 || other->home_answer_cycle + 4 >= window_start) return;
+  }
+  fail("request %" PRIu64 " (kind %d, slice %d, line %011" PRIx64 ") expired unsent although it was free to go in "
+       "%" PRId64 " of the %" PRId64 " cycles before its timeout",
+       request->id, request->kind, request->slice, request->line, open, kWindow);
 }
 
 void Bench::check_fill(int slice) {
@@ -1136,8 +1366,7 @@ void Bench::sample_and_update() {
         ack_latency_histogram_[latency]++;
       }
     }
-    if (get_bits(dut.hcmp_valid, link, 1)) fail("link %d: host completion without an inbound unit", link);
-    if (get_bits(dut.hreq_credit, link, 1)) fail("link %d: host-request credit without an inbound unit", link);
+    sample_host(link);
     if (get_bits(dut.cmp_credit, link, 1)) {
       if (home.state != kRun) fail("link %d: completion credit before LRST_ACK", link);
       home.cmp_credits++;
@@ -1147,6 +1376,21 @@ void Bench::sample_and_update() {
       int type = int(get_bits(dut.err_type, link * 4, 4));
       books_[link].err_events[type & 7]++;
     }
+  }
+
+  for (int link = 0; link < kLinks; ++link) {
+    const Home& home = homes_[link];
+    int reads_out = 0;
+    int writes_out = 0;
+    for (const auto& entry : home.tags) (entry.first & 0x80 ? writes_out : reads_out)++;
+    uint8_t open = 0;
+    if (home.state == kRun && !reset_asserted_) {
+      open |= (home.bridge_rd_credits > 0 && reads_out < kTrackers) ? 1 : 0;
+      open |= (home.bridge_wr_credits > 0 && writes_out < kTrackers) ? 2 : 0;
+    }
+    auto& history = open_history_[link];
+    if (history.size() <= g_cycle) history.resize(g_cycle + 1, 0);
+    history[g_cycle] = open;
   }
 
   for (int link = 0; link < kLinks; ++link) {
@@ -1209,10 +1453,32 @@ void Bench::apply_reset(bool asserted) {
     home.bridge_wr_credits = 0;
     home.tags.clear();
     home.drops_expected = 0;
+    home.hreq_credits = 0;
+    home.hcmp_credits = 0;
+    home.hcmp_returns.clear();
+    home.hreq_in_link.clear();
+    home.hcmp_pending.clear();
+    home.hcmp_in_link.clear();
     int stale = 0;
     for (Answer& answer : home.answers) {
       answer.stale = true;
       stale++;
+    }
+    // The acknowledgement of the handshake before the reset, once more, while
+    // the bridge waits for the new one
+    if (s_.replay_reset_ack && home.seq_known) {
+      Answer answer;
+      answer.order = answer_order_++;
+      answer.op = kMsgLrstAck;
+      answer.data[0] = uint8_t(s_.rd_grant);
+      answer.data[1] = uint8_t(s_.wr_grant);
+      answer.data[2] = uint8_t(s_.hcmp_grant);
+      answer.data[3] = uint8_t(home.lrst_seq);
+      answer.due = int64_t(g_cycle) + int64_t(s_.init_delay) + 25;
+      answer.stale = true;
+      answer.replay = true;
+      home.answers.push_back(answer);
+      home.replay_pending = true;
     }
     // The home also repeats a few old answers after the reset
     for (int extra = 0; extra < s_.stale_per_reset; ++extra) {
@@ -1394,6 +1660,14 @@ int Bench::run() {
       fail("link %d: %" PRIu64 " free-tag reports for %d completions to free tags", link,
            book.err_events[kErrFreeTag], s_.bogus_answers);
     }
+    const Home& home = homes_[link];
+    if (!home.hreq_in_link.empty() || !home.hcmp_pending.empty() || !home.hcmp_in_link.empty()) {
+      fail("link %d: host messages left in the link: %zu requests, %zu answers", link, home.hreq_in_link.size(),
+           home.hcmp_pending.size() + home.hcmp_in_link.size());
+    }
+    if (home.hreq_sent == 0 || home.hcmp_seen == 0) fail("link %d: no host traffic", link);
+    std::printf("link %d: host requests %" PRIu64 " sent, %" PRIu64 " taken, %" PRIu64 " answers on the wire\n",
+                link, home.hreq_sent, home.hreq_taken, home.hcmp_seen);
     if (book.err_events[kErrBeforeAck] != homes_[link].drops_total) {
       fail("link %d: %" PRIu64 " before-ack reports for %" PRIu64 " drops", link, book.err_events[kErrBeforeAck],
            homes_[link].drops_total);
@@ -1456,6 +1730,16 @@ bool make_scenario(const std::string& name, Scenario& s) {
     s.resets = 4;
     s.requests = 8000;
     s.stale_per_reset = 6;
+    s.max_cycles = 400000;
+    return true;
+  }
+  if (name == "stale_reset_ack") {
+    // After each reset the socket sends the LRST_ACK of the handshake before
+    // once more, while the bridge waits for the new one; it must be dropped
+    s.resets = 4;
+    s.requests = 6000;
+    s.stale_per_reset = 2;
+    s.replay_reset_ack = true;
     s.max_cycles = 400000;
     return true;
   }
