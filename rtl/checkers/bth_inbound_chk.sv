@@ -118,10 +118,12 @@ module bth_inbound_chk
   // Write order
   // ---------------------------------------------------------------------------
   // Live ring entries run from the head to the tail, and a B retires the head
-  logic [RING_W:0] ring_span;
+  logic [RING_W-1:0] ring_distance;
+  logic [  RING_W:0] ring_span;
 
-  assign ring_span = ring_tail_q == ring_head_q ? ((ring_live_q[ring_head_q]) ? (RING_W + 1)'(OUTSTANDING) : '0)
-      : (RING_W + 1)'(ring_tail_q - ring_head_q);
+  assign ring_distance = ring_tail_q - ring_head_q;
+  assign ring_span = (ring_distance == '0 && ring_live_q[ring_head_q]) ? (RING_W + 1)'(OUTSTANDING)
+      : {1'b0, ring_distance};
 
   a_ring_contiguous :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -197,14 +199,27 @@ module bth_inbound_chk
 
   for (genvar slot = 0; slot < WAIT_SLOTS; slot++) begin : g_wait
     logic [OUTSTANDING-1:0] blocker;
+    logic [OUTSTANDING-1:0] blocker_before_q;
+    logic                   waiting_before_q;
 
     assign blocker = wait_blocker_q[slot];
 
+    // Last cycle's mask of a slot that was waiting and not refilled
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        waiting_before_q <= 1'b0;
+      end else begin
+        waiting_before_q <= wait_valid_q[slot] && !(intake_parks && wait_free_pick[slot]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      blocker_before_q <= blocker;
+    end
+
     a_blocker_only_shrinks :
     assert property (@(posedge clk) disable iff (checks_off)
-        wait_valid_q[slot] && !(intake_parks && wait_free_pick[slot]) |=> (blocker & ~$past(
-        blocker
-    )) == '0)
+        waiting_before_q |-> (blocker & ~blocker_before_q) == '0)
     else $error("inbound: wait slot %0d gained a blocker", slot);
 
     a_blockers_live :
