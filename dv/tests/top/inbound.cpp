@@ -323,14 +323,18 @@ TOP_TEST(top_host_lrst_replay, 200000) {
   for (int index = 0; index < 32; ++index) config.lines.push_back(0x240000 + env.rng.below(1024));
   Traffic traffic(env, config);
   env.per_cycle.push_back([&traffic] { traffic.tick(); });
+  host_traffic(env, 40, lines);
   for (int mode = 1; mode <= 2; ++mode) {
-    host_traffic(env, 40, lines);
     env.run(3000);
     for (auto& agent : env.home) {
       agent->config.stale_ack = mode;
       agent->config.lrst_ack_delay = 300;
     }
     env.note("reset, then a stale LRST_ACK %s", mode == 1 ? "during initialisation" : "just after the new LRST");
+
+    // Host requests resume only after the handshake, which another test covers
+    host_stop(env);
+    for (auto& agent : env.host) agent->drop_queue();
     env.assert_reset();
     env.run(3);
     env.release_reset();
@@ -342,6 +346,7 @@ TOP_TEST(top_host_lrst_replay, 200000) {
       agent->config.stale_ack = 0;
       agent->config.lrst_ack_delay = 16;
     }
+    host_traffic(env, 40, lines);
   }
   env.run(3000);
   traffic.stop();
@@ -363,6 +368,12 @@ TOP_TEST(top_perf_host_throughput, 200000) {
   for (int index = 0; index < 8192; ++index) lines.push_back(kHostRegion + 0x10000 + static_cast<uint64_t>(index));
   host_traffic(env, 100, lines, 50);
   for (auto& agent : env.host) agent->config.full_mask_pct = 100;
+
+  // With two links, one offers a read and the other a write in every cycle
+  if (kLinks > 1) {
+    env.host[0]->config.read_pct = 100;
+    env.host[1]->config.read_pct = 0;
+  }
   env.run(1000);
   const uint64_t reads_before = env.gmem.ar_count;
   const uint64_t writes_before = env.gmem.aw_count;
@@ -372,12 +383,12 @@ TOP_TEST(top_perf_host_throughput, 200000) {
   const double writes = static_cast<double>(env.gmem.aw_count - writes_before) / static_cast<double>(window);
   uint64_t offered = 0;
   for (const auto& agent : env.host) offered += agent->reads_sent + agent->writes_sent;
+  env.note("host reads per cycle %.3f, writes per cycle %.3f", reads, writes);
   if (kLinks > 1) {
     env.figure("host reads per cycle", reads, "lines", ">= 1.0", reads >= 0.995);
     env.figure("host writes per cycle", writes, "lines", ">= 1.0", writes >= 0.995);
   } else {
     // One link carries one host request per cycle, half of the master's target
-    env.note("host reads per cycle %.3f, writes per cycle %.3f, on one link", reads, writes);
     if (reads + writes < 0.995) env.error("host requests reach %.3f per cycle on one link", reads + writes);
   }
   env.note("%llu host requests offered", static_cast<unsigned long long>(offered));
