@@ -271,6 +271,8 @@ Timeouts
 
 A request is aged from the cycle it reaches the link, whether it is waiting for the same-line rule, for a tracker or for a credit, or is on the wire. It expires between T and 1.25 T + 16 cycles after that, where T is the TIMEOUT register. An expired request that was not sent is discarded and answered inside the bridge: a read with SLVERR to the GPU, a write with timeout status to its counter. An expired request on the wire is answered the same way, but its tracker and its same-line entry stay held until the late answer arrives, which is then dropped. A tracker whose answer never comes stays held until reset.
 
+Timeout answers of reads and of writes leave on separate paths, one of each per cycle, and a timeout fill goes ahead of completion fills waiting in the link. Requests that expire together are therefore answered about as fast as they can have entered. Error reports leave one per cycle. When two errors arise in one cycle, the second is reported in the next cycle. Timeout reports beyond that are merged, so a timeout in a mass expiry does not always get a report of its own, but a completion error is always reported.
+
 Link reset
 ----------
 

@@ -23,8 +23,12 @@ module bth_link_cmp_chk
     input logic                               fill_push_ready,
     input logic                               side_push,
     input logic                               side_push_ready,
-    input logic                               track_cmp_timeout_valid,
+    input logic                               track_cmp_read_timeout_valid,
+    input logic                               track_cmp_write_timeout_valid,
     input logic                               timeout_is_ack,
+    input logic                               timeout_is_fill,
+    input logic [                        4:0] err_candidate_valid,
+    input logic                               err_second_valid,
     input logic                               discard_fire,
     input logic                               discard_is_ack,
     input logic            [DROP_COUNT_W-1:0] link_ctrl_drop_count,
@@ -80,15 +84,21 @@ module bth_link_cmp_chk
   // One answer per cycle on each output
   a_one_write_answer :
   assert property (@(posedge clk) disable iff (checks_off) $onehot0(
-      {answer_is_ack, track_cmp_timeout_valid && timeout_is_ack, discard_fire && discard_is_ack}
+      {answer_is_ack, timeout_is_ack, discard_fire && discard_is_ack}
   ))
   else $error("two write answers in one cycle");
 
-  a_one_report :
+  a_one_side_answer :
   assert property (@(posedge clk) disable iff (checks_off) $onehot0(
-      {answer_valid_q, track_cmp_timeout_valid, discard_fire}
+      {track_cmp_read_timeout_valid, timeout_is_fill, discard_fire && !discard_is_ack}
   ))
-  else $error("two answer sources in one cycle");
+  else $error("two timeout fills in one cycle");
+
+  // Two errors in one cycle give two reports, the second held for a cycle
+  a_second_report_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      $countones(err_candidate_valid) >= 2 |-> err_second_valid)
+  else $error("second error of a cycle not held");
 
   // Cases the tests must reach
   c_late_answer_dropped :
@@ -100,7 +110,7 @@ module bth_link_cmp_chk
 
   c_fill_and_ack_timeouts_close :
   cover property (@(posedge clk) disable iff (checks_off)
-      track_cmp_timeout_valid && !timeout_is_ack ##1 track_cmp_timeout_valid && timeout_is_ack);
+      track_cmp_read_timeout_valid && track_cmp_write_timeout_valid);
 
   c_fill_stalled :
   cover property (@(posedge clk) disable iff (checks_off)

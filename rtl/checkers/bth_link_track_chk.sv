@@ -15,9 +15,10 @@ module bth_link_track_chk
     input logic [  TRACKERS-1:0] write_release,
     input logic                  cmp_track_lookup_valid,
     input logic [LINK_TAG_W-1:0] cmp_track_lookup_tag,
-    input logic                  engine_go,
-    input logic                  engine_write,
-    input logic [ TRACKER_W-1:0] engine_index,
+    input logic                  read_engine_go,
+    input logic                  write_engine_go,
+    input logic [ TRACKER_W-1:0] read_expired_index,
+    input logic [ TRACKER_W-1:0] write_expired_index,
     input logic [  TRACKERS-1:0] read_expired,
     input logic [  TRACKERS-1:0] write_expired,
     input logic                  tick
@@ -57,24 +58,37 @@ module bth_link_track_chk
       : read_release[cmp_track_lookup_tag[TRACKER_W-1:0]]))
   else $error("released tracker is not the one named by the completion");
 
-  // The engine answers an expired tracker, never beside a completion
-  a_engine_expired :
+  // Each engine answers an expired tracker, never beside a completion of its
+  // class
+  a_read_engine_expired :
   assert property (@(posedge clk) disable iff (checks_off)
-      engine_go |-> (engine_write ? write_expired[engine_index] : read_expired[engine_index]))
-  else $error("timeout answer for a tracker that has not expired");
+      read_engine_go |-> read_expired[read_expired_index])
+  else $error("timeout answer for a read tracker that has not expired");
 
-  a_engine_alone :
-  assert property (@(posedge clk) disable iff (checks_off) engine_go |-> !cmp_track_lookup_valid)
-  else $error("timeout answer beside a completion lookup");
+  a_write_engine_expired :
+  assert property (@(posedge clk) disable iff (checks_off)
+      write_engine_go |-> write_expired[write_expired_index])
+  else $error("timeout answer for a write tracker that has not expired");
+
+  a_read_engine_alone :
+  assert property (@(posedge clk) disable iff (checks_off)
+      read_engine_go |-> !(cmp_track_lookup_valid && !cmp_track_lookup_tag[LINK_TAG_W-1]))
+  else $error("read timeout answer beside a read completion lookup");
+
+  a_write_engine_alone :
+  assert property (@(posedge clk) disable iff (checks_off)
+      write_engine_go |-> !(cmp_track_lookup_valid && cmp_track_lookup_tag[LINK_TAG_W-1]))
+  else $error("write timeout answer beside a write completion lookup");
 
   a_engine_progress :
   assert property (@(posedge clk) disable iff (checks_off)
-      (read_expired != '0 || write_expired != '0) |-> ##[0:4096] engine_go)
+      (read_expired != '0 || write_expired != '0) |-> ##[0:4096] (read_engine_go || write_engine_go))
   else $error("expired trackers left unanswered");
 
-  // Ticks come at least 13 cycles apart once running
+  // At most one tick per cycle, and at least three cycles apart, since the
+  // timeout is at least 64 cycles and a tick comes every sixteenth of it
   a_tick_spacing :
-  assert property (@(posedge clk) disable iff (checks_off) tick |=> !tick [* 12])
+  assert property (@(posedge clk) disable iff (checks_off) tick |=> !tick [* 2])
   else $error("age ticks closer than the shortest period");
 
 endmodule

@@ -113,9 +113,11 @@ module bth_link
   logic                             track_cmp_lookup_live;
   logic                             track_cmp_lookup_answered;
   requester_info_t                  track_cmp_lookup_info;
-  logic                             cmp_track_timeout_ready;
-  logic                             track_cmp_timeout_valid;
-  requester_info_t                  track_cmp_timeout_info;
+  logic                             cmp_track_read_timeout_ready;
+  logic                             track_cmp_read_timeout_valid;
+  requester_info_t                  track_cmp_read_timeout_info;
+  logic                             track_cmp_write_timeout_valid;
+  requester_info_t                  track_cmp_write_timeout_info;
   logic                             track_cmp_timeout_starved;
 
   // ---------------------------------------------------------------------------
@@ -252,10 +254,12 @@ module bth_link
       .track_cmp_lookup_live    (track_cmp_lookup_live),
       .track_cmp_lookup_answered(track_cmp_lookup_answered),
       .track_cmp_lookup_info    (track_cmp_lookup_info),
-      .cmp_track_timeout_ready  (cmp_track_timeout_ready),
-      .track_cmp_timeout_valid  (track_cmp_timeout_valid),
-      .track_cmp_timeout_info   (track_cmp_timeout_info),
-      .track_cmp_timeout_starved(track_cmp_timeout_starved)
+      .cmp_track_read_timeout_ready (cmp_track_read_timeout_ready),
+      .track_cmp_read_timeout_valid (track_cmp_read_timeout_valid),
+      .track_cmp_read_timeout_info  (track_cmp_read_timeout_info),
+      .track_cmp_write_timeout_valid(track_cmp_write_timeout_valid),
+      .track_cmp_write_timeout_info (track_cmp_write_timeout_info),
+      .track_cmp_timeout_starved    (track_cmp_timeout_starved)
   );
 
   bth_link_cmp #(
@@ -275,10 +279,12 @@ module bth_link
       .track_cmp_lookup_live    (track_cmp_lookup_live),
       .track_cmp_lookup_answered(track_cmp_lookup_answered),
       .track_cmp_lookup_info    (track_cmp_lookup_info),
-      .cmp_track_timeout_ready  (cmp_track_timeout_ready),
-      .track_cmp_timeout_valid  (track_cmp_timeout_valid),
-      .track_cmp_timeout_info   (track_cmp_timeout_info),
-      .track_cmp_timeout_starved(track_cmp_timeout_starved),
+      .cmp_track_read_timeout_ready (cmp_track_read_timeout_ready),
+      .track_cmp_read_timeout_valid (track_cmp_read_timeout_valid),
+      .track_cmp_read_timeout_info  (track_cmp_read_timeout_info),
+      .track_cmp_write_timeout_valid(track_cmp_write_timeout_valid),
+      .track_cmp_write_timeout_info (track_cmp_write_timeout_info),
+      .track_cmp_timeout_starved    (track_cmp_timeout_starved),
       .issue_cmp_discard_valid  (issue_cmp_discard_valid),
       .issue_cmp_discard        (issue_cmp_discard),
       .cmp_issue_discard_ready  (cmp_issue_discard_ready),

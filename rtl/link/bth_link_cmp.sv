@@ -3,7 +3,8 @@
 // cycle later and is answered one cycle after that: write answers go to the
 // scope engine at once, fills queue in arrival order for the crossbar. Timeout
 // answers of trackers and of unsent requests take the cycles that completions
-// leave free, so every cycle carries at most one answer and one error report.
+// of their class leave free. Error reports leave one per cycle, and one that
+// meets another waits a cycle; a third in that cycle is merged.
 // Each completion credit is returned when its message has left the buffer.
 module bth_link_cmp
   import bth_pkg::*;
@@ -34,9 +35,11 @@ module bth_link_cmp
     input  requester_info_t                  track_cmp_lookup_info,
 
     // Timeout answers
-    output logic            cmp_track_timeout_ready,
-    input  logic            track_cmp_timeout_valid,
-    input  requester_info_t track_cmp_timeout_info,
+    output logic            cmp_track_read_timeout_ready,
+    input  logic            track_cmp_read_timeout_valid,
+    input  requester_info_t track_cmp_read_timeout_info,
+    input  logic            track_cmp_write_timeout_valid,
+    input  requester_info_t track_cmp_write_timeout_info,
     input  logic            track_cmp_timeout_starved,
     input  logic            issue_cmp_discard_valid,
     input  requester_info_t issue_cmp_discard,
@@ -141,7 +144,6 @@ module bth_link_cmp
   logic                               stage_accept;
   logic                               stage_load;
   logic                               take_side;
-  logic                               prefer_side_q;
   fill_desc_t                         stage_next;
   logic                               stage_next_valid;
   logic            [      LINE_W-1:0] buffer_read_data;
@@ -149,6 +151,8 @@ module bth_link_cmp
   // Timeout and discard answers
   logic                               discard_fire;
   logic                               timeout_is_ack;
+  logic                               timeout_is_fill;
+  logic                               side_busy;
   logic                               discard_is_ack;
 
   // Credit return
@@ -310,27 +314,34 @@ module bth_link_cmp
   // ---------------------------------------------------------------------------
   // Timeout answers and discards
   // ---------------------------------------------------------------------------
-  // The engine starts a table read only when no message is in the lookup
-  // stage, so its answer never meets a completion answer, and only with room
-  // for two side entries, one for it and one for a discard in between.
-  assign cmp_track_timeout_ready = !lookup_valid_q && side_count <= SIDE_COUNT_W'(SIDE_DEPTH - 2);
+  // An engine that answers as a fill starts only with room for two side
+  // entries, one for it and one for a discard in between. Write answers of
+  // the write engine meet no completion acknowledgement, because the engine
+  // waits while a write completion is looked up.
+  assign cmp_track_read_timeout_ready = side_count <= SIDE_COUNT_W'(SIDE_DEPTH - 2);
 
-  assign timeout_is_ack = track_cmp_timeout_info.kind == LREQ_WRITE;
+  assign timeout_is_ack = track_cmp_write_timeout_valid
+      && track_cmp_write_timeout_info.kind == LREQ_WRITE;
+  assign timeout_is_fill = track_cmp_write_timeout_valid
+      && track_cmp_write_timeout_info.kind != LREQ_WRITE;
+  assign side_busy = track_cmp_read_timeout_valid || timeout_is_fill;
   assign discard_is_ack = issue_cmp_discard.kind == LREQ_WRITE;
 
-  assign cmp_issue_discard_ready = !answer_valid_q && !track_cmp_timeout_valid
-      && (discard_is_ack || side_push_ready);
+  assign cmp_issue_discard_ready = discard_is_ack ? !answer_is_ack && !timeout_is_ack
+      : !side_busy && side_push_ready;
   assign discard_fire = issue_cmp_discard_valid && cmp_issue_discard_ready;
 
-  assign side_push = (track_cmp_timeout_valid && !timeout_is_ack)
-      || (discard_fire && !discard_is_ack);
+  assign side_push = side_busy || (discard_fire && !discard_is_ack);
 
   always_comb begin
     side_push_desc        = '0;
     side_push_desc.status = CMPL_TIMEOUT;
-    if (track_cmp_timeout_valid) begin
-      side_push_desc.slice = track_cmp_timeout_info.slice;
-      side_push_desc.mshr  = track_cmp_timeout_info.mshr;
+    if (track_cmp_read_timeout_valid) begin
+      side_push_desc.slice = track_cmp_read_timeout_info.slice;
+      side_push_desc.mshr  = track_cmp_read_timeout_info.mshr;
+    end else if (timeout_is_fill) begin
+      side_push_desc.slice = track_cmp_write_timeout_info.slice;
+      side_push_desc.mshr  = track_cmp_write_timeout_info.mshr;
     end else begin
       side_push_desc.slice = issue_cmp_discard.slice;
       side_push_desc.mshr  = issue_cmp_discard.mshr;
@@ -357,12 +368,13 @@ module bth_link_cmp
   // ---------------------------------------------------------------------------
   // Fill output
   // ---------------------------------------------------------------------------
-  // Completion fills and side answers alternate when both wait. The buffer row
-  // of the fill on offer is read every cycle, since the RAM output holds for
-  // one cycle only.
+  // Side answers go ahead of completion fills, because they run against the
+  // timeout bound while a completion fill keeps its buffer row and credit
+  // until it leaves. The buffer row of the fill on offer is read every cycle,
+  // since the RAM output holds for one cycle only.
   assign stage_accept = stage_valid_q && xbar_link_fill_ready;
   assign stage_load = !stage_valid_q || stage_accept;
-  assign take_side = side_pop_valid && (!fill_pop_valid || prefer_side_q);
+  assign take_side = side_pop_valid;
   assign side_pop = stage_load && take_side;
   assign fill_pop = stage_load && fill_pop_valid && !take_side;
 
@@ -376,14 +388,6 @@ module bth_link_cmp
     end else begin
       stage_next       = fill_pop_desc;
       stage_next_valid = fill_pop_valid;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prefer_side_q <= 1'b0;
-    end else if (side_pop || fill_pop) begin
-      prefer_side_q <= fill_pop;
     end
   end
 
@@ -430,11 +434,12 @@ module bth_link_cmp
   end
 
   // Up to two credits come back in a cycle and one pulse leaves per cycle.
-  // Pulses wait while completions keep the timeout engine from its slot, so
-  // the socket runs out of credit and leaves it a cycle.
+  // Pulses wait while completions keep a timeout engine from its slot, or
+  // timeout fills wait for the fill output, so the socket runs out of credit
+  // and leaves them the cycles.
   logic credit_send;
 
-  assign credit_send = credit_total != '0 && !track_cmp_timeout_starved;
+  assign credit_send = credit_total != '0 && !track_cmp_timeout_starved && !side_pop_valid;
   assign credit_total = credit_owed_q + OWED_W'(answer_returns_credit)
       + OWED_W'(stage_accept && stage_from_buffer_q);
 
@@ -457,16 +462,15 @@ module bth_link_cmp
     if (!rst_n) begin
       link_scope_ack_valid <= 1'b0;
     end else begin
-      link_scope_ack_valid <= answer_is_ack || (track_cmp_timeout_valid && timeout_is_ack)
-          || (discard_fire && discard_is_ack);
+      link_scope_ack_valid <= answer_is_ack || timeout_is_ack || (discard_fire && discard_is_ack);
     end
   end
 
   always_ff @(posedge clk) begin
     if (answer_is_ack) begin
       link_scope_ack <= '{acct: answer_info.acct, status: answer_status};
-    end else if (track_cmp_timeout_valid) begin
-      link_scope_ack <= '{acct: track_cmp_timeout_info.acct, status: CMPL_TIMEOUT};
+    end else if (timeout_is_ack) begin
+      link_scope_ack <= '{acct: track_cmp_write_timeout_info.acct, status: CMPL_TIMEOUT};
     end else if (discard_fire) begin
       link_scope_ack <= '{acct: issue_cmp_discard.acct, status: CMPL_TIMEOUT};
     end
@@ -475,17 +479,31 @@ module bth_link_cmp
   // ---------------------------------------------------------------------------
   // Error reports and drop count
   // ---------------------------------------------------------------------------
-  link_err_t err_next;
-  logic      err_next_valid;
+  // Candidates in order: the completion in the answer stage, a report held
+  // from an earlier cycle, the write and read engines, a discard. The first
+  // is sent and the second held, so that a completion report is never lost
+  // and two errors in one cycle always give two reports.
+  localparam int ERR_SOURCES = 5;
+
+  link_err_t                   answer_err;
+  logic                        answer_err_valid;
+  link_err_t                   err_candidate      [ERR_SOURCES];
+  logic      [ERR_SOURCES-1:0] err_candidate_valid;
+  link_err_t                   err_next;
+  logic                        err_next_valid;
+  link_err_t                   err_second;
+  logic                        err_second_valid;
+  logic                        err_held_valid_q;
+  link_err_t                   err_held_q;
 
   always_comb begin
-    err_next_valid = 1'b0;
-    err_next       = '0;
+    answer_err_valid = 1'b0;
+    answer_err       = '0;
     if (answer_valid_q) begin
       unique case (answer_action_q)
         ACTION_ANSWER: begin
-          err_next_valid = answer_status != CMPL_OK;
-          err_next = '{
+          answer_err_valid = answer_status != CMPL_OK;
+          answer_err = '{
               type_code: answer_status == CMPL_POISON ? LINK_ERR_POISON : LINK_ERR_ANSWER,
               status: answer_status,
               ctx: answer_info.ctx,
@@ -493,8 +511,8 @@ module bth_link_cmp
           };
         end
         ACTION_FREE_TAG, ACTION_OVERFLOW: begin
-          err_next_valid = 1'b1;
-          err_next = '{
+          answer_err_valid = 1'b1;
+          answer_err = '{
               type_code: LINK_ERR_FREE_TAG,
               status: CMPL_LINK_ERR,
               ctx: '0,
@@ -502,8 +520,8 @@ module bth_link_cmp
           };
         end
         ACTION_BEFORE_ACK: begin
-          err_next_valid = 1'b1;
-          err_next = '{
+          answer_err_valid = 1'b1;
+          answer_err = '{
               type_code: LINK_ERR_BEFORE_ACK,
               status: CMPL_LINK_ERR,
               ctx: '0,
@@ -511,39 +529,71 @@ module bth_link_cmp
           };
         end
         default: begin
-          err_next_valid = 1'b0;
+          answer_err_valid = 1'b0;
         end
       endcase
-    end else if (track_cmp_timeout_valid) begin
-      err_next_valid = 1'b1;
-      err_next = '{
+    end
+  end
+
+  assign err_candidate_valid = {
+    discard_fire,
+    track_cmp_read_timeout_valid,
+    track_cmp_write_timeout_valid,
+    err_held_valid_q,
+    answer_err_valid
+  };
+  assign err_candidate[0] = answer_err;
+  assign err_candidate[1] = err_held_q;
+  assign err_candidate[2] = '{
           type_code: LINK_ERR_TIMEOUT,
           status: CMPL_TIMEOUT,
-          ctx: track_cmp_timeout_info.ctx,
-          line_addr: track_cmp_timeout_info.line_addr
+          ctx: track_cmp_write_timeout_info.ctx,
+          line_addr: track_cmp_write_timeout_info.line_addr
       };
-    end else if (discard_fire) begin
-      err_next_valid = 1'b1;
-      err_next = '{
+  assign err_candidate[3] = '{
+          type_code: LINK_ERR_TIMEOUT,
+          status: CMPL_TIMEOUT,
+          ctx: track_cmp_read_timeout_info.ctx,
+          line_addr: track_cmp_read_timeout_info.line_addr
+      };
+  assign err_candidate[4] = '{
           type_code: LINK_ERR_TIMEOUT,
           status: CMPL_TIMEOUT,
           ctx: issue_cmp_discard.ctx,
           line_addr: issue_cmp_discard.line_addr
       };
+
+  always_comb begin
+    err_next_valid   = 1'b0;
+    err_next         = '0;
+    err_second_valid = 1'b0;
+    err_second       = '0;
+    for (int source = ERR_SOURCES - 1; source >= 0; source--) begin
+      if (err_candidate_valid[source]) begin
+        err_second_valid = err_next_valid;
+        err_second       = err_next;
+        err_next_valid   = 1'b1;
+        err_next         = err_candidate[source];
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       link_ctrl_err_valid <= 1'b0;
+      err_held_valid_q    <= 1'b0;
     end else begin
       link_ctrl_err_valid <= err_next_valid;
+      err_held_valid_q    <= err_second_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (err_next_valid) begin
       link_ctrl_err <= err_next;
+    end
+    if (err_second_valid) begin
+      err_held_q <= err_second;
     end
   end
 
@@ -567,6 +617,11 @@ module bth_link_cmp
           link_bth_cmp_msg.atom_wide,
           link_bth_cmp_msg.atom_offset
       };
+
+  // A read timeout needs only the requester of its fill and report
+  logic unused_read_timeout_fields;
+  assign unused_read_timeout_fields = ^{track_cmp_read_timeout_info.kind,
+                                        track_cmp_read_timeout_info.acct};
 
   // The fill queue holds one entry per completion credit, so it never refuses
   // a push; its checker watches that

@@ -6,15 +6,16 @@ package bth_link_pkg;
   // Each link submodule and the control unit use their own subset
   /* verilator lint_off UNUSEDPARAM */
 
-  // Coarse age of a request in the link, counted in ticks of about a fifth of
-  // the timeout. Values up to 5 count ticks; a request that sees one more
-  // tick is expired, and a tracker whose requester has been answered for
-  // it is held in AGE_ANSWERED until its late answer arrives.
-  typedef logic [2:0] age_t;
+  // Age of a request in the link, counted in ticks of a sixteenth of the
+  // timeout. Values up to 16 count ticks; a request that sees one more tick
+  // is expired, and a tracker whose requester has been answered for it is
+  // held in AGE_ANSWERED until its late answer arrives.
+  typedef logic [4:0] age_t;
 
-  localparam age_t AGE_NEW = 3'd0;
-  localparam age_t AGE_EXPIRED = 3'd6;
-  localparam age_t AGE_ANSWERED = 3'd7;
+  localparam age_t AGE_NEW = 5'd0;
+  localparam age_t AGE_EXPIRED = 5'd17;
+  localparam age_t AGE_ANSWERED = 5'd31;
+  localparam int unsigned TICKS_PER_TIMEOUT = 16;
 
   function automatic age_t age_advance(age_t age, logic tick);
     return (tick && age < AGE_EXPIRED) ? age + age_t'(1) : age;
@@ -22,9 +23,6 @@ package bth_link_pkg;
 
   // Smallest timeout the link honours, in cycles
   localparam int unsigned TIMEOUT_MIN = 64;
-
-  // Tick period register width: ceil-ish(timeout * 13 / 64) of a 24-bit timeout
-  localparam int unsigned TICK_W = TIMEOUT_W - 2;
 
   // Link reset handshake
   typedef enum logic [1:0] {

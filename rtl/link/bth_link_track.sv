@@ -3,7 +3,9 @@
 // a 1R1W table that is read once, when the tracker is answered. A completion
 // frees its tracker in the cycle after it arrives, without waiting for the
 // table, and a tracker that expires is answered by the timeout engine but
-// stays held, with its hash, until its late answer arrives.
+// stays held, with its hash, until its late answer arrives. Reads and writes
+// have a timeout engine each, so that a mass expiry drains at two answers per
+// cycle, as fast as trackers can be taken.
 module bth_link_track
   import bth_pkg::*;
   import bth_link_pkg::*;
@@ -43,9 +45,11 @@ module bth_link_track
     output requester_info_t                  track_cmp_lookup_info,
 
     // Timeout answers
-    input  logic            cmp_track_timeout_ready,
-    output logic            track_cmp_timeout_valid,
-    output requester_info_t track_cmp_timeout_info,
+    input  logic            cmp_track_read_timeout_ready,
+    output logic            track_cmp_read_timeout_valid,
+    output requester_info_t track_cmp_read_timeout_info,
+    output logic            track_cmp_write_timeout_valid,
+    output requester_info_t track_cmp_write_timeout_info,
     output logic            track_cmp_timeout_starved
 );
 
@@ -55,17 +59,15 @@ module bth_link_track
   // Tracker state
   logic            [ TRACKERS-1:0] read_free_q;
   logic            [ TRACKERS-1:0] write_free_q;
+  logic            [ TRACKERS-1:0] write_atomic_q;
   age_t                            read_age_q                                   [TRACKERS];
   age_t                            write_age_q                                  [TRACKERS];
   line_hash_t                      write_hash_q                                 [TRACKERS];
 
   // Tick
-  logic            [   TICK_W-1:0] tick_period_q;
-  logic            [   TICK_W-1:0] tick_count_q;
+  logic            [TIMEOUT_W-1:0] tick_phase_q;
+  logic            [  TIMEOUT_W:0] tick_phase_next;
   logic            [TIMEOUT_W-1:0] timeout_floor;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic            [TIMEOUT_W+3:0] timeout_scaled;  // low bits are the rounding
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                            tick;
 
   // Lookup
@@ -83,11 +85,14 @@ module bth_link_track
   logic            [TRACKER_W-1:0] write_expired_index;
   logic                            read_expired_found;
   logic                            write_expired_found;
-  logic                            engine_go;
-  logic                            engine_write;
-  logic            [TRACKER_W-1:0] engine_index;
-  logic                            engine_prefer_read_q;
-  logic                            timeout_valid_q;
+  logic                            read_engine_wants;
+  logic                            read_engine_go;
+  logic                            write_engine_go;
+  logic                            write_engine_atomic;
+  logic                            write_engine_fill;
+  logic                            prefer_write_fill_q;
+  logic                            read_timeout_valid_q;
+  logic                            write_timeout_valid_q;
   logic            [ TRACKERS-1:0] read_answered;
   logic            [ TRACKERS-1:0] write_answered;
 
@@ -98,37 +103,29 @@ module bth_link_track
   logic            [TRACKER_W-1:0] write_table_address;
   read_entry_t                     read_table_data;
   write_entry_t                    write_table_data;
-  logic                            table_write_class_q;
-  requester_info_t                 table_info;
+  logic                            lookup_write_q;
+  requester_info_t                 read_table_info;
+  requester_info_t                 write_table_info;
 
   // ---------------------------------------------------------------------------
   // Age tick
   // ---------------------------------------------------------------------------
-  // A request expires on the sixth tick after it enters, so the period is at
-  // least a fifth of the timeout: 13/64 of it, rounded up, which keeps the
-  // expiry within 1.22 timeouts plus six cycles.
+  // A phase that gains 16 a cycle and ticks each time it passes the timeout
+  // gives exactly 16 ticks in every T cycles without a divider. A request
+  // expires on its 17th tick, between T and T + T/16 + 2 cycles after entry.
   assign timeout_floor = (cfg_timeout < TIMEOUT_W'(TIMEOUT_MIN)) ? TIMEOUT_W'(TIMEOUT_MIN)
       : cfg_timeout;
-  assign timeout_scaled = ((TIMEOUT_W + 4)'(timeout_floor) << 3)
-      + ((TIMEOUT_W + 4)'(timeout_floor) << 2) + (TIMEOUT_W + 4)'(timeout_floor)
-      + (TIMEOUT_W + 4)'(63);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tick_period_q <= TICK_W'(TIMEOUT_MIN * 13 / 64 + 1);
-    end else begin
-      tick_period_q <= timeout_scaled[TIMEOUT_W+3:6];
-    end
-  end
-
-  assign tick = tick_count_q == '0;
+  assign tick_phase_next = (TIMEOUT_W + 1)'(tick_phase_q) + (TIMEOUT_W + 1)'(TICKS_PER_TIMEOUT);
+  assign tick = tick_phase_next >= (TIMEOUT_W + 1)'(timeout_floor);
   assign track_issue_tick = tick;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tick_count_q <= TICK_W'(TIMEOUT_MIN * 13 / 64);
+      tick_phase_q <= '0;
+    end else if (tick) begin
+      tick_phase_q <= TIMEOUT_W'(tick_phase_next - (TIMEOUT_W + 1)'(timeout_floor));
     end else begin
-      tick_count_q <= tick ? tick_period_q - TICK_W'(1) : tick_count_q - TICK_W'(1);
+      tick_phase_q <= TIMEOUT_W'(tick_phase_next);
     end
   end
 
@@ -183,8 +180,9 @@ module bth_link_track
   // ---------------------------------------------------------------------------
   // Timeout engine
   // ---------------------------------------------------------------------------
-  // It answers one expired tracker per cycle, in cycles with no completion
-  // lookup, so that the table read port and the answer slot are free.
+  // Each engine answers one expired tracker of its class per cycle, in cycles
+  // with no completion lookup of that class, so that its table read port and
+  // its answer slot are free.
   for (genvar tracker = 0; tracker < TRACKERS; tracker++) begin : g_expired
     assign read_expired[tracker]  = !read_free_q[tracker] && read_age_q[tracker] == AGE_EXPIRED;
     assign write_expired[tracker] = !write_free_q[tracker] && write_age_q[tracker] == AGE_EXPIRED;
@@ -206,45 +204,53 @@ module bth_link_track
       .found (write_expired_found)
   );
 
-  assign engine_go = !cmp_track_lookup_valid && cmp_track_timeout_ready
-      && (read_expired_found || write_expired_found);
-  // Completions in every cycle would starve the engine, so the answer side
-  // holds back completion credits while that happens
-  assign track_cmp_timeout_starved = cmp_track_lookup_valid
-      && (read_expired_found || write_expired_found);
-
-  assign engine_write = write_expired_found && !(read_expired_found && engine_prefer_read_q);
-  assign engine_index = engine_write ? write_expired_index : read_expired_index;
+  // A far atomic is answered as a fill, like a read, so the two engines
+  // take turns when both want the fill path in one cycle
+  assign write_engine_atomic = write_atomic_q[write_expired_index];
+  assign write_engine_fill = !(cmp_track_lookup_valid && lookup_write) && write_expired_found
+      && write_engine_atomic && cmp_track_read_timeout_ready;
+  assign read_engine_wants = !(cmp_track_lookup_valid && !lookup_write)
+      && cmp_track_read_timeout_ready && read_expired_found;
+  assign read_engine_go = read_engine_wants && !(write_engine_fill && prefer_write_fill_q);
+  assign write_engine_go = !(cmp_track_lookup_valid && lookup_write) && write_expired_found
+      && (!write_engine_atomic || (write_engine_fill && !read_engine_go));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      engine_prefer_read_q <= 1'b0;
-    end else if (engine_go) begin
-      engine_prefer_read_q <= engine_write;
+      prefer_write_fill_q <= 1'b0;
+    end else if (read_engine_wants && write_engine_fill) begin
+      prefer_write_fill_q <= read_engine_go;
     end
   end
+
+  // Completions in every cycle would starve an engine, so the answer side
+  // holds back completion credits while that happens
+  assign track_cmp_timeout_starved = cmp_track_lookup_valid
+      && (lookup_write ? write_expired_found : read_expired_found);
 
   always_comb begin
     read_answered  = '0;
     write_answered = '0;
-    if (engine_go) begin
-      if (engine_write) begin
-        write_answered[engine_index] = 1'b1;
-      end else begin
-        read_answered[engine_index] = 1'b1;
-      end
+    if (read_engine_go) begin
+      read_answered[read_expired_index] = 1'b1;
+    end
+    if (write_engine_go) begin
+      write_answered[write_expired_index] = 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      timeout_valid_q <= 1'b0;
+      read_timeout_valid_q  <= 1'b0;
+      write_timeout_valid_q <= 1'b0;
     end else begin
-      timeout_valid_q <= engine_go;
+      read_timeout_valid_q  <= read_engine_go;
+      write_timeout_valid_q <= write_engine_go;
     end
   end
 
-  assign track_cmp_timeout_valid = timeout_valid_q;
+  assign track_cmp_read_timeout_valid  = read_timeout_valid_q;
+  assign track_cmp_write_timeout_valid = write_timeout_valid_q;
 
   // ---------------------------------------------------------------------------
   // Tracker state
@@ -311,10 +317,11 @@ module bth_link_track
       end
     end
 
-    // Compare hash, qualified by the free bit, so it needs no reset
+    // Compare hash and kind, qualified by the free bit, so they need no reset
     always_ff @(posedge clk) begin
       if (write_alloc_here) begin
-        write_hash_q[tracker] <= issue_track_write_hash;
+        write_hash_q[tracker]   <= issue_track_write_hash;
+        write_atomic_q[tracker] <= issue_track_write_entry.atomic;
       end
     end
   end
@@ -332,10 +339,10 @@ module bth_link_track
   // ---------------------------------------------------------------------------
   // Tables
   // ---------------------------------------------------------------------------
-  assign read_table_read = (lookup_read_table && !lookup_write) || (engine_go && !engine_write);
-  assign read_table_address = lookup_read_table ? lookup_index : engine_index;
-  assign write_table_read = (lookup_read_table && lookup_write) || (engine_go && engine_write);
-  assign write_table_address = lookup_read_table ? lookup_index : engine_index;
+  assign read_table_read = (lookup_read_table && !lookup_write) || read_engine_go;
+  assign read_table_address = read_engine_go ? read_expired_index : lookup_index;
+  assign write_table_read = (lookup_read_table && lookup_write) || write_engine_go;
+  assign write_table_address = write_engine_go ? write_expired_index : lookup_index;
 
   bth_ram_1r1w #(
       .DEPTH(TRACKERS),
@@ -365,35 +372,34 @@ module bth_link_track
       .write_mask   ({WRITE_ENTRY_W{1'b1}})
   );
 
-  // Lookups and the engine never read in the same cycle, so one class bit
-  // tells which table answers
+  // A lookup and the engine of the other class may read in one cycle, so
+  // the lookup's class picks the table that answers it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      table_write_class_q <= 1'b0;
-    end else if (read_table_read || write_table_read) begin
-      table_write_class_q <= write_table_read;
+      lookup_write_q <= 1'b0;
+    end else if (lookup_read_table) begin
+      lookup_write_q <= lookup_write;
     end
   end
 
   always_comb begin
-    table_info = '0;
-    if (table_write_class_q) begin
-      table_info.kind      = write_table_data.atomic ? LREQ_ATOMIC : LREQ_WRITE;
-      table_info.acct      = write_table_data.acct;
-      table_info.slice     = write_table_data.slice;
-      table_info.mshr      = write_table_data.mshr;
-      table_info.ctx       = write_table_data.ctx;
-      table_info.line_addr = write_table_data.line_addr;
-    end else begin
-      table_info.kind      = LREQ_READ;
-      table_info.slice     = read_table_data.slice;
-      table_info.mshr      = read_table_data.mshr;
-      table_info.ctx       = read_table_data.ctx;
-      table_info.line_addr = read_table_data.line_addr;
-    end
+    write_table_info           = '0;
+    write_table_info.kind      = write_table_data.atomic ? LREQ_ATOMIC : LREQ_WRITE;
+    write_table_info.acct      = write_table_data.acct;
+    write_table_info.slice     = write_table_data.slice;
+    write_table_info.mshr      = write_table_data.mshr;
+    write_table_info.ctx       = write_table_data.ctx;
+    write_table_info.line_addr = write_table_data.line_addr;
+    read_table_info            = '0;
+    read_table_info.kind       = LREQ_READ;
+    read_table_info.slice      = read_table_data.slice;
+    read_table_info.mshr       = read_table_data.mshr;
+    read_table_info.ctx        = read_table_data.ctx;
+    read_table_info.line_addr  = read_table_data.line_addr;
   end
 
-  assign track_cmp_lookup_info  = table_info;
-  assign track_cmp_timeout_info = table_info;
+  assign track_cmp_lookup_info = lookup_write_q ? write_table_info : read_table_info;
+  assign track_cmp_read_timeout_info = read_table_info;
+  assign track_cmp_write_timeout_info = write_table_info;
 
 endmodule

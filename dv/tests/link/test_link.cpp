@@ -1156,8 +1156,8 @@ void Bench::check_timeout_answer(Request* request, int status) {
   }
   if (request->send_cycle < 0) check_unsent_timeout(request);
   if (s_.strict_timeout && elapsed > int64_t(bound_high())) {
-    fail("request %" PRIu64 " timeout answer %" PRId64 " cycles after entry, bound %" PRIu64, request->id,
-         elapsed, bound_high());
+    fail("request %" PRIu64 " (kind %d, %s) timeout answer %" PRId64 " cycles after entry, bound %" PRIu64,
+         request->id, request->kind, request->send_cycle < 0 ? "unsent" : "sent", elapsed, bound_high());
   }
 }
 
@@ -1652,7 +1652,11 @@ int Bench::run() {
       fail("link %d: %" PRIu64 " poison reports for %" PRIu64 " poison answers", link, book.err_events[kErrPoison],
            book.status_answers[kPoison]);
     }
-    if (book.err_events[kErrTimeout] != book.status_answers[kTimeout] && resets_done_ == 0) {
+    // Timeouts that meet two other errors in one cycle are merged, so there
+    // may be fewer reports than answers, but never none for some
+    if (resets_done_ == 0
+        && (book.err_events[kErrTimeout] > book.status_answers[kTimeout]
+            || (book.status_answers[kTimeout] > 0 && book.err_events[kErrTimeout] == 0))) {
       fail("link %d: %" PRIu64 " timeout reports for %" PRIu64 " timeout answers", link,
            book.err_events[kErrTimeout], book.status_answers[kTimeout]);
     }
@@ -1722,7 +1726,27 @@ bool make_scenario(const std::string& name, Scenario& s) {
     s.credit_jitter = 0;
     s.credit_stall_pct = 0;
     s.fill_ready_pct = 100;
-    s.answer_allowance = 1200;
+    s.strict_timeout = true;
+    s.hot_pct = 10;
+    return true;
+  }
+  if (name == "mass_expiry_short") {
+    // The same at the smallest timeout, where a tick is four cycles
+    s.timeout = 64;
+    s.latency = 40;
+    s.jitter = 16;
+    s.requests = 4000;
+    s.request_pct = 100;
+    s.read_pct = 50;
+    s.atomic_pct = 10;
+    s.stall_start = 5000;
+    s.stall_length = 400;
+    s.rd_grant = 128;
+    s.wr_grant = 128;
+    s.credit_jitter = 0;
+    s.credit_stall_pct = 0;
+    s.fill_ready_pct = 100;
+    s.strict_timeout = true;
     s.hot_pct = 10;
     return true;
   }
