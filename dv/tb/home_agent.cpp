@@ -216,7 +216,7 @@ void HomeAgent::monitor(const Pins& pins) {
   if (link.hcmp_valid) {
     if (!hcmp_hook) {
       env_.error("link %d: %s on hcmp with no host request made", link_, link_op_name(link.hcmp.op));
-    } else if (!up_) {
+    } else if (!up_ || awaiting_lrst_) {
       env_.error("link %d: %s on hcmp before the link reset handshake finished", link_, link_op_name(link.hcmp.op));
     } else {
       if (bridge_credits_[kChannelHcmp] <= 0)
@@ -273,7 +273,7 @@ void HomeAgent::arrive(const LinkMsg& msg, int channel) {
     env_.error("link %d: %s on the %s channel", link_, link_op_name(msg.op), channel == kChannelRd ? "rd" : "wr");
     return;
   }
-  if (!up_) {
+  if (!up_ || awaiting_lrst_) {
     env_.error("link %d: %s tag %d before the link reset handshake finished", link_, link_op_name(msg.op), msg.tag);
     return;
   }
