@@ -175,6 +175,7 @@ void HomeAgent::monitor(const Pins& pins) {
   } else if (cmp_out_) {
     --cmp_credits_;
     if (cmp_kind_ == kCmpLrstAck) {
+      lrst_ack_sent = now;
       lrst_pending_ = false;
       up_ = true;
       bridge_credits_[kChannelRd] = config.rd_credits;

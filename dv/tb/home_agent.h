@@ -85,6 +85,7 @@ class HomeAgent : public Agent {
   uint64_t drops_sent = 0;     // answers sent between a bridge reset and LRST
   uint64_t drops_counted = 0;  // of those, the ones sent after reset was released
   uint64_t stale_acks_sent = 0;
+  Cycle lrst_ack_sent = kNever;  // of the latest handshake
 
  private:
   struct Open {

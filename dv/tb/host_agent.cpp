@@ -75,7 +75,9 @@ void HostAgent::drive(Pins& pins) {
     random_request();
 
   // One request per cycle while a credit is held
-  if (!env_.in_reset() && credits_ > 0 && !queue_.empty() && static_cast<int>(open_.size()) < config.max_open) {
+  const bool link_ready = !config.after_handshake || env_.home[link_]->up();
+  if (!env_.in_reset() && link_ready && credits_ > 0 && !queue_.empty() &&
+      static_cast<int>(open_.size()) < config.max_open) {
     const int tag = free_tag();
     if (tag >= 0) {
       sending_ = queue_.front();

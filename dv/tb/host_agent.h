@@ -42,6 +42,7 @@ struct HostConfig {
   int full_mask_pct = 30;
   int max_open = 256;           // tags in use
   std::vector<uint64_t> lines;  // lines the random requests use
+  bool after_handshake = false;  // hold requests until the home's LRST_ACK has left
 };
 
 class HostAgent : public Agent {

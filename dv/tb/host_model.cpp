@@ -27,7 +27,10 @@ void HostModel::request_sent(const HostReqPtr& req) {
 
   // Writes of the same link that came earlier, and writes of any link already acknowledged
   auto same_link = last_write_.find({req->link, req->line});
-  if (same_link != last_write_.end()) req->must_see.push_back(same_link->second);
+  if (same_link != last_write_.end()) {
+    req->must_see.push_back(same_link->second);
+    if (!same_link->second->b_seen) ++reads_behind_writes;
+  }
   auto acked = last_acked_.find(req->line);
   if (acked != last_acked_.end()) req->must_see.push_back(acked->second);
 }
@@ -238,8 +241,9 @@ void HostModel::check_end() {
     ++lines_compared;
   }
   env_.note("host access: %" PRIu64 " reads and %" PRIu64 " writes checked, %" PRIu64 " HERR, %" PRIu64
+            " reads sent behind an unfinished write of their line, %" PRIu64
             " reads saw a write older than the newest on the master, %" PRIu64 " lines of memory compared",
-            reads_checked, writes_checked, errors_checked, older_reads, lines_compared);
+            reads_checked, writes_checked, errors_checked, reads_behind_writes, older_reads, lines_compared);
 }
 
 }  // namespace tb

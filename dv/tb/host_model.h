@@ -34,6 +34,7 @@ class HostModel {
   uint64_t reads_checked = 0;
   uint64_t writes_checked = 0;
   uint64_t errors_checked = 0;
+  uint64_t reads_behind_writes = 0;  // sent while an earlier write of the line on their link had no B
   uint64_t older_reads = 0;  // a read that returned a version before the newest write on the master
   uint64_t lines_compared = 0;
 

@@ -230,10 +230,13 @@ TOP_TEST(top_host_errors, 200000) {
   host_finish(env);
 }
 
-// Reset in mid-traffic, then a request in the first cycle a credit is held
-TOP_TEST(top_host_reset, 400000) {
+// Resets in mid-traffic. Requests queued through each reset are sent in the
+// first cycle the link allows: after the socket's LRST_ACK, or with
+// early_grant as soon as the bridge's LRST grants the hreq credits.
+void reset_rounds(Env& env, bool early_grant) {
   env.start();
   busy_memory(env);
+  for (auto& agent : env.host) agent->config.after_handshake = !early_grant;
   const std::vector<uint64_t> lines = host_lines(16, kHostRegion + 0xC00);
   for (int round = 0; round < 3; ++round) {
     host_traffic(env, 60, lines);
@@ -246,12 +249,11 @@ TOP_TEST(top_host_reset, 400000) {
     env.assert_reset();
     env.run(1 + env.rng.below(5));
 
-    // Queued before the credits exist, so each goes in the first cycle one is held
     std::vector<HostReqPtr> first;
     for (int link = 0; link < kLinks; ++link) {
       const std::vector<uint8_t> data = line_pattern(40 + round);
-      first.push_back(round % 2 ? env.host[link]->write(lines[static_cast<size_t>(link)], ~uint64_t{0}, data.data())
-                                : env.host[link]->read(lines[static_cast<size_t>(link)]));
+      const uint64_t line = lines[static_cast<size_t>(link)];
+      first.push_back(round % 2 ? env.host[link]->write(line, ~uint64_t{0}, data.data()) : env.host[link]->read(line));
     }
     env.release_reset();
     env.run_until([&] { return env.links_up(); }, kInitCycles + 2000, "link reset handshake after reset");
@@ -263,13 +265,11 @@ TOP_TEST(top_host_reset, 400000) {
         },
         4000, "the first host requests after reset");
     for (int link = 0; link < kLinks; ++link) {
+      const Cycle allowed = early_grant ? env.host[link]->first_grant : env.home[link]->lrst_ack_sent;
       const HostReqPtr& req = first[static_cast<size_t>(link)];
-      if (env.host[link]->first_grant == kNever)
-        env.error("link %d: no hreq credit granted after reset", link);
-      else if (req->sent != env.host[link]->first_grant + 1)
-        env.error("link %d: first host request sent at cycle %llu, the grant came at %llu", link,
-                  static_cast<unsigned long long>(req->sent),
-                  static_cast<unsigned long long>(env.host[link]->first_grant));
+      if (allowed == kNever || req->sent != allowed + 1)
+        env.error("link %d: first host request sent at cycle %llu, not in the cycle after %s", link,
+                  static_cast<unsigned long long>(req->sent), early_grant ? "the LRST grant" : "LRST_ACK");
     }
     wait_host(env, first);
     for (const HostReqPtr& req : first)
@@ -279,6 +279,10 @@ TOP_TEST(top_host_reset, 400000) {
   env.run(3000);
   host_finish(env);
 }
+
+TOP_TEST(top_host_reset, 400000) { reset_rounds(env, false); }
+
+TOP_TEST(top_host_first_access, 400000) { reset_rounds(env, true); }
 
 // Answers on the master for nothing outstanding, and other opcodes on hreq,
 // are dropped without an hcmp message and without disturbing later traffic
