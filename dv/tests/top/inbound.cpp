@@ -84,6 +84,7 @@ TOP_TEST(top_host_random, 400000) {
   std::vector<uint64_t> lines = host_lines(24);
   env.gmem.config.error_lines[lines[5]] = kRespSlverr;
   env.gmem.config.error_lines[lines[11]] = kRespDecerr;
+  env.gmem.config.error_lines[lines[17]] = kRespExokay;
   host_traffic(env, 60, lines);
   env.run(20000);
   host_finish(env);
@@ -151,7 +152,39 @@ TOP_TEST(top_host_read_other_line, 200000) {
     env.gmem.config.max_latency = 300;
   }
   env.note("%d of %d reads of another line passed the outstanding write", passed, kLinks);
+
+  // A line of the same 20-bit hash may wait like the written line, and must
+  // still return its own data
+  const uint64_t line = kHostRegion + 0x240;
+  const uint64_t alias = line ^ ((uint64_t{1} << 20) | 1);
+  if (line_hash(alias) != line_hash(line)) env.error("lines %#llx and %#llx do not share a hash",
+                                                     static_cast<unsigned long long>(line),
+                                                     static_cast<unsigned long long>(alias));
+  const std::vector<uint8_t> data = line_pattern(12);
+  HostReqPtr write = env.host[0]->write(line, ~uint64_t{0}, data.data());
+  HostReqPtr read = env.host[0]->read(alias);
+  wait_host(env, {write, read});
+  expect_answer(env, read, kMsgHrdData, "read of a line of the same hash");
+  env.note("read of a line of the same hash %s the write's B",
+           read->done && write->b_seen && read->answered < write->b_time ? "passed" : "waited for");
   host_finish(env);
+}
+
+// One hcmp credit, returned slowly, holds the answers back
+TOP_TEST(top_host_hcmp_stall, 200000) {
+  env.start();
+  busy_memory(env);
+  for (auto& agent : env.home) {
+    agent->config.hcmp_credits = 1;
+    agent->config.hcmp_credit_pct = 5;
+  }
+  env.assert_reset();
+  env.run(3);
+  env.release_reset();
+  env.run_until([&] { return env.links_up(); }, kInitCycles + 2000, "link reset handshake after reset");
+  host_traffic(env, 30, host_lines(8, kHostRegion + 0xF00));
+  env.run(6000);
+  host_finish(env, 200000);
 }
 
 // The master holds 64 transactions outstanding and a 65th waits
