@@ -118,9 +118,10 @@ void GmemModel::drive(Pins& pins) {
     for (uint8_t& byte : gmem.rdata) byte = rng.byte();
     stray_rs_.pop_front();
   }
-  if (!r_shown_ && !config.hold && rng.chance(config.r_valid_pct)) {
+  if (!r_shown_ && (!config.hold || config.hold_leak > 0) && rng.chance(config.r_valid_pct)) {
     const int pick = pick_read();
     if (pick >= 0) {
+      if (config.hold) --config.hold_leak;
       Read& read = reads_[static_cast<size_t>(pick)];
       const int resp = answer_for(read.line);
       if (answer_failed(resp))
@@ -150,9 +151,10 @@ void GmemModel::drive(Pins& pins) {
     gmem.bresp = kRespOkay;
     stray_bs_.pop_front();
   }
-  if (!b_shown_ && !config.hold && rng.chance(config.b_valid_pct)) {
+  if (!b_shown_ && (!config.hold || config.hold_leak > 0) && rng.chance(config.b_valid_pct)) {
     const int pick = pick_write();
     if (pick >= 0) {
+      if (config.hold) --config.hold_leak;
       Write& write = writes_[static_cast<size_t>(pick)];
       apply(write);
       b_shown_ = true;

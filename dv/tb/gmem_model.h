@@ -21,6 +21,7 @@ struct GmemConfig {
   int max_latency = 2;
   bool reorder = true;    // due answers of different IDs go out in random order
   bool hold = false;      // accept requests and answer none
+  int hold_leak = 0;      // answers still given while held, counted down
   int sample_at_accept_pct = 50;  // a read takes its data at AR, else when R is presented
   std::map<uint64_t, int> error_lines;  // line to its fixed answer other than OKAY
 };

@@ -209,6 +209,16 @@ TOP_TEST(top_host_outstanding, 200000) {
   if (env.gmem.outstanding() != 64)
     env.error("the master stopped at %d transactions outstanding, the specification gives 64",
               env.gmem.outstanding());
+
+  // One answer frees one place, and exactly one more request goes out
+  const uint64_t issued = env.gmem.ar_count + env.gmem.aw_count;
+  env.gmem.config.hold_leak = 1;
+  env.run_until([&] { return env.gmem.ar_count + env.gmem.aw_count > issued; }, 2000, "the 65th transaction");
+  env.run(400);
+  if (env.gmem.ar_count + env.gmem.aw_count != issued + 1 || env.gmem.outstanding() != 64)
+    env.error("after one answer %llu more transactions went out, %d outstanding",
+              static_cast<unsigned long long>(env.gmem.ar_count + env.gmem.aw_count - issued),
+              env.gmem.outstanding());
   env.gmem.config.hold = false;
   wait_host(env, reqs, 40000);
   host_finish(env);
