@@ -216,6 +216,7 @@ void GmemModel::monitor(const Pins& pins) {
   } else if (r_shown_ && gmem.rready) {
     for (size_t index = 0; index < reads_.size(); ++index) {
       if (reads_[index].order != r_order_) continue;
+      last_r_[reads_[index].id] = {reads_[index].line, now};
       reads_.erase(reads_.begin() + static_cast<long>(index));
       break;
     }
@@ -245,6 +246,9 @@ void GmemModel::monitor(const Pins& pins) {
     for (const Read& other : reads_)
       if (other.id == gmem.ar.id)
         env_.error("gmem: AR reuses ARID %d while the read of line %#" PRIx64 " has no R", other.id, other.line);
+    auto previous = last_r_.find(gmem.ar.id);
+    if (previous != last_r_.end())
+      env_.host_model.read_id_reused(gmem.ar.id, previous->second.first, previous->second.second);
     Read read = {};
     read.order = ++order_;
     read.id = gmem.ar.id;
@@ -302,6 +306,7 @@ void GmemModel::bridge_reset() {
   w_early_.clear();
   stray_rs_.clear();
   stray_bs_.clear();
+  last_r_.clear();
   outstanding_ = 0;
   r_shown_ = false;
   b_shown_ = false;

@@ -92,6 +92,7 @@ class GmemModel : public Agent {
   std::vector<Read> reads_;
   std::vector<Write> writes_;  // in AW order
   std::deque<WBeat> w_early_;  // W beats ahead of their AW
+  std::map<int, std::pair<uint64_t, Cycle>> last_r_;  // by ARID: line and R handshake of its latest read
   std::deque<int> stray_rs_;
   std::deque<int> stray_bs_;
   uint64_t order_ = 0;

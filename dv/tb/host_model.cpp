@@ -59,6 +59,16 @@ void HostModel::mem_read_issued(uint64_t line) {
   rec.reads_waiting.pop_front();
 }
 
+// An ARID comes back only after the answer of its previous read has left. The
+// answer is known by line only, so any answer for that line since the R will do.
+void HostModel::read_id_reused(int id, uint64_t line, Cycle r_time) {
+  auto found = read_answered_.find(line);
+  if (found == read_answered_.end() || found->second < r_time)
+    env_.error("gmem: ARID %d reused before the answer of its read of line %#" PRIx64 " (R at cycle %" PRIu64
+               ") left on hcmp",
+               id, line, r_time);
+}
+
 void HostModel::check_fields(const HostReq& req, const LinkMsg& msg) {
   LinkMsg expected;
   expected.op = msg.op;
@@ -166,6 +176,7 @@ void HostModel::answered(const HostReqPtr& ptr, const LinkMsg& msg) {
     env_.error("link %d: %s answers HRD tag %#x", req.link, link_op_name(msg.op), req.tag);
     return;
   }
+  read_answered_[req.line] = env_.now;
   if (bad_line != (msg.op == kMsgHerr)) {
     env_.error("link %d: %s for %s tag %#x of line %#" PRIx64 ", whose memory answers %d", req.link,
                link_op_name(msg.op), what, req.tag, req.line, env_.gmem.answer_for(req.line));

@@ -27,6 +27,7 @@ class HostModel {
   uint64_t mem_write_issued(uint64_t line, uint64_t strb, const uint8_t* data);
   void mem_write_answered(uint64_t ref, int resp);
   void mem_read_issued(uint64_t line);
+  void read_id_reused(int id, uint64_t line, Cycle r_time);
 
   // End of a test: nothing left behind, and memory holds the expected image
   void check_end();
@@ -53,6 +54,7 @@ class HostModel {
   std::map<std::pair<int, uint64_t>, HostReqPtr> last_write_;  // by link and line
   std::unordered_map<uint64_t, HostReqPtr> last_acked_;        // by line
   std::unordered_map<uint64_t, HostReqPtr> issued_;            // by serial
+  std::unordered_map<uint64_t, Cycle> read_answered_;          // by line, latest HRD answer
 };
 
 }  // namespace tb

@@ -389,7 +389,8 @@ TOP_TEST(top_host_lrst_replay, 200000) {
     // stale acknowledgement would let an RD out before the real one
     std::vector<TxnPtr> loads;
     for (int index = 0; index < 8; ++index)
-      loads.push_back(env.load(index % kPorts, (0x260000 + static_cast<uint64_t>(mode) * 0x100 + index) * kLineBytes, 64, 1));
+      loads.push_back(
+          env.load(index % kPorts, (0x260000 + static_cast<uint64_t>(mode) * 0x100 + index) * kLineBytes, 64, 1));
     env.release_reset();
     env.run_until([&] { return env.links_up(); }, kInitCycles + 2000, "link reset handshake after reset");
     env.wait_all(loads, 20000);
