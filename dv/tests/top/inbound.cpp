@@ -82,6 +82,12 @@ TOP_TEST(top_host_random, 400000) {
   env.start();
   busy_memory(env);
   std::vector<uint64_t> lines = host_lines(24);
+
+  // Lines that share the 20-bit hash with others, and the top of the address space
+  lines.push_back(lines[0] ^ ((uint64_t{1} << 20) | 1));
+  lines.push_back(lines[1] ^ ((uint64_t{1} << 21) | 2));
+  lines.push_back(0x3FFFFFFFFFFull);
+  lines.push_back(0x2AAAAAAAAAAull);
   env.gmem.config.error_lines[lines[5]] = kRespSlverr;
   env.gmem.config.error_lines[lines[11]] = kRespDecerr;
   env.gmem.config.error_lines[lines[17]] = kRespExokay;
