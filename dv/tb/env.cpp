@@ -19,7 +19,15 @@ std::vector<TestEntry>& test_registry() {
 }
 
 Env::Env(int argc, char** argv, uint64_t seed, Cycle limit)
-    : rng(seed), model(*this), sop(*this), cpu(*this), apb(*this), gmem(*this), host_model(*this), cycle_limit(limit), dut_(new Dut(argc, argv)) {
+    : rng(seed),
+      model(*this),
+      sop(*this),
+      cpu(*this),
+      apb(*this),
+      gmem(*this),
+      host_model(*this),
+      cycle_limit(limit),
+      dut_(new Dut(argc, argv)) {
   for (int port = 0; port < kPorts; ++port) {
     gpu.emplace_back(new GpuPort(*this, port));
     agents_.push_back(gpu.back().get());
