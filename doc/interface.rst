@@ -278,7 +278,7 @@ Link reset
 
 After reset the bridge holds its outbound credits at zero. Once its cache arrays are initialised, it sends LRST on the rd channel, granting its inbound credits. The socket answers LRST_ACK once it has finished or discarded every message older than the LRST, granting its own credits, and sends it behind every earlier completion on the cmp channel. Completions that arrive before LRST_ACK are dropped and counted in the DROP_COUNT register. The link then runs normally, and the socket may send host requests from the cycle after its LRST_ACK.
 
-An LRST carries an 8-bit sequence number, and the socket echoes it in its LRST_ACK. The bridge takes only an LRST_ACK with the sequence number of its latest LRST. Any other LRST_ACK that arrives while the bridge waits is dropped like a completion (counted in DROP_COUNT and reported as error type 5), so an acknowledgement left over from a handshake before a reset is never taken for the current one. The sequence number is kept through reset and goes up by one with every LRST, so that it differs from the one of the handshake before. Its value after power-up is arbitrary.
+An LRST carries an 8-bit sequence number, and the socket echoes it in its LRST_ACK. The bridge takes only an LRST_ACK with the sequence number of the LRST it is waiting on. Before the link runs, an LRST_ACK that arrives before that LRST is sent, or with another sequence number, is dropped like a completion (counted in DROP_COUNT and reported as error type 5), so an acknowledgement left over from a handshake before a reset is never taken for the current one. The sequence number is kept through reset and goes up by one with every LRST, so that it differs from the one of the handshake before. Its value after power-up is arbitrary.
 
 Home agent
 ----------
@@ -290,7 +290,7 @@ A completion whose tag names a free tracker is dropped, reported as error type 4
 Host-access master
 ==================
 
-CPU reads and writes of GPU memory arrive as HRD and HWR messages and leave on one 512-bit AXI4 master. Every message is one transfer of one whole line: a single beat with AxLEN 0, AxSIZE 6 (64 bytes), AxBURST INCR, the line address in AxADDR with bits 5:0 zero, AxCACHE 0b0010, and AxLOCK, AxPROT and AxQOS zero. An HWR writes the bytes of its mask (WSTRB is the mask, WLAST is set), and an HRD reads the whole line. Each link buffers 32 host requests, and that is the hreq grant in its LRST. Messages of other opcodes on the hreq channel are dropped.
+CPU reads and writes of GPU memory arrive as HRD and HWR messages and leave on one 512-bit AXI4 master. Every message is one transfer of one whole line: a single beat with AxLEN 0, AxSIZE 6 (64 bytes), AxBURST INCR, the line address in AxADDR with bits 5:0 zero, AxCACHE 0b0010, and AxLOCK, AxPROT and AxQOS zero. An HWR writes the bytes of its mask (WSTRB is the mask, WLAST is set), and an HRD reads the whole line. An HWR with an empty mask still goes out, as a write with WSTRB zero, and is answered HWR_ACK or HERR like any other. Each link buffers 32 host requests, and that is the hreq grant in its LRST. Messages of other opcodes on the hreq channel are dropped.
 
 ==========================  ===============================================================
 rule                        value
@@ -312,6 +312,8 @@ HRD or HWR  SLVERR or DECERR                          HERR, tag of the request, 
 ==========  ========================================  ===================================================
 
 Fields that a message does not name are zero, so HERR carries 2 for SLVERR and 3 for DECERR in data[1:0]. Answers of different requests may leave in any order, also within one link.
+
+The HWRs of one link reach AW and W in the order they arrived on that link, and writes of the two links are interleaved in a free order. Because every write uses AWID 0, the memory performs and answers them in that order.
 
 A read of a line waits until every write to that line that arrived earlier on the same link has its B, and is sent on AR only then, so it returns the written bytes. Other reads pass writes. The check compares the 20-bit line hash of the Tags section, so a read can also wait behind a write to another line of the same hash. A write may pass an earlier read of its line, so a host that needs the old value waits for HRD_DATA before it writes. Requests from different links are ordered only by the rules above. They meet in a free order otherwise.
 
