@@ -54,7 +54,7 @@ HostReqPtr HostAgent::random_request() {
   const uint64_t line = config.lines[rng.below(config.lines.size())];
   if (rng.chance(config.read_pct)) return read(line);
   uint64_t mask = rng.chance(config.full_mask_pct) ? ~uint64_t{0} : rng.next() & rng.next();
-  if (!mask) mask = uint64_t{1} << rng.below(64);
+  if (rng.chance(config.empty_mask_pct)) mask = 0;
   uint8_t data[kLineBytes];
   for (uint8_t& byte : data) byte = rng.byte();
   return write(line, mask, data);

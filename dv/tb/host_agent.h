@@ -40,6 +40,7 @@ struct HostConfig {
   int issue_pct = 0;            // chance per cycle of a new random request
   int read_pct = 50;
   int full_mask_pct = 30;
+  int empty_mask_pct = 2;
   int max_open = 256;           // tags in use
   std::vector<uint64_t> lines;  // lines the random requests use
   bool after_handshake = false;  // hold requests until the home's LRST_ACK has left

@@ -246,7 +246,8 @@ TOP_TEST(top_host_write_order, 300000) {
   host_finish(env);
 }
 
-// SLVERR and DECERR answers leave memory untouched and come back as HERR
+// SLVERR and DECERR answers leave memory untouched and come back as HERR.
+// EXOKAY is a success, and an empty mask still makes a write.
 TOP_TEST(top_host_errors, 200000) {
   env.start();
   const uint64_t slverr_line = kHostRegion + 0xA00;
@@ -262,11 +263,13 @@ TOP_TEST(top_host_errors, 200000) {
     HostAgent& cpu = *env.host[link];
     const std::vector<uint8_t> data = line_pattern(20 + link);
     std::vector<HostReqPtr> bad = {cpu.write(slverr_line, ~uint64_t{0}, data.data()), cpu.read(slverr_line),
-                                   cpu.write(decerr_line, 0xFFull, data.data()), cpu.read(decerr_line)};
+                                   cpu.write(decerr_line, 0xFFull, data.data()), cpu.read(decerr_line),
+                                   cpu.write(slverr_line, 0, data.data())};
     std::vector<HostReqPtr> good = {cpu.write(good_line + static_cast<uint64_t>(link), ~uint64_t{0}, data.data()),
                                     cpu.read(good_line + static_cast<uint64_t>(link)),
                                     cpu.write(exokay_line, 0xF0F0ull << (8 * link), data.data()),
-                                    cpu.read(exokay_line)};
+                                    cpu.read(exokay_line),
+                                    cpu.write(good_line + static_cast<uint64_t>(link), 0, data.data())};
     std::vector<HostReqPtr> all = bad;
     all.insert(all.end(), good.begin(), good.end());
     wait_host(env, all);
@@ -275,6 +278,7 @@ TOP_TEST(top_host_errors, 200000) {
     expect_answer(env, good[1], kMsgHrdData, "read beside the errors");
     expect_answer(env, good[2], kMsgHwrAck, "write answered EXOKAY");
     expect_answer(env, good[3], kMsgHrdData, "read answered EXOKAY");
+    expect_answer(env, good[4], kMsgHwrAck, "write with an empty mask");
   }
   host_finish(env);
 }
