@@ -51,13 +51,16 @@ void HostAgent::junk(int op) {
 
 HostReqPtr HostAgent::random_request() {
   Random& rng = env_.rng;
-  const uint64_t line = config.lines[rng.below(config.lines.size())];
-  if (rng.chance(config.read_pct)) return read(line);
+  const size_t index = rng.below(config.lines.size());
+  if (rng.chance(config.read_pct)) return read(config.lines[index]);
   uint64_t mask = rng.chance(config.full_mask_pct) ? ~uint64_t{0} : rng.next() & rng.next();
-  if (rng.chance(config.empty_mask_pct)) mask = 0;
+
+  // The reference model tells writes of the two links apart by their line
+  // and bytes. Empty writes carry no bytes, so each link keeps to its own lines.
+  if (rng.chance(config.empty_mask_pct) && index % kLinks == static_cast<size_t>(link_)) mask = 0;
   uint8_t data[kLineBytes];
   for (uint8_t& byte : data) byte = rng.byte();
-  return write(line, mask, data);
+  return write(config.lines[index], mask, data);
 }
 
 int HostAgent::free_tag() {
