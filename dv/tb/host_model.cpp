@@ -92,6 +92,7 @@ void HostModel::check_fields(const HostReq& req, const LinkMsg& msg) {
 
 // A write on the master must be the oldest unsent host write of some link
 uint64_t HostModel::mem_write_issued(uint64_t line, uint64_t strb, const uint8_t* data) {
+  std::deque<HostReqPtr>* match = nullptr;
   for (auto& pending : pending_writes_) {
     if (pending.empty()) continue;
     const HostReqPtr& head = pending.front();
@@ -100,7 +101,12 @@ uint64_t HostModel::mem_write_issued(uint64_t line, uint64_t strb, const uint8_t
     for (int offset = 0; offset < kLineBytes && same; ++offset)
       if (((strb >> offset) & 1) && head->data[offset] != data[offset]) same = false;
     if (!same) continue;
-    HostReqPtr req = head;
+    if (match) ++ambiguous_writes;
+    if (!match) match = &pending;
+  }
+  if (match) {
+    std::deque<HostReqPtr>& pending = *match;
+    HostReqPtr req = pending.front();
     pending.pop_front();
     Line& rec = lines_[line];
     req->version = static_cast<int>(rec.versions.size());
@@ -251,6 +257,9 @@ void HostModel::check_end() {
     }
     ++lines_compared;
   }
+  if (ambiguous_writes)
+    env_.note("%" PRIu64 " writes on the master matched the oldest write of both links, and the first was taken",
+              ambiguous_writes);
   env_.note("host access: %" PRIu64 " reads and %" PRIu64 " writes checked, %" PRIu64 " HERR, %" PRIu64
             " reads sent behind an unfinished write of their line, %" PRIu64
             " reads saw a write older than the newest on the master, %" PRIu64 " lines of memory compared",

@@ -38,6 +38,7 @@ class HostModel {
   uint64_t reads_behind_writes = 0;  // sent while an earlier write of the line on their link had no B
   uint64_t older_reads = 0;  // a read that returned a version before the newest write on the master
   uint64_t lines_compared = 0;
+  uint64_t ambiguous_writes = 0;  // same line and bytes at the head of both links
 
  private:
   struct Line {
