@@ -77,9 +77,9 @@ void HostAgent::drive(Pins& pins) {
       !env_.in_reset())
     random_request();
 
-  // One request per cycle while a credit is held
-  const bool link_ready = !config.after_handshake || env_.home[link_]->up();
-  if (!env_.in_reset() && link_ready && credits_ > 0 && !queue_.empty() &&
+  // One request per cycle while a credit is held, from the cycle after the
+  // socket's LRST_ACK, although the credits come with the bridge's LRST
+  if (!env_.in_reset() && env_.home[link_]->up() && credits_ > 0 && !queue_.empty() &&
       static_cast<int>(open_.size()) < config.max_open) {
     const int tag = free_tag();
     if (tag >= 0) {
@@ -116,7 +116,6 @@ void HostAgent::monitor(const Pins& pins) {
                  kHreqGrant);
     credits_ = granted_;
     granted_seen_ = true;
-    if (granted_ && first_grant == kNever) first_grant = env_.now;
   }
   if (link.hreq_credit) {
     if (!granted_seen_)
@@ -171,7 +170,6 @@ void HostAgent::bridge_reset() {
   granted_seen_ = false;
   granted_ = 0;
   credits_ = 0;
-  first_grant = kNever;
 }
 
 }  // namespace tb

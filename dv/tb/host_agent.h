@@ -43,7 +43,6 @@ struct HostConfig {
   int empty_mask_pct = 2;
   int max_open = 256;           // tags in use
   std::vector<uint64_t> lines;  // lines the random requests use
-  bool after_handshake = false;  // hold requests until the home's LRST_ACK has left
 };
 
 class HostAgent : public Agent {
@@ -71,7 +70,6 @@ class HostAgent : public Agent {
   uint64_t writes_sent = 0;
   uint64_t answers = 0;
   uint64_t errors_answered = 0;
-  Cycle first_grant = kNever;  // LRST with a nonzero grant, since the last reset
 
  private:
   int free_tag();

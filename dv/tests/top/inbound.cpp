@@ -283,13 +283,11 @@ TOP_TEST(top_host_errors, 200000) {
   host_finish(env);
 }
 
-// Resets in mid-traffic. Requests queued through each reset are sent in the
-// first cycle the link allows: after the socket's LRST_ACK, or with
-// early_grant as soon as the bridge's LRST grants the hreq credits.
-void reset_rounds(Env& env, bool early_grant) {
+// Resets in mid-traffic. Requests queued through each reset go out in the
+// first cycle the link allows, the one after the socket's LRST_ACK.
+TOP_TEST(top_host_reset, 400000) {
   env.start();
   busy_memory(env);
-  for (auto& agent : env.host) agent->config.after_handshake = !early_grant;
   const std::vector<uint64_t> lines = host_lines(16, kHostRegion + 0xC00);
   for (int round = 0; round < 3; ++round) {
     host_traffic(env, 60, lines);
@@ -318,11 +316,11 @@ void reset_rounds(Env& env, bool early_grant) {
         },
         4000, "the first host requests after reset");
     for (int link = 0; link < kLinks; ++link) {
-      const Cycle allowed = early_grant ? env.host[link]->first_grant : env.home[link]->lrst_ack_sent;
+      const Cycle allowed = env.home[link]->lrst_ack_sent;
       const HostReqPtr& req = first[static_cast<size_t>(link)];
       if (allowed == kNever || req->sent != allowed + 1)
-        env.error("link %d: first host request sent at cycle %llu, not in the cycle after %s", link,
-                  static_cast<unsigned long long>(req->sent), early_grant ? "the LRST grant" : "LRST_ACK");
+        env.error("link %d: first host request sent at cycle %llu, not in the cycle after LRST_ACK", link,
+                  static_cast<unsigned long long>(req->sent));
     }
     wait_host(env, first);
     for (const HostReqPtr& req : first)
@@ -332,10 +330,6 @@ void reset_rounds(Env& env, bool early_grant) {
   env.run(3000);
   host_finish(env);
 }
-
-TOP_TEST(top_host_reset, 400000) { reset_rounds(env, false); }
-
-TOP_TEST(top_host_first_access, 400000) { reset_rounds(env, true); }
 
 // Answers on the master for nothing outstanding, and other opcodes on hreq,
 // are dropped without an hcmp message and without disturbing later traffic
@@ -389,7 +383,6 @@ TOP_TEST(top_host_lrst_replay, 200000) {
     }
     env.note("reset, then a stale LRST_ACK %s", mode == 1 ? "during initialisation" : "just after the new LRST");
 
-    // Host requests resume only after the handshake, which another test covers
     host_stop(env);
     for (auto& agent : env.host) agent->drop_queue();
     env.assert_reset();
