@@ -1624,6 +1624,8 @@ int Bench::run() {
       }
     }
   }
+  // The reports of the last completions sent are still on their way
+  for (int cycle = 0; cycle < 16 && g_cycle < s_.max_cycles; ++cycle) tick();
 
   if (g_cycle >= s_.max_cycles) {
     uint64_t open = 0;
