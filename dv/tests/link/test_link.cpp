@@ -1769,6 +1769,26 @@ bool make_scenario(const std::string& name, Scenario& s) {
     s.max_cycles = 400000;
     return true;
   }
+  if (name == "trackers_held") {
+    // Every write is answered only after 1.5 T, so the write trackers stay
+    // held past their timeouts and later writes wait for a tracker until
+    // they expire unsent
+    s.unique_acct = true;
+    s.timeout = 600;
+    s.requests = 3000;
+    s.read_pct = 0;
+    s.atomic_pct = 0;
+    s.request_pct = 100;
+    s.err_permille = s.poison_permille = s.wrong_permille = s.lost_permille = 0;
+    s.late_permille = 1000;
+    s.wr_grant = 200;
+    s.credit_jitter = 0;
+    s.credit_stall_pct = 0;
+    s.strict_timeout = true;
+    s.fill_ready_pct = 100;
+    s.max_cycles = 400000;
+    return true;
+  }
   if (name == "no_reset_ack") {
     // The socket answers the link reset late, so waiting requests expire
     // unsent
