@@ -12,8 +12,11 @@
 #include "cpu_agent.h"
 #include "ctrl_model.h"
 #include "dut.h"
+#include "gmem_model.h"
 #include "gpu_port.h"
 #include "home_agent.h"
+#include "host_agent.h"
+#include "host_model.h"
 #include "ref_model.h"
 #include "scope_port.h"
 
@@ -51,6 +54,9 @@ class Env {
   CpuAgent cpu;
   ApbMaster apb;
   CtrlModel ctrl;
+  GmemModel gmem;
+  HostModel host_model;
+  std::vector<std::unique_ptr<HostAgent>> host;  // CPU host access, per link
   std::vector<std::function<void()>> per_cycle;  // test hooks, run before the agents drive
 
   // Clock and reset
