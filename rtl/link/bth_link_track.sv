@@ -67,6 +67,7 @@ module bth_link_track
   // Tick
   logic            [TIMEOUT_W-1:0] tick_phase_q;
   logic            [  TIMEOUT_W:0] tick_phase_next;
+  logic            [  TIMEOUT_W:0] tick_phase_left;
   logic            [TIMEOUT_W-1:0] timeout_floor;
   logic                            tick;
 
@@ -118,12 +119,18 @@ module bth_link_track
   assign tick_phase_next = (TIMEOUT_W + 1)'(tick_phase_q) + (TIMEOUT_W + 1)'(TICKS_PER_TIMEOUT);
   assign tick = tick_phase_next >= (TIMEOUT_W + 1)'(timeout_floor);
   assign track_issue_tick = tick;
+  assign tick_phase_left = tick_phase_next - (TIMEOUT_W + 1)'(timeout_floor);
 
+  // A lowered TIMEOUT can leave the phase far above the new value. The phase
+  // then starts again from zero, so that it never ticks on consecutive cycles
+  // and every request sees the new period from its next tick.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick_phase_q <= '0;
+    end else if (tick && tick_phase_left >= (TIMEOUT_W + 1)'(TICKS_PER_TIMEOUT)) begin
+      tick_phase_q <= '0;
     end else if (tick) begin
-      tick_phase_q <= TIMEOUT_W'(tick_phase_next - (TIMEOUT_W + 1)'(timeout_floor));
+      tick_phase_q <= TIMEOUT_W'(tick_phase_left);
     end else begin
       tick_phase_q <= TIMEOUT_W'(tick_phase_next);
     end

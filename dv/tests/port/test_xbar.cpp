@@ -26,6 +26,7 @@ constexpr int kSlices = 2;
 constexpr int kReqBits = 646;  // port_slice_req_t
 constexpr int kRspBits = 523;  // slice_port_rsp_t
 constexpr int kRspPortLsb = 521;  // requester.port, the top bits of the response
+constexpr int kReqPortLsb = 7;  // requester.port, above the 7-bit slot at the bottom of the request
 constexpr int kReqSliceBits = 1;
 
 using Bits = std::vector<uint32_t>;
@@ -120,6 +121,9 @@ int main(int argc, char** argv) {
       if (!source.valid && !draining && chance(valid_percent)) {
         source.valid = true;
         source.payload = bits(kReqBits);
+        // A port names itself in requester.port
+        source.payload[kReqPortLsb / 32] &= ~(3u << (kReqPortLsb % 32));
+        source.payload[kReqPortLsb / 32] |= static_cast<uint32_t>(port) << (kReqPortLsb % 32);
         source.destination = static_cast<int>(random() % kSlices);
       }
       if (source.valid) {
