@@ -130,6 +130,7 @@ module bth_port
   logic                                 atom_valid;
   atom_job_t                            atom_job;
   logic                                 atom_ready;
+  logic                                 atom_sent;
 
   axi_addr_t                            ar_request;
   axi_addr_t                            aw_request;
@@ -344,6 +345,7 @@ module bth_port
       .wr_rd_atom_valid    (atom_valid),
       .wr_rd_atom          (atom_job),
       .rd_wr_atom_ready    (atom_ready),
+      .rd_wr_atom_sent     (atom_sent),
       .rd_slots_free_valid (rd_free_valid),
       .rd_slots_free_slot  (rd_free_slot),
       .bth_gpu_rvalid      (bth_gpu_rvalid),
@@ -373,6 +375,7 @@ module bth_port
       .wr_rd_atom_valid    (atom_valid),
       .wr_rd_atom          (atom_job),
       .rd_wr_atom_ready    (atom_ready),
+      .rd_wr_atom_sent     (atom_sent),
       .wr_slots_free_valid (wr_free_valid),
       .wr_slots_free_slot  (wr_free_slot),
       .bth_gpu_bvalid      (bth_gpu_bvalid),

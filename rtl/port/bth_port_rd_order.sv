@@ -34,6 +34,7 @@ module bth_port_rd_order
     input  logic                              wr_rd_atom_valid,
     input  atom_job_t                         wr_rd_atom,
     output logic                              rd_wr_atom_ready,
+    output logic                              rd_wr_atom_sent,
     // Slot release
     output logic                              rd_slots_free_valid,
     output logic        [    SLOT_W-1:0]      rd_slots_free_slot,
@@ -128,6 +129,8 @@ module bth_port_rd_order
   logic         [    SLOT_W-1:0] read_slot_q;
   logic         [  AXI_ID_W-1:0] read_id_q;
   logic                          read_half_q;
+  logic                          read_atom_q;
+  logic                          r_atom_q;
   logic                          read_rlast_q;
   logic                          read_slot_last_q;
   rd_visit_t                     meta_read_data;
@@ -598,12 +601,25 @@ module bth_port_rd_order
       r_id_q   <= '0;
       r_resp_q <= '0;
       r_last_q <= 1'b0;
+      r_atom_q <= 1'b0;
     end else if (r_load) begin
       r_id_q   <= r_load_id;
       r_resp_q <= r_load_resp;
       r_last_q <= r_load_last;
+      r_atom_q <= read_beat && read_atom_q;
     end
   end
+
+  // The write side holds an atomic's B until its R beat is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_atom_q <= 1'b0;
+    end else if (select_free) begin
+      read_atom_q <= select == SELECT_ATOM;
+    end
+  end
+
+  assign rd_wr_atom_sent = r_valid_q && r_atom_q && gpu_bth_rready;
 
   always_ff @(posedge clk) begin
     if (r_load) begin

@@ -29,6 +29,7 @@ module bth_port_wr_order
     output logic                            wr_rd_atom_valid,
     output atom_job_t                       wr_rd_atom,
     input  logic                            rd_wr_atom_ready,
+    input  logic                            rd_wr_atom_sent,
     // Slot release
     output logic                            wr_slots_free_valid,
     output logic      [    SLOT_W-1:0]      wr_slots_free_slot,
@@ -41,6 +42,7 @@ module bth_port_wr_order
 
   localparam int unsigned ID_INDEX_W = $clog2(IDS);
   localparam int unsigned ATOM_DEPTH = 2;
+  localparam int unsigned ATOM_PENDING_W = 3;
 
   // ID table
   logic     [                 IDS-1:0] table_occupied_q;
@@ -86,6 +88,10 @@ module bth_port_wr_order
   logic     [          AXI_RESP_W-1:0] take_resp;
   logic                                take_last;
   logic                                take_atomic;
+  logic     [      ATOM_PENDING_W-1:0] atom_r_pending_q;
+  logic                                b_atomic_q;
+  logic                                b_hold;
+  logic                                b_taken;
 
   logic                                b_valid_q;
   logic     [            AXI_ID_W-1:0] b_id_q;
@@ -148,7 +154,7 @@ module bth_port_wr_order
   // ---------------------------------------------------------------------------
   // List heads
   // ---------------------------------------------------------------------------
-  assign b_free = !b_valid_q || gpu_bth_bready;
+  assign b_free = !b_valid_q || b_taken;
   assign advance_next_done = slot_state_e'(slots_state[link_read_data.next]) != SLOT_PENDING;
 
   // A head that ends its burst waits for the B register, and an atomic for
@@ -322,25 +328,42 @@ module bth_port_wr_order
   // ---------------------------------------------------------------------------
   // B register, old-value queue and slot release
   // ---------------------------------------------------------------------------
+  // An atomic's B waits until its R beat has been taken. B registers and R
+  // beats of atomics both follow the order of the old-value queue, so the B
+  // held here belongs to the last atomic whose R is outstanding.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      atom_r_pending_q <= '0;
+    end else if ((take_valid && take_atomic) != rd_wr_atom_sent) begin
+      atom_r_pending_q <= rd_wr_atom_sent ? atom_r_pending_q - ATOM_PENDING_W'(1)
+          : atom_r_pending_q + ATOM_PENDING_W'(1);
+    end
+  end
+
+  assign b_hold  = b_atomic_q && atom_r_pending_q != '0;
+  assign b_taken = b_valid_q && !b_hold && gpu_bth_bready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_valid_q <= 1'b0;
-    end else if ((take_valid && take_last) || gpu_bth_bready) begin
+    end else if ((take_valid && take_last) || b_taken) begin
       b_valid_q <= take_valid && take_last;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_id_q   <= '0;
-      b_resp_q <= AXI_RESP_OKAY;
+      b_id_q     <= '0;
+      b_resp_q   <= AXI_RESP_OKAY;
+      b_atomic_q <= 1'b0;
     end else if (take_valid && take_last) begin
-      b_id_q   <= table_id_q[take_id_index];
-      b_resp_q <= take_resp;
+      b_id_q     <= table_id_q[take_id_index];
+      b_resp_q   <= take_resp;
+      b_atomic_q <= take_atomic;
     end
   end
 
-  assign bth_gpu_bvalid = b_valid_q;
+  assign bth_gpu_bvalid = b_valid_q && !b_hold;
   assign bth_gpu_bid = b_id_q;
   assign bth_gpu_bresp = b_resp_q;
 

@@ -197,6 +197,26 @@ module bth_slice
   logic                                 rsp_locked_q;
   logic                                 rsp_turn_q;
 
+  // Atomic ALU
+  logic                                 atomic_issue_valid;
+  atom_issue_t                          atomic_issue;
+  logic                                 atomic_issue_ready;
+  logic                                 atomic_read;
+  bank_t                                atomic_read_bank;
+  bank_row_t                            atomic_read_row;
+  logic                                 atomic_write;
+  bank_t                                atomic_write_bank;
+  bank_row_t                            atomic_write_row;
+  line_data_t                           atomic_write_data;
+  byte_mask_t                           atomic_write_mask;
+  line_data_t                           atomic_read_data;
+  byte_mask_t                           atomic_read_mask;
+  logic                                 atomic_busy_s4;
+  set_t                                 atomic_set_s4;
+  logic                                 atomic_busy_s5;
+  set_t                                 atomic_set_s5;
+  logic                                 commit_alloc_waiter_s3;
+
   // Scan
   ctx_vec_t                             scan_stat_ctx_clean;
   logic                                 scan_stat_shared_clean;
@@ -355,7 +375,15 @@ module bth_slice
       .result_bank             (result_bank),
       .fill_tag_request        (fill_tag_request),
       .fill_tag_write          (fill_tag_write),
-      .fill_tag_grant          (fill_tag_grant)
+      .fill_tag_grant          (fill_tag_grant),
+      .atomic_read             (atomic_read),
+      .atomic_read_bank        (atomic_read_bank),
+      .atomic_write            (atomic_write),
+      .atomic_write_bank       (atomic_write_bank),
+      .atomic_busy_s4          (atomic_busy_s4),
+      .atomic_set_s4           (atomic_set_s4),
+      .atomic_busy_s5          (atomic_busy_s5),
+      .atomic_set_s5           (atomic_set_s5)
   );
 
   // Commit stage
@@ -385,6 +413,7 @@ module bth_slice
       .count_s3                 (count_s3),
       .commit_live_s3           (commit_live_s3),
       .commit_alloc_s3          (commit_alloc_s3),
+      .commit_alloc_waiter_s3   (commit_alloc_waiter_s3),
       .commit_alloc_device_s3   (commit_alloc_device_s3),
       .commit_append_s3         (commit_append_s3),
       .commit_index_s3          (commit_index_s3),
@@ -416,7 +445,35 @@ module bth_slice
       .slice_xbar_lreq          (slice_xbar_lreq),
       .xbar_slice_lreq_ready    (xbar_slice_lreq_ready),
       .slice_scope_inc_valid    (slice_scope_inc_valid),
-      .slice_scope_inc          (slice_scope_inc)
+      .slice_scope_inc          (slice_scope_inc),
+      .atomic_issue_valid       (atomic_issue_valid),
+      .atomic_issue             (atomic_issue),
+      .atomic_issue_ready       (atomic_issue_ready)
+  );
+
+  // Device-scope atomic ALU
+  bth_slice_atomic u_atomic (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .atomic_issue_valid (atomic_issue_valid),
+      .atomic_issue       (atomic_issue),
+      .atomic_issue_ready (atomic_issue_ready),
+      .result_bank_reserve(result_bank_reserve),
+      .result_bank        (result_bank),
+      .atomic_read        (atomic_read),
+      .atomic_read_bank   (atomic_read_bank),
+      .atomic_read_row    (atomic_read_row),
+      .atomic_write       (atomic_write),
+      .atomic_write_bank  (atomic_write_bank),
+      .atomic_write_row   (atomic_write_row),
+      .atomic_write_data  (atomic_write_data),
+      .atomic_write_mask  (atomic_write_mask),
+      .atomic_read_data   (atomic_read_data),
+      .atomic_read_mask   (atomic_read_mask),
+      .atomic_busy_s4     (atomic_busy_s4),
+      .atomic_set_s4      (atomic_set_s4),
+      .atomic_busy_s5     (atomic_busy_s5),
+      .atomic_set_s5      (atomic_set_s5)
   );
 
   // Data and mask banks
@@ -443,7 +500,17 @@ module bth_slice
       .result_bank      (result_bank),
       .result_row       (result_bank_row),
       .result_write_data(result_bank_write_data),
-      .result_read_data (result_bank_read_data)
+      .result_read_data (result_bank_read_data),
+      .atomic_read      (atomic_read),
+      .atomic_read_bank (atomic_read_bank),
+      .atomic_read_row  (atomic_read_row),
+      .atomic_write     (atomic_write),
+      .atomic_write_bank(atomic_write_bank),
+      .atomic_write_row (atomic_write_row),
+      .atomic_write_data(atomic_write_data),
+      .atomic_write_mask(atomic_write_mask),
+      .atomic_read_data (atomic_read_data),
+      .atomic_read_mask (atomic_read_mask)
   );
 
   // MSHR table
@@ -469,6 +536,7 @@ module bth_slice
       .commit_way_s3         (commit_cmd_s3.way),
       .commit_live_s3        (commit_live_s3),
       .commit_alloc_s3       (commit_alloc_s3),
+      .commit_alloc_waiter_s3(commit_alloc_waiter_s3),
       .commit_alloc_device_s3(commit_alloc_device_s3),
       .commit_append_s3      (commit_append_s3),
       .commit_index_s3       (commit_index_s3),

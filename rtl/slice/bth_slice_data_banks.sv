@@ -32,7 +32,18 @@ module bth_slice_data_banks
     input  bank_t      result_bank,
     input  bank_row_t  result_row,
     input  line_data_t result_write_data,
-    output line_data_t result_read_data
+    output line_data_t result_read_data,
+    // Atomic ALU: read in its ALU stage, data and mask written next cycle
+    input  logic       atomic_read,
+    input  bank_t      atomic_read_bank,
+    input  bank_row_t  atomic_read_row,
+    input  logic       atomic_write,
+    input  bank_t      atomic_write_bank,
+    input  bank_row_t  atomic_write_row,
+    input  line_data_t atomic_write_data,
+    input  byte_mask_t atomic_write_mask,
+    output line_data_t atomic_read_data,
+    output byte_mask_t atomic_read_mask
 );
 
   logic       [BANKS-1:0] data_enable;
@@ -44,6 +55,7 @@ module bth_slice_data_banks
   logic       [BANKS-1:0] mask_write_enable;
   bank_row_t  [BANKS-1:0] mask_address;
   byte_mask_t [BANKS-1:0] mask_read_data;
+  byte_mask_t [BANKS-1:0] mask_write_data;
 
   // Bank steering
   always_comb begin
@@ -55,8 +67,23 @@ module bth_slice_data_banks
       mask_enable[bank] = 1'b0;
       mask_write_enable[bank] = 1'b0;
       mask_address[bank] = lookup_row;
+      mask_write_data[bank] = commit_write_mask;
 
-      if ((commit_read || commit_write) && commit_bank == bank_t'(bank)) begin
+      if (atomic_write && atomic_write_bank == bank_t'(bank)) begin
+        data_enable[bank] = 1'b1;
+        data_write_enable[bank] = 1'b1;
+        data_address[bank] = atomic_write_row;
+        data_write_data[bank] = atomic_write_data;
+        mask_enable[bank] = 1'b1;
+        mask_write_enable[bank] = 1'b1;
+        mask_address[bank] = atomic_write_row;
+        mask_write_data[bank] = atomic_write_mask;
+      end else if (atomic_read && atomic_read_bank == bank_t'(bank)) begin
+        data_enable[bank]  = 1'b1;
+        data_address[bank] = atomic_read_row;
+        mask_enable[bank]  = 1'b1;
+        mask_address[bank] = atomic_read_row;
+      end else if ((commit_read || commit_write) && commit_bank == bank_t'(bank)) begin
         data_enable[bank] = 1'b1;
         data_write_enable[bank] = commit_write;
         data_address[bank] = commit_row;
@@ -104,7 +131,7 @@ module bth_slice_data_banks
         .enable      (mask_enable[bank]),
         .write_enable(mask_write_enable[bank]),
         .address     (mask_address[bank]),
-        .write_data  (commit_write_mask),
+        .write_data  (mask_write_data[bank]),
         .read_data   (mask_read_data[bank])
     );
   end
@@ -113,5 +140,9 @@ module bth_slice_data_banks
   assign commit_read_data = data_read_data[commit_bank];
   assign commit_read_mask = mask_read_data[commit_bank];
   assign result_read_data = data_read_data[result_bank];
+
+  // The write stage takes the data that its own read left on the bank
+  assign atomic_read_data = data_read_data[atomic_write_bank];
+  assign atomic_read_mask = mask_read_data[atomic_write_bank];
 
 endmodule

@@ -36,6 +36,7 @@ module bth_slice_data_commit
     input  logic            [WAITER_COUNT_W-1:0] count_s3,
     input  logic                                 commit_live_s3,
     output logic                                 commit_alloc_s3,
+    output logic                                 commit_alloc_waiter_s3,
     output logic                                 commit_alloc_device_s3,
     output logic                                 commit_append_s3,
     output mshr_id_t                             commit_index_s3,
@@ -70,7 +71,11 @@ module bth_slice_data_commit
     output slice_link_req_t                      slice_xbar_lreq,
     input  logic                                 xbar_slice_lreq_ready,
     output logic                                 slice_scope_inc_valid,
-    output acct_inc_t                            slice_scope_inc
+    output acct_inc_t                            slice_scope_inc,
+    // Atomic ALU
+    output logic                                 atomic_issue_valid,
+    output atom_issue_t                          atomic_issue,
+    input  logic                                 atomic_issue_ready
 );
 
   s3_cmd_t         cmd;
@@ -132,7 +137,7 @@ module bth_slice_data_commit
   assign tag_yield = commit_tag_yield_s3 && !commit_phase_s3 && cmd.tag_write.enable;
   assign step = commit_valid_s3 && data_ready && !tag_yield
       && !(commit_bank_busy_s3 && !commit_phase_s3 && cmd.data_write) && (!need_lreq || lreq_free)
-      && (!need_rsp || rsp_free);
+      && (!need_rsp || rsp_free) && (!cmd.atomic_perform || atomic_issue_ready);
   assign first_step = step && !commit_phase_s3;
   assign commit_step_s3 = step;
   assign commit_final_s3 = step && (commit_phase_s3 || !two_step);
@@ -207,6 +212,7 @@ module bth_slice_data_commit
   assign count_index_s3 = cmd.mshr;
   assign commit_index_s3 = cmd.mshr;
   assign commit_alloc_s3 = first_step && cmd.mshr_alloc;
+  assign commit_alloc_waiter_s3 = cmd.alloc_waiter;
   assign commit_alloc_device_s3 = !cmd.mshr_sys;
   assign commit_append_s3 = first_step && cmd.mshr_append && append_live;
 
@@ -251,7 +257,9 @@ module bth_slice_data_commit
 
   always_comb begin
     retry_push = '0;
-    retry_push.sys = op.kind == OP_SYS_LOAD;
+    retry_push.sys = op.kind == OP_SYS_LOAD || op.kind == OP_SYS_ATOMIC;
+    retry_push.atomic = op.kind == OP_ATOMIC || op.kind == OP_SYS_ATOMIC;
+    retry_push.atom = op.atom;
     retry_push.ctx = op.ctx;
     retry_push.line_addr = op.line_addr;
     retry_push.mask = op.mask;
@@ -268,8 +276,7 @@ module bth_slice_data_commit
   assign revisit_push.way = cmd.way;
   assign revisit_push_mshr = cmd.mshr;
 
-  assign stage_release = commit_final_s3
-      && (op.kind == OP_STORE || op.kind == OP_SYS_STORE || op.kind == OP_ATOMIC);
+  assign stage_release = commit_final_s3 && (op.kind == OP_STORE || op.kind == OP_SYS_STORE);
   assign scrub_wrap = first_step && op.kind == OP_SCRUB && op.scrub_last;
 
   // Link request: writeback or write-through in the first step, read last
@@ -291,6 +298,16 @@ module bth_slice_data_commit
       lreq_value.data = stage_read_data;
       lreq_value.ctx = op.ctx;
       lreq_value.acct = make_acct(cmd.acct_shared, op.ctx, scope_slice_ctl);
+    end else if (op.kind == OP_SYS_ATOMIC) begin
+      lreq_value.kind = LREQ_ATOMIC;
+      lreq_value.line_addr = op.line_addr;
+      lreq_value.mask = op.mask;
+      lreq_value.data = atom_line(op.atom);
+      lreq_value.ctx = op.ctx;
+      lreq_value.mshr = cmd.mshr;
+      lreq_value.atom_op = op.atom.op;
+      lreq_value.atom_wide = op.atom.wide;
+      lreq_value.atom_offset = op.atom.offset;
     end else begin
       lreq_value.kind = LREQ_READ;
       lreq_value.line_addr = op.line_addr;
@@ -371,5 +388,17 @@ module bth_slice_data_commit
 
   assign commit_rsp_valid = rsp_valid_q;
   assign commit_rsp = rsp_q;
+
+  // Atomic ALU handoff: the old 64-bit word around the operand
+  assign atomic_issue_valid = first_step && cmd.atomic_perform;
+
+  always_comb begin
+    atomic_issue = '0;
+    atomic_issue.set = set;
+    atomic_issue.way = cmd.way;
+    atomic_issue.old_dirty = cmd.old_dirty;
+    atomic_issue.old_word = bank_read_data[64*int'(op.atom.offset[LINE_OFFSET_W-1:3])+:64];
+    atomic_issue.atom = op.atom;
+  end
 
 endmodule

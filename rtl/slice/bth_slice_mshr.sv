@@ -31,6 +31,7 @@ module bth_slice_mshr
     input  way_t                           commit_way_s3,
     output logic                           commit_live_s3,
     input  logic                           commit_alloc_s3,
+    input  logic                           commit_alloc_waiter_s3,
     input  logic                           commit_alloc_device_s3,
     input  logic                           commit_append_s3,
     input  mshr_id_t                       commit_index_s3,
@@ -116,7 +117,7 @@ module bth_slice_mshr
     if (!rst_n) begin
       count_q <= '0;
     end else if (commit_alloc_s3) begin
-      count_q[commit_index_s3] <= WAITER_COUNT_W'(1);
+      count_q[commit_index_s3] <= WAITER_COUNT_W'(commit_alloc_waiter_s3);
     end else if (commit_append_s3) begin
       count_q[commit_index_s3] <= count_q[commit_index_s3] + WAITER_COUNT_W'(1);
     end

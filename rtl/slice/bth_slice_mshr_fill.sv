@@ -92,6 +92,7 @@ module bth_slice_mshr_fill
 
   // Result step
   logic                                 result_valid_q;
+  logic                                 result_respond_q;
   result_kind_e                         result_kind_q;
   requester_t                           result_requester_q;
   rsp_status_e                          result_status_q;
@@ -354,7 +355,7 @@ module bth_slice_mshr_fill
     rsp_load = 1'b0;
     rsp_load_value = '0;
     if (result_complete) begin
-      rsp_load = 1'b1;
+      rsp_load = result_respond_q;
       rsp_load_value.requester = result_requester_q;
       rsp_load_value.status = result_status_q;
       rsp_load_value.data = (result_kind_q == RESULT_REPLAY) ? result_bank_read_data : merged_data;
@@ -440,6 +441,7 @@ module bth_slice_mshr_fill
   always_ff @(posedge clk) begin
     if (result_load) begin
       result_kind_q      <= result_load_kind;
+      result_respond_q   <= act_serve_read || data_todo[0];
       result_requester_q <= result_load_requester;
       result_status_q    <= result_load_status;
       result_bank_q      <= set_bank(issue_set_q);

@@ -39,15 +39,27 @@ package bth_slice_pkg;
   typedef logic [STAGE_SLOT_W-1:0] stage_slot_t;
 
   typedef enum logic [3:0] {
-    OP_LOAD      = 4'd0,
-    OP_STORE     = 4'd1,
-    OP_SYS_LOAD  = 4'd2,
-    OP_SYS_STORE = 4'd3,
-    OP_ATOMIC    = 4'd4,
-    OP_FLUSH     = 4'd5,
-    OP_SCRUB     = 4'd6,
-    OP_INV       = 4'd7
+    OP_LOAD       = 4'd0,
+    OP_STORE      = 4'd1,
+    OP_SYS_LOAD   = 4'd2,
+    OP_SYS_STORE  = 4'd3,
+    OP_ATOMIC     = 4'd4,
+    OP_FLUSH      = 4'd5,
+    OP_SCRUB      = 4'd6,
+    OP_INV        = 4'd7,
+    OP_SYS_ATOMIC = 4'd8
   } slice_op_e;
+
+  // Atomic operands, taken from the addressed bytes when the request is
+  // accepted: the operand (or compare value) and the swap value, each right
+  // aligned
+  typedef struct packed {
+    atom_op_e                 op;
+    logic                     wide;
+    logic [LINE_OFFSET_W-1:0] offset;
+    logic [63:0]              operand;
+    logic [63:0]              swap;
+  } atom_args_t;
 
   // One tag-pipeline operation. Flush, scrub and by-set range-walk
   // operations carry their set in the set bits of line_addr.
@@ -64,6 +76,7 @@ package bth_slice_pkg;
     ctx_vec_t    pass_ctx;
     logic        pass_all;
     logic        scrub_last;
+    atom_args_t  atom;
   } slice_op_t;
 
   typedef struct packed {requester_t requester;} waiter_t;
@@ -78,6 +91,8 @@ package bth_slice_pkg;
 
   typedef struct packed {
     logic       sys;
+    logic       atomic;
+    atom_args_t atom;
     ctx_t       ctx;
     line_addr_t line_addr;
     byte_mask_t mask;
@@ -150,7 +165,18 @@ package bth_slice_pkg;
     logic        retry_wait_release;
     logic        revisit;
     logic        flush_done;
+    logic        atomic_perform;
+    logic        alloc_waiter;
   } s3_cmd_t;
+
+  // Device-scope atomic handed from the commit stage to the atomic ALU
+  typedef struct packed {
+    set_t        set;
+    way_t        way;
+    logic        old_dirty;
+    logic [63:0] old_word;
+    atom_args_t  atom;
+  } atom_issue_t;
 
   // Tag field masks
   localparam tag_entry_t FIELD_ALL = '1;
@@ -334,6 +360,26 @@ package bth_slice_pkg;
       merged[index*8+:8] = mask[index] ? new_data[index*8+:8] : old_data[index*8+:8];
     end
     return merged;
+  endfunction
+
+  // Operand bytes of an atomic in the line
+  function automatic byte_mask_t atom_bytes(atom_args_t atom);
+    return (atom.wide ? MASK_W'(8'hFF) : MASK_W'(4'hF)) << atom.offset;
+  endfunction
+
+  // Operand and swap value at the lanes where the home socket reads them
+  function automatic line_data_t atom_line(atom_args_t atom);
+    line_data_t line;
+    for (int word = 0; word < LINE_W / 64; word++) begin
+      if (atom.wide) begin
+        line[word*64+:64] = (word % 2 == 1 && atom.op == ATOM_CAS) ? atom.swap : atom.operand;
+      end else begin
+        line[word*64+:64] = {
+          (atom.op == ATOM_CAS) ? atom.swap[31:0] : atom.operand[31:0], atom.operand[31:0]
+        };
+      end
+    end
+    return line;
   endfunction
 
   function automatic acct_t make_acct(logic shared, ctx_t ctx, scope_slice_t ctl);

@@ -73,6 +73,7 @@ module bth_slice_tag_arb
   logic                            accept;
   logic                            accept_stage;
   slice_op_t                       incoming_op;
+  atom_args_t                      incoming_atom;
   slice_op_t                       port_op;
   logic                            port_present;
   logic                            port_is_load;
@@ -105,20 +106,47 @@ module bth_slice_tag_arb
     case (xbar_slice_req.op)
       REQ_LOAD:  incoming_op.kind = sys ? OP_SYS_LOAD : OP_LOAD;
       REQ_STORE: incoming_op.kind = sys ? OP_SYS_STORE : OP_STORE;
-      default:   incoming_op.kind = OP_ATOMIC;
+      default:   incoming_op.kind = sys ? OP_SYS_ATOMIC : OP_ATOMIC;
     endcase
     incoming_op.ctx = xbar_slice_req.ctx;
     incoming_op.line_addr = xbar_slice_req.line_addr;
     incoming_op.mask = xbar_slice_req.mask;
     incoming_op.requester = xbar_slice_req.requester;
     incoming_op.stage_slot = stage_write_slot_q;
+    incoming_op.atom = incoming_atom;
+  end
+
+  // Atomic operands from the addressed 64-bit word and the one above it. A
+  // retried atomic carries them, so atomics never hold a staging slot.
+  always_comb begin
+    logic [LINE_OFFSET_W-4:0] word;
+    logic [LINE_OFFSET_W-4:0] high_index;
+    logic [63:0] low_word;
+    logic [63:0] high_word;
+    word = xbar_slice_req.atom_offset[LINE_OFFSET_W-1:3];
+    high_index = {word[LINE_OFFSET_W-4:1], 1'b1};
+    low_word = xbar_slice_req.data[64*int'(word)+:64];
+    high_word = xbar_slice_req.data[64*int'(high_index)+:64];
+    incoming_atom = '0;
+    incoming_atom.op = xbar_slice_req.atom_op;
+    incoming_atom.wide = xbar_slice_req.atom_wide;
+    incoming_atom.offset = xbar_slice_req.atom_offset;
+    if (xbar_slice_req.atom_wide) begin
+      incoming_atom.operand = low_word;
+      incoming_atom.swap = high_word;
+    end else begin
+      incoming_atom.operand = {
+        32'b0, xbar_slice_req.atom_offset[2] ? low_word[63:32] : low_word[31:0]
+      };
+      incoming_atom.swap = {32'b0, low_word[63:32]};
+    end
   end
 
   // Acceptance: a registered ready, with one skid entry behind it
   assign slice_xbar_req_ready = init_done && !skid_valid_q
       && (stage_count_q < STAGE_COUNT_W'(STAGE_SLOTS));
   assign accept = xbar_slice_req_valid && slice_xbar_req_ready;
-  assign accept_stage = accept && (xbar_slice_req.op != REQ_LOAD);
+  assign accept_stage = accept && (xbar_slice_req.op == REQ_STORE);
   assign stage_write_enable = accept_stage;
   assign stage_write_slot = stage_write_slot_q;
   assign stage_write_data = xbar_slice_req.data;
@@ -141,10 +169,11 @@ module bth_slice_tag_arb
 
   assign port_present = skid_valid_q || accept;
   assign port_op = skid_valid_q ? skid_op_q : incoming_op;
-  assign port_is_load = port_op.kind == OP_LOAD || port_op.kind == OP_SYS_LOAD;
+  assign port_is_load = port_op.kind == OP_LOAD || port_op.kind == OP_SYS_LOAD
+      || port_op.kind == OP_ATOMIC || port_op.kind == OP_SYS_ATOMIC;
 
-  // A new load needs room for itself in the retry queue beyond the loads in
-  // flight, so that the commit stage never waits for it
+  // A new load or atomic needs room for itself in the retry queue beyond the
+  // loads and atomics in flight, so that the commit stage never waits for it
   assign retry_room = (RETRY_COUNT_W + 1)'(retry_count) + (RETRY_COUNT_W + 1)'(pipe_loads_inflight)
       < (RETRY_COUNT_W + 1)'(RETRY_DEPTH);
 
@@ -266,7 +295,12 @@ module bth_slice_tag_arb
     inv_op.inv_by_set = inv_issue.by_set;
 
     retry_op = '0;
-    retry_op.kind = retry_pop_data.sys ? OP_SYS_LOAD : OP_LOAD;
+    if (retry_pop_data.atomic) begin
+      retry_op.kind = retry_pop_data.sys ? OP_SYS_ATOMIC : OP_ATOMIC;
+    end else begin
+      retry_op.kind = retry_pop_data.sys ? OP_SYS_LOAD : OP_LOAD;
+    end
+    retry_op.atom = retry_pop_data.atom;
     retry_op.ctx = retry_pop_data.ctx;
     retry_op.line_addr = retry_pop_data.line_addr;
     retry_op.mask = retry_pop_data.mask;
@@ -314,13 +348,10 @@ module bth_slice_tag_arb
     end
   end
 
-  // Atomic operand fields wait for the atomic ALU
   logic unused_fields;
   assign unused_fields = ^{scope_slice_ctl.pass_start, scope_slice_ctl.pass_ctx,
                            scope_slice_ctl.pass_all, scope_slice_ctl.epoch,
-                           scope_slice_ctl.epoch_shared, scope_slice_ctl.gen_bump,
-                           xbar_slice_req.atom_op, xbar_slice_req.atom_wide,
-                           xbar_slice_req.atom_offset};
+                           scope_slice_ctl.epoch_shared, scope_slice_ctl.gen_bump};
 
   assign stat_scrub_wrap = stat_scrub_wrap_q;
   assign stat_scrub_gen = stat_scrub_gen_q;

@@ -186,6 +186,7 @@ module bth_slice_tag_lookup
           cmd_s2.data_read = hit_entry.dirty;
           cmd_s2.keep_from_mask = hit_entry.dirty;
           cmd_s2.mshr_alloc = 1'b1;
+          cmd_s2.alloc_waiter = 1'b1;
           cmd_s2.mshr_framed = 1'b1;
           cmd_s2.mshr = mshr_free_index;
           cmd_s2.read_request = 1'b1;
@@ -209,6 +210,7 @@ module bth_slice_tag_lookup
           cmd_s2.old_owner = victim_entry.owner;
           cmd_s2.old_shared = victim_entry.shared;
           cmd_s2.mshr_alloc = 1'b1;
+          cmd_s2.alloc_waiter = 1'b1;
           cmd_s2.mshr_framed = 1'b1;
           cmd_s2.mshr = mshr_free_index;
           cmd_s2.read_request = 1'b1;
@@ -281,6 +283,7 @@ module bth_slice_tag_lookup
           cmd_s2.way = hit_way;
           cmd_s2.mshr_alloc = 1'b1;
           cmd_s2.mshr_sys = 1'b1;
+          cmd_s2.alloc_waiter = 1'b1;
           cmd_s2.mshr_framed = hit && hit_entry.dirty;
           cmd_s2.mshr = mshr_free_index;
           cmd_s2.data_read = hit && hit_entry.dirty;
@@ -314,9 +317,128 @@ module bth_slice_tag_lookup
         end
       end
 
+      // A device-scope atomic runs only on a current, full-valid frame with no
+      // fetch in flight. Otherwise it fetches like a load, without joining a
+      // waiting list, and replays from the retry queue once the MSHR is gone.
       OP_ATOMIC: begin
-        cmd_s2.respond = 1'b1;
-        cmd_s2.status  = RSP_SLVERR;
+        if (hit && hit_pending) begin
+          cmd_s2.way = hit_way;
+          cmd_s2.mshr = hit_mshr;
+          cmd_s2.retry = 1'b1;
+          cmd_s2.retry_wait_release = 1'b1;
+        end else if (hit && hit_entry.poison) begin
+          cmd_s2.way = hit_way;
+          cmd_s2.respond = 1'b1;
+          cmd_s2.status = RSP_SLVERR;
+        end else if (hit && hit_current) begin
+          cmd_s2.way = hit_way;
+          cmd_s2.data_read = 1'b1;
+          cmd_s2.respond = 1'b1;
+          cmd_s2.respond_data = 1'b1;
+          cmd_s2.atomic_perform = 1'b1;
+          cmd_s2.mark = 1'b1;
+          cmd_s2.new_dirty = 1'b1;
+          cmd_s2.old_dirty = hit_entry.dirty;
+          cmd_s2.old_owner = hit_entry.owner;
+          cmd_s2.old_shared = hit_entry.shared;
+          cmd_s2.new_owner = store_entry.owner;
+          cmd_s2.new_shared = store_entry.shared;
+          cmd_s2.tag_write.enable = 1'b1;
+          cmd_s2.tag_write.way_enable = way_bit(hit_way);
+          cmd_s2.tag_write.entry = store_entry;
+          cmd_s2.tag_write.field_mask = FIELD_DIRTY_STATE;
+          cmd_s2.tag_write.plru_enable = 1'b1;
+          cmd_s2.tag_write.plru = plru_touch(plru, hit_way);
+        end else if (hit && hit_pinned) begin
+          cmd_s2.way = hit_way;
+          cmd_s2.mshr = hit_mshr;
+          cmd_s2.retry = 1'b1;
+          cmd_s2.retry_wait_release = 1'b1;
+        end else if (!mshr_free_found || !pin_room) begin
+          cmd_s2.retry = 1'b1;
+          cmd_s2.retry_wait_mshr = !mshr_free_found;
+        end else if (hit) begin
+          cmd_s2.way = hit_way;
+          cmd_s2.data_read = hit_entry.dirty;
+          cmd_s2.keep_from_mask = hit_entry.dirty;
+          cmd_s2.mshr_alloc = 1'b1;
+          cmd_s2.mshr_framed = 1'b1;
+          cmd_s2.mshr = mshr_free_index;
+          cmd_s2.read_request = 1'b1;
+          cmd_s2.stamp_gen = 1'b1;
+          cmd_s2.retry = 1'b1;
+          cmd_s2.retry_wait_release = 1'b1;
+          cmd_s2.tag_write.enable = 1'b1;
+          cmd_s2.tag_write.way_enable = way_bit(hit_way);
+          cmd_s2.tag_write.entry = fetch_entry;
+          cmd_s2.tag_write.field_mask = FIELD_FETCH;
+          cmd_s2.tag_write.plru_enable = 1'b1;
+          cmd_s2.tag_write.plru = plru_touch(plru, hit_way);
+        end else begin
+          cmd_s2.way = victim_way;
+          cmd_s2.data_read = victim_dirty;
+          cmd_s2.writeback = victim_dirty;
+          cmd_s2.writeback_line = line_from_tag(victim_entry.tag, set);
+          cmd_s2.poison = victim_entry.poison;
+          cmd_s2.acct_shared = victim_entry.shared;
+          cmd_s2.acct_ctx = victim_entry.owner;
+          cmd_s2.old_dirty = victim_dirty;
+          cmd_s2.old_owner = victim_entry.owner;
+          cmd_s2.old_shared = victim_entry.shared;
+          cmd_s2.mshr_alloc = 1'b1;
+          cmd_s2.mshr_framed = 1'b1;
+          cmd_s2.mshr = mshr_free_index;
+          cmd_s2.read_request = 1'b1;
+          cmd_s2.stamp_gen = 1'b1;
+          cmd_s2.retry = 1'b1;
+          cmd_s2.retry_wait_release = 1'b1;
+          cmd_s2.tag_write.enable = 1'b1;
+          cmd_s2.tag_write.way_enable = way_bit(victim_way);
+          cmd_s2.tag_write.entry = alloc_load_entry;
+          cmd_s2.tag_write.field_mask = FIELD_ALL;
+          cmd_s2.tag_write.plru_enable = 1'b1;
+          cmd_s2.tag_write.plru = plru_touch(plru, victim_way);
+        end
+      end
+
+      // Write back the dirty bytes of any context and drop the line in one
+      // operation; the far atomic follows the write on the link
+      OP_SYS_ATOMIC: begin
+        if (hit && hit_pinned) begin
+          cmd_s2.way = hit_way;
+          cmd_s2.mshr = hit_mshr;
+          cmd_s2.retry = 1'b1;
+          cmd_s2.retry_wait_release = 1'b1;
+        end else if (hit && hit_entry.dirty && hit_entry.poison) begin
+          cmd_s2.way = hit_way;
+          cmd_s2.respond = 1'b1;
+          cmd_s2.status = RSP_SLVERR;
+        end else if (!mshr_free_found) begin
+          cmd_s2.retry = 1'b1;
+          cmd_s2.retry_wait_mshr = 1'b1;
+        end else begin
+          cmd_s2.way = hit_way;
+          cmd_s2.mshr_alloc = 1'b1;
+          cmd_s2.mshr_sys = 1'b1;
+          cmd_s2.alloc_waiter = 1'b1;
+          cmd_s2.mshr = mshr_free_index;
+          cmd_s2.read_request = 1'b1;
+          if (hit) begin
+            cmd_s2.data_read = hit_entry.dirty;
+            cmd_s2.writeback = hit_entry.dirty;
+            cmd_s2.writeback_line = op_s2.line_addr;
+            cmd_s2.acct_shared = hit_entry.shared;
+            cmd_s2.acct_ctx = hit_entry.owner;
+            cmd_s2.old_dirty = hit_entry.dirty;
+            cmd_s2.old_owner = hit_entry.owner;
+            cmd_s2.old_shared = hit_entry.shared;
+            cmd_s2.new_owner = hit_entry.owner;
+            cmd_s2.tag_write.enable = 1'b1;
+            cmd_s2.tag_write.way_enable = way_bit(hit_way);
+            cmd_s2.tag_write.entry = '0;
+            cmd_s2.tag_write.field_mask = FIELD_INVALIDATE;
+          end
+        end
       end
 
       OP_FLUSH: begin

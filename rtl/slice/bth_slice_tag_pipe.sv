@@ -65,7 +65,16 @@ module bth_slice_tag_pipe
     input  bank_t                   result_bank,
     input  logic                    fill_tag_request,
     input  tag_write_t              fill_tag_write,
-    output logic                    fill_tag_grant
+    output logic                    fill_tag_grant,
+    // Atomic ALU stages
+    input  logic                    atomic_read,
+    input  bank_t                   atomic_read_bank,
+    input  logic                    atomic_write,
+    input  bank_t                   atomic_write_bank,
+    input  logic                    atomic_busy_s4,
+    input  set_t                    atomic_set_s4,
+    input  logic                    atomic_busy_s5,
+    input  set_t                    atomic_set_s5
 );
 
   // Stage registers
@@ -91,6 +100,7 @@ module bth_slice_tag_pipe
   bank_t                  s3_bank;
   logic                   s2_needs_bank;
   logic                   s2_hold;
+  logic                   atomic_hold_s2;
   logic                   s2_want_bank;
   logic                   s2_bank_ok;
   logic                   s2_advance;
@@ -153,8 +163,8 @@ module bth_slice_tag_pipe
 
   always_comb begin
     case (s2_op_q.kind)
-      OP_SCRUB, OP_ATOMIC: s2_needs_bank = 1'b0;
-      default:             s2_needs_bank = 1'b1;
+      OP_SCRUB: s2_needs_bank = 1'b0;
+      default:  s2_needs_bank = 1'b1;
     endcase
   end
 
@@ -175,11 +185,24 @@ module bth_slice_tag_pipe
     if (result_bank_reserve) begin
       reserved_banks[result_bank] = 1'b1;
     end
+    if (atomic_read) begin
+      reserved_banks[atomic_read_bank] = 1'b1;
+    end
+    if (atomic_write) begin
+      reserved_banks[atomic_write_bank] = 1'b1;
+    end
   end
 
   // A system-scope store settles its dirty bit late, so a younger operation
   // on the same set waits until that write is in the RAM
-  assign s2_hold = s3_valid_q && s3_cmd_q.sys_store_hit && s3_set == s2_set;
+  assign s2_hold = (s3_valid_q && s3_cmd_q.sys_store_hit && s3_set == s2_set) || atomic_hold_s2;
+
+  // A device-scope atomic writes its result two cycles after the commit
+  // stage, so every operation on its set waits in compare until the write
+  // is in the RAM. This orders the loads, stores and atomics behind it, and
+  // keeps a victim writeback or a flush from reading the frame early.
+  assign atomic_hold_s2 = (s3_valid_q && s3_cmd_q.atomic_perform && s3_set == s2_set)
+      || (atomic_busy_s4 && atomic_set_s4 == s2_set) || (atomic_busy_s5 && atomic_set_s5 == s2_set);
 
   // Bank arbitration against the fill engine, alternating on contention
   assign s2_want_bank = s2_valid_q && s2_needs_bank && s3_free_next && !s2_hold;
@@ -213,7 +236,9 @@ module bth_slice_tag_pipe
 
   // A write without a read before it can find the fill engine's result step
   // on its bank
-  assign commit_bank_busy_s3 = result_bank_reserve && result_bank == s3_bank;
+  assign commit_bank_busy_s3 = (result_bank_reserve && result_bank == s3_bank)
+      || (atomic_read && atomic_read_bank == s3_bank)
+      || (atomic_write && atomic_write_bank == s3_bank);
 
   // Advance
   assign s2_advance = s2_valid_q && s3_free_next && !s2_hold && s2_bank_ok;
@@ -282,16 +307,20 @@ module bth_slice_tag_pipe
   assign commit_cmd_s3   = s3_cmd_q;
 
   // Operations in flight that may still push into the retry or revisit queues
+  function automatic logic may_retry(slice_op_e kind);
+    return kind == OP_LOAD || kind == OP_SYS_LOAD || kind == OP_ATOMIC || kind == OP_SYS_ATOMIC;
+  endfunction
+
   always_comb begin
     pipe_loads_inflight = '0;
     pipe_inv_inflight   = '0;
-    if (s1_valid_q && (s1_op_q.kind == OP_LOAD || s1_op_q.kind == OP_SYS_LOAD)) begin
+    if (s1_valid_q && may_retry(s1_op_q.kind)) begin
       pipe_loads_inflight = pipe_loads_inflight + 2'd1;
     end
-    if (s2_valid_q && (s2_op_q.kind == OP_LOAD || s2_op_q.kind == OP_SYS_LOAD)) begin
+    if (s2_valid_q && may_retry(s2_op_q.kind)) begin
       pipe_loads_inflight = pipe_loads_inflight + 2'd1;
     end
-    if (s3_valid_q && (s3_cmd_q.op.kind == OP_LOAD || s3_cmd_q.op.kind == OP_SYS_LOAD)) begin
+    if (s3_valid_q && may_retry(s3_cmd_q.op.kind)) begin
       pipe_loads_inflight = pipe_loads_inflight + 2'd1;
     end
     if (s1_valid_q && s1_op_q.kind == OP_INV) begin

@@ -6,6 +6,7 @@ rtl/slice/bth_slice_tag_inv.sv
 rtl/slice/bth_slice_tag_pipe.sv
 rtl/slice/bth_slice_data_banks.sv
 rtl/slice/bth_slice_data_commit.sv
+rtl/slice/bth_slice_atomic.sv
 rtl/slice/bth_slice_mshr.sv
 rtl/slice/bth_slice_mshr_fill.sv
 rtl/slice/bth_slice_scan.sv
