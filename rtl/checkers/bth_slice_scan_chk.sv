@@ -4,7 +4,6 @@ module bth_slice_scan_chk
   import bth_pkg::*;
 #(
     parameter int unsigned NUM_CTX = BUILD_CTX,
-    parameter bit FULL_SCAN = 1'b1,
     // Cycles that a store mark may trail the update that dirties its frame
     parameter int unsigned MARK_LAG = 2,
     localparam int unsigned OWNER_W = 1 + CTX_W,
@@ -37,12 +36,12 @@ module bth_slice_scan_chk
     // Internal state
     input logic          [         NUM_CTX-1:0][ GROUPS-1:0] group_summary,
     input logic          [          GROUPS-1:0]              group_dirty_rows,
+    input logic          [          GROUPS-1:0]              group_shared_rows,
     input logic          [         NUM_CTX-1:0][COUNT_W-1:0] count_ctx_frames,
     input logic          [         COUNT_W-1:0]              count_shared_frames,
     input logic          [         COUNT_W-1:0]              issue_outstanding
 );
 
-  localparam int unsigned OWNED_W = $clog2(FRAMES_PER_GROUP + 1);
   localparam int unsigned INIT_W = $clog2(GROUPS + 2);
   localparam ctx_vec_t BUILD_CTX_MASK = ctx_vec_t'((64'(1) << NUM_CTX) - 64'(1));
 
@@ -56,7 +55,8 @@ module bth_slice_scan_chk
   // Shadow frame state
   logic          [FRAMES_PER_GROUP-1:0]             shadow_leaf_q          [ GROUPS];
   owner_row_t                                       shadow_owner_q         [ GROUPS];
-  logic          [         OWNED_W-1:0]             owned_q                [MAX_CTX] [GROUPS];
+  logic          [FRAMES_PER_GROUP-1:0]             owned_q                [MAX_CTX] [GROUPS];
+  logic          [FRAMES_PER_GROUP-1:0]             shared_q               [ GROUPS];
   logic          [         COUNT_W-1:0]             ctx_frames_q           [MAX_CTX];
   logic          [         COUNT_W-1:0]             shared_frames_q;
 
@@ -86,6 +86,10 @@ module bth_slice_scan_chk
   logic          [          GROUPS-1:0]             groups_read_q;
   logic          [FRAMES_PER_GROUP-1:0]             qualified_q            [ GROUPS];
   logic          [FRAMES_PER_GROUP-1:0]             issued_q               [ GROUPS];
+  logic          [FRAMES_PER_GROUP-1:0]             awaiting_q             [ GROUPS];
+  logic                                             read_upd_hit_q;
+  logic          [FRAME_IN_GROUP_W-1:0]             read_upd_frame_q;
+  logic          [FRAMES_PER_GROUP-1:0]             read_fresh_p1;
   logic          [         COUNT_W-1:0]             flushes_open_q;
   logic                                             flush_fire;
   group_t                                           flush_group;
@@ -97,6 +101,8 @@ module bth_slice_scan_chk
   logic          [         NUM_CTX-1:0][GROUPS-1:0] summary_prev_q;
   logic          [         NUM_CTX-1:0]             summary_cleared_q;
   logic          [         NUM_CTX-1:0][GROUPS-1:0] uncovered;
+  logic          [          GROUPS-1:0]             rows_uncovered;
+  logic          [          GROUPS-1:0]             shared_uncovered;
 
   // Init
   logic          [          INIT_W-1:0]             init_cycles_q;
@@ -136,7 +142,7 @@ module bth_slice_scan_chk
     end
   end
 
-  // Dirty unshared frames per context and group, and per context
+  // Dirty unshared frames per context, as frame masks per group and as counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int ctx = 0; ctx < MAX_CTX; ctx++) begin
@@ -147,14 +153,23 @@ module bth_slice_scan_chk
       end
     end else if (tag_scan_upd_valid && !upd_same_owned) begin
       if (upd_old_owned && int'(upd_old_entry.owner) < NUM_CTX) begin
-        owned_q[upd_old_entry.owner][upd_group] <= owned_q[upd_old_entry.owner][upd_group] - 1'b1;
+        owned_q[upd_old_entry.owner][upd_group][upd_frame] <= 1'b0;
         ctx_frames_q[upd_old_entry.owner] <= ctx_frames_q[upd_old_entry.owner] - 1'b1;
       end
       if (upd_new_owned && int'(tag_scan_upd.new_owner) < NUM_CTX) begin
-        owned_q[tag_scan_upd.new_owner][upd_group] <= owned_q[tag_scan_upd.new_owner][upd_group]
-            + 1'b1;
+        owned_q[tag_scan_upd.new_owner][upd_group][upd_frame] <= 1'b1;
         ctx_frames_q[tag_scan_upd.new_owner] <= ctx_frames_q[tag_scan_upd.new_owner] + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        shared_q[group] <= '0;
+      end
+    end else if (tag_scan_upd_valid) begin
+      shared_q[upd_group][upd_frame] <= upd_new_shared;
     end
   end
 
@@ -288,18 +303,6 @@ module bth_slice_scan_chk
       issue_row_valid_p1 |-> !groups_read_q[issue_row_group_p1])
   else $error("group %0d read twice in one pass", issue_row_group_p1);
 
-  a_dirty_rows_cover :
-  assert property (@(posedge clk) disable iff (checks_off)
-      scan_init_done |-> (~group_dirty_rows & dirty_row_vector()) == '0)
-  else $error("a row with a dirty frame is missing from the dirty-row vector");
-
-  function automatic logic [GROUPS-1:0] dirty_row_vector();
-    logic [GROUPS-1:0] rows;
-    for (int group = 0; group < GROUPS; group++) begin
-      rows[group] = shadow_leaf_q[group] != '0;
-    end
-    return rows;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Passes
@@ -316,17 +319,20 @@ module bth_slice_scan_chk
   assign flush_group = set_group(scan_tag_flush.set);
   assign flush_frame = frame_in_group(scan_tag_flush.set, scan_tag_flush.way);
 
-  // Groups a pass must read, from the summaries and dirty rows as they stand
+  // Groups a pass must read, from the summaries and row vectors as they stand
+  // with this cycle's mark and update in them
   always_comb begin
     pass_start_groups = '0;
-    if (FULL_SCAN) begin
-      pass_start_groups = '1;
-    end else if (scope_slice_ctl.pass_all) begin
+    if (scope_slice_ctl.pass_all) begin
       pass_start_groups = group_dirty_rows;
       if (tag_scan_upd_valid && tag_scan_upd.new_dirty) begin
         pass_start_groups[upd_group] = 1'b1;
       end
     end else begin
+      pass_start_groups = group_shared_rows;
+      if (tag_scan_upd_valid && upd_new_shared) begin
+        pass_start_groups[upd_group] = 1'b1;
+      end
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
         if (scope_slice_ctl.pass_ctx[ctx]) begin
           pass_start_groups = pass_start_groups | group_summary[ctx];
@@ -375,6 +381,42 @@ module bth_slice_scan_chk
       end
       if (flush_fire) begin
         issued_q[flush_group][flush_frame] <= 1'b1;
+      end
+    end
+  end
+
+  // Frames that a row read found in the pass and that no update has touched
+  // since. Only these may be missing from the vectors once their group is
+  // read, because their flush operations are still to come.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_upd_hit_q   <= 1'b0;
+      read_upd_frame_q <= '0;
+    end else begin
+      read_upd_hit_q   <= issue_ram_read_valid_p0 && tag_scan_upd_valid
+          && upd_group == issue_ram_read_group_p0;
+      read_upd_frame_q <= upd_frame;
+    end
+  end
+
+  assign read_fresh_p1 = read_qualified_p1
+      & ~(read_upd_hit_q ? (FRAMES_PER_GROUP'(1) << read_upd_frame_q) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        awaiting_q[group] <= '0;
+      end
+    end else if (scope_slice_ctl.pass_start) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        awaiting_q[group] <= '0;
+      end
+    end else begin
+      if (issue_row_valid_p1) begin
+        awaiting_q[issue_row_group_p1] <= read_fresh_p1;
+      end
+      if (tag_scan_upd_valid) begin
+        awaiting_q[upd_group][upd_frame] <= 1'b0;
       end
     end
   end
@@ -511,15 +553,40 @@ module bth_slice_scan_chk
         summary_cleared_q[ctx] |-> (group_summary[ctx] & ~marked) == '0)
     else $error("summary %0d not cleared at its pass start", ctx);
 
-    // A group holding a dirty unshared frame of the context is in its summary,
-    // except while a pass of the context runs
-    always_comb begin
-      for (int group = 0; group < GROUPS; group++) begin
-        uncovered[ctx][group] = (owned_q[ctx][group] != '0) && !group_summary[ctx][group]
-            && !(pass_open_q && pass_ctx_q[ctx]);
+  end
+
+  // Every dirty frame is covered by the vectors of the next pass. A frame of a
+  // context in the running pass may instead be in the pass snapshot, in a
+  // group the scan has not read yet, or be awaiting its flush operation.
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      logic [FRAMES_PER_GROUP-1:0] exempt_read;
+      logic [FRAMES_PER_GROUP-1:0] exempt_pass;
+
+      exempt_read = (pass_open_q && groups_read_q[group]) ? awaiting_q[group] : '0;
+      exempt_pass = '0;
+      if (pass_open_q && pass_expected_groups_q[group]) begin
+        exempt_pass = groups_read_q[group] ? awaiting_q[group] : '1;
+      end
+
+      rows_uncovered[group] = !group_dirty_rows[group]
+          && (shadow_leaf_q[group] & ~exempt_read) != '0;
+      shared_uncovered[group] = !group_shared_rows[group] && (shared_q[group] & ~exempt_read) != '0;
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        uncovered[ctx][group] = !group_summary[ctx][group] && (owned_q[ctx][group]
+            & ~((pass_all_q || pass_ctx_q[ctx]) ? exempt_pass : '0)) != '0;
       end
     end
   end
+
+  a_dirty_rows_cover :
+  assert property (@(posedge clk) disable iff (checks_off) scan_init_done |-> rows_uncovered == '0)
+  else $error("a row with a dirty frame is missing from the dirty-row vector");
+
+  a_shared_rows_cover :
+  assert property (@(posedge clk) disable iff (checks_off)
+      scan_init_done |-> shared_uncovered == '0)
+  else $error("a row with a dirty shared frame is missing from the shared-row vector");
 
   if (MARK_LAG == 0) begin : g_no_lag
     a_summary_covers_dirty :
@@ -588,8 +655,7 @@ module bth_slice_scan_chk
 endmodule
 
 bind bth_slice_scan bth_slice_scan_chk #(
-    .NUM_CTX  (NUM_CTX),
-    .FULL_SCAN(FULL_SCAN)
+    .NUM_CTX(NUM_CTX)
 ) u_bth_slice_scan_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
@@ -614,6 +680,7 @@ bind bth_slice_scan bth_slice_scan_chk #(
     .read_owner_row_p1        (read_owner_row_p1),
     .group_summary            (group_summary),
     .group_dirty_rows         (group_dirty_rows),
+    .group_shared_rows        (group_shared_rows),
     .count_ctx_frames         (count_ctx_frames),
     .count_shared_frames      (count_shared_frames),
     .issue_outstanding        (issue_outstanding)

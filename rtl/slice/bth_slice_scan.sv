@@ -1,16 +1,15 @@
 // Dirty bitmap and release scan of one slice. Every dirty-state update from
 // the tag pipeline is counted at once and registered before it is written into
-// the leaf bitmap and the owner plane through the bit write mask. Every store
-// mark sets a group summary bit. A pass walks its group vector and sends one
-// flush operation per cycle for each dirty frame of the pass that it finds.
+// the leaf bitmap and the owner plane through the bit write mask. Store marks
+// set the group summaries of their contexts. At pass start the summaries of the
+// pass's contexts and the groups with a shared dirty frame are taken as the
+// pass vector (every group with a dirty row for pass_all), the summaries start
+// again from the marks that follow, and the pass sends one flush operation per
+// cycle for each dirty frame of the pass that it finds in those groups.
 module bth_slice_scan
   import bth_pkg::*;
 #(
-    parameter int unsigned NUM_CTX = BUILD_CTX,
-    // With FULL_SCAN set, every pass walks all groups and the summaries and the
-    // dirty-row vector feed only the checkers. Cleared, a context pass walks
-    // the OR of its contexts' summaries and a pass_all pass the dirty rows.
-    parameter bit FULL_SCAN = 1'b1
+    parameter int unsigned NUM_CTX = BUILD_CTX
 ) (
     input  logic          clk,
     input  logic          rst_n,
@@ -52,6 +51,7 @@ module bth_slice_scan
   logic   [     DATA_COPIES-1:0]              upd_copy_bits;
   logic   [         OWNER_W-1:0]              upd_owner_entry;
   logic                                       scan_group_upd_dirty;
+  logic                                       scan_group_upd_shared;
 
   // Write register and the macro write pins
   logic                                       write_load;
@@ -85,13 +85,15 @@ module bth_slice_scan
   logic   [FRAMES_PER_GROUP-1:0]              forward_frame_bits_p1;
   logic   [FRAMES_PER_GROUP-1:0]              read_leaf_row_p1;
   logic   [     OWNER_ROW_W-1:0]              read_owner_row_p1;
-  logic                                       read_leaf_zero_p1;
+  logic                                       issue_row_settled_p1;
 
   // Group vectors and counts
   logic   [         NUM_CTX-1:0][ GROUPS-1:0] group_summary;
   logic   [          GROUPS-1:0]              group_pass_summary;
   logic   [          GROUPS-1:0]              group_dirty_rows;
   logic   [          GROUPS-1:0]              group_pass_dirty_rows;
+  logic   [          GROUPS-1:0]              group_shared_rows;
+  logic   [          GROUPS-1:0]              group_pass_shared_rows;
   logic   [          GROUPS-1:0]              scan_issue_start_groups;
   logic   [         NUM_CTX-1:0][COUNT_W-1:0] count_ctx_frames;
   logic   [         COUNT_W-1:0]              count_shared_frames;
@@ -126,6 +128,7 @@ module bth_slice_scan
   assign upd_copy_bits = DATA_COPIES'(1) << upd_frame[FRAME_IN_GROUP_W-1-:COPY_W];
   assign upd_owner_entry = {tag_scan_upd.new_shared, tag_scan_upd.new_owner};
   assign scan_group_upd_dirty = tag_scan_upd_valid && tag_scan_upd.new_dirty;
+  assign scan_group_upd_shared = scan_group_upd_dirty && tag_scan_upd.new_shared;
 
   // Write register, owned by the init walk until it is done. The commit stage
   // computes the new dirty state late in its cycle, so every macro write pin
@@ -262,8 +265,6 @@ module bth_slice_scan
     end
   end
 
-  assign read_leaf_zero_p1 = read_leaf_row_p1 == '0;
-
   // Summaries and dirty rows
   bth_slice_scan_group #(
       .NUM_CTX(NUM_CTX)
@@ -271,6 +272,7 @@ module bth_slice_scan
       .clk                    (clk),
       .rst_n                  (rst_n),
       .scan_group_upd_dirty   (scan_group_upd_dirty),
+      .scan_group_upd_shared  (scan_group_upd_shared),
       .scan_group_upd_group   (upd_group),
       .tag_scan_mark_valid    (tag_scan_mark_valid),
       .tag_scan_mark          (tag_scan_mark),
@@ -280,16 +282,19 @@ module bth_slice_scan
       .issue_ram_read_group_p0(issue_ram_read_group_p0),
       .issue_row_valid_p1     (issue_row_valid_p1),
       .issue_row_group_p1     (issue_row_group_p1),
-      .ram_group_leaf_zero_p1 (read_leaf_zero_p1),
+      .issue_row_settled_p1   (issue_row_settled_p1),
       .group_summary          (group_summary),
       .group_pass_summary     (group_pass_summary),
       .group_dirty_rows       (group_dirty_rows),
-      .group_pass_dirty_rows  (group_pass_dirty_rows)
+      .group_pass_dirty_rows  (group_pass_dirty_rows),
+      .group_shared_rows      (group_shared_rows),
+      .group_pass_shared_rows (group_pass_shared_rows)
   );
 
-  // Pass vector
-  assign scan_issue_start_groups = FULL_SCAN ? '1
-      : (scope_slice_ctl.pass_all ? group_pass_dirty_rows : group_pass_summary);
+  // Pass vector. Any pass flushes shared frames, so a context pass also walks
+  // every group that may hold one.
+  assign scan_issue_start_groups = scope_slice_ctl.pass_all ? group_pass_dirty_rows
+      : (group_pass_summary | group_pass_shared_rows);
 
   // Dirty-frame counters
   bth_slice_scan_count #(
@@ -317,6 +322,7 @@ module bth_slice_scan
       .issue_ram_read_group_p0  (issue_ram_read_group_p0),
       .issue_row_valid_p1       (issue_row_valid_p1),
       .issue_row_group_p1       (issue_row_group_p1),
+      .issue_row_settled_p1     (issue_row_settled_p1),
       .ram_issue_leaf_row_p1    (read_leaf_row_p1),
       .ram_issue_owner_row_p1   (read_owner_row_p1),
       .scan_tag_flush_valid     (scan_tag_flush_valid),
@@ -334,7 +340,7 @@ module bth_slice_scan
   assign unused_scope_fields = ^{scope_slice_ctl.scrub_share, scope_slice_ctl.epoch, scope_slice_ctl.epoch_shared,
                                  scope_slice_ctl.gen_bump, scope_slice_ctl.scrub_due,
                                  scope_slice_ctl.scrub_urgent};
-  assign unused_check_signals = ^{group_summary, group_dirty_rows, count_ctx_frames,
-                                  count_shared_frames, issue_outstanding};
+  assign unused_check_signals = ^{group_summary, group_dirty_rows, group_shared_rows,
+                                  count_ctx_frames, count_shared_frames, issue_outstanding};
 
 endmodule

@@ -1,9 +1,10 @@
-// Release pass walk of one slice. The pass vector is loaded at pass start; each
-// cycle the lowest pending group is read from the leaf bitmap and owner plane,
-// its dirty frames that belong to the pass are kept as a frame mask, and the
-// masks are drained one flush operation per cycle. Three row slots (the row
-// being drained and a two-entry queue) cover the one-cycle read, so groups
-// follow each other without a bubble when the tag pipeline takes every flush.
+// Release pass walk of one slice. The pass vector is loaded at pass start, and
+// each cycle a find-first picks its lowest pending group, so clean groups cost
+// no cycle. The group is read from the leaf bitmap and owner plane, its dirty
+// frames that belong to the pass are kept as a frame mask, and the masks are
+// drained one flush operation per cycle. Three row slots (the row being
+// drained and a two-entry queue) cover the one-cycle read, so groups follow
+// each other without a bubble when the tag pipeline takes every flush.
 module bth_slice_scan_issue
   import bth_pkg::*;
 #(
@@ -23,6 +24,7 @@ module bth_slice_scan_issue
     output group_t                           issue_ram_read_group_p0,
     output logic                             issue_row_valid_p1,
     output group_t                           issue_row_group_p1,
+    output logic                             issue_row_settled_p1,
     input  logic      [FRAMES_PER_GROUP-1:0] ram_issue_leaf_row_p1,
     input  logic      [     OWNER_ROW_W-1:0] ram_issue_owner_row_p1,
     // Flush operations
@@ -174,7 +176,8 @@ module bth_slice_scan_issue
     end
   end
 
-  assign row_live_p1  = row_valid_q && (row_frames_p1 != '0);
+  assign row_live_p1 = row_valid_q && (row_frames_p1 != '0);
+  assign issue_row_settled_p1 = (ram_issue_leaf_row_p1 & ~row_frames_p1) == '0;
   assign row_entry_p1 = '{group: row_group_q, frames: row_frames_p1};
 
   // Row queue

@@ -1,14 +1,13 @@
 # Dirty bitmap and release scan unit test, runnable on its own:
 #   make -C dv/tests/scan test
 #   make -C dv/tests/scan lint
-# Variants: full (large build, full scan, as shipped), summary (large build,
-# summary-driven pass) and small (small build, full scan).
+# Variants: large and small, the two builds.
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(ROOT)/build/scan
 SEEDS ?= 1 2 3 4
 CYCLES ?= 200000
-VARIANTS ?= full summary small
+VARIANTS ?= large small
 VERILATOR ?= verilator
 SLANG ?= slang
 
@@ -25,12 +24,10 @@ SOURCES := $(shell cd $(ROOT) && cat rtl/common/common.f rtl/common/macro_models
            $(TEST_DIR)/test_scan.cpp
 
 # Build options of each variant
-OPTIONS.full := -GFULL_SCAN=1
-OPTIONS.summary := -GFULL_SCAN=0
-OPTIONS.small := -GFULL_SCAN=1 +define+BTH_SMALL
-SLANG_OPTIONS.full := -GFULL_SCAN=1
-SLANG_OPTIONS.summary := -GFULL_SCAN=0
-SLANG_OPTIONS.small := -GFULL_SCAN=1 -DBTH_SMALL
+OPTIONS.large :=
+OPTIONS.small := +define+BTH_SMALL
+SLANG_OPTIONS.large :=
+SLANG_OPTIONS.small := -DBTH_SMALL
 
 # Lint is its own target, so the test build leaves lint and style warnings out
 SIM_FLAGS := --cc --exe --build -j 0 --assert -Wno-lint -Wno-style \
@@ -55,6 +52,7 @@ build: $(foreach variant,$(VARIANTS),$(call binary,$(variant)))
 
 define variant_rule
 $(call binary,$(1)): $(addprefix $(ROOT)/,$(SOURCES)) $(ROOT)/$(TEST_DIR)/Makefile
+	mkdir -p $(BUILD)
 	cd $(ROOT) && $(VERILATOR) $(SIM_FLAGS) $(OPTIONS.$(1)) \
 	  $(RTL_FILES) $(CHECKER_FILES) $(TEST_DIR)/tb_scan.sv $(TEST_DIR)/test_scan.cpp \
 	  --top-module tb_scan -Mdir $(BUILD)/$(1) -o Vtb_scan
@@ -66,8 +64,7 @@ lint:
 	@cd $(ROOT) && status=0; \
 	for variant in $(VARIANTS); do \
 	  case $$variant in \
-	    full) verilator_options="$(OPTIONS.full)"; slang_options="$(SLANG_OPTIONS.full)";; \
-	    summary) verilator_options="$(OPTIONS.summary)"; slang_options="$(SLANG_OPTIONS.summary)";; \
+	    large) verilator_options="$(OPTIONS.large)"; slang_options="$(SLANG_OPTIONS.large)";; \
 	    small) verilator_options="$(OPTIONS.small)"; slang_options="$(SLANG_OPTIONS.small)";; \
 	  esac; \
 	  echo "lint $$variant"; \

@@ -1,15 +1,12 @@
 // Unit test top for the dirty bitmap and release scan, driven by test_scan.cpp
 module tb_scan
   import bth_pkg::*;
-#(
-    parameter bit FULL_SCAN = 1'b1
-) (
+(
     input logic clk,
     input logic rst_n,
 
     // Build
     output logic [4:0] build_ctx,
-    output logic       build_full_scan,
 
     // Dirty-state update
     input logic             upd_valid,
@@ -45,8 +42,10 @@ module tb_scan
     output logic               shared_clean,
     output logic               init_done,
 
-    // Summaries, read from inside the scan
-    output logic [BUILD_CTX*GROUPS-1:0] summary
+    // Summaries and row reads, seen from inside the scan
+    output logic [BUILD_CTX*GROUPS-1:0] summary,
+    output logic                        row_read_valid,
+    output logic [         GROUP_W-1:0] row_read_group
 );
 
   dirty_upd_t    upd;
@@ -55,7 +54,6 @@ module tb_scan
   scope_slice_t  control;
 
   assign build_ctx = 5'(BUILD_CTX);
-  assign build_full_scan = FULL_SCAN;
 
   assign upd = '{
           set: upd_set,
@@ -82,9 +80,7 @@ module tb_scan
           scrub_urgent: flush_done
       };
 
-  bth_slice_scan #(
-      .FULL_SCAN(FULL_SCAN)
-  ) u_dut (
+  bth_slice_scan u_dut (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .tag_scan_upd_valid       (upd_valid),
@@ -108,5 +104,7 @@ module tb_scan
   assign flush_pass_all = flush.pass_all;
 
   assign summary = u_dut.group_summary;
+  assign row_read_valid = u_dut.issue_ram_read_valid_p0;
+  assign row_read_group = u_dut.issue_ram_read_group_p0;
 
 endmodule

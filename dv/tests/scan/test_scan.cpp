@@ -1,5 +1,5 @@
 // Directed and random unit test of the dirty bitmap and release scan against a
-// C++ model of the frame states, summaries, counters and pass flush sets
+// C++ model of the frame states, summaries, counters, pass groups and flush sets
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -27,6 +27,8 @@ constexpr int kErrorPrintLimit = 20;
 int group_of(int frame) { return frame / kFramesPerGroup; }
 int set_of(int frame) { return frame / 8; }
 int way_of(int frame) { return frame % 8; }
+uint64_t group_bit(int group) { return uint64_t{1} << group; }
+int popcount(uint64_t bits) { return __builtin_popcountll(bits); }
 
 uint64_t g_cycle = 0;
 int g_errors = 0;
@@ -78,6 +80,11 @@ class Model {
   uint64_t summary[kMaxCtx];
   int ctx_count[kMaxCtx];
   int shared_count;
+  // Groups the scan may still hold as possibly dirty, or possibly shared: every
+  // group dirtied since the last pass_all started, and every group that took a
+  // dirty shared frame since the last pass started
+  uint64_t dirty_history;
+  uint64_t shared_history;
 
   Model() { reset(); }
 
@@ -88,6 +95,17 @@ class Model {
       ctx_count[ctx] = 0;
     }
     shared_count = 0;
+    dirty_history = 0;
+    shared_history = 0;
+  }
+
+  // Groups holding a dirty frame, or a dirty shared frame
+  uint64_t dirty_groups(bool shared_only) const {
+    uint64_t groups = 0;
+    for (int index = 0; index < kFrames; ++index) {
+      if (frame[index].dirty && (frame[index].shared || !shared_only)) groups |= group_bit(group_of(index));
+    }
+    return groups;
   }
 
   void apply(const Update& update) {
@@ -97,6 +115,8 @@ class Model {
     const FrameState& new_state = update.new_state;
     if (new_state.dirty && !new_state.shared) ++ctx_count[new_state.owner];
     if (new_state.dirty && new_state.shared) ++shared_count;
+    if (new_state.dirty) dirty_history |= group_bit(group_of(update.frame));
+    if (new_state.dirty && new_state.shared) shared_history |= group_bit(group_of(update.frame));
     frame[update.frame] = new_state;
   }
 };
@@ -111,7 +131,9 @@ struct Pass {
   uint64_t start_cycle = 0;
   uint32_t ctx = 0;
   bool all = false;
-  uint64_t groups = 0;
+  uint64_t groups = 0;   // groups that must be read
+  uint64_t allowed = 0;  // groups that may be read
+  uint64_t reads = 0;
   std::vector<uint8_t> required = std::vector<uint8_t>(kFrames);
   std::vector<uint8_t> seen = std::vector<uint8_t>(kFrames);
   std::vector<uint64_t> seen_cycle = std::vector<uint64_t>(kFrames);
@@ -123,6 +145,7 @@ struct Pass {
 
 struct PassResult {
   int flushes = 0;
+  uint64_t reads = 0;
   uint64_t first_latency = 0;
   uint64_t busy_cycles = 0;
   uint64_t done_latency = 0;
@@ -150,7 +173,6 @@ class Harness {
       : top_(top), context_(context), random_(random) {}
 
   int num_ctx = 0;
-  bool full_scan = true;
 
   // Traffic settings
   bool random_traffic = false;
@@ -180,6 +202,8 @@ class Harness {
   uint64_t delayed_marks = 0;
   uint64_t resets = 0;
   uint64_t max_dirty = 0;
+  uint64_t row_reads = 0;
+  uint64_t stale_reads = 0;
 
   void power_on() {
     top_.clk = 0;
@@ -187,7 +211,6 @@ class Harness {
     idle_inputs();
     top_.eval();
     num_ctx = top_.build_ctx;
-    full_scan = top_.build_full_scan;
     reset(4);
   }
 
@@ -268,7 +291,7 @@ class Harness {
     if (done) --outstanding_;
     if (update.valid) apply_update(update);
     if (mark.valid) model.summary[mark.ctx] |= uint64_t{1} << mark.group;
-    if (start) start_pass(start_ctx, start_all, mark);
+    if (start) start_pass(start_ctx, start_all, mark, update);
 
     top_.clk = 1;
     top_.eval();
@@ -356,7 +379,22 @@ class Harness {
               static_cast<unsigned long>(summary_of(ctx)),
               static_cast<unsigned long>(model.summary[ctx]));
     }
+    if (top_.row_read_valid) on_read(top_.row_read_group);
     if (top_.pass_done) end_pass();
+  }
+
+  void on_read(int group) {
+    if (!pass.active) {
+      error("row %d read outside a pass", group);
+      return;
+    }
+    if ((pass.reads >> group) & 1u) error("row %d read twice in one pass", group);
+    if (!((pass.allowed >> group) & 1u))
+      error("row %d read, but it is in no summary of the pass and was not dirtied%s since", group,
+            pass.all ? "" : " shared");
+    if (!((pass.groups >> group) & 1u)) ++stale_reads;
+    pass.reads |= group_bit(group);
+    ++row_reads;
   }
 
   void end_pass() {
@@ -373,6 +411,7 @@ class Harness {
     }
     last_result = PassResult();
     last_result.flushes = pass.flushes;
+    last_result.reads = pass.reads;
     last_result.length = g_cycle - pass.start_cycle;
     if (pass.flushes > 0) {
       last_result.first_latency = pass.first_flush - pass.start_cycle;
@@ -489,33 +528,45 @@ class Harness {
     all = random_.chance(15);
   }
 
-  void start_pass(uint32_t ctx, bool all, const Mark& mark) {
+  // The group an update of the start cycle dirties stays in the histories
+  static uint64_t start_update_groups(const Update& update, bool shared_only) {
+    const FrameState& state = update.new_state;
+    if (!update.valid || !state.dirty || (shared_only && !state.shared)) return 0;
+    return group_bit(group_of(update.frame));
+  }
+
+  void start_pass(uint32_t ctx, bool all, const Mark& mark, const Update& update) {
     pass = Pass();
     pass.active = true;
     pass.start_cycle = g_cycle;
     pass.ctx = ctx;
     pass.all = all;
 
-    // Groups of the pass, with this cycle's mark already in the summaries
-    if (full_scan || all) {
-      pass.groups = ~uint64_t{0};
+    // Groups of the pass, with this cycle's mark and update already in the
+    // model. A pass_all pass must read every dirty group; a context pass the
+    // summaries of its contexts and every group with a dirty shared frame.
+    if (all) {
+      pass.groups = model.dirty_groups(false);
+      pass.allowed = model.dirty_history;
     } else {
+      pass.groups = model.dirty_groups(true);
       for (int c = 0; c < num_ctx; ++c)
         if ((ctx >> c) & 1u) pass.groups |= model.summary[c];
+      pass.allowed = pass.groups | model.shared_history;
     }
     for (int c = 0; c < num_ctx; ++c) {
       if ((ctx >> c) & 1u)
         model.summary[c] = (mark.valid && mark.ctx == c) ? uint64_t{1} << mark.group : 0;
     }
+    model.shared_history = start_update_groups(update, true);
+    if (all) model.dirty_history = start_update_groups(update, false);
 
     // The first row read sees every update up to this cycle
     for (int frame = 0; frame < kFrames; ++frame) {
-      if (!((pass.groups >> group_of(frame)) & 1u)) continue;
-      if (qualifies(model.frame[frame], ctx, all)) {
-        pass.required[frame] = 1;
-        pass.seen[frame] = 1;
-        pass.seen_cycle[frame] = g_cycle;
-      }
+      if (!qualifies(model.frame[frame], ctx, all)) continue;
+      pass.seen[frame] = 1;
+      pass.seen_cycle[frame] = g_cycle;
+      if ((pass.groups >> group_of(frame)) & 1u) pass.required[frame] = 1;
     }
     const uint64_t dirty = static_cast<uint64_t>(dirty_frames());
     if (dirty > max_dirty) max_dirty = dirty;
@@ -527,7 +578,7 @@ class Harness {
     const int frame = update.frame;
     const FrameState& state = model.frame[frame];
     if (!state.dirty) pass.required[frame] = 0;
-    if (!pass.seen[frame] && ((pass.groups >> group_of(frame)) & 1u) && qualifies(state, pass.ctx, pass.all)) {
+    if (!pass.seen[frame] && qualifies(state, pass.ctx, pass.all)) {
       pass.seen[frame] = 1;
       pass.seen_cycle[frame] = g_cycle;
     }
@@ -542,8 +593,8 @@ class Harness {
     if (top_.flush_pass_ctx != pass.ctx || top_.flush_pass_all != pass.all)
       error("flush operation carries pass %04x/%d, pass is %04x/%d", top_.flush_pass_ctx,
             top_.flush_pass_all, pass.ctx, pass.all);
-    if (!((pass.groups >> group_of(frame)) & 1u))
-      error("flush of frame %d in group %d, outside the pass vector", frame, group_of(frame));
+    if (!((pass.reads >> group_of(frame)) & 1u))
+      error("flush of frame %d in group %d, a row the pass did not read", frame, group_of(frame));
     if (pass.flushed[frame]) error("second flush of frame %d in one pass", frame);
     // A row read at cycle r sees updates before r, and its first flush leaves
     // at r + 2, so the frame must have qualified three cycles ago at the latest
@@ -567,35 +618,170 @@ struct DirectedCase {
   const char* name;
   int expected_flushes;
   bool require_no_gap;
+  bool check_reads;
+  uint64_t expected_reads;
 };
 
-bool run_directed(Harness& harness, const DirectedCase& test, uint32_t ctx, bool all, int& passed,
-                  int& failed) {
+void settle(Harness& harness, int cycles) {
+  for (int cycle = 0; cycle < cycles && !harness.stopped(); ++cycle) harness.step();
+}
+
+void play_script(Harness& harness) {
   while (!harness.script.empty() && !harness.stopped()) harness.step();
   // Let the last updates settle into the counters before the pass
-  for (int cycle = 0; cycle < 4; ++cycle) harness.step();
+  settle(harness, 4);
+}
+
+void begin_pass(Harness& harness, uint32_t ctx, bool all) {
   harness.want_pass = true;
   harness.want_ctx = ctx;
   harness.want_all = all;
   harness.step();
-  const bool finished = harness.finish_pass();
+}
+
+bool judge(Harness& harness, const DirectedCase& test, bool finished, int& passed, int& failed) {
   const PassResult& result = harness.last_result;
-  const uint64_t gaps = result.busy_cycles - static_cast<uint64_t>(result.flushes);
+  const uint64_t gaps = result.flushes > 0 ? result.busy_cycles - static_cast<uint64_t>(result.flushes) : 0;
   bool ok = finished && result.flushes == test.expected_flushes;
   if (test.require_no_gap && gaps != 0) ok = false;
-  std::printf("%s %s: %d flush ops (expected %d) in %lu cycles, %lu bubbles, first op %lu cycles after pass "
-              "start, pass done %lu cycles after the last op, pass length %lu cycles\n",
+  if (test.check_reads && result.reads != test.expected_reads) ok = false;
+  std::printf("%s %s: %d flush ops (expected %d) in %lu cycles, %lu bubbles, %d rows read%s, first op %lu cycles "
+              "after pass start, pass done %lu cycles after the last op, pass length %lu cycles\n",
               ok ? "PASS" : "FAIL", test.name, result.flushes, test.expected_flushes,
               static_cast<unsigned long>(result.busy_cycles), static_cast<unsigned long>(gaps),
+              popcount(result.reads), test.check_reads ? (result.reads == test.expected_reads ? " (as expected)"
+                                                                                                : " (NOT as expected)")
+                                                      : "",
               static_cast<unsigned long>(result.first_latency), static_cast<unsigned long>(result.done_latency),
               static_cast<unsigned long>(result.length));
+  if (test.check_reads && result.reads != test.expected_reads)
+    std::printf("  rows read %016lx, expected %016lx\n", static_cast<unsigned long>(result.reads),
+                static_cast<unsigned long>(test.expected_reads));
   ok ? ++passed : ++failed;
-  // Let the tag pipeline drain
-  for (int cycle = 0; cycle < 16; ++cycle) harness.step();
   return ok;
 }
 
+bool run_directed(Harness& harness, const DirectedCase& test, uint32_t ctx, bool all, int& passed,
+                  int& failed) {
+  play_script(harness);
+  begin_pass(harness, ctx, all);
+  const bool finished = harness.finish_pass();
+  const bool ok = judge(harness, test, finished, passed, failed);
+  // Let the tag pipeline drain
+  settle(harness, 16);
+  return ok;
+}
+
+// A pass_all pass over every context leaves every frame clean and every
+// summary and row vector empty
+void drain(Harness& harness) {
+  play_script(harness);
+  begin_pass(harness, (1u << harness.num_ctx) - 1u, true);
+  harness.finish_pass();
+  settle(harness, 16);
+  if (harness.dirty_frames() != 0) error("%d frames dirty after a drain", harness.dirty_frames());
+}
+
 void store(Harness& harness, int frame, int ctx) { harness.script.push_back({OpKind::kStore, frame, ctx}); }
+
+int frame_at(int group, int offset) { return group * kFramesPerGroup + offset; }
+
+// Clean groups cost no cycle: a pass over two groups at the ends of the
+// vector takes as long as one over two neighbours
+void run_skip(Harness& harness, int& passed, int& failed) {
+  drain(harness);
+  store(harness, frame_at(2, 5), 6 % harness.num_ctx);
+  store(harness, frame_at(61, 40), 6 % harness.num_ctx);
+  const bool far_ok = run_directed(harness, {"skip_far_groups", 2, true, true, group_bit(2) | group_bit(61)},
+                                   1u << (6 % harness.num_ctx), false, passed, failed);
+  const uint64_t far_length = harness.last_result.length;
+  const uint64_t far_first = harness.last_result.first_latency;
+  drain(harness);
+  store(harness, frame_at(2, 5), 6 % harness.num_ctx);
+  store(harness, frame_at(3, 40), 6 % harness.num_ctx);
+  const bool near_ok = run_directed(harness, {"skip_near_groups", 2, true, true, group_bit(2) | group_bit(3)},
+                                    1u << (6 % harness.num_ctx), false, passed, failed);
+  const uint64_t near_length = harness.last_result.length;
+  const uint64_t near_first = harness.last_result.first_latency;
+  const bool ok = far_ok && near_ok && far_length == near_length && far_first == near_first;
+  std::printf("%s skip_cost: groups 2 and 61 take %lu cycles (first op after %lu), groups 2 and 3 take %lu "
+              "(first op after %lu)\n",
+              ok ? "PASS" : "FAIL", static_cast<unsigned long>(far_length), static_cast<unsigned long>(far_first),
+              static_cast<unsigned long>(near_length), static_cast<unsigned long>(near_first));
+  ok ? ++passed : ++failed;
+}
+
+// The snapshot is taken at pass start and the live summary restarts: a store
+// behind the scan pointer waits for the next pass, one ahead of it in a
+// snapshot group is flushed now, and one outside the snapshot waits
+void run_snapshot(Harness& harness, int& passed, int& failed) {
+  const int ctx = 2;
+  drain(harness);
+  int expected = 0;
+  for (int group = 10; group < 50; ++group) {
+    for (int offset = 0; offset < 4; ++offset) {
+      store(harness, frame_at(group, offset * 9), ctx);
+      ++expected;
+    }
+  }
+  play_script(harness);
+  // The tag pipeline takes half the flush operations, so that the stores find
+  // cycles free of flush updates while the pass runs
+  harness.ready_percent = 50;
+  begin_pass(harness, 1u << ctx, false);
+  // Wait for the scan pointer to pass group 30
+  while (harness.pass.active && !harness.stopped() && !((harness.pass.reads >> 30) & 1u)) harness.step();
+  store(harness, frame_at(12, 63), ctx);  // behind the pointer, in the snapshot
+  store(harness, frame_at(45, 63), ctx);  // ahead of the pointer, in the snapshot
+  store(harness, frame_at(55, 63), ctx);  // outside the snapshot
+  while (!harness.script.empty() && !harness.stopped()) harness.step();
+  const bool pointer_mid = harness.pass.active && !((harness.pass.reads >> 45) & 1u);
+  const bool finished = harness.finish_pass();
+  harness.ready_percent = 100;
+  uint64_t snapshot = 0;
+  for (int group = 10; group < 50; ++group) snapshot |= group_bit(group);
+  judge(harness, {"snapshot_first_pass", expected + 1, false, true, snapshot}, finished, passed, failed);
+  settle(harness, 16);
+  const uint64_t live = group_bit(12) | group_bit(45) | group_bit(55);
+  const bool live_ok = harness.model.summary[ctx] == live;
+  std::printf("%s snapshot_live_summary: after the first pass the summary holds %016lx, expected %016lx, "
+              "stores made with the pointer at group 30%s\n",
+              live_ok && pointer_mid ? "PASS" : "FAIL", static_cast<unsigned long>(harness.model.summary[ctx]),
+              static_cast<unsigned long>(live), pointer_mid ? "" : " (pass ended before group 45 was read)");
+  live_ok && pointer_mid ? ++passed : ++failed;
+  // Group 45 was flushed already, so its read finds nothing
+  run_directed(harness, {"snapshot_next_pass", 2, false, true, live}, 1u << ctx, false, passed, failed);
+}
+
+// Every release flushes shared frames, and a read clears the shared-row bit
+void run_shared(Harness& harness, int& passed, int& failed) {
+  drain(harness);
+  store(harness, frame_at(30, 7), 4);
+  store(harness, frame_at(30, 7), 5);
+  store(harness, frame_at(31, 8), 4);
+  store(harness, frame_at(33, 9), 5);
+  run_directed(harness, {"shared_other_context", 1, false, true, group_bit(30)}, 1u << 7, false, passed, failed);
+  run_directed(harness, {"shared_cleared", 0, false, true, 0}, 1u << 7, false, passed, failed);
+  // Context 4's summary still names group 30, now clean
+  run_directed(harness, {"shared_writer_after", 1, false, true, group_bit(30) | group_bit(31)}, 1u << 4, false,
+               passed, failed);
+}
+
+// pass_all walks the dirty rows; a row whose dirty frames a context pass
+// flushed all of is dropped, one holding frames of other contexts is kept
+void run_pass_all(Harness& harness, int& passed, int& failed) {
+  drain(harness);
+  for (int offset = 0; offset < 3; ++offset) store(harness, frame_at(17, offset * 20), 3);
+  store(harness, frame_at(20, 1), 3);
+  store(harness, frame_at(20, 2), 5);
+  store(harness, frame_at(1, 63), 1);
+  store(harness, frame_at(40, 0), 6);
+  run_directed(harness, {"pass_all_context_first", 4, false, true, group_bit(17) | group_bit(20)}, 1u << 3,
+               false, passed, failed);
+  run_directed(harness, {"pass_all_rows", 3, true, true, group_bit(1) | group_bit(20) | group_bit(40)},
+               (1u << harness.num_ctx) - 1u, true, passed, failed);
+  run_directed(harness, {"pass_all_empty", 0, false, true, 0}, (1u << harness.num_ctx) - 1u, true, passed, failed);
+}
 
 }  // namespace
 
@@ -611,8 +797,7 @@ int main(int argc, char** argv) {
   Harness harness(*top, *context, random);
   harness.power_on();
   const int num_ctx = harness.num_ctx;
-  std::printf("scan test: seed %lu, %d contexts, %s\n", static_cast<unsigned long>(seed), num_ctx,
-              harness.full_scan ? "full scan" : "summary scan");
+  std::printf("scan test: seed %lu, %d contexts\n", static_cast<unsigned long>(seed), num_ctx);
 
   int passed = 0;
   int failed = 0;
@@ -621,11 +806,11 @@ int main(int argc, char** argv) {
   harness.ready_percent = 100;
   harness.tp_latency_min = harness.tp_latency_max = 6;
 
-  run_directed(harness, {"empty_pass", 0, false}, 1u << 5, false, passed, failed);
+  run_directed(harness, {"empty_pass", 0, false, true, 0}, 1u << 5, false, passed, failed);
 
   for (int group = 0; group < kGroups; ++group)
     store(harness, group * kFramesPerGroup + static_cast<int>(random.below(kFramesPerGroup)), 1);
-  run_directed(harness, {"one_frame_per_group", kGroups, true}, 1u << 1, false, passed, failed);
+  run_directed(harness, {"one_frame_per_group", kGroups, true, true, ~uint64_t{0}}, 1u << 1, false, passed, failed);
 
   // Context 3 owns at least one frame of every group; context 4 owns others,
   // and frames written by 4 and then 5 are shared and flushed too
@@ -647,7 +832,7 @@ int main(int argc, char** argv) {
       }
     }
   }
-  run_directed(harness, {"mixed_rows", mixed_expected, true}, 1u << 3, false, passed, failed);
+  run_directed(harness, {"mixed_rows", mixed_expected, true, true, ~uint64_t{0}}, 1u << 3, false, passed, failed);
 
   // Every frame dirty, flushed by one pass_all pass
   for (int frame = 0; frame < kFrames; ++frame) {
@@ -655,17 +840,29 @@ int main(int argc, char** argv) {
     store(harness, frame, ctx);
     if (random.chance(10)) store(harness, frame, (ctx + 1) % num_ctx);
   }
-  run_directed(harness, {"all_frames", kFrames, true}, (1u << num_ctx) - 1u, true, passed, failed);
+  run_directed(harness, {"all_frames", kFrames, true, true, ~uint64_t{0}}, (1u << num_ctx) - 1u, true, passed,
+               failed);
 
   // One context owns every frame, so its counter reaches the frame count
   for (int frame = 0; frame < kFrames; ++frame) store(harness, frame, 2);
-  run_directed(harness, {"one_context_all_frames", kFrames, true}, 1u << 2, false, passed, failed);
+  run_directed(harness, {"one_context_all_frames", kFrames, true, true, ~uint64_t{0}}, 1u << 2, false, passed,
+               failed);
 
-  // Every other group holds one frame: the empty rows in between cost a cycle
-  // each, which is reported and not required to be hidden
-  for (int group = 0; group < kGroups; group += 2)
-    store(harness, group * kFramesPerGroup + static_cast<int>(random.below(kFramesPerGroup)), 6);
-  run_directed(harness, {"alternate_groups", kGroups / 2, false}, 1u << 6, false, passed, failed);
+  // Every other group holds one frame, and the clean groups in between are
+  // skipped without a bubble
+  drain(harness);
+  uint64_t alternate = 0;
+  for (int group = 0; group < kGroups; group += 2) {
+    store(harness, group * kFramesPerGroup + static_cast<int>(random.below(kFramesPerGroup)), 6 % num_ctx);
+    alternate |= group_bit(group);
+  }
+  run_directed(harness, {"alternate_groups", kGroups / 2, true, true, alternate}, 1u << (6 % num_ctx), false, passed,
+               failed);
+
+  run_skip(harness, passed, failed);
+  run_snapshot(harness, passed, failed);
+  run_shared(harness, passed, failed);
+  run_pass_all(harness, passed, failed);
 
   // Random traffic, passes and backpressure, with two resets in mid-traffic
   harness.random_traffic = true;
@@ -677,6 +874,8 @@ int main(int argc, char** argv) {
   const uint64_t watchdog = random_start + cycles + 2 * kPassLimit;
   const uint64_t resets_before = harness.resets;
   harness.max_dirty = 0;
+  harness.row_reads = 0;
+  harness.stale_reads = 0;
   for (uint64_t cycle = 0; cycle < cycles && !harness.stopped(); ++cycle) {
     if (cycle % 500 == 0) {
       const unsigned mode = random.below(4);
@@ -715,13 +914,15 @@ int main(int argc, char** argv) {
   const bool random_ok = g_errors == 0 && !context->gotFinish() && exercised;
   std::printf("%s random: %lu cycles, %lu passes, %lu flush ops, %lu found clean by the tag pipeline, "
               "%lu for frames dirtied after pass start, %lu shared, %lu stores, %lu delayed marks, "
-              "%lu resets in traffic, up to %lu dirty frames at a random pass start\n",
+              "%lu resets in traffic, up to %lu dirty frames at a random pass start, %lu rows read, %lu of them "
+              "in no group the pass had to read\n",
               random_ok ? "PASS" : "FAIL", static_cast<unsigned long>(g_cycle - random_start),
               static_cast<unsigned long>(harness.passes_done), static_cast<unsigned long>(harness.flush_ops),
               static_cast<unsigned long>(harness.stale_flushes), static_cast<unsigned long>(harness.raced_flushes),
               static_cast<unsigned long>(harness.shared_flushes), static_cast<unsigned long>(harness.stores),
               static_cast<unsigned long>(harness.delayed_marks),
-              static_cast<unsigned long>(harness.resets - resets_before), static_cast<unsigned long>(harness.max_dirty));
+              static_cast<unsigned long>(harness.resets - resets_before), static_cast<unsigned long>(harness.max_dirty),
+              static_cast<unsigned long>(harness.row_reads), static_cast<unsigned long>(harness.stale_reads));
   if (!exercised) std::printf("  random run did not reach every case it is meant to exercise\n");
   random_ok ? ++passed : ++failed;
 
