@@ -82,7 +82,15 @@ A miss, or a read whose bytes are not all valid, allocates an MSHR and writes th
 Release
 =======
 
-A release pass starts in every slice together. The scan picks the next group of its pass vector, reads the leaf and owner rows, keeps the frames that are dirty and owned by a context of the pass or shared, and feeds one flush operation per cycle into the tag pipeline while it prefetches the next group. The flush checks the tag again, because the line may have changed since the row was read, then reads data and mask, clears the dirty state and sends one masked write. In the same cycle it sends a counter increment to the scope engine.
+A release pass starts in every slice together. In its first cycle each slice loads a 64-bit pass vector, which is the snapshot of the release: the OR of the summaries of the pass's contexts and the shared-row vector. The shared-row vector marks the groups that may hold a dirty shared frame, and every pass takes it because every release writes back shared lines. A release of all contexts (``pass_all``) loads the dirty-row vector instead, the groups that may hold any dirty frame. In the same cycle the summaries of the pass's contexts are cleared, keeping only a mark that arrives in that cycle, so the live summaries start again from the stores that follow. One vector per slice is all the snapshot costs. A copy of each context's summary would take another 1,024 flops in the large build, and the scan only ever needs their OR.
+
+The scan then picks the lowest group left in the pass vector with a find-first, so a clean group costs no cycle, reads the leaf and owner rows, keeps the frames that are dirty and owned by a context of the pass or shared, and feeds one flush operation per cycle into the tag pipeline while it prefetches the next group. The flush checks the tag again, because the line may have changed since the row was read, then reads data and mask, clears the dirty state and sends one masked write. In the same cycle it sends a counter increment to the scope engine.
+
+We take the snapshot when the pass starts, not when the release is accepted. A store marks its summary in the cycle it dirties the frame, before its response leaves the slice, so every store whose response returned before acceptance is in the snapshot, even when the release waited behind another pass. Stores that land between acceptance and pass start are written back early, which the interface allows. A store during the pass marks the live summary. If its group is still ahead of the scan, the row read sees the frame and this pass writes it as well. If the scan has passed the group (a line rewritten behind the scan pointer), the frame waits for the next release of its context, whose snapshot holds the bit.
+
+The dirty-row and shared-row vectors are set by every update that dirties a frame, or dirties it shared. A read clears the shared-row bit of its group, and clears the dirty-row bit when every dirty frame of the row belongs to the pass, because the flushes of that pass leave the row with nothing the bit stands for. An update in the cycle of the read is missing from the read data, so it keeps its bit. Summary and row bits can outlive their frames (a line written back by an eviction, for example), so a pass can read a row and find nothing. Such a read costs a cycle only when no flush is waiting behind it.
+
+The scan checker asserts the first model-checked invariant in every cycle: every dirty frame is in the leaf bitmap, its group is in the summary of its owner, and a shared frame's group is in the shared-row and dirty-row vectors. While a pass runs, a frame of one of its contexts may be missing from the live summary only in a snapshot group that the scan has not read yet, or in a read group while its flush operation is on its way.
 
 Each context and the shared-line counter have two counters, one per epoch. A write carries its counter and epoch, and its acknowledgement decrements the same counter. When the pass is done in every slice, the engine flips the epochs of the pass's contexts and of the shared counter, waits a few cycles for increments already on their way, and completes the release when the old epoch's counters are zero. So a release waits for exactly the writes that could carry its bytes, including earlier writebacks and write-throughs, and never for writes issued after its pass.
 
