@@ -359,8 +359,8 @@ void HomeAgent::arrive(const LinkMsg& msg, int channel) {
       uint8_t changed[kLineBytes] = {};
       write_le(changed + offset, bytes_count, result);
       const uint64_t mask = ((bytes_count >= 8) ? 0xFFull : 0xFull) << offset;
-      write_le(bytes + offset, bytes_count, result);
       env_.model.atom_applied(link_, msg, old_value);
+      write_le(bytes + offset, bytes_count, result);
       env_.model.home_changed(link_, msg.line_addr, mask, changed, HomeSource::kAtomic);
       answer.msg.mask = mask;
       write_le(answer.msg.data + offset, bytes_count, old_value);

@@ -219,6 +219,17 @@ bool Model::read_error_allowed(uint64_t line, Cycle accepted, Cycle answered) co
   return false;
 }
 
+// A far atomic is refused when the writeback of its line fails, expires or
+// times out, and then no ATOM is sent
+bool Model::far_atomic_error_allowed(uint64_t line, Cycle accepted, Cycle answered) const {
+  if (read_error_allowed(line, accepted, answered)) return true;
+  for (const Fault& fault : faults_) {
+    if (fault.op != kMsgWr || fault.line != line || fault.arrived < accepted || fault.arrived > answered) continue;
+    if (fault.kind == FaultKind::kErr || fault.kind == FaultKind::kPoison) return true;
+  }
+  return false;
+}
+
 // GPU port events
 void Model::txn_accepted(AxiTxn& txn) {
   if (!txn.write) return;
@@ -234,7 +245,9 @@ void Model::txn_accepted(AxiTxn& txn) {
     store->line = txn.ax.addr >> 6;
     store->mask = ((bytes >= 64) ? ~uint64_t{0} : ((uint64_t{1} << bytes) - 1)) << (txn.ax.addr & 63);
     store->accepted = env_.now;
-    line_rec(store->line).stores.push_back(store);
+    LineRec& rec = line_rec(store->line);
+    rec.cpu_mask &= ~store->mask;
+    rec.stores.push_back(store);
     txn.stores.push_back(store);
     return;
   }
@@ -264,6 +277,7 @@ void Model::txn_accepted(AxiTxn& txn) {
     store->earlier = entry.second.earlier;
     store->accepted = env_.now;
     LineRec& rec = line_rec(entry.first);
+    rec.cpu_mask &= ~store->mask;
     for (int offset = 0; offset < kLineBytes; ++offset)
       if ((store->mask >> offset) & 1) rec.ever[offset].set(store->data[offset]);
     for (const auto& earlier : store->earlier) rec.ever[earlier.first].set(earlier.second);
@@ -357,7 +371,8 @@ void Model::atomic_old_value(AxiTxn& txn) {
     return;
   }
   if (rbeat.resp != kRespOkay) {
-    const bool allowed = txn.scope() == kScopeSystem && read_error_allowed(line, txn.accepted, rbeat.time);
+    const bool allowed = txn.scope() == kScopeSystem ? far_atomic_error_allowed(line, txn.accepted, rbeat.time)
+                                                      : read_error_allowed(line, txn.accepted, rbeat.time);
     if (!allowed)
       env_.error("port %d atomic id %d addr %#" PRIx64 ": R response %d, expected OKAY", txn.port, txn.ax.id,
                  txn.ax.addr, rbeat.resp);
@@ -418,7 +433,8 @@ void Model::write_done(AxiTxn& txn) {
   const int expected = static_response(txn);
   bool allowed = txn.bresp == expected;
   if (!allowed && expected == kRespOkay && txn.is_atomic() && txn.bresp == kRespSlverr)
-    allowed = txn.scope() == kScopeSystem && read_error_allowed(txn.ax.addr >> 6, txn.accepted, env_.now);
+    allowed = txn.scope() == kScopeSystem ? far_atomic_error_allowed(txn.ax.addr >> 6, txn.accepted, env_.now)
+                                          : read_error_allowed(txn.ax.addr >> 6, txn.accepted, env_.now);
   if (!allowed)
     env_.error("port %d write id %d addr %#" PRIx64 " len %d user %#x: B response %d, expected %d", txn.port,
                txn.ax.id, txn.ax.addr, txn.ax.len, txn.ax.user, txn.bresp, expected);
@@ -746,8 +762,55 @@ void Model::fault(const Fault& fault) {
   must_report_.push_back(item);
 }
 
-void Model::atom_applied(int, const LinkMsg& msg, uint64_t old_value) {
+void Model::atom_applied(int link, const LinkMsg& msg, uint64_t old_value) {
   atoms_.push_back({msg.line_addr, msg.atom_offset, msg.ctx, old_value, false});
+
+  // The atomic this ATOM performs, the oldest of its place still waiting
+  LineRec& rec = line_rec(msg.line_addr);
+  const StoreRec* atomic = nullptr;
+  for (const StorePtr& store : rec.stores)
+    if (store->atomic && store->scope == kScopeSystem && !store->value_known && store->ctx == msg.ctx &&
+        (store->mask & 1ull << msg.atom_offset) && !(store->mask & ((1ull << msg.atom_offset) - 1))) {
+      atomic = store.get();
+      break;
+    }
+  if (!atomic) {
+    env_.error("link %d: ATOM for line %#" PRIx64 " offset %d ctx %d with no system-scope atomic waiting for it", link,
+               msg.line_addr, msg.atom_offset, msg.ctx);
+    return;
+  }
+
+  // Every device-scope byte whose B returned before the atomic was accepted is
+  // at home by now, or a newer value of it
+  for (int offset = 0; offset < kLineBytes; ++offset) {
+    if ((rec.cpu_mask >> offset) & 1 || rec.degraded[offset]) continue;
+    Cycle newest_accept = 0;
+    bool newest_device = false;
+    for (const StorePtr& store : rec.stores) {
+      if (store->failed || !((store->mask >> offset) & 1) || store->done >= atomic->accepted) continue;
+      if (store->accepted >= newest_accept) {
+        newest_accept = store->accepted;
+        newest_device = store->scope == kScopeDevice && store->value_known;
+      }
+    }
+    if (!newest_device) continue;
+    std::set<int> allowed;
+    bool unsure = false;
+    for (const StorePtr& store : rec.stores) {
+      if (store->failed || !((store->mask >> offset) & 1) || store.get() == atomic) continue;
+      if (store->done < atomic->accepted && store->done < newest_accept) continue;
+      if (!store->value_known || store->scope != kScopeDevice) unsure = true;
+      allowed.insert(store->data[offset]);
+      for (const auto& earlier : store->earlier)
+        if (earlier.first == offset) allowed.insert(earlier.second);
+    }
+    const uint8_t held = env_.home[link]->read_byte(msg.line_addr * kLineBytes + offset);
+    if (unsure || allowed.count(held)) continue;
+    env_.error("link %d: ATOM for line %#" PRIx64 " arrived while home byte %d holds %02x, before the line's dirty "
+               "bytes were written back",
+               link, msg.line_addr, offset, held);
+    break;
+  }
 }
 
 // Stores that every byte has outlived

@@ -137,6 +137,7 @@ class Model {
                     std::set<int>& values, bool& any_completed, const AxiTxn* exclude = nullptr) const;
   Cycle acquire_window_start(Cycle ar_time) const;
   bool read_error_allowed(uint64_t line, Cycle accepted, Cycle answered) const;
+  bool far_atomic_error_allowed(uint64_t line, Cycle accepted, Cycle answered) const;
   bool status_allowed(int status, Cycle after, Cycle before) const;
   bool failure_reported_after(Cycle time) const;
   bool unsent_writes_possible() const;

@@ -28,31 +28,37 @@ $(1).build := $(2)
 $(1).args := +test=$(3) $(4)
 endef
 
-TOP_SMALL_TESTS := \
-  top_first_access top_refused_requests top_scope_device_ops \
+TOP_RANDOM_TESTS := \
   top_random_device top_random_mixed top_random_evict top_random_hot top_random_backpressure \
   top_random_w_first top_random_link_errors top_random_lost_answers top_random_reset \
-  top_random_large_ids top_random_atomics \
+  top_random_large_ids top_random_atomics
+
+TOP_TESTS := \
+  top_first_access top_refused_requests top_scope_device_ops $(TOP_RANDOM_TESTS) \
   top_r1_flush_read_order top_r2_sys_atomic_store top_r3_fill_generation_wrap top_r4_release_during_pass \
   top_r5_late_write_answer top_r6_reset_with_answers_pending top_r7_acquires_under_hits top_r8_pending_frame \
   top_r9_sticky_status top_s1_inv_range_evicted top_s2_sys_store_over_dirty top_s3_lost_ack_same_line \
   top_s4_shared_failure top_s5_empty_after_flush \
   top_rewrite_behind_scan top_reset_during_flush top_generation_wrap_partial top_sys_atomic_dirty_line \
-  top_atomics_directed top_poison_during_flush top_link_write_after_read top_litmus_gpu_to_cpu top_litmus_cpu_to_gpu \
-  top_spurious_completions top_regs_reset_values top_regs_command_release top_regs_error_capture top_regs_drop_count \
+  top_poison_during_flush top_link_write_after_read top_litmus_gpu_to_cpu top_litmus_cpu_to_gpu \
+  top_spurious_completions top_atomics_directed top_atomics_pending_and_poisoned top_atomics_races \
+  top_far_atomic_failed_writeback top_secondary_reads_scrub top_release_skips_clean_groups top_release_shared_groups \
+  top_regs_reset_values top_regs_command_release top_regs_error_capture top_regs_drop_count \
   top_perf_hit_latency top_perf_empty_release top_perf_release_busy top_perf_release_busy_mixed \
   top_perf_read_miss
 
-TOP_LARGE_TESTS := \
-  top_random_mixed top_random_reset top_litmus_gpu_to_cpu top_litmus_cpu_to_gpu top_regs_reset_values \
-  top_perf_hit_latency top_perf_empty_release top_perf_release_busy top_perf_release_busy_mixed \
-  top_perf_read_miss
+# Every top-level test runs on both builds
+TOP_SMALL_TESTS := $(TOP_TESTS)
+TOP_LARGE_TESTS := $(TOP_TESTS)
 
 $(foreach test,$(TOP_SMALL_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test))))
 $(foreach test,$(TOP_LARGE_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))
 
-# The same random runs on other seeds, with another random initial state
+# The random tests again on other seeds, with another random initial state
 $(eval $(call top_test,top_random_device_seed2,top_smoke,top_random_device,+seed=2 +verilator+seed+2))
 $(eval $(call top_test,top_random_device_seed3,top_smoke,top_random_device,+seed=3 +verilator+seed+3))
 $(eval $(call top_test,top_random_mixed_seed2,top_smoke,top_random_mixed,+seed=2 +verilator+seed+7))
 $(eval $(call top_test,top_random_backpressure_seed2,top_smoke,top_random_backpressure,+seed=2 +verilator+seed+5))
+TOP_SEED2_SMALL := $(filter-out top_random_device top_random_mixed top_random_backpressure,$(TOP_RANDOM_TESTS))
+$(foreach test,$(TOP_SEED2_SMALL),$(eval $(call top_test,$(test)_seed2,top_smoke,$(test),+seed=2 +verilator+seed+2)))
+$(foreach test,$(TOP_RANDOM_TESTS),$(eval $(call top_test,$(test)_seed2_large,top_smoke_large,$(test),+seed=2 +verilator+seed+2)))

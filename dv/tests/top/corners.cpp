@@ -137,27 +137,6 @@ TOP_TEST(top_sys_atomic_dirty_line, 200000) {
   full_flush(env);
 }
 
-// Device-scope atomics of every op and width against the model
-TOP_TEST(top_atomics_directed, 200000) {
-  env.start();
-  const uint64_t line = 0xBA0000;
-  env.wait(env.store(0, line * kLineBytes, pattern(64, 7), 1));
-  int id = 0;
-  for (int op = kAtomAdd; op <= kAtomCas; ++op)
-    for (int bytes : {4, 8}) {
-      const uint64_t offset = op == kAtomCas ? 16 : (bytes == 4 ? 4 : 8);
-      TxnPtr txn = env.atomic(id % kPorts, line * kLineBytes + offset, op, bytes, 0x8000000100000003ull + static_cast<uint64_t>(op),
-                              0x1234567890ABCDEFull, 1, kScopeDevice, 210 + (id % 8));
-      env.wait(txn);
-      expect_okay(env, txn, "device-scope atomic");
-      ++id;
-    }
-  TxnPtr far = env.atomic(0, line * kLineBytes + 32, kAtomUmax, 8, 0xFFFF, 0, 1, kScopeSystem, 220);
-  env.wait(far);
-  expect_okay(env, far, "system-scope atomic");
-  full_flush(env);
-}
-
 // A write of a release pass answered with poison
 TOP_TEST(top_poison_during_flush, 200000) {
   env.start();
@@ -240,87 +219,105 @@ TOP_TEST(top_spurious_completions, 200000) {
   full_flush(env);
 }
 
-// Message passing from the GPU to a CPU: data, release, then a flag written
-// through. A CPU that sees flag k must see data k.
+// Message passing from the GPU to a CPU: data on both sockets, release, then a
+// flag written through on each socket. A CPU that sees flag k must see data k
+// on both sockets.
 TOP_TEST(top_litmus_gpu_to_cpu, 400000) {
   env.start();
-  const uint64_t data = line_on_link(0, 40) * kLineBytes;
-  const uint64_t flag = line_on_link(kLinks - 1, 41) * kLineBytes + 60;
-  env.wait(env.store(0, data, filled(48, 0), 1));
+  const uint64_t data[2] = {line_on_link(0, 40) * kLineBytes, line_on_link(kLinks - 1, 44) * kLineBytes + 8};
+  const uint64_t flags[2] = {line_on_link(kLinks - 1, 41) * kLineBytes + 60, line_on_link(0, 45) * kLineBytes + 2};
+  for (uint64_t addr : data) env.wait(env.store(0, addr, filled(48, 0), 1));
   env.wait(env.release(1));
-  env.wait(env.store(0, flag, filled(1, 0), 1, kScopeSystem));
+  for (uint64_t flag : flags) env.wait(env.store(0, flag, filled(1, 0), 1, kScopeSystem));
   uint64_t observations = 0;
   env.per_cycle.push_back([&] {
-    const uint8_t seen = env.cpu.read(flag);
-    if (!seen) return;
-    ++observations;
-    for (int offset = 0; offset < 48; ++offset) {
-      const uint8_t byte = env.cpu.read(data + static_cast<uint64_t>(offset));
-      if (byte < seen || byte >= 40) {
-        env.error("CPU saw flag %d with data byte %d at %d", seen, offset, byte);
-        break;
-      }
+    for (uint64_t flag : flags) {
+      const uint8_t seen = env.cpu.read(flag);
+      if (!seen) continue;
+      ++observations;
+      for (uint64_t addr : data)
+        for (int offset = 0; offset < 48; ++offset) {
+          const uint8_t byte = env.cpu.read(addr + static_cast<uint64_t>(offset));
+          if (byte < seen || byte >= 40) {
+            env.error("CPU saw flag %d at %#" PRIx64 " with data byte %#" PRIx64 " at %d", seen, flag,
+                      addr + static_cast<uint64_t>(offset), byte);
+            return;
+          }
+        }
     }
   });
   for (int round = 1; round < 40; ++round) {
     const uint8_t value = static_cast<uint8_t>(round);
-    env.wait(env.store(round % kPorts, data, filled(48, value), 1));
-    SopPtr release = env.release(1);
+    std::vector<TxnPtr> stores;
+    for (int index = 0; index < 2; ++index)
+      stores.push_back(env.store((round + index) % kPorts, data[index], filled(48, value), round % kContexts));
+    env.wait_all(stores);
+    SopPtr release = env.release(round % kContexts);
     env.wait(release);
     expect_status(env, release, kStatusOk, "release of the data");
-    env.wait(env.store((round + 1) % kPorts, flag, filled(1, value), 1, kScopeSystem));
+    for (int index = 0; index < 2; ++index)
+      env.wait(env.store((round + 1 + index) % kPorts, flags[(round + index) % 2], filled(1, value), round % kContexts,
+                         kScopeSystem));
     if (round % 4 == 0) env.run(env.rng.below(200));
   }
   env.note("%llu flag observations", static_cast<unsigned long long>(observations));
   full_flush(env);
 }
 
-// Message passing from a CPU to the GPU: data, then flag, in the home image.
-// A GPU that sees flag k and then acquires must read data k.
+// Message passing from a CPU to the GPU: data on both sockets, then a flag on
+// each socket, in the home images. A GPU that sees flag k and then acquires
+// must read data k on both sockets.
 TOP_TEST(top_litmus_cpu_to_gpu, 400000) {
   env.start();
-  const uint64_t data = line_on_link(kLinks - 1, 42) * kLineBytes;
-  const uint64_t flag = line_on_link(0, 43) * kLineBytes + 4;
-  env.cpu.write(data, filled(48, 0));
-  env.cpu.write(flag, filled(1, 0));
+  const uint64_t data[2] = {line_on_link(kLinks - 1, 42) * kLineBytes, line_on_link(0, 46) * kLineBytes + 16};
+  const uint64_t flags[2] = {line_on_link(0, 43) * kLineBytes + 4, line_on_link(kLinks - 1, 47) * kLineBytes + 33};
+  for (uint64_t addr : data) env.cpu.write(addr, filled(48, 0));
+  for (uint64_t flag : flags) env.cpu.write(flag, filled(1, 0));
   env.wait(env.acquire(2));
   int version = 0;
   Cycle next_write = env.now + 50;
   env.per_cycle.push_back([&] {
     if (env.now < next_write || version >= 60) return;
     ++version;
-    env.cpu.write(data, filled(48, static_cast<uint8_t>(version)));
-    env.cpu.write(flag, filled(1, static_cast<uint8_t>(version)));
+    for (uint64_t addr : data) env.cpu.write(addr, filled(48, static_cast<uint8_t>(version)));
+    for (uint64_t flag : flags) env.cpu.write(flag, filled(1, static_cast<uint8_t>(version)));
     next_write = env.now + 150 + env.rng.below(300);
   });
-  // The GPU keeps the data line cached between rounds
-  env.wait(env.load(0, data, 48, 2));
-  int last_seen = 0;
+  // The GPU keeps the data lines cached between rounds
+  for (uint64_t addr : data) env.wait(env.load(0, addr, 48, 2));
+  int last_seen[2] = {0, 0};
   int rounds = 0;
-  while (last_seen < 60 && rounds < 2000) {
+  while ((last_seen[0] < 60 || last_seen[1] < 60) && rounds < 4000) {
     ++rounds;
-    const bool system_flag = rounds % 2 == 0;
-    if (!system_flag) env.wait(env.acquire(2));
-    TxnPtr flag_load = env.load(rounds % kPorts, flag, 1, 2, system_flag ? kScopeSystem : kScopeDevice);
+    const int which = rounds % 2;
+    const int ctx = (2 + rounds) % kContexts;
+    const bool system_flag = (rounds / 2) % 2 == 0;
+    if (!system_flag) env.wait(env.acquire(ctx));
+    const uint64_t flag = flags[which];
+    TxnPtr flag_load = env.load(rounds % kPorts, flag, 1, ctx, system_flag ? kScopeSystem : kScopeDevice);
     env.wait(flag_load);
     if (flag_load->beats.empty()) break;
     const int seen = flag_load->beats[0].data[flag % kBeatBytes];
-    if (seen < last_seen) env.error("flag went back from %d to %d", last_seen, seen);
-    if (seen == last_seen) continue;
-    last_seen = seen;
-    env.wait(env.acquire(2));
-    TxnPtr data_load = env.load((rounds + 1) % kPorts, data, 48, 2);
-    env.wait(data_load);
-    for (int offset = 0; offset < 48 && !data_load->beats.empty(); ++offset) {
-      const int byte = data_load->beats[static_cast<size_t>(offset / kBeatBytes)].data[offset % kBeatBytes];
-      if (byte < seen || byte > 60) {
-        env.error("GPU saw flag %d and then data byte %d at %d", seen, offset, byte);
-        break;
+    if (seen < last_seen[which]) env.error("flag %d went back from %d to %d", which, last_seen[which], seen);
+    if (seen <= last_seen[which]) continue;
+    last_seen[which] = seen;
+    env.wait(env.acquire(ctx));
+    for (int index = 0; index < 2; ++index) {
+      TxnPtr data_load = env.load((rounds + 1 + index) % kPorts, data[index], 48, ctx);
+      env.wait(data_load);
+      const uint64_t low = data[index] % kBeatBytes;
+      for (int offset = 0; offset < 48 && data_load->beats.size() >= 2; ++offset) {
+        const uint64_t lane = low + static_cast<uint64_t>(offset);
+        const int byte = data_load->beats[static_cast<size_t>(lane / kBeatBytes)].data[lane % kBeatBytes];
+        if (byte < seen || byte > 60) {
+          env.error("GPU saw flag %d and then data byte %d of socket %d at %d", seen, offset, home_link(data[index] >> 6), byte);
+          break;
+        }
       }
     }
   }
-  env.note("%d rounds, last flag %d", rounds, last_seen);
-  if (last_seen < 60) env.error("the GPU saw only flag %d of 60", last_seen);
+  env.note("%d rounds, last flags %d and %d", rounds, last_seen[0], last_seen[1]);
+  if (last_seen[0] < 60 || last_seen[1] < 60) env.error("the GPU saw only flags %d and %d of 60", last_seen[0], last_seen[1]);
   full_flush(env);
 }
 

@@ -1,4 +1,6 @@
 // One directed test per failing case of the design review (R1 to R9, S1 to S5)
+#include <functional>
+
 #include "helpers.h"
 #include "traffic.h"
 
@@ -6,9 +8,22 @@ namespace tb {
 
 namespace {
 
-// Lines on link 0 in pages of even index, 64 to a page
-uint64_t link0_line(int index) {
-  return 0x600000 + static_cast<uint64_t>(index / 64) * 128 + static_cast<uint64_t>(index % 64);
+// Lines that alternate sockets with their index
+uint64_t review_line(int index) {
+  const int link = index % kLinks;
+  const int rank = index / kLinks;
+  return 0x600000 + static_cast<uint64_t>(rank / 64) * 128 + static_cast<uint64_t>(link) * 64 +
+         static_cast<uint64_t>(rank % 64);
+}
+
+void on_homes(Env& env, const std::function<void(const LinkMsg&, AnswerPlan&)>& hook) {
+  for (auto& agent : env.home) agent->plan_hook = hook;
+}
+
+uint64_t writes_seen(Env& env) {
+  uint64_t total = 0;
+  for (auto& agent : env.home) total += agent->activity.wr;
+  return total;
 }
 
 void delay_writes(Env& env, int extra) {
@@ -50,13 +65,19 @@ TOP_TEST(top_r1_flush_read_order, 600000) {
   std::vector<TxnPtr> stores;
   constexpr int kLines = 300;
   for (int index = 0; index < kLines; ++index)
-    stores.push_back(env.store(index % kPorts, link0_line(index) * kLineBytes, pattern(32, index), 1));
+    stores.push_back(env.store(index % kPorts, review_line(index) * kLineBytes, pattern(32, index), 1));
   env.wait_all(stores);
   SopPtr release = env.release(1);
-  env.run_until([&] { return env.home[0]->activity.wr >= 128; }, 20000, "128 flush writes on link 0");
+  env.run_until(
+      [&] {
+        for (auto& agent : env.home)
+          if (agent->activity.wr < 128) return false;
+        return true;
+      },
+      20000, "128 flush writes on every link");
   std::vector<TxnPtr> loads;
   for (int index = kLines - 120; index < kLines; ++index)
-    loads.push_back(env.load(index % kPorts, link0_line(index) * kLineBytes, 64, 2));
+    loads.push_back(env.load(index % kPorts, review_line(index) * kLineBytes, 64, 2));
   env.wait_all(loads, 100000);
   env.wait(release, 100000);
   expect_status(env, release, kStatusOk, "release of the flushed lines");
@@ -79,7 +100,7 @@ TOP_TEST(top_r1_flush_read_order, 600000) {
 TOP_TEST(top_r2_sys_atomic_store, 200000) {
   env.start();
   delay_writes(env, 500);
-  const uint64_t line = link0_line(5);
+  const uint64_t line = review_line(5);
   env.wait(env.store(0, line * kLineBytes, pattern(32, 1), 1));
   TxnPtr atomic = env.atomic(0, line * kLineBytes + 40, kAtomAdd, 4, 5, 0, 2, kScopeSystem, 200);
   env.run(20);
@@ -97,14 +118,14 @@ TOP_TEST(top_r2_sys_atomic_store, 200000) {
 // bring its line back to life
 TOP_TEST(top_r3_fill_generation_wrap, 400000) {
   env.start();
-  const uint64_t line = link0_line(7);
+  const uint64_t line = review_line(8);
   bool delayed = false;
-  env.home[0]->plan_hook = [&](const LinkMsg& msg, AnswerPlan& plan) {
+  on_homes(env, [&](const LinkMsg& msg, AnswerPlan& plan) {
     if (msg.op == kMsgRd && msg.line_addr == line && !delayed) {
       plan.extra_delay = 2500;
       delayed = true;
     }
-  };
+  });
   LineWatch watch;
   watch_line(env, line, watch);
   TxnPtr load = env.load(0, line * kLineBytes, 64, 1);
@@ -131,10 +152,10 @@ TOP_TEST(top_r4_release_during_pass, 400000) {
   delay_writes(env, 600);
   std::vector<TxnPtr> stores;
   for (int index = 0; index < 256; ++index)
-    stores.push_back(env.store(index % kPorts, link0_line(index * 3) * kLineBytes, pattern(64, index), 3));
+    stores.push_back(env.store(index % kPorts, review_line(index * 3) * kLineBytes, pattern(64, index), 3));
   env.wait_all(stores);
   SopPtr first = env.release(3);
-  env.run_until([&] { return env.home[0]->activity.wr >= 20; }, 20000, "the first pass writes");
+  env.run_until([&] { return writes_seen(env) >= 20; }, 20000, "the first pass writes");
   SopPtr second = env.release(3);
   env.wait(first, 100000);
   env.wait(second, 100000);
@@ -144,16 +165,16 @@ TOP_TEST(top_r4_release_during_pass, 400000) {
 
   // Shared line, released by the other writer while the first pass runs
   stores.clear();
-  const uint64_t shared = link0_line(900);
+  const uint64_t shared = review_line(900);
   for (int index = 0; index < 200; ++index)
-    stores.push_back(env.store(index % kPorts, link0_line(1000 + index) * kLineBytes, pattern(64, index), 4));
+    stores.push_back(env.store(index % kPorts, review_line(1000 + index) * kLineBytes, pattern(64, index), 4));
   stores.push_back(env.store(0, shared * kLineBytes, pattern(16, 1), 3));
   env.wait_all(stores);
   stores.clear();
   stores.push_back(env.store(1 % kPorts, shared * kLineBytes + 16, pattern(16, 2), 4));
   env.wait_all(stores);
   SopPtr other = env.release(4);
-  env.run_until([&] { return env.home[0]->activity.wr >= 300; }, 20000, "the pass of ctx 4");
+  env.run_until([&] { return writes_seen(env) >= 300; }, 20000, "the pass of ctx 4");
   SopPtr mine = env.release(3);
   env.wait(other, 100000);
   env.wait(mine, 100000);
@@ -165,14 +186,14 @@ TOP_TEST(top_r4_release_during_pass, 400000) {
 // the home never applies a newer write before the older one
 TOP_TEST(top_r5_late_write_answer, 400000) {
   env.start();
-  const uint64_t line = link0_line(11);
+  const uint64_t line = review_line(11);
   bool delayed = false;
-  env.home[0]->plan_hook = [&](const LinkMsg& msg, AnswerPlan& plan) {
+  on_homes(env, [&](const LinkMsg& msg, AnswerPlan& plan) {
     if (msg.op == kMsgWr && msg.line_addr == line && !delayed) {
       plan.extra_delay = 6000;
       delayed = true;
     }
-  };
+  });
   LineWatch watch;
   watch_line(env, line, watch);
   env.wait(env.store(0, line * kLineBytes, pattern(64, 1), 1));
@@ -229,7 +250,7 @@ TOP_TEST(top_r6_reset_with_answers_pending, 400000) {
 TOP_TEST(top_r7_acquires_under_hits, 600000) {
   env.start();
   std::vector<uint64_t> lines;
-  for (int index = 0; index < 16; ++index) lines.push_back(link0_line(index * 5));
+  for (int index = 0; index < 16; ++index) lines.push_back(review_line(index * 5));
   std::vector<TxnPtr> stores;
   for (size_t index = 0; index < lines.size(); ++index)
     stores.push_back(env.store(0, lines[index] * kLineBytes, pattern(64, static_cast<int>(index)), 1));
@@ -258,14 +279,14 @@ TOP_TEST(top_r7_acquires_under_hits, 600000) {
 // line never gets a second frame
 TOP_TEST(top_r8_pending_frame, 400000) {
   env.start();
-  const uint64_t line = 0x780000;
+  const uint64_t line = 0x780040;
   bool delayed = false;
-  env.home[0]->plan_hook = [&](const LinkMsg& msg, AnswerPlan& plan) {
+  on_homes(env, [&](const LinkMsg& msg, AnswerPlan& plan) {
     if (msg.op == kMsgRd && msg.line_addr == line && !delayed) {
       plan.extra_delay = 2500;
       delayed = true;
     }
-  };
+  });
   LineWatch watch;
   watch_line(env, line, watch);
   TxnPtr first = env.load(0, line * kLineBytes, 64, 1);
@@ -294,15 +315,15 @@ TOP_TEST(top_r8_pending_frame, 400000) {
 // next release of their context
 TOP_TEST(top_r9_sticky_status, 400000) {
   env.start();
-  const uint64_t line = link0_line(13);
+  const uint64_t line = review_line(14);
   bool failed = false;
-  env.home[0]->plan_hook = [&](const LinkMsg& msg, AnswerPlan& plan) {
+  on_homes(env, [&](const LinkMsg& msg, AnswerPlan& plan) {
     if (msg.op == kMsgWr && msg.line_addr == line && !failed) {
       plan.kind = AnswerPlan::kErr;
       plan.apply = false;
       failed = true;
     }
-  };
+  });
   env.wait(env.store(0, line * kLineBytes, pattern(16, 1), 2, kScopeSystem));
   env.run(400);
   SopPtr after_write_through = env.release(2);
@@ -312,13 +333,13 @@ TOP_TEST(top_r9_sticky_status, 400000) {
   // Victims of an overflowing set, the first of them refused
   bool victim_failed = false;
   bool released = false;
-  env.home[0]->plan_hook = [&](const LinkMsg& msg, AnswerPlan& plan) {
+  on_homes(env, [&](const LinkMsg& msg, AnswerPlan& plan) {
     if (msg.op == kMsgWr && msg.ctx == 3 && !released && !victim_failed) {
       plan.kind = AnswerPlan::kErr;
       plan.apply = false;
       victim_failed = true;
     }
-  };
+  });
   std::vector<TxnPtr> stores;
   for (int way = 0; way < 12; ++way)
     stores.push_back(env.store(0, (0x7A0000 + (static_cast<uint64_t>(way) << 15)) * kLineBytes, pattern(64, way), 3));
@@ -336,14 +357,14 @@ TOP_TEST(top_r9_sticky_status, 400000) {
 // later release until its write-through is acknowledged
 TOP_TEST(top_s2_sys_store_over_dirty, 200000) {
   env.start();
-  const uint64_t line = link0_line(17);
+  const uint64_t line = review_line(17);
   Cycle write_through = kNever;
-  env.home[0]->plan_hook = [&](const LinkMsg& msg, AnswerPlan& plan) {
+  on_homes(env, [&](const LinkMsg& msg, AnswerPlan& plan) {
     if (msg.op == kMsgWr && msg.line_addr == line && msg.ctx == 2 && write_through == kNever) {
       plan.extra_delay = 1500;
       write_through = env.now;
     }
-  };
+  });
   env.wait(env.store(0, line * kLineBytes, pattern(16, 1), 1));
   env.wait(env.store(1 % kPorts, line * kLineBytes, pattern(16, 2), 2, kScopeSystem));
   SopPtr unrelated = env.release(5);
@@ -368,14 +389,14 @@ TOP_TEST(top_s2_sys_store_over_dirty, 200000) {
 // still times out instead of waiting forever
 TOP_TEST(top_s3_lost_ack_same_line, 600000) {
   env.start();
-  const uint64_t line = link0_line(19);
+  const uint64_t line = review_line(20);
   bool lost = false;
-  env.home[0]->plan_hook = [&](const LinkMsg& msg, AnswerPlan& plan) {
+  on_homes(env, [&](const LinkMsg& msg, AnswerPlan& plan) {
     if (msg.op == kMsgWr && msg.line_addr == line && !lost) {
       plan.kind = AnswerPlan::kLost;
       lost = true;
     }
-  };
+  });
   env.wait(env.store(0, line * kLineBytes, pattern(64, 1), 1));
   SopPtr first = env.release(1);
   env.wait(first, 20000);
@@ -384,7 +405,7 @@ TOP_TEST(top_s3_lost_ack_same_line, 600000) {
   SopPtr second = env.release(1);
   env.wait(second, 20000);
   expect_status(env, second, kStatusTimeout, "release of a write held behind the lost one");
-  env.wait(env.store(0, link0_line(21) * kLineBytes, pattern(64, 3), 2));
+  env.wait(env.store(0, review_line(21) * kLineBytes, pattern(64, 3), 2));
   SopPtr other = env.release(2);
   env.wait(other, 20000);
   expect_status(env, other, kStatusOk, "release of another context");
@@ -395,15 +416,15 @@ TOP_TEST(top_s3_lost_ack_same_line, 600000) {
 // of its writers
 TOP_TEST(top_s4_shared_failure, 200000) {
   env.start();
-  const uint64_t line = link0_line(23);
+  const uint64_t line = review_line(23);
   bool failed = false;
-  env.home[0]->plan_hook = [&](const LinkMsg& msg, AnswerPlan& plan) {
+  on_homes(env, [&](const LinkMsg& msg, AnswerPlan& plan) {
     if (msg.op == kMsgWr && msg.line_addr == line && !failed) {
       plan.kind = AnswerPlan::kErr;
       plan.apply = false;
       failed = true;
     }
-  };
+  });
   env.wait(env.store(0, line * kLineBytes, pattern(8, 1), 1));
   env.wait(env.store(1 % kPorts, line * kLineBytes + 8, pattern(8, 2), 2));
   SopPtr first = env.release(1);
@@ -440,7 +461,8 @@ TOP_TEST(top_s5_empty_after_flush, 400000) {
     env.error("release with nothing dirty took %" PRIu64 " cycles, the limit is %d", op_latency(empty),
               kEmptyReleaseLimit);
 
-  // Lines evicted by another context's stores to the same sets
+  // Lines evicted by another context's stores to the same sets. The ways
+  // differ above line bit 14 and below bit 23, so they keep their slice.
   int evicted_writes = 0;
   for (auto& agent : env.home)
     agent->arrival_hook = [&evicted_writes](const LinkMsg& msg) {
@@ -448,13 +470,13 @@ TOP_TEST(top_s5_empty_after_flush, 400000) {
     };
   stores.clear();
   for (int set = 0; set < 8; ++set)
-    stores.push_back(env.store(0, (0x7E0000 + static_cast<uint64_t>(set) * 64 * kSlices) * kLineBytes, pattern(64, set), 3));
+    stores.push_back(env.store(0, (0x5E0000 + static_cast<uint64_t>(set) * 64 * kSlices) * kLineBytes, pattern(64, set), 3));
   env.wait_all(stores);
   stores.clear();
   for (int set = 0; set < 8; ++set)
     for (int way = 1; way <= 16; ++way)
       stores.push_back(env.store(way % kPorts,
-                                 (0x7E0000 + static_cast<uint64_t>(set) * 64 * kSlices + (static_cast<uint64_t>(way) << 15)) *
+                                 (0x5E0000 + static_cast<uint64_t>(set) * 64 * kSlices + (static_cast<uint64_t>(way) << 15)) *
                                      kLineBytes,
                                  pattern(64, way), 4));
   env.wait_all(stores);
