@@ -86,6 +86,7 @@ module bth_slice_data_commit
   byte_mask_t      sys_store_mask;
   logic            sys_store_dirty;
   logic            covered;
+  byte_mask_t      check_mask;
   logic            partial_retry;
   logic            append_full;
   logic            two_step;
@@ -147,7 +148,8 @@ module bth_slice_data_commit
   assign merged_data = merge_bytes(bank_read_data, stage_read_data, op.mask);
   assign sys_store_mask = old_mask & ~op.mask;
   assign sys_store_dirty = sys_store_mask != '0;
-  assign covered = (op.mask & ~bank_read_mask) == '0;
+  assign check_mask = (op.kind == OP_ATOMIC) ? atom_bytes(op.atom) : op.mask;
+  assign covered = (check_mask & ~bank_read_mask) == '0;
   assign partial_retry = cmd.partial_check && !covered;
   assign append_full = count_s3 >= WAITER_COUNT_W'(WAITERS);
   assign append_live = commit_live_s3 && !append_full;
@@ -173,7 +175,7 @@ module bth_slice_data_commit
     end
 
     commit_tag_write_s3 = commit_intended_write_s3;
-    commit_tag_write_s3.enable = first_step && cmd.tag_write.enable;
+    commit_tag_write_s3.enable = first_step && cmd.tag_write.enable && !partial_retry;
     if (cmd.sys_store_hit) begin
       commit_tag_write_s3.entry.dirty  = sys_store_dirty;
       commit_tag_write_s3.entry.shared = sys_store_dirty && cmd.old_shared;
@@ -203,8 +205,8 @@ module bth_slice_data_commit
     tag_scan_upd.new_shared = new_shared;
   end
 
-  assign tag_scan_upd_valid = first_step && upd_changed;
-  assign tag_scan_mark_valid = first_step && cmd.mark;
+  assign tag_scan_upd_valid = first_step && upd_changed && !partial_retry;
+  assign tag_scan_mark_valid = first_step && cmd.mark && !partial_retry;
   assign tag_scan_mark.ctx = op.ctx;
   assign tag_scan_mark.group = set_group(set);
 
@@ -390,7 +392,7 @@ module bth_slice_data_commit
   assign commit_rsp = rsp_q;
 
   // Atomic ALU handoff: the old 64-bit word around the operand
-  assign atomic_issue_valid = first_step && cmd.atomic_perform;
+  assign atomic_issue_valid = first_step && cmd.atomic_perform && !partial_retry;
 
   always_comb begin
     atomic_issue = '0;

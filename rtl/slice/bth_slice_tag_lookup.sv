@@ -317,9 +317,10 @@ module bth_slice_tag_lookup
         end
       end
 
-      // A device-scope atomic runs only on a current, full-valid frame with no
-      // fetch in flight. Otherwise it fetches like a load, without joining a
-      // waiting list, and replays from the retry queue once the MSHR is gone.
+      // A device-scope atomic runs on a current, full-valid frame, or on a
+      // dirty frame whose operand bytes are dirty, with no fetch in flight.
+      // Otherwise it fetches like a load, without joining a waiting list, and
+      // replays from the retry queue once the MSHR is gone.
       OP_ATOMIC: begin
         if (hit && hit_pending) begin
           cmd_s2.way = hit_way;
@@ -330,10 +331,14 @@ module bth_slice_tag_lookup
           cmd_s2.way = hit_way;
           cmd_s2.respond = 1'b1;
           cmd_s2.status = RSP_SLVERR;
-        end else if (hit && hit_current) begin
+        end else if (hit && (hit_current || (hit_entry.dirty && !op_s2.force_fetch && !hit_pinned)))
+            begin
+          // On a partly valid line the commit stage checks that the operand
+          // bytes are dirty, and otherwise sends the atomic to fetch
           cmd_s2.way = hit_way;
           cmd_s2.data_read = 1'b1;
-          cmd_s2.respond = 1'b1;
+          cmd_s2.respond = hit_current;
+          cmd_s2.partial_check = !hit_current;
           cmd_s2.respond_data = 1'b1;
           cmd_s2.atomic_perform = 1'b1;
           cmd_s2.mark = 1'b1;

@@ -511,7 +511,10 @@ void Env::sample() {
     if (lreq_ready_) {
       Bytes data = model.lreq_accepted(t, lreq);
       if (lreq.kind == kLreqWrite) write_log.push_back({t, lreq});
-      if (lreq.kind == kLreqRead) {
+      lreq_log.push_back({t, lreq});
+      // A far atomic is answered like a read, with the home line as the
+      // model holds it (the old value at the operand bytes)
+      if (lreq.kind == kLreqRead || lreq.kind == kLreqAtomic) {
         PendingFill f;
         uint64_t span = uint64_t(std::max(0, knobs.fill_latency_max - knobs.fill_latency_min + 1));
         f.due = t + uint64_t(knobs.fill_latency_min) + draw(span);

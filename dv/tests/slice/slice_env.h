@@ -122,6 +122,7 @@ class Env {
   std::function<void()> on_cycle;    // test hook, called in the drive phase
   bool present_early = false;        // offer requests before init_done
   std::vector<std::pair<uint64_t, Lreq>> write_log;  // link writes as taken
+  std::vector<std::pair<uint64_t, Lreq>> lreq_log;   // every link request as taken
   std::vector<std::pair<uint64_t, Inc>> inc_log;
 
  private:

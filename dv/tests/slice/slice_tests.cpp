@@ -753,27 +753,203 @@ void test_fill_errors(Env& env, const Args&) {
 }
 
 // ---------------------------------------------------------------------------
-// Atomics, not built yet
+// Atomics
 // ---------------------------------------------------------------------------
+// Independent ALU for the expected values
+uint64_t atomic_alu(int op, uint64_t old_value, uint64_t operand, uint64_t swap, int bytes) {
+  const uint64_t keep = bytes == 8 ? ~uint64_t(0) : 0xFFFFFFFFull;
+  const int shift = 64 - 8 * bytes;
+  old_value &= keep;
+  operand &= keep;
+  swap &= keep;
+  const int64_t old_signed = int64_t(old_value << shift) >> shift;
+  const int64_t operand_signed = int64_t(operand << shift) >> shift;
+  switch (op) {
+    case 1: return (old_value + operand) & keep;
+    case 2: return operand_signed < old_signed ? operand : old_value;
+    case 3: return operand_signed > old_signed ? operand : old_value;
+    case 4: return operand < old_value ? operand : old_value;
+    case 5: return operand > old_value ? operand : old_value;
+    case 6: return old_value & operand;
+    case 7: return old_value | operand;
+    case 8: return old_value ^ operand;
+    case 9: return operand;
+    case 10: return old_value == operand ? swap : old_value;
+    default: return old_value;
+  }
+}
+
+uint64_t bytes_value(const Bytes& data, int offset, int bytes) {
+  uint64_t value = 0;
+  for (int i = 0; i < bytes; ++i) value |= uint64_t(data.b[offset + i]) << (8 * i);
+  return value;
+}
+
+void put_value(Bytes& data, int offset, int bytes, uint64_t value) {
+  for (int i = 0; i < bytes; ++i) data.b[offset + i] = uint8_t(value >> (8 * i));
+}
+
+int send_atomic(Env& env, Line line, int op, int bytes, int offset, uint64_t operand, uint64_t swap, int ctx,
+                Scope scope = kDev) {
+  Req req;
+  req.op = kAtomic;
+  req.scope = scope;
+  req.ctx = ctx;
+  req.line = line;
+  req.atom_op = op;
+  req.atom_wide = bytes == 8;
+  req.atom_offset = offset;
+  const int lanes = op == 10 ? 2 * bytes : bytes;
+  req.mask = range_mask(offset, lanes);
+  for (auto& byte : req.data.b) byte = uint8_t(env.rng());
+  put_value(req.data, offset, bytes, operand);
+  if (op == 10) put_value(req.data, offset + bytes, bytes, swap);
+  return env.send(req);
+}
+
+int send_store(Env& env, Line line, Mask mask, const Bytes& data, int ctx) {
+  Req req;
+  req.op = kStore;
+  req.ctx = ctx;
+  req.line = line;
+  req.mask = mask;
+  req.data = data;
+  return env.send(req);
+}
+
+void expect_old(Env& env, int tag, int offset, int bytes, uint64_t expected, const std::string& what) {
+  const Done& d = env.result(tag);
+  uint64_t seen = bytes_value(d.data, offset, bytes);
+  env.expect(d.done && d.status == kRspOk && seen == expected,
+             text("%s: status %d, old value %#llx, expected %#llx", what.c_str(), d.done ? d.status : -9,
+                  (unsigned long long)seen, (unsigned long long)expected));
+}
+
+// Position of the first link request of a kind for a line, or -1
+int lreq_index(Env& env, Line line, int kind, size_t from = 0) {
+  for (size_t i = from; i < env.lreq_log.size(); ++i)
+    if (env.lreq_log[i].second.line == line && env.lreq_log[i].second.kind == kind) return int(i);
+  return -1;
+}
+
 void test_atomics(Env& env, const Args&) {
   if (!env.wait_init()) return;
-  Line a = pool_line(33, 0), b = pool_line(34, 0);
-  int t1 = env.store(a, kFull, 1);
-  int t2 = env.store(b, range_mask(0, 16), 2);
-  wait_all(env, {t1, t2});
-  size_t writes = env.write_log.size();
-  std::vector<int> tags;
-  for (int op = 1; op <= 10; ++op) {
-    tags.push_back(env.atomic(a, op, 1, kDev));
-    tags.push_back(env.atomic(b, op, 3, kSys));
+  Line a = pool_line(33, 0), b = pool_line(34, 0), c = pool_line(35, 0), d = pool_line(36, 0);
+  Line e = pool_line(37, 0), f = pool_line(33, 1);
+
+  // Every op and width on a full-valid dirty line, one at a time
+  Bytes image;
+  for (auto& byte : image.b) byte = uint8_t(env.rng());
+  wait_all(env, {send_store(env, a, kFull, image, 1)});
+  for (int op = 1; op <= 10; ++op)
+    for (int bytes : {4, 8}) {
+      const int offset = op == 10 ? 2 * bytes * int(env.rng() % uint64_t(32 / bytes))
+                                  : bytes * int(env.rng() % uint64_t(64 / bytes));
+      uint64_t operand = env.rng(), swap = env.rng();
+      const uint64_t old_value = bytes_value(image, offset, bytes);
+      if (op == 10 && (env.rng() & 1)) operand = old_value;  // a compare-swap that succeeds
+      int tag = send_atomic(env, a, op, bytes, offset, operand, swap, 1 + op % 3);
+      wait_all(env, {tag});
+      expect_old(env, tag, offset, bytes, old_value, text("atomic op %d on %d bytes at %d", op, bytes, offset));
+      put_value(image, offset, bytes, atomic_alu(op, old_value, operand, swap, bytes));
+    }
+  int check = env.load(a, kFull, 1);
+  wait_all(env, {check});
+  env.expect(env.result(check).data == image, "line after one atomic of every op differs from the expected image");
+  env.expect(reads_of(env, a) == 0, "atomics on a full-valid line fetched it");
+
+  // Back to back on one word, a store to the next word among them, and a
+  // load right behind: each sees the one before
+  std::vector<int> chain;
+  std::vector<uint64_t> addends;
+  for (int i = 0; i < 8; ++i) {
+    addends.push_back(env.rng() & 0xFFFFFF);
+    chain.push_back(send_atomic(env, a, 1, 8, 16, addends.back(), 0, i % 4));
+    if (i == 3) {
+      Bytes word;
+      put_value(word, 24, 8, 0x0123456789ABCDEFull);
+      chain.push_back(send_store(env, a, range_mask(24, 8), word, 2));
+    }
   }
-  wait_all(env, tags);
-  env.run(50);
-  env.expect(env.write_log.size() == writes, "a refused atomic wrote to the link");
-  int t3 = env.load(a, kFull, 1);
-  int t4 = env.load(b, range_mask(0, 16), 1);
-  wait_all(env, {t3, t4});
-  env.drain(10000);
+  int behind = env.load(a, range_mask(16, 16), 3);
+  wait_all(env, chain);
+  wait_all(env, {behind});
+  uint64_t running = bytes_value(image, 16, 8);
+  for (size_t i = 0, k = 0; i < chain.size(); ++i) {
+    if (i == 4) continue;  // the store
+    expect_old(env, chain[i], 16, 8, running, text("atomic %zu of a back-to-back chain", k));
+    running += addends[k++];
+  }
+  put_value(image, 16, 8, running);
+  put_value(image, 24, 8, 0x0123456789ABCDEFull);
+  env.expect(bytes_value(env.result(behind).data, 16, 8) == running,
+             "load right behind a chain of atomics missed their results");
+  env.expect(bytes_value(env.result(behind).data, 24, 8) == 0x0123456789ABCDEFull,
+             "load behind a store among atomics missed the store");
+
+  // Atomics to different lines in one burst, one of them on a set with a
+  // pending atomic result
+  std::vector<int> burst;
+  std::vector<Line> burst_lines = {b, c, f, pool_line(38, 0), pool_line(39, 0), pool_line(40, 0)};
+  for (Line l : burst_lines) wait_all(env, {send_store(env, l, kFull, image, 2)});
+  for (Line l : burst_lines) burst.push_back(send_atomic(env, l, 8, 4, 4, 0xFFFFFFFF, 0, 2));
+  wait_all(env, burst);
+  for (size_t i = 0; i < burst.size(); ++i)
+    expect_old(env, burst[i], 4, 4, bytes_value(image, 4, 4), text("atomic %zu of a burst to different lines", i));
+
+  // Miss: fetched like a load, performed on the fill
+  int first = env.load(d, kFull, 0);
+  wait_all(env, {first});
+  Bytes home_d = env.result(first).data;
+  env.request_bumps(1);
+  env.run(100);
+  int miss = send_atomic(env, d, 5, 8, 40, 0, 0, 4);
+  wait_all(env, {miss});
+  expect_old(env, miss, 40, 8, bytes_value(home_d, 40, 8), "atomic on a stale line");
+  env.expect(reads_of(env, d) == 2, text("atomic on a stale line fetched %d times, expected once", reads_of(env, d) - 1));
+
+  // Partly valid line: the fill is merged under the dirty bytes first
+  Bytes part;
+  for (auto& byte : part.b) byte = uint8_t(env.rng());
+  wait_all(env, {send_store(env, e, range_mask(0, 6), part, 5)});
+  int merged_view = env.load(e, kFull, 5, kSys);
+  wait_all(env, {merged_view});
+  int partial = send_atomic(env, e, 1, 8, 0, 1, 0, 5);
+  wait_all(env, {partial});
+  expect_old(env, partial, 0, 8, bytes_value(env.result(merged_view).data, 0, 8), "atomic on a partly valid line");
+
+  // System scope: the dirty bytes go first, the line is dropped, the far
+  // atomic returns the home's old value
+  Bytes sys_data;
+  for (auto& byte : sys_data.b) byte = uint8_t(env.rng());
+  Line g = pool_line(41, 0);
+  wait_all(env, {send_store(env, g, range_mask(0, 16), sys_data, 6)});
+  size_t before = env.lreq_log.size();
+  int far = send_atomic(env, g, 1, 8, 8, 5, 0, 7, kSys);
+  wait_all(env, {far});
+  int write_at = lreq_index(env, g, kLreqWrite, before);
+  int atom_at = lreq_index(env, g, kLreqAtomic, before);
+  env.expect(write_at >= 0 && atom_at > write_at, "far atomic did not follow the writeback of its dirty line");
+  expect_old(env, far, 8, 8, bytes_value(sys_data, 8, 8), "far atomic over written-back bytes");
+  int after = env.load(g, range_mask(0, 8), 6);
+  wait_all(env, {after});
+  env.expect(lreq_index(env, g, kLreqRead, before) > atom_at, "line stayed in the cache after its far atomic");
+
+  // Poisoned line: refused, nothing written
+  env.knobs.fill_poison = 1000;
+  Line p = pool_line(42, 0);
+  int poisoned = env.load(p, kFull, 0);
+  wait_all(env, {poisoned});
+  env.knobs.fill_poison = 0;
+  size_t writes = env.write_log.size();
+  int refused = send_atomic(env, p, 1, 4, 0, 1, 0, 0);
+  wait_all(env, {refused});
+  expect_status(env, refused, kRspSlverr, "atomic on a poisoned line");
+  env.drain(20000);
+  env.start_pass(0, true);
+  env.drain(20000);
+  for (size_t i = writes; i < env.write_log.size(); ++i)
+    env.expect(env.write_log[i].second.line != p, "refused atomic on a poisoned line was written back");
 }
 
 // ---------------------------------------------------------------------------
