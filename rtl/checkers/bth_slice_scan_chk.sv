@@ -303,7 +303,6 @@ module bth_slice_scan_chk
       issue_row_valid_p1 |-> !groups_read_q[issue_row_group_p1])
   else $error("group %0d read twice in one pass", issue_row_group_p1);
 
-
   // ---------------------------------------------------------------------------
   // Passes
   // ---------------------------------------------------------------------------
