@@ -40,7 +40,97 @@ void put_on(Bytes& dst, const Bytes& src, Mask mask) {
   for (int i = 0; i < kLineBytes; ++i)
     if (bit(mask, i)) dst.b[i] = src.b[i];
 }
+
+Mask byte_range(int offset, int count) { return (count >= 64 ? ~Mask(0) : ((Mask(1) << count) - 1)) << offset; }
+
+uint64_t value_at(const Bytes& data, int offset, int count) {
+  uint64_t value = 0;
+  for (int i = count - 1; i >= 0; --i) value = (value << 8) | data.b[offset + i];
+  return value;
+}
+
+void put_value(Bytes& data, int offset, int count, uint64_t value) {
+  for (int i = 0; i < count; ++i) data.b[offset + i] = uint8_t(value >> (8 * i));
+}
+
+// The operation table of the interface specification, on a little-endian operand
+uint64_t atomic_result(int op, uint64_t old_value, uint64_t operand, uint64_t swap, int count) {
+  const uint64_t keep = count == 8 ? ~uint64_t(0) : 0xFFFFFFFFull;
+  const uint64_t sign = uint64_t(1) << (8 * count - 1);
+  old_value &= keep;
+  operand &= keep;
+  const bool old_negative = old_value & sign;
+  const bool operand_negative = operand & sign;
+  const bool signed_less = old_negative != operand_negative ? operand_negative : operand < old_value;
+  const bool signed_greater = old_negative != operand_negative ? old_negative : operand > old_value;
+  switch (op) {
+    case 1: return (old_value + operand) & keep;
+    case 2: return signed_less ? operand : old_value;
+    case 3: return signed_greater ? operand : old_value;
+    case 4: return operand < old_value ? operand : old_value;
+    case 5: return operand > old_value ? operand : old_value;
+    case 6: return old_value & operand;
+    case 7: return old_value | operand;
+    case 8: return old_value ^ operand;
+    case 9: return operand;
+    case 10: return old_value == operand ? swap & keep : old_value;
+    default: return old_value;
+  }
+}
 }  // namespace
+
+void GpuImage::add(const StoreRec& st) {
+  mask |= st.mask;
+  put_on(data, st.data, st.mask);
+}
+
+// Bytes of device atomics that may have run between two times
+Mask LineState::atomics_between(uint64_t from, uint64_t to) const {
+  Mask mask = 0;
+  for (const AtomicSpan& span : atomic_spans)
+    if (span.t_acc < to && span.t_done > from) mask |= span.mask;
+  return mask;
+}
+
+GpuImage Model::image_before(const LineState& ls, size_t count) const {
+  GpuImage image;
+  for (size_t i = 0; i < count && i < ls.stores.size(); ++i) image.add(ls.stores[i]);
+  return image;
+}
+
+void Model::rebuild_gpu(LineState& ls) const {
+  const GpuImage image = image_before(ls, ls.stores.size());
+  put_on(ls.gpu, image.data, image.mask);
+}
+
+// Put a store into the line's order at a position, after the fact. Positions
+// held by requests, the settle queue and write-throughs move up behind it.
+// When stores behind it are already settled, it is applied to the committed
+// state at once under their bytes.
+void Model::insert_store(Line l, size_t position, const StoreRec& st, uint64_t t) {
+  LineState& ls = line(l);
+  ls.stores.insert(ls.stores.begin() + long(position), st);
+  for (auto& [id, o] : out_) {
+    if (o.req.line != l) continue;
+    if (o.req.op == kStore ? o.store_index >= position : o.store_index > position) ++o.store_index;
+  }
+  for (auto& entry : settle_queue_)
+    if (entry.second.first == l && entry.second.second >= position) ++entry.second.second;
+  for (size_t& index : ls.awaiting_wt)
+    if (index >= position) ++index;
+  if (ls.settled > position) {
+    Mask later = 0;
+    for (size_t i = position + 1; i <= ls.settled && i < ls.stores.size(); ++i) later |= ls.stores[i].mask;
+    StoreRec visible = st;
+    visible.mask &= ~later;
+    DirtyState c = ls.committed;
+    apply(c, visible);
+    ++ls.settled;
+    set_committed(l, ls, c);
+    return;
+  }
+  settle_queue_.push_back({t, {l, position}});
+}
 
 Model::Model(Report& report, uint64_t seed) : report_(report), rng_(seed ^ 0x5a5a1234ull) {}
 
@@ -103,9 +193,17 @@ void Model::req_accepted(uint64_t t, const Req& req) {
     ls.gpu_mask |= req.mask;
   } else if (req.op == kLoad) {
     o.store_index = ls.stores.size();
-    o.gpu0 = ls.gpu;
-    o.gpu_mask0 = ls.gpu_mask;
     o.window = req.scope == kSys ? t : window_start(t, req.line);
+  } else if (req.op == kAtomic) {
+    o.store_index = ls.stores.size();
+    o.window = req.scope == kSys ? t : window_start(t, req.line);
+    if (req.scope == kDev) {
+      AtomicSpan span;
+      span.t_acc = t;
+      span.mask = byte_range(req.atom_offset, req.atom_wide ? 8 : 4);
+      ls.atomic_spans.push_back(span);
+      ls.gpu_mask |= span.mask;
+    }
   }
   out_[req.requester()] = o;
 }
@@ -133,10 +231,10 @@ void Model::rsp_accepted(uint64_t t, const Rsp& rsp) {
   out_.erase(it);
   const Req& req = o.req;
   if (req.op == kAtomic) {
-    // Atomics are not built yet: they are refused and not performed
-    if (rsp.status != kRspSlverr)
-      report_.error(t, fmt("atomic op %d on line %s answered status %d, expected SLVERR while atomics are not built",
-                           req.atom_op, hex_line(req.line).c_str(), rsp.status));
+    if (req.scope == kDev)
+      check_atomic(t, o, rsp);
+    else
+      check_far_atomic(t, o, rsp);
     return;
   }
   if (req.op == kStore) {
@@ -175,16 +273,17 @@ void Model::check_load(uint64_t t, const Outstanding& o, const Rsp& rsp) {
 
   // Try every store point from acceptance to the first valid cycle
   uint64_t end = o.t_rspv == kNever ? t : o.t_rspv;
-  Bytes image = o.gpu0;
-  Mask gpu_mask = o.gpu_mask0;
+  const GpuImage at_acceptance = image_before(ls, o.store_index);
+  GpuImage image = at_acceptance;
+  const Mask racing = ls.atomics_between(o.t_acc, end);
   size_t k = o.store_index;
   int bad_byte = -1;
   for (;;) {
     bool ok = true;
     for (int i = 0; i < kLineBytes && ok; ++i) {
-      if (!bit(req.mask, i)) continue;
-      if (bit(gpu_mask, i))
-        ok = rsp.data.b[i] == image.b[i];
+      if (!bit(req.mask, i) || bit(racing, i)) continue;
+      if (bit(image.mask, i))
+        ok = rsp.data.b[i] == image.data.b[i];
       else
         ok = home_legal(ls, i, rsp.data.b[i], o.window, end);
       if (!ok && k == o.store_index) bad_byte = i;
@@ -199,15 +298,15 @@ void Model::check_load(uint64_t t, const Outstanding& o, const Rsp& rsp) {
       return;
     }
     if (k >= ls.stores.size() || ls.stores[k].t_acc >= end) break;
-    put_on(image, ls.stores[k].data, ls.stores[k].mask);
-    gpu_mask |= ls.stores[k].mask;
+    image.add(ls.stores[k]);
     ++k;
   }
 
   // Describe the first wrong byte against the value at acceptance
   std::string why;
-  if (bad_byte >= 0 && bit(o.gpu_mask0, bad_byte)) {
-    why = fmt("byte %d: expected GPU-written %02x, seen %02x", bad_byte, o.gpu0.b[bad_byte], rsp.data.b[bad_byte]);
+  if (bad_byte >= 0 && bit(at_acceptance.mask, bad_byte)) {
+    why = fmt("byte %d: expected GPU-written %02x, seen %02x", bad_byte, at_acceptance.data.b[bad_byte],
+              rsp.data.b[bad_byte]);
   } else if (bad_byte >= 0) {
     size_t first = 0;
     for (size_t i = 0; i < ls.home.size(); ++i)
@@ -225,6 +324,123 @@ void Model::check_load(uint64_t t, const Outstanding& o, const Rsp& rsp) {
   report_.error(t, fmt("%s load ctx %d of line %s mask %s (accepted cycle %llu): %s", scope, req.ctx,
                        hex_line(req.line).c_str(), hex_mask(req.mask).c_str(), (unsigned long long)o.t_acc,
                        why.c_str()));
+}
+
+// A device-scope atomic runs once its line's bytes are valid, so stores
+// accepted after it may run first. Its old value shows where it ran: a
+// point, from its acceptance on, whose bytes match. Its result joins
+// the line's stores there.
+void Model::check_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
+  const Req& req = o.req;
+  LineState& ls = line(req.line);
+  const int count = req.atom_wide ? 8 : 4;
+  const int offset = req.atom_offset;
+  const Mask mask = byte_range(offset, count);
+  for (AtomicSpan& span : ls.atomic_spans)
+    if (span.t_acc == o.t_acc && span.mask == mask && span.t_done == kNever) {
+      span.t_done = t;
+      break;
+    }
+  std::string what = fmt("device atomic op %d ctx %d on line %s byte %d (accepted cycle %llu)", req.atom_op, req.ctx,
+                         hex_line(req.line).c_str(), offset, (unsigned long long)o.t_acc);
+  if (rsp.status != kRspOk) {
+    if (rsp.status == kRspSlverr && ls.taint_t < t) {
+      for (auto& e : ls.error_fills)
+        if (e.t > o.t_acc && e.t <= t) e.answered = true;
+      return;
+    }
+    report_.error(t, what + fmt(": status %d, and no fill of the line was answered with an error", rsp.status));
+    return;
+  }
+
+  // Atomics of the line still waiting for their old value leave their bytes open
+  Mask racing = 0;
+  for (const AtomicSpan& span : ls.atomic_spans)
+    if (span.t_acc < t && span.t_done == kNever) racing |= span.mask;
+  auto matches = [&](const GpuImage& image) {
+    for (int i = offset; i < offset + count; ++i) {
+      if (bit(racing, i)) continue;
+      const uint8_t seen = rsp.data.b[i];
+      if (bit(image.mask, i) ? seen != image.data.b[i] : !home_legal(ls, i, seen, o.window, t)) return false;
+    }
+    return true;
+  };
+  // The last point that matches, so that an atomic that ran behind another
+  // one accepted before it lands after that one
+  GpuImage image = image_before(ls, o.store_index);
+  size_t position = o.store_index;
+  size_t next = o.store_index;
+  bool found = false;
+  for (;;) {
+    if (matches(image)) {
+      found = true;
+      position = next;
+    }
+    if (next >= ls.stores.size() || ls.stores[next].t_acc >= t) break;
+    image.add(ls.stores[next]);
+    ++next;
+  }
+  if (!found) {
+    const GpuImage before = image_before(ls, o.store_index);
+    for (int i = offset; i < offset + count; ++i) {
+      if (bit(racing, i)) continue;
+      const uint8_t seen = rsp.data.b[i];
+      if (bit(before.mask, i) ? seen == before.data.b[i] : home_legal(ls, i, seen, o.window, t)) continue;
+      report_.error(t, what + fmt(": old byte %d is %02x, expected %s, or a value a later store left", i, seen,
+                                  bit(before.mask, i) ? fmt("GPU-written %02x", before.data.b[i]).c_str()
+                                                      : "a value the home held since the window start"));
+      break;
+    }
+    position = o.store_index;
+  }
+
+  const uint64_t old_value = value_at(rsp.data, offset, count);
+  const uint64_t operand = value_at(req.data, offset, count);
+  const uint64_t swap = req.atom_op == 10 ? value_at(req.data, offset + count, count) : 0;
+  StoreRec st;
+  st.t_acc = position < ls.stores.size() ? std::min(ls.stores[position].t_acc, t) : t;
+  st.t_rspv = o.t_rspv == kNever ? t : o.t_rspv;
+  st.scope = kDev;
+  st.ctx = req.ctx;
+  st.mask = mask;
+  put_value(st.data, offset, count, atomic_result(req.atom_op, old_value, operand, swap, count));
+  insert_store(req.line, position, st, t);
+  rebuild_gpu(ls);
+}
+
+// A system-scope atomic returns exactly the old value the home had when it
+// performed the far atomic
+void Model::check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
+  const Req& req = o.req;
+  LineState& ls = line(req.line);
+  const int count = req.atom_wide ? 8 : 4;
+  const int offset = req.atom_offset;
+  std::string what = fmt("system atomic op %d ctx %d on line %s byte %d (accepted cycle %llu)", req.atom_op, req.ctx,
+                         hex_line(req.line).c_str(), offset, (unsigned long long)o.t_acc);
+  auto performed = ls.far_atomics.end();
+  for (auto it = ls.far_atomics.begin(); it != ls.far_atomics.end(); ++it)
+    if (it->offset == offset && it->bytes == count && it->t > o.t_acc) {
+      performed = it;
+      break;
+    }
+  if (rsp.status == kRspSlverr && performed != ls.far_atomics.end() && performed->failed) {
+    ls.far_atomics.erase(performed);
+    return;
+  }
+  if (rsp.status != kRspOk) {
+    report_.error(t, what + fmt(": status %d, and its far atomic was not answered with an error", rsp.status));
+    if (performed != ls.far_atomics.end()) ls.far_atomics.erase(performed);
+    return;
+  }
+  if (performed == ls.far_atomics.end()) {
+    report_.error(t, what + ": answered OK with no far atomic of that place sent to the link");
+    return;
+  }
+  const uint64_t seen = value_at(rsp.data, offset, count);
+  if (seen != performed->old_value)
+    report_.error(t, what + fmt(": old value %#llx, the home held %#llx", (unsigned long long)seen,
+                                (unsigned long long)performed->old_value));
+  ls.far_atomics.erase(performed);
 }
 
 // ---------------------------------------------------------------------------
@@ -248,11 +464,35 @@ void Model::lreq_shown(uint64_t t, const Lreq& lreq) {
                            hex_line(lreq.line).c_str()));
     return;
   }
-  if (lreq.kind != kLreqWrite) {
-    report_.error(t, fmt("link request kind %d for line %s, while atomics are not built", lreq.kind,
-                         hex_line(lreq.line).c_str()));
+  if (lreq.kind == kLreqAtomic) {
+    if (mshr_line_.count(lreq.mshr))
+      report_.error(t, fmt("far atomic of line %s uses MSHR %d, whose request of line %s has no answer yet",
+                           hex_line(lreq.line).c_str(), lreq.mshr, hex_line(mshr_line_[lreq.mshr]).c_str()));
+    uint64_t accepted = kNever;
+    for (const auto& [id, o] : out_)
+      if (o.req.line == lreq.line && o.req.op == kAtomic && o.req.scope == kSys && o.t_acc < t)
+        accepted = std::min(accepted, o.t_acc);
+    if (accepted == kNever) {
+      report_.error(t, fmt("far atomic of line %s with no system-scope atomic of that line outstanding",
+                           hex_line(lreq.line).c_str()));
+      return;
+    }
+    // The line's dirty bytes go home first: a device store accepted before
+    // the atomic and not yet written back leaves a write ahead of the far atomic
+    LineState& ls = line(lreq.line);
+    uint64_t newest_store = 0;
+    for (const StoreRec& st : ls.stores)
+      if (st.scope == kDev && st.t_acc < accepted) newest_store = std::max(newest_store, st.t_acc + 1);
+    if (newest_store && ls.last_write_t < newest_store)
+      report_.error(t, fmt("far atomic of line %s left with no write of the line since its store of cycle %llu",
+                           hex_line(lreq.line).c_str(), (unsigned long long)(newest_store - 1)));
     return;
   }
+  if (lreq.kind != kLreqWrite) {
+    report_.error(t, fmt("link request kind %d for line %s", lreq.kind, hex_line(lreq.line).c_str()));
+    return;
+  }
+  line(lreq.line).last_write_t = t;
   writes_.push_back({t, lreq});
   int index = int(writes_.size() - 1);
   if (!inc_queue_.empty()) {
@@ -278,6 +518,29 @@ Bytes Model::lreq_accepted(uint64_t t, const Lreq& lreq) {
     put_on(v.data, lreq.data, lreq.mask);
     ls.home.push_back(v);
   }
+  if (lreq.kind == kLreqAtomic) {
+    // The home performs the far atomic and answers the line as it was
+    mshr_line_[lreq.mshr] = lreq.line;
+    mshr_device_[lreq.mshr] = false;
+    mshr_atomic_.insert(lreq.mshr);
+    const Bytes before = ls.home.back().data;
+    const int offset = int(lreq.raw.get(lreq_f::kAtomOffset, 6));
+    const int count = lreq.raw.get(lreq_f::kAtomWide, 1) ? 8 : 4;
+    const uint64_t old_value = value_at(before, offset, count);
+    const uint64_t operand = value_at(lreq.data, offset, count);
+    const uint64_t swap = offset + 2 * count <= kLineBytes ? value_at(lreq.data, offset + count, count) : 0;
+    HomeVersion v{t, before};
+    put_value(v.data, offset, count, atomic_result(lreq.atom_op, old_value, operand, swap, count));
+    ls.home.push_back(v);
+    FarAtomic performed;
+    performed.offset = offset;
+    performed.bytes = count;
+    performed.old_value = old_value;
+    performed.t = t;
+    performed.mshr = lreq.mshr;
+    ls.far_atomics.push_back(performed);
+    return before;
+  }
   return ls.home.back().data;
 }
 
@@ -289,9 +552,21 @@ Line Model::fill_accepted(uint64_t t, int mshr, int status) {
   }
   Line l = it->second;
   mshr_line_.erase(it);
-  line(l).fill_times.push_back(t);
-  if (mshr_device_[mshr]) --device_reads_;
   LineState& ls = line(l);
+  if (mshr_atomic_.erase(mshr)) {
+    if (status == kCmplOk) return l;
+    for (FarAtomic& performed : ls.far_atomics)
+      if (performed.mshr == mshr && !performed.failed) {
+        performed.failed = true;
+        HomeVersion v{t, ls.home.back().data};
+        put_value(v.data, performed.offset, performed.bytes, performed.old_value);
+        ls.home.push_back(v);
+        break;
+      }
+    return l;
+  }
+  ls.fill_times.push_back(t);
+  if (mshr_device_[mshr]) --device_reads_;
   if (status == kCmplOk) return l;
   ls.error_fills.push_back({t, status, false});
   ls.taint_t = std::min(ls.taint_t, t);
@@ -691,7 +966,10 @@ void Model::reset(uint64_t t) {
     ls.taint_t = kNever;
     ls.floor_from = kNever;
     ls.fill_times.clear();
+    ls.far_atomics.clear();
+    ls.atomic_spans.clear();
   }
+  mshr_atomic_.clear();
   out_.clear();
   settle_queue_.clear();
   dirty_lines_.clear();

@@ -40,6 +40,24 @@ struct StoreRec {
   Acct wt_acct;  // expected accounting of its write-through, once applied
 };
 
+// A device-scope atomic from acceptance to response. It joins the line's
+// stores once its old value shows where it ran.
+struct AtomicSpan {
+  uint64_t t_acc = 0;
+  uint64_t t_done = kNever;
+  Mask mask = 0;
+};
+
+// A far atomic as the home performed it
+struct FarAtomic {
+  int offset = 0;
+  int bytes = 0;
+  uint64_t old_value = 0;
+  uint64_t t = 0;
+  int mshr = 0;
+  bool failed = false;  // answered with an error, and undone at home
+};
+
 // Dirty state of a line as the slice must hold it
 struct DirtyState {
   Mask dirty = 0;
@@ -79,6 +97,11 @@ struct LineState {
   std::vector<uint64_t> fill_times;
   // Reads seen on the link
   int reads = 0;
+  // Far atomics performed at home, and the last write of the line seen on the link
+  std::deque<FarAtomic> far_atomics;
+  uint64_t last_write_t = 0;
+  std::vector<AtomicSpan> atomic_spans;
+  Mask atomics_between(uint64_t from, uint64_t to) const;
 };
 
 struct Outstanding {
@@ -86,9 +109,14 @@ struct Outstanding {
   uint64_t t_acc = 0;
   uint64_t t_rspv = kNever;
   size_t store_index = 0;  // stores: position in the line's log; loads: log size at acceptance
-  Bytes gpu0;
-  Mask gpu_mask0 = 0;
   uint64_t window = 0;  // earliest time home data may come from
+};
+
+// GPU bytes of a line after some prefix of its stores
+struct GpuImage {
+  Bytes data;
+  Mask mask = 0;
+  void add(const StoreRec& st);
 };
 
 struct WriteObs {
@@ -197,6 +225,11 @@ class Model {
   uint64_t window_start(uint64_t t_acc, Line l) const;
   bool home_legal(LineState& ls, int byte, uint8_t value, uint64_t from, uint64_t to) const;
   void check_load(uint64_t t, const Outstanding& o, const Rsp& rsp);
+  void check_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp);
+  void check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp);
+  GpuImage image_before(const LineState& ls, size_t count) const;
+  void rebuild_gpu(LineState& ls) const;
+  void insert_store(Line l, size_t position, const StoreRec& st, uint64_t t);
   void settle_until(uint64_t t);
   void settle(Line l, size_t upto, uint64_t t);
   void apply(DirtyState& s, const StoreRec& st) const;
@@ -234,6 +267,7 @@ class Model {
   std::vector<std::pair<uint64_t, InvOp>> inv_now_;
   std::unordered_map<int, Line> mshr_line_;
   std::unordered_map<int, bool> mshr_device_;  // a device load or atomic was waiting when the read showed
+  std::set<int> mshr_atomic_;                  // MSHRs whose far atomic has no answer yet
   size_t device_reads_ = 0;
 };
 
