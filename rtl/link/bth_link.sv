@@ -103,6 +103,8 @@ module bth_link
   line_hash_t                       issue_track_head_hash     [NUM_SLICES];
   logic            [  TRACKERS-1:0] track_issue_head_match    [NUM_SLICES];
   logic            [  TRACKERS-1:0] track_issue_write_release;
+  logic            [  TRACKERS-1:0] track_issue_write_failed;
+  logic                             cmp_track_lookup_ack;
 
   // Answers
   logic                             issue_cmp_discard_valid;
@@ -207,6 +209,7 @@ module bth_link
       .issue_track_head_hash    (issue_track_head_hash),
       .track_issue_head_match   (track_issue_head_match),
       .track_issue_write_release(track_issue_write_release),
+      .track_issue_write_failed (track_issue_write_failed),
       .issue_cmp_discard_valid  (issue_cmp_discard_valid),
       .issue_cmp_discard        (issue_cmp_discard),
       .cmp_issue_discard_ready  (cmp_issue_discard_ready),
@@ -237,8 +240,10 @@ module bth_link
       .issue_track_head_hash    (issue_track_head_hash),
       .track_issue_head_match   (track_issue_head_match),
       .track_issue_write_release(track_issue_write_release),
+      .track_issue_write_failed (track_issue_write_failed),
       .cmp_track_lookup_valid   (cmp_track_lookup_valid),
       .cmp_track_lookup_tag     (cmp_track_lookup_tag),
+      .cmp_track_lookup_ack     (cmp_track_lookup_ack),
       .track_cmp_lookup_live    (track_cmp_lookup_live),
       .track_cmp_lookup_answered(track_cmp_lookup_answered),
       .track_cmp_lookup_info    (track_cmp_lookup_info),
@@ -261,6 +266,7 @@ module bth_link
       .cmp_reset_ack_grants     (cmp_reset_ack_grants),
       .cmp_track_lookup_valid   (cmp_track_lookup_valid),
       .cmp_track_lookup_tag     (cmp_track_lookup_tag),
+      .cmp_track_lookup_ack     (cmp_track_lookup_ack),
       .track_cmp_lookup_live    (track_cmp_lookup_live),
       .track_cmp_lookup_answered(track_cmp_lookup_answered),
       .track_cmp_lookup_info    (track_cmp_lookup_info),

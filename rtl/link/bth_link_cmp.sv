@@ -28,6 +28,7 @@ module bth_link_cmp
     // Tracker lookup
     output logic                             cmp_track_lookup_valid,
     output logic            [LINK_TAG_W-1:0] cmp_track_lookup_tag,
+    output logic                             cmp_track_lookup_ack,
     input  logic                             track_cmp_lookup_live,
     input  logic                             track_cmp_lookup_answered,
     input  requester_info_t                  track_cmp_lookup_info,
@@ -220,6 +221,7 @@ module bth_link_cmp
   assign cmp_track_lookup_valid = lookup_valid_q && !lookup_before_ack_q && lookup_completion_q
       && !lookup_overflow_q;
   assign cmp_track_lookup_tag = lookup_tag_q;
+  assign cmp_track_lookup_ack = lookup_op_q == MSG_ACK;
 
   always_comb begin
     if (lookup_before_ack_q) begin

@@ -45,6 +45,7 @@ module bth_link_issue
     output line_hash_t                   issue_track_head_hash    [NUM_SLICES],
     input  logic         [ TRACKERS-1:0] track_issue_head_match   [NUM_SLICES],
     input  logic         [ TRACKERS-1:0] track_issue_write_release,
+    input  logic         [ TRACKERS-1:0] track_issue_write_failed,
 
     // Unsent expired requests
     output logic            issue_cmp_discard_valid,
@@ -153,16 +154,29 @@ module bth_link_issue
       end
     end
 
+    logic                       fence_valid_q;
+    logic                       fence_failed_q;
+    line_hash_t                 fence_hash_q;
+    logic       [TRACKER_W-1:0] fence_tracker_q;
+    logic                       head_guard;
+    logic                       aside_guard;
+    logic                       guard_sent;
+    logic                       guard_discarded;
+    logic                       head_fenced;
+    logic                       aside_fenced;
+    logic                       fenced_atomic_left;
+    line_hash_t                 aside_hash;
+
     // Same-line check
     assign head_match_tracker = track_issue_head_match[slice] != '0;
     assign head_match_aside = aside_valid_q && line_hash(aside_q.line_addr) == head_hash;
-    assign head_expired[slice] = head_valid[slice] && head_age == AGE_EXPIRED;
+    assign head_expired[slice] = head_valid[slice] && (head_age == AGE_EXPIRED || head_fenced);
     assign head_blocked[slice] = head_match_tracker || head_match_aside;
     assign head_send_ok[slice] = head_valid[slice] && !head_expired[slice] && !head_blocked[slice];
 
     // Aside slot
     assign aside_request[slice] = aside_q;
-    assign aside_expired[slice] = aside_valid_q && aside_age_q == AGE_EXPIRED;
+    assign aside_expired[slice] = aside_valid_q && (aside_age_q == AGE_EXPIRED || aside_fenced);
     assign aside_send_ok[slice] = aside_valid_q && !aside_expired[slice] && aside_blocker_q == '0;
     assign aside_age_next[slice] = age_advance(aside_age_q, track_issue_tick);
     assign aside_leaving = aside_sent[slice] || aside_discarded[slice];
@@ -204,6 +218,47 @@ module bth_link_issue
         aside_blocker_q <= track_issue_head_match[slice] & ~track_issue_write_release;
       end else if (aside_valid_q) begin
         aside_blocker_q <= aside_blocker_q & ~track_issue_write_release;
+      end
+    end
+
+    // Far-atomic fence. The slice marks the writeback ahead of a far atomic
+    // with the atomic's op. We watch that write until it is acknowledged; if
+    // it is answered otherwise, times out or expires unsent, the far atomic
+    // behind it is handed to the answer side as expired instead of being sent.
+    assign aside_hash = line_hash(aside_q.line_addr);
+    assign head_guard = head.kind == LREQ_WRITE && head.atom_op != ATOM_NONE;
+    assign aside_guard = aside_q.kind == LREQ_WRITE && aside_q.atom_op != ATOM_NONE;
+    assign guard_sent = (head_sent[slice] && head_guard) || (aside_sent[slice] && aside_guard);
+    assign guard_discarded = (head_discarded[slice] && head_guard)
+        || (aside_discarded[slice] && aside_guard);
+    assign head_fenced = fence_valid_q && fence_failed_q && head.kind == LREQ_ATOMIC
+        && head_hash == fence_hash_q;
+    assign aside_fenced = fence_valid_q && fence_failed_q && aside_q.kind == LREQ_ATOMIC
+        && aside_hash == fence_hash_q;
+    assign fenced_atomic_left = ((head_sent[slice] || head_discarded[slice])
+        && head.kind == LREQ_ATOMIC && head_hash == fence_hash_q)
+        || ((aside_sent[slice] || aside_discarded[slice]) && aside_q.kind == LREQ_ATOMIC
+        && aside_hash == fence_hash_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fence_valid_q   <= 1'b0;
+        fence_failed_q  <= 1'b0;
+        fence_hash_q    <= '0;
+        fence_tracker_q <= '0;
+      end else if (guard_sent || guard_discarded) begin
+        fence_valid_q <= 1'b1;
+        fence_failed_q <= guard_discarded;
+        fence_hash_q    <= (head_guard && (head_sent[slice] || head_discarded[slice])) ? head_hash : aside_hash;
+        fence_tracker_q <= track_issue_write_index;
+      end else if (fence_valid_q) begin
+        if (fenced_atomic_left) begin
+          fence_valid_q <= 1'b0;
+        end else if (!fence_failed_q && track_issue_write_failed[fence_tracker_q]) begin
+          fence_failed_q <= 1'b1;
+        end else if (!fence_failed_q && track_issue_write_release[fence_tracker_q]) begin
+          fence_valid_q <= 1'b0;
+        end
       end
     end
 

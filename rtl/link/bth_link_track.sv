@@ -34,10 +34,12 @@ module bth_link_track
     input  line_hash_t                issue_track_head_hash    [NUM_SLICES],
     output logic       [TRACKERS-1:0] track_issue_head_match   [NUM_SLICES],
     output logic       [TRACKERS-1:0] track_issue_write_release,
+    output logic       [TRACKERS-1:0] track_issue_write_failed,
 
     // Completion lookup, one stage after arrival
     input  logic                             cmp_track_lookup_valid,
     input  logic            [LINK_TAG_W-1:0] cmp_track_lookup_tag,
+    input  logic                             cmp_track_lookup_ack,
     output logic                             track_cmp_lookup_live,
     output logic                             track_cmp_lookup_answered,
     output requester_info_t                  track_cmp_lookup_info,
@@ -233,6 +235,14 @@ module bth_link_track
       end else begin
         read_answered[engine_index] = 1'b1;
       end
+    end
+  end
+
+  // A write answered with anything but ACK, or timed out
+  always_comb begin
+    track_issue_write_failed = write_answered;
+    if (lookup_release && lookup_write && !cmp_track_lookup_ack) begin
+      track_issue_write_failed[lookup_index] = 1'b1;
     end
   end
 

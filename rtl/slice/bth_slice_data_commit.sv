@@ -293,6 +293,11 @@ module bth_slice_data_commit
       lreq_value.poison = cmd.poison;
       lreq_value.ctx = cmd.acct_ctx;
       lreq_value.acct = make_acct(cmd.acct_shared, cmd.acct_ctx, scope_slice_ctl);
+      // Marks the write that a far atomic follows, so that the link can
+      // hold the atomic back if the write fails
+      if (op.kind == OP_SYS_ATOMIC) begin
+        lreq_value.atom_op = op.atom.op;
+      end
     end else if (!commit_phase_s3 && cmd.write_through) begin
       lreq_value.kind = LREQ_WRITE;
       lreq_value.line_addr = op.line_addr;
