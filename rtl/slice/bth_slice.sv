@@ -86,6 +86,8 @@ module bth_slice
   logic                                 retry_pop_valid;
   retry_entry_t                         retry_pop_data;
   logic                                 retry_pop_ready;
+  logic                                 retry_rotate;
+  logic                                 retry_push_maybe;
   logic            [ RETRY_COUNT_W-1:0] retry_count;
   logic                                 retry_full;
   logic                                 retry_empty;
@@ -246,6 +248,9 @@ module bth_slice
       .retry_pop_valid     (retry_pop_valid),
       .retry_pop_data      (retry_pop_data),
       .retry_pop_ready     (retry_pop_ready),
+      .retry_rotate        (retry_rotate),
+      .retry_push_busy     (retry_push_maybe),
+      .retry_push_room     (retry_fifo_push_ready),
       .retry_count         (retry_count),
       .mshr_free_found     (mshr_free_found),
       .release_probe_index (release_probe_index),
@@ -299,9 +304,14 @@ module bth_slice
       .inv_idle             (inv_idle)
   );
 
-  // Retry queue, with room for every load in flight
-  assign retry_fifo_push_valid = retry_push_valid;
-  assign retry_fifo_push = retry_push;
+  // Retry queue, with room for every load and atomic in flight. A head that
+  // rotates to the back waits while the commit stage may push, which is known
+  // from its command register, to keep the commit step off the queue's
+  // read-enable path.
+  assign retry_push_maybe = commit_valid_s3 && !commit_phase_s3
+      && (commit_cmd_s3.retry || commit_cmd_s3.partial_check || commit_cmd_s3.mshr_append);
+  assign retry_fifo_push_valid = retry_push_valid || retry_rotate;
+  assign retry_fifo_push = retry_push_valid ? retry_push : retry_pop_data;
 
   bth_fifo #(
       .WIDTH        ($bits(retry_entry_t)),
@@ -322,7 +332,7 @@ module bth_slice
   );
 
   logic unused_retry_flags;
-  assign unused_retry_flags = ^{retry_fifo_push_ready, retry_full, retry_empty};
+  assign unused_retry_flags = ^{retry_full, retry_empty};
 
   // Tag pipeline
   bth_slice_tag_pipe u_pipe (

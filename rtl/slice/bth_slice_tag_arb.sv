@@ -33,6 +33,9 @@ module bth_slice_tag_arb
     input  logic                                retry_pop_valid,
     input  retry_entry_t                        retry_pop_data,
     output logic                                retry_pop_ready,
+    output logic                                retry_rotate,
+    input  logic                                retry_push_busy,
+    input  logic                                retry_push_room,
     input  logic            [RETRY_COUNT_W-1:0] retry_count,
     input  logic                                mshr_free_found,
     output mshr_id_t                            release_probe_index,
@@ -236,7 +239,11 @@ module bth_slice_tag_arb
 
   assign tag_scan_flush_ready = grant_flush;
   assign inv_issue_ready = grant_inv;
-  assign retry_pop_ready = grant_retry;
+  // A head that must wait goes to the back of the queue, so that it never
+  // holds up a retry whose MSHR is already free. It takes the push port only
+  // when the commit stage leaves it unused.
+  assign retry_rotate = retry_pop_valid && !retry_request && !retry_push_busy && retry_push_room;
+  assign retry_pop_ready = grant_retry || retry_rotate;
 
   // Skid entry
   always_ff @(posedge clk or negedge rst_n) begin

@@ -953,6 +953,44 @@ void test_atomics(Env& env, const Args&) {
 }
 
 // ---------------------------------------------------------------------------
+// Retry queue: a load waiting on a held fill does not hold up retries whose
+// MSHR is already free
+// ---------------------------------------------------------------------------
+void test_retry_order(Env& env, const Args&) {
+  if (!env.wait_init()) return;
+  Line held = pool_line(60, 0), quick = pool_line(61, 0);
+
+  // The first fetch is held for 3000 cycles
+  env.knobs.fill_latency_min = 3000;
+  env.knobs.fill_latency_max = 3000;
+  std::vector<int> held_loads;
+  held_loads.push_back(env.load(held, kFull, 1));
+  env.wait_for([&] { return reads_of(env, held) == 1; }, 1000, "fetch of the held line");
+  env.knobs.fill_latency_min = 100;
+  env.knobs.fill_latency_max = 100;
+
+  // More loads than the waiting list takes: the rest retry on its MSHR
+  for (int i = 0; i < 8; ++i) held_loads.push_back(env.load(held, kFull, 1));
+  env.run(50);
+  std::vector<int> quick_loads;
+  for (int i = 0; i < 10; ++i) quick_loads.push_back(env.load(quick, kFull, 2));
+  wait_all(env, quick_loads, 2500);
+  uint64_t last_quick = 0;
+  for (int tag : quick_loads) last_quick = std::max(last_quick, env.finished(tag) ? env.result(tag).t_rspv : kNever);
+  wait_all(env, held_loads, 6000);
+  uint64_t first_held = kNever;
+  for (int tag : held_loads) first_held = std::min(first_held, env.result(tag).t_rspv);
+  env.expect(last_quick < first_held,
+             text("loads of a line with a quick fill finished at cycle %llu, after the held fill at %llu",
+                  (unsigned long long)last_quick, (unsigned long long)first_held));
+  env.expect(reads_of(env, quick) == 1, text("line with retried loads fetched %d times", reads_of(env, quick)));
+  if (last_quick < first_held)
+    figure("last retried load of the quick line, cycles before the held fill",
+           text("%llu", (unsigned long long)(first_held - last_quick)));
+  env.drain(20000);
+}
+
+// ---------------------------------------------------------------------------
 // Every MSHR busy
 // ---------------------------------------------------------------------------
 void test_mshr_full(Env& env, const Args&) {
@@ -1235,6 +1273,7 @@ const TestEntry kTests[] = {
     {"gen_wrap", test_gen_wrap},   {"range_walk", test_range_walk}, {"fill_errors", test_fill_errors},
     {"atomics", test_atomics},     {"hit_perf", test_hit_perf},     {"clean_status", test_clean_status},
     {"mshr_full", test_mshr_full}, {"mshr_status", test_mshr_status}, {"random", test_random},
+    {"retry_order", test_retry_order},
 };
 
 }  // namespace
