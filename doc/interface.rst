@@ -112,7 +112,11 @@ A system-scope load always reads its line once from the home socket, and bytes t
 
 INCR, WRAP and FIXED bursts of up to 256 beats are accepted, with narrow and unaligned transfers. A burst is cut into 64-byte line requests. Write strobes are gathered into a byte mask per line, and only strobed bytes are written. A line with no strobe set is answered OKAY without reaching a slice. The number of W beats is taken from AWLEN, and WLAST is not checked. Lines of one burst may be served by different slices.
 
-An atomic is an AW with AWLEN 0 and one W beat. The operand sits at the addressed byte lanes. AWSIZE is 2 for a 32-bit and 3 for a 64-bit operand, and the address must be aligned to it. A compare-swap carries twice the operand (AWSIZE 3 for 32-bit, 4 for 64-bit, aligned to the doubled size), with the compare value in the lower half and the swap value in the upper half. The old value returns on R with the AWID, as one beat with RLAST set, at the operand lanes, and a B follows. Device-scope atomics run in the bridge cache as a store by their context. A system-scope atomic first writes back the dirty bytes of its line (of any context), drops the line, and then performs the operation at the home socket.
+An atomic is an AW with AWLEN 0 and one W beat. The operand sits at the addressed byte lanes. AWSIZE is 2 for a 32-bit and 3 for a 64-bit operand, and the address must be aligned to it. A compare-swap carries twice the operand (AWSIZE 3 for 32-bit, 4 for 64-bit, aligned to the doubled size), with the compare value in the lower half and the swap value in the upper half. The old value returns on R with the AWID, as one beat with RLAST set, at the operand lanes, and a B follows.
+
+A device-scope atomic runs in the bridge cache as a store by its context. Its operand bytes become dirty, the line is owned by the context or becomes shared as for a store, and a later release writes the result back. The result may also reach the home socket earlier, through an eviction or a release of another context, even before the atomic's R returns. When the operand bytes are not valid in the cache, the line is fetched and merged first, as for a load. If that fetch is answered with poison the line is marked poisoned and the atomic answers SLVERR. After a link error or timeout the atomic fetches again. Atomics to one location are performed one at a time, each on the result of the one before, so every old value returned is either the value before all of them or the result of exactly one other atomic, and no update is lost.
+
+A system-scope atomic first writes back the dirty bytes of its line (of any context, counted for the release of their owner or for the shared lines, as an eviction is), drops the line, and then sends the far atomic, which the link keeps behind that write. If the write is answered with anything but an acknowledgement, times out, or expires before it is sent, the far atomic is not sent and the atomic answers SLVERR. Otherwise the old value is the home socket's.
 
 Exclusive accesses (AxLOCK set) are performed as normal accesses and answered OKAY, never EXOKAY, so an exclusive sequence always reports failure.
 
@@ -130,8 +134,8 @@ AxSIZE above 5, WRAP length not 2, 4, 8 or 16, WRAP address not aligned to the s
 INCR burst crossing a 4 KiB boundary                                                                SLVERR
 atomic with AWLEN not 0, wrong AWSIZE, misaligned, burst not INCR                                   SLVERR
 atomic whose strobes do not cover exactly the operand                                               SLVERR
-load of a line marked poisoned                                                                      SLVERR
-fill answered with link error, poison or timeout                                                    SLVERR
+load or device-scope atomic of a line marked poisoned                                               SLVERR
+load whose fill is answered with link error, poison or timeout                                      SLVERR
 system-scope load or atomic answered with error or timeout                                          SLVERR
 system-scope atomic whose writeback of dirty bytes fails or times out (the far atomic is not sent)  SLVERR
 ==================================================================================================  ========
@@ -352,6 +356,8 @@ release against store of another context                A store of context d is 
 acquire against fill                                    A fill in flight at the acquire serves the loads waiting on it, and later loads fetch again
 system-scope store over dirty bytes of another context  Counted against the shared counter, so every later release waits for it
 system-scope atomic against a dirty line                The dirty bytes are written back first, and the far atomic leaves behind that write
+atomics to one location                                 Performed one at a time in a free order, each on the result of the one before
+store, atomic and load of one location                  An atomic accepted after a store's B returns works on the stored bytes, and a load accepted after the atomic's B returns sees its result
 same ID                                                 R in AR order, B in AW order
 reads and writes of one line on a link                  Nothing is sent behind an outstanding write or far atomic to its line. A write may pass outstanding reads
 read after write on the host master                     A read waits for the B of an outstanding write to its line
