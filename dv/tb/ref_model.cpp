@@ -219,13 +219,33 @@ bool Model::read_error_allowed(uint64_t line, Cycle accepted, Cycle answered) co
   return false;
 }
 
+// A device-scope atomic is refused only on a line marked poisoned. After a
+// link error or timeout it fetches again.
+bool Model::line_poisoned(uint64_t line, Cycle answered) const {
+  auto found = read_faults_.find(line);
+  if (found == read_faults_.end()) return false;
+  for (size_t index : found->second) {
+    const Fault& fault = faults_[index];
+    if (fault.kind == FaultKind::kPoison && fault.arrived > reset_time_ && fault.answered <= answered) return true;
+  }
+  return false;
+}
+
 // A far atomic is refused when the writeback of its line fails, expires or
 // times out, and then no ATOM is sent
 bool Model::far_atomic_error_allowed(uint64_t line, Cycle accepted, Cycle answered) const {
   if (read_error_allowed(line, accepted, answered)) return true;
   for (const Fault& fault : faults_) {
-    if (fault.op != kMsgWr || fault.line != line || fault.arrived < accepted || fault.arrived > answered) continue;
-    if (fault.kind == FaultKind::kErr || fault.kind == FaultKind::kPoison) return true;
+    if (fault.op == kMsgRd || fault.arrived <= reset_time_ || fault.arrived > answered) continue;
+    // The writeback itself was refused
+    if (fault.op == kMsgWr && fault.line == line && fault.arrived >= accepted &&
+        (fault.kind == FaultKind::kErr || fault.kind == FaultKind::kPoison))
+      return true;
+    // Write trackers of the link held by late or lost answers, so that the
+    // writeback expired before it was sent
+    if (fault.link == home_link(line) && (fault.kind == FaultKind::kLost || fault.kind == FaultKind::kLate) &&
+        fault.answered >= accepted)
+      return true;
   }
   return false;
 }
@@ -249,6 +269,9 @@ void Model::txn_accepted(AxiTxn& txn) {
     rec.cpu_mask &= ~store->mask;
     rec.stores.push_back(store);
     txn.stores.push_back(store);
+    if (store->line == debug_line)
+      env_.note("debug: port %d atomic id %d op %d ctx %d scope %d accepted, mask %016" PRIx64, txn.port, txn.ax.id,
+                txn.atom_op(), txn.ctx(), txn.scope(), store->mask);
     return;
   }
   for (const auto& entry : txn.lines) {
@@ -372,7 +395,7 @@ void Model::atomic_old_value(AxiTxn& txn) {
   }
   if (rbeat.resp != kRespOkay) {
     const bool allowed = txn.scope() == kScopeSystem ? far_atomic_error_allowed(line, txn.accepted, rbeat.time)
-                                                      : read_error_allowed(line, txn.accepted, rbeat.time);
+                                                      : line_poisoned(line, rbeat.time);
     if (!allowed)
       env_.error("port %d atomic id %d addr %#" PRIx64 ": R response %d, expected OKAY", txn.port, txn.ax.id,
                  txn.ax.addr, rbeat.resp);
@@ -382,6 +405,8 @@ void Model::atomic_old_value(AxiTxn& txn) {
   const uint64_t old_value = lanes_value(rbeat.data + lane, bytes);
   txn.atom_old = old_value;
   txn.atom_old_seen = true;
+  if (line == debug_line)
+    env_.note("debug: port %d atomic id %d old value %#" PRIx64 " (R %d)", txn.port, txn.ax.id, old_value, rbeat.resp);
 
   // The old value must be a value the location could hold
   LineRec& rec = line_rec(line);
@@ -434,7 +459,7 @@ void Model::write_done(AxiTxn& txn) {
   bool allowed = txn.bresp == expected;
   if (!allowed && expected == kRespOkay && txn.is_atomic() && txn.bresp == kRespSlverr)
     allowed = txn.scope() == kScopeSystem ? far_atomic_error_allowed(txn.ax.addr >> 6, txn.accepted, env_.now)
-                                          : read_error_allowed(txn.ax.addr >> 6, txn.accepted, env_.now);
+                                          : line_poisoned(txn.ax.addr >> 6, env_.now);
   if (!allowed)
     env_.error("port %d write id %d addr %#" PRIx64 " len %d user %#x: B response %d, expected %d", txn.port,
                txn.ax.id, txn.ax.addr, txn.ax.len, txn.ax.user, txn.bresp, expected);
@@ -615,11 +640,20 @@ void Model::sop_completed(SopTxn& op) {
 // the given time, or kNever
 Cycle Model::blocked_since(uint64_t line, Cycle after) const {
   const uint32_t hash = line_hash(line);
+  int held = 0;
+  Cycle first_held = kNever;
   for (const Fault& fault : faults_) {
-    if (fault.op == kMsgRd || fault.arrived <= reset_time_ || line_hash(fault.line) != hash) continue;
-    if (fault.kind == FaultKind::kLost || (fault.kind == FaultKind::kLate && fault.answered > after))
-      return fault.arrived;
+    if (fault.op == kMsgRd || fault.arrived <= reset_time_) continue;
+    const bool unanswered = fault.kind == FaultKind::kLost || (fault.kind == FaultKind::kLate && fault.answered > after);
+    if (!unanswered) continue;
+    if (line_hash(fault.line) == hash) return fault.arrived;
+    if (fault.link == home_link(line)) {
+      ++held;
+      first_held = std::min(first_held, fault.arrived);
+    }
   }
+  // Every write tracker of the link held by an answer that came late or never
+  if (held >= 128) return first_held;
   return kNever;
 }
 
@@ -713,9 +747,14 @@ void Model::write_arrived(int link, const LinkMsg& msg, bool applied, bool timel
     if (!((msg.mask >> offset) & 1)) continue;
     const uint64_t addr = msg.line_addr * kLineBytes + offset;
     const char* fault = nullptr;
+    // An atomic whose old value has not returned yet may already have
+    // written its result
+    bool open_atomic = false;
+    for (const StorePtr& store : rec.stores)
+      if (!store->value_known && !store->failed && ((store->mask >> offset) & 1)) open_atomic = true;
     if ((rec.cpu_mask >> offset) & 1)
       fault = "a byte the CPU owns";
-    else if (!rec.ever[offset].test(msg.data[offset]))
+    else if (!rec.ever[offset].test(msg.data[offset]) && !open_atomic)
       fault = "a value the GPU never stored there";
     if (fault && reported++ < 2)
       env_.error("link %d WR tag %d ctx %d byte %#" PRIx64 " = %02x: %s", link, msg.tag, msg.ctx, addr,

@@ -138,6 +138,7 @@ class Model {
   Cycle acquire_window_start(Cycle ar_time) const;
   bool read_error_allowed(uint64_t line, Cycle accepted, Cycle answered) const;
   bool far_atomic_error_allowed(uint64_t line, Cycle accepted, Cycle answered) const;
+  bool line_poisoned(uint64_t line, Cycle answered) const;
   bool status_allowed(int status, Cycle after, Cycle before) const;
   bool failure_reported_after(Cycle time) const;
   bool unsent_writes_possible() const;

@@ -1,5 +1,6 @@
 // Directed atomics: every op and width, both scopes, in every state a line can be in
 #include <map>
+#include <set>
 
 #include "helpers.h"
 
@@ -82,11 +83,12 @@ uint64_t operand_offset(const AtomicCase& item) {
   return item.bytes == 4 ? 20 : 40;
 }
 
-// Lines of one region, alternating sockets and slices
+// Lines of one region, alternating sockets, in consecutive sets of each
+// socket's 4 KiB pages so that they don't evict each other
 uint64_t region_line(int region, int index) {
   const uint64_t base = 0xD40000 + static_cast<uint64_t>(region) * 0x4000;
   const uint64_t step = static_cast<uint64_t>(index / kLinks);
-  return base + step * 128 + static_cast<uint64_t>(index % kLinks) * 64 + (step & 1);
+  return base + (step / 64) * 128 + static_cast<uint64_t>(index % kLinks) * 64 + step % 64;
 }
 
 // Operands that cross the sign bit on the first try and stay small on the
@@ -439,6 +441,69 @@ TOP_TEST(top_atomics_races, 400000) {
   shadow.check_home(env, "after the final release");
 }
 
+// Concurrent ADDs to one location from every port: they run one at a time,
+// so their old values chain from the value before them, each the previous
+// one plus its operand, and no update is lost. Device scope, system scope,
+// then both mixed.
+TOP_TEST(top_atomics_one_location, 200000) {
+  env.start();
+  Shadow shadow;
+  Atomics atomics(env, shadow);
+  const int count = 6 * kPorts;
+  for (int mix = 0; mix < 3; ++mix) {
+    const uint64_t line = region_line(11, mix);
+    const uint64_t addr = line * kLineBytes + 24;
+    shadow.touch_line(line);
+    if (mix != 1) {
+      const std::vector<uint8_t> data = pattern(64, mix);
+      env.wait(env.store(0, line * kLineBytes, data, 1));
+      shadow.put(line * kLineBytes, data);
+    }
+    const uint64_t before = shadow.value(addr, 8);
+    std::vector<TxnPtr> txns;
+    std::vector<uint64_t> operands;
+    for (int index = 0; index < count; ++index) {
+      const int scope = mix == 0 ? kScopeDevice : mix == 1 ? kScopeSystem : index % 2 ? kScopeSystem : kScopeDevice;
+      operands.push_back(0x100000001ull * static_cast<uint64_t>(index + 1) + (static_cast<uint64_t>(index) << 40));
+      txns.push_back(env.atomic(index % kPorts, addr, kAtomAdd, 8, operands.back(), 0, index % kContexts, scope,
+                                64 + index));
+    }
+    env.wait_all(txns);
+    std::map<uint64_t, int> by_old;
+    uint64_t total = before;
+    bool complete = true;
+    for (int index = 0; index < count; ++index) {
+      const TxnPtr& txn = txns[static_cast<size_t>(index)];
+      expect_okay(env, txn, "atomic to one location");
+      if (!txn->atom_old_seen) {
+        complete = false;
+        continue;
+      }
+      if (by_old.count(txn->atom_old))
+        env.error("mix %d: two atomics returned the same old value %#" PRIx64, mix, txn->atom_old);
+      by_old[txn->atom_old] = index;
+      total += operands[static_cast<size_t>(index)];
+    }
+    uint64_t value = before;
+    int chained = 0;
+    while (complete && chained < count) {
+      auto found = by_old.find(value);
+      if (found == by_old.end()) {
+        env.error("mix %d: after %d atomics the location held %#" PRIx64 ", and no atomic returned it as its old value",
+                  mix, chained, value);
+        break;
+      }
+      value += operands[static_cast<size_t>(found->second)];
+      by_old.erase(found);
+      ++chained;
+    }
+    shadow.set_value(addr, 8, total);
+    atomics.check_load(kPorts - 1, line, 2, kScopeDevice, "load after atomics to one location");
+  }
+  full_flush(env);
+  shadow.check_home(env, "after the final release");
+}
+
 // A far atomic whose writeback fails is not sent and answers SLVERR, and the
 // next release of the context reports the failure. The writeback is refused
 // with ERR, answered past the timeout, and left to expire behind full trackers.
@@ -470,7 +535,9 @@ TOP_TEST(top_far_atomic_failed_writeback, 400000) {
     watch();
 
     if (variant == 2) {
-      // Every write tracker of the link held by writes answered late
+      // Every write tracker of the link held by writes answered late, for
+      // longer than the writes queued behind them and then the writeback
+      // take to expire
       std::vector<TxnPtr> stores;
       for (int index = 0; index < 160; ++index)
         stores.push_back(env.store(index % kPorts, region_line(9, index * kLinks + link) * kLineBytes,
@@ -478,11 +545,17 @@ TOP_TEST(top_far_atomic_failed_writeback, 400000) {
       env.wait_all(stores);
       for (auto& agent : env.home)
         agent->plan_hook = [](const LinkMsg& msg, AnswerPlan& plan) {
-          if (msg.op == kMsgWr && msg.ctx == 6) plan.extra_delay = 7000;
+          if (msg.op == kMsgWr && msg.ctx == 6) plan.extra_delay = 14000;
+        };
+      // Every write tracker of the link carries one of these writes
+      std::set<int> held;
+      for (auto& agent : env.home)
+        agent->arrival_hook = [&held, &atoms_sent, &watched, link](const LinkMsg& msg) {
+          if (msg.op == kMsgWr && msg.ctx == 6 && home_link(msg.line_addr) == link) held.insert(msg.tag);
+          if (msg.op == kMsgAtom && msg.line_addr == watched) ++atoms_sent;
         };
       SopPtr hold = env.release(6);
-      env.run_until([&] { return env.home[static_cast<size_t>(link)]->outstanding() >= 128; }, 20000,
-                    "128 writes outstanding on the link");
+      env.run_until([&] { return held.size() >= 128; }, 20000, "every write tracker of the link held");
       env.wait(env.store(0, line * kLineBytes, pattern(32, 3), 1));
       atomics.refused(1 % kPorts, line * kLineBytes + 40, {kAtomAdd, 8}, 1, kScopeSystem, variants[variant].name);
       env.wait(hold, 50000);
