@@ -18,7 +18,11 @@ module bth_slice_tag_chk
     input tag_write_t            commit_tag_write,
     input tag_write_t            fill_tag_write,
     input logic                  fill_tag_grant,
-    input logic                  init_done
+    input logic                  init_done,
+    input logic                  atomic_busy_s4,
+    input set_t                  atomic_set_s4,
+    input logic                  atomic_busy_s5,
+    input set_t                  atomic_set_s5
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -98,6 +102,15 @@ module bth_slice_tag_chk
       s2_advance && cmd_s2.mshr_alloc |-> !pinned[cmd_s2.way] || !cmd_s2.mshr_framed)
   else $error("set %0d: allocation on a pinned frame", set);
 
+  a_no_lookup_past_atomic :
+  assert property (@(posedge clk) disable iff (checks_off)
+      s2_advance |-> !(atomic_busy_s4 && atomic_set_s4 == line_set(
+      s2_op.line_addr
+  )) && !(atomic_busy_s5 && atomic_set_s5 == line_set(
+      s2_op.line_addr
+  )))
+  else $error("set %0d: lookup left compare before an atomic result was written", set);
+
 endmodule
 
 bind bth_slice_tag_pipe bth_slice_tag_chk u_bth_slice_tag_chk (
@@ -113,5 +126,9 @@ bind bth_slice_tag_pipe bth_slice_tag_chk u_bth_slice_tag_chk (
     .commit_tag_write(commit_tag_write_s3),
     .fill_tag_write  (fill_tag_write),
     .fill_tag_grant  (fill_tag_grant),
-    .init_done       (init_done_q)
+    .init_done       (init_done_q),
+    .atomic_busy_s4  (atomic_busy_s4),
+    .atomic_set_s4   (atomic_set_s4),
+    .atomic_busy_s5  (atomic_busy_s5),
+    .atomic_set_s5   (atomic_set_s5)
 );
