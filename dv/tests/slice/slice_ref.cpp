@@ -197,13 +197,12 @@ void Model::req_accepted(uint64_t t, const Req& req) {
   } else if (req.op == kAtomic) {
     o.store_index = ls.stores.size();
     o.window = req.scope == kSys ? t : window_start(t, req.line);
-    if (req.scope == kDev) {
-      AtomicSpan span;
-      span.t_acc = t;
-      span.mask = byte_range(req.atom_offset, req.atom_wide ? 8 : 4);
-      ls.atomic_spans.push_back(span);
-      ls.gpu_mask |= span.mask;
-    }
+    AtomicSpan span;
+    span.t_acc = t;
+    span.mask = byte_range(req.atom_offset, req.atom_wide ? 8 : 4);
+    span.requester = req.requester();
+    ls.atomic_spans.push_back(span);
+    ls.gpu_mask |= span.mask;
   }
   out_[req.requester()] = o;
 }
@@ -336,9 +335,11 @@ void Model::check_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
   const int count = req.atom_wide ? 8 : 4;
   const int offset = req.atom_offset;
   const Mask mask = byte_range(offset, count);
+  AtomicSpan own;
   for (AtomicSpan& span : ls.atomic_spans)
-    if (span.t_acc == o.t_acc && span.mask == mask && span.t_done == kNever) {
+    if (span.requester == req.requester() && span.t_done == kNever) {
       span.t_done = t;
+      own = span;
       break;
     }
   std::string what = fmt("device atomic op %d ctx %d on line %s byte %d (accepted cycle %llu)", req.atom_op, req.ctx,
@@ -403,18 +404,34 @@ void Model::check_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
   st.scope = kDev;
   st.ctx = req.ctx;
   st.mask = mask;
+  st.atomic = true;
   put_value(st.data, offset, count, atomic_result(req.atom_op, old_value, operand, swap, count));
+  // A write that carried the result while the atomic was outstanding
+  // already took those bytes home. When the result equals the old value the
+  // write may have come before or after it.
+  if ((own.written & mask) == mask && same_on(own.written_data, st.data, mask)) {
+    if (old_value == value_at(st.data, offset, count))
+      st.maybe = mask;
+    else
+      st.clean = mask;
+  }
   insert_store(req.line, position, st, t);
   rebuild_gpu(ls);
 }
 
 // A system-scope atomic returns exactly the old value the home had when it
-// performed the far atomic
+// performed the far atomic. Its result then stands for the GPU's bytes, as
+// a store that the home already holds.
 void Model::check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
   const Req& req = o.req;
   LineState& ls = line(req.line);
   const int count = req.atom_wide ? 8 : 4;
   const int offset = req.atom_offset;
+  for (AtomicSpan& span : ls.atomic_spans)
+    if (span.requester == req.requester() && span.t_done == kNever) {
+      span.t_done = t;
+      break;
+    }
   std::string what = fmt("system atomic op %d ctx %d on line %s byte %d (accepted cycle %llu)", req.atom_op, req.ctx,
                          hex_line(req.line).c_str(), offset, (unsigned long long)o.t_acc);
   auto performed = ls.far_atomics.end();
@@ -440,7 +457,24 @@ void Model::check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
   if (seen != performed->old_value)
     report_.error(t, what + fmt(": old value %#llx, the home held %#llx", (unsigned long long)seen,
                                 (unsigned long long)performed->old_value));
+  // Stores accepted once the line had left the cache stay dirty over the result
+  size_t position = 0;
+  while (position < ls.stores.size() && ls.stores[position].t_acc < performed->dropped) ++position;
+  StoreRec st;
+  st.t_acc = performed->dropped;
+  st.t_rspv = t;
+  st.scope = kSys;
+  st.ctx = req.ctx;
+  st.mask = byte_range(offset, count);
+  st.far = true;
+  st.atomic = true;
+  st.wt_matched = true;
+  const uint64_t operand = value_at(req.data, offset, count);
+  const uint64_t swap = req.atom_op == 10 ? value_at(req.data, offset + count, count) : 0;
+  put_value(st.data, offset, count, atomic_result(req.atom_op, performed->old_value, operand, swap, count));
   ls.far_atomics.erase(performed);
+  insert_store(req.line, position, st, t);
+  rebuild_gpu(ls);
 }
 
 // ---------------------------------------------------------------------------
@@ -486,6 +520,7 @@ void Model::lreq_shown(uint64_t t, const Lreq& lreq) {
     if (newest_store && ls.last_write_t < newest_store)
       report_.error(t, fmt("far atomic of line %s left with no write of the line since its store of cycle %llu",
                            hex_line(lreq.line).c_str(), (unsigned long long)(newest_store - 1)));
+    ls.far_dropped = std::max(accepted, ls.last_write_t);
     return;
   }
   if (lreq.kind != kLreqWrite) {
@@ -538,6 +573,7 @@ Bytes Model::lreq_accepted(uint64_t t, const Lreq& lreq) {
     performed.old_value = old_value;
     performed.t = t;
     performed.mshr = lreq.mshr;
+    performed.dropped = ls.far_dropped;
     ls.far_atomics.push_back(performed);
     return before;
   }
@@ -568,7 +604,12 @@ Line Model::fill_accepted(uint64_t t, int mshr, int status) {
   ls.fill_times.push_back(t);
   if (mshr_device_[mshr]) --device_reads_;
   if (status == kCmplOk) return l;
-  ls.error_fills.push_back({t, status, false});
+  // A device atomic fetches again after a link error or timeout, so a fill
+  // that only atomics waited for owes no load an SLVERR
+  bool load_waiting = false;
+  for (const auto& [id, o] : out_)
+    if (o.req.line == l && o.req.op == kLoad && o.t_acc < t) load_waiting = true;
+  ls.error_fills.push_back({t, status, !load_waiting && status != kCmplPoison});
   ls.taint_t = std::min(ls.taint_t, t);
   if (status == kCmplPoison) ls.poison_t = std::min(ls.poison_t, t);
   return l;
@@ -665,23 +706,43 @@ void Model::process_cycle(CycleRec& rec) {
 }
 
 void Model::settle_until(uint64_t t) {
+  std::vector<std::pair<uint64_t, std::pair<Line, size_t>>> later;
   while (!settle_queue_.empty() && settle_queue_.front().first <= t) {
     auto [when, where] = settle_queue_.front();
     settle_queue_.pop_front();
+    // An atomic put in behind a store that has not answered yet waits for it
+    const LineState& ls = line(where.first);
+    size_t upto = where.second;
+    for (size_t i = ls.settled; i < where.second && i < ls.stores.size(); ++i)
+      if (ls.stores[i].t_rspv > when) {
+        upto = i;
+        break;
+      }
+    if (upto < where.second) {
+      later.push_back({t + 1, where});
+      if (upto == ls.settled) continue;
+      settle(where.first, upto - 1, when);
+      continue;
+    }
     settle(where.first, where.second, when);
   }
+  for (const auto& entry : later) settle_queue_.push_back(entry);
 }
 
 void Model::apply(DirtyState& s, const StoreRec& st) const {
   put_on(s.image, st.data, st.mask);
+  s.optional &= ~st.mask;
   if (st.scope == kDev) {
+    s.optional |= st.maybe;
+    const Mask dirty = st.mask & ~st.clean & ~st.maybe;
+    if (!dirty) return;
     if (!s.dirty) {
       s.owner = st.ctx;
       s.shared = false;
     } else if (s.owner != st.ctx) {
       s.shared = true;
     }
-    s.dirty |= st.mask;
+    s.dirty |= dirty;
   } else {
     s.dirty &= ~st.mask;
     if (!s.dirty) s.shared = false;
@@ -771,7 +832,7 @@ bool Model::match_write_through(uint64_t t, const Inc& inc, const WriteObs& w, L
 
   // The next system store of the line, with every store before it
   size_t j = ls.settled;
-  while (j < ls.stores.size() && ls.stores[j].t_acc < t && ls.stores[j].scope != kSys) ++j;
+  while (j < ls.stores.size() && ls.stores[j].t_acc < t && (ls.stores[j].scope != kSys || ls.stores[j].far)) ++j;
   if (j >= ls.stores.size() || ls.stores[j].t_acc >= t) return false;
   StoreRec& st = ls.stores[j];
   if (st.mask != lreq.mask || !same_on(st.data, lreq.data, st.mask)) return false;
@@ -780,7 +841,9 @@ bool Model::match_write_through(uint64_t t, const Inc& inc, const WriteObs& w, L
   Acct expected;
   expected.shared = pre.dirty && (pre.owner != st.ctx || pre.shared);
   expected.ctx = st.ctx;
-  if (!acct_matches(inc.acct, expected)) {
+  bool guessed = ls.atomics_between(t > 64 ? t - 64 : 0, t + 1) != 0;
+  for (size_t i = ls.settled > 16 ? ls.settled - 16 : 0; i < j; ++i) guessed |= ls.stores[i].atomic;
+  if (!guessed && !acct_matches(inc.acct, expected)) {
     std::string state = pre.dirty ? fmt("line dirty %s owner %d%s", hex_mask(pre.dirty).c_str(), pre.owner,
                                         pre.shared ? " shared" : "")
                                    : std::string("line clean");
@@ -808,11 +871,19 @@ void Model::match_dirty_write(uint64_t t, const Inc& inc, const WriteObs& w, Lin
     k_max = i + 1;
     if (ls.stores[i].t_rspv <= t) k_min = i + 1;
   }
+  // An atomic outstanding at the write may already have put its result in
+  const Mask open = ls.atomics_between(t, t + 1);
+  for (AtomicSpan& span : ls.atomic_spans)
+    if (span.t_acc <= t && span.t_done > t) {
+      span.written |= lreq.mask & span.mask;
+      put_on(span.written_data, lreq.data, lreq.mask & span.mask);
+    }
   DirtyState s = ls.committed;
   size_t k = ls.settled;
   bool found = false;
   for (;;) {
-    if (k >= k_min && s.dirty == lreq.mask && same_on(s.image, lreq.data, lreq.mask)) {
+    const Mask loose = open | s.optional;
+    if (k >= k_min && ((s.dirty ^ lreq.mask) & ~loose) == 0 && same_on(s.image, lreq.data, lreq.mask & ~open)) {
       found = true;
       break;
     }
@@ -836,15 +907,19 @@ void Model::match_dirty_write(uint64_t t, const Inc& inc, const WriteObs& w, Lin
     if (k_min > ls.settled) settle(lreq.line, k_min - 1, t);
     DirtyState c = ls.committed;
     c.dirty &= ~lreq.mask;
+    c.optional &= ~lreq.mask;
     if (!c.dirty) c.shared = false;
     set_committed(lreq.line, ls, c);
     written(t, lreq.line, lreq.mask, inc.from_pass, !inc.from_pass);
     return;
   }
 
+  // The owner is a guess while an atomic sits among the line's recent stores
+  bool guessed = open != 0;
+  for (size_t i = ls.settled > 16 ? ls.settled - 16 : 0; i < k; ++i) guessed |= ls.stores[i].atomic;
   if (k > ls.settled) settle(lreq.line, k - 1, t);
   Acct expected = expected_acct(s);
-  if (!acct_matches(inc.acct, expected))
+  if (!guessed && !acct_matches(inc.acct, expected))
     report_.error(t, where + ": charged " + inc.acct.str() + ", expected " + expected.str() +
                          fmt(" (owner %d%s)", s.owner, s.shared ? " shared" : ""));
   if (inc.from_pass && pass_.active && !pass_.all && !s.shared && !((pass_.ctx >> s.owner) & 1))
@@ -858,6 +933,7 @@ void Model::match_dirty_write(uint64_t t, const Inc& inc, const WriteObs& w, Lin
     ++fig.evictions;
   DirtyState c = ls.committed;
   c.dirty = 0;
+  c.optional = 0;
   c.shared = false;
   set_committed(lreq.line, ls, c);
   written(t, lreq.line, lreq.mask, inc.from_pass, !inc.from_pass);
@@ -901,6 +977,8 @@ void Model::check_stat(uint64_t t, const Stat& stat) {
         other_pending = true;
     }
     if (sys_pending) continue;
+    // An outstanding atomic may already have made the line shared
+    if (ls.atomics_between(t, t + 1)) other_pending = true;
     bool own_clean = (stat.ctx_clean >> s.owner) & 1;
     bool bad = s.shared ? stat.shared_clean : other_pending ? (own_clean && stat.shared_clean) : own_clean;
     if (bad) {
@@ -990,8 +1068,13 @@ void Model::check_quiet(uint64_t t, const Stat& stat) {
     else
       want_ctx &= ~(1u << s.owner);
   }
+  // An atomic's bytes that may still be dirty leave clean flags free either way
+  bool uncertain = false;
+  for (const auto& [l, ls] : lines_) uncertain |= ls.committed.optional != 0;
   uint32_t seen = stat.ctx_clean & ((1u << kNumCtx) - 1);
-  if (seen != want_ctx || stat.shared_clean != want_shared)
+  const bool wrong = uncertain ? ((seen & ~want_ctx) != 0 || (stat.shared_clean && !want_shared))
+                               : (seen != want_ctx || stat.shared_clean != want_shared);
+  if (wrong)
     report_.error(t, fmt("at rest: ctx_clean 0x%04x shared_clean %d, expected 0x%04x and %d (%zu dirty lines)", seen,
                          stat.shared_clean, want_ctx, want_shared, dirty_lines_.size()));
   if (!stat.inv_idle) report_.error(t, "at rest: inv_idle low");

@@ -38,14 +38,22 @@ struct StoreRec {
   bool wt_matched = false;
   uint64_t t_wt = kNever;
   Acct wt_acct;  // expected accounting of its write-through, once applied
+  bool far = false;     // the result of a far atomic, which has no write-through
+  bool atomic = false;  // placed by its old value, so its order against other contexts' stores is a guess
+  Mask clean = 0;    // bytes of an atomic's result already written home
+  Mask maybe = 0;    // bytes of an atomic whose result equals its old value, written home or not
 };
 
-// A device-scope atomic from acceptance to response. It joins the line's
-// stores once its old value shows where it ran.
+// An atomic from acceptance to response. It joins the line's stores once its
+// old value shows where it ran.
 struct AtomicSpan {
   uint64_t t_acc = 0;
   uint64_t t_done = kNever;
   Mask mask = 0;
+  int requester = -1;
+  // Bytes a write of the line carried while the atomic was outstanding
+  Mask written = 0;
+  Bytes written_data;
 };
 
 // A far atomic as the home performed it
@@ -56,11 +64,13 @@ struct FarAtomic {
   uint64_t t = 0;
   int mshr = 0;
   bool failed = false;  // answered with an error, and undone at home
+  uint64_t dropped = 0;  // the line left the cache, so later stores come after the far atomic
 };
 
 // Dirty state of a line as the slice must hold it
 struct DirtyState {
   Mask dirty = 0;
+  Mask optional = 0;  // an atomic's bytes that a write may or may not have taken home
   Bytes image;  // GPU bytes as applied so far
   int owner = 0;
   bool shared = false;
@@ -100,6 +110,7 @@ struct LineState {
   // Far atomics performed at home, and the last write of the line seen on the link
   std::deque<FarAtomic> far_atomics;
   uint64_t last_write_t = 0;
+  uint64_t far_dropped = 0;  // of the far atomic shown and not yet taken
   std::vector<AtomicSpan> atomic_spans;
   Mask atomics_between(uint64_t from, uint64_t to) const;
 };
