@@ -440,11 +440,8 @@ void Model::check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
       performed = it;
       break;
     }
-  if (rsp.status == kRspSlverr && performed != ls.far_atomics.end() && performed->failed) {
-    ls.far_atomics.erase(performed);
-    return;
-  }
-  if (rsp.status != kRspOk) {
+  const bool refused = rsp.status == kRspSlverr && performed != ls.far_atomics.end() && performed->failed;
+  if (rsp.status != kRspOk && !refused) {
     report_.error(t, what + fmt(": status %d, and its far atomic was not answered with an error", rsp.status));
     if (performed != ls.far_atomics.end()) ls.far_atomics.erase(performed);
     return;
@@ -454,7 +451,7 @@ void Model::check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
     return;
   }
   const uint64_t seen = value_at(rsp.data, offset, count);
-  if (seen != performed->old_value)
+  if (!refused && seen != performed->old_value)
     report_.error(t, what + fmt(": old value %#llx, the home held %#llx", (unsigned long long)seen,
                                 (unsigned long long)performed->old_value));
   // Stores accepted once the line had left the cache stay dirty over the result
@@ -591,12 +588,10 @@ Line Model::fill_accepted(uint64_t t, int mshr, int status) {
   LineState& ls = line(l);
   if (mshr_atomic_.erase(mshr)) {
     if (status == kCmplOk) return l;
+    // The testbench's home has performed it all the same, and keeps the result
     for (FarAtomic& performed : ls.far_atomics)
       if (performed.mshr == mshr && !performed.failed) {
         performed.failed = true;
-        HomeVersion v{t, ls.home.back().data};
-        put_value(v.data, performed.offset, performed.bytes, performed.old_value);
-        ls.home.push_back(v);
         break;
       }
     return l;

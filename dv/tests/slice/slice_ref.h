@@ -63,7 +63,7 @@ struct FarAtomic {
   uint64_t old_value = 0;
   uint64_t t = 0;
   int mshr = 0;
-  bool failed = false;  // answered with an error, and undone at home
+  bool failed = false;  // answered with an error, though the testbench's home performed it
   uint64_t dropped = 0;  // the line left the cache, so later stores come after the far atomic
 };
 
