@@ -116,7 +116,7 @@ An atomic is an AW with AWLEN 0 and one W beat. The operand sits at the addresse
 
 A device-scope atomic runs in the bridge cache as a store by its context. Its operand bytes become dirty, the line is owned by the context or becomes shared as for a store, and a later release writes the result back. The result may also reach the home socket earlier, through an eviction or a release of another context, even before the atomic's R returns. When the operand bytes are not valid in the cache, the line is fetched and merged first, as for a load. If that fetch is answered with poison the line is marked poisoned and the atomic answers SLVERR. After a link error or timeout the atomic fetches again. Atomics to one location are performed one at a time, each on the result of the one before, so every old value returned is either the value before all of them or the result of exactly one other atomic, and no update is lost.
 
-A system-scope atomic first writes back the dirty bytes of its line (of any context, counted for the release of their owner or for the shared lines, as an eviction is), drops the line, and then sends the far atomic, which the link keeps behind that write. If the write is answered with anything but an acknowledgement, times out, or expires before it is sent, the far atomic is not sent and the atomic answers SLVERR. Otherwise the old value is the home socket's.
+A system-scope atomic first writes back the dirty bytes of its line (of any context, counted for the release of their owner or for the shared lines, as an eviction is), drops the line, and then sends the far atomic, which the link keeps behind that write. If the write is answered with anything but an acknowledgement, times out, or expires before it is sent, the far atomic is not sent and the atomic answers SLVERR. Otherwise the old value is the home socket's. A system-scope atomic to a dirty line marked poisoned is answered SLVERR and nothing is sent, as for a system-scope load of that line.
 
 Exclusive accesses (AxLOCK set) are performed as normal accesses and answered OKAY, never EXOKAY, so an exclusive sequence always reports failure.
 
@@ -134,7 +134,7 @@ AxSIZE above 5, WRAP length not 2, 4, 8 or 16, WRAP address not aligned to the s
 INCR burst crossing a 4 KiB boundary                                                                SLVERR
 atomic with AWLEN not 0, wrong AWSIZE, misaligned, burst not INCR                                   SLVERR
 atomic whose strobes do not cover exactly the operand                                               SLVERR
-load or device-scope atomic of a line marked poisoned                                               SLVERR
+load or atomic of a line marked poisoned (at system scope, only while the line is dirty)            SLVERR
 load whose fill is answered with link error, poison or timeout                                      SLVERR
 system-scope load or atomic answered with error or timeout                                          SLVERR
 system-scope atomic whose writeback of dirty bytes fails or times out (the far atomic is not sent)  SLVERR
