@@ -388,8 +388,6 @@ class Bench {
         if ((presented_.mask >> index) & 1) current.bytes[index] = presented_.data.bytes[index];
       }
       view_[presented_.line] = current;
-    } else if (presented_.op == kOpAtomic) {
-      entry.expected_status = kRspSlverr;
     }
     entry.expected = current;
     entry.accepted = g_cycle;
@@ -673,6 +671,8 @@ void test_system_scope(Bench& bench) {
   bench.issue(make_load(line, kAllBytes, kScopeSys));
   bench.issue(make_store(line_in_set(41, 0x500), 0xF0ULL, 4, 52, kScopeSys));
   bench.drain();
+  // This bench drives no atomic opcode, so the atomic writes its old value
+  // back and answers OKAY; the operations are tested in the slice testbench
   Request atomic = make_store(line, 0xFULL, 4, 53);
   atomic.op = kOpAtomic;
   bench.issue(atomic);
