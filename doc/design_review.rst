@@ -22,7 +22,7 @@ The plan was reviewed before design by readers who had no part in it, working co
      - A system-scope atomic writes back line L and waits for the acknowledgement, a store of another context lands in L meanwhile, and the atomic then drops L with the store's bytes.
      - high
      - Writeback and invalidation are one tag-pipeline operation, and the far atomic follows behind the write under the same-line rule.
-     - top_r2_sys_atomic_store, which fails until atomics are built, and the protocol models (make model)
+     - top_r2_sys_atomic_store and the protocol models (make model)
    * - R3
      - A fill stamped with an old generation lands full-valid after the scrub passed its set, and the line comes back to life when the generation wraps.
      - high
