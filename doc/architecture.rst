@@ -86,7 +86,7 @@ Atomics
 
 A device-scope atomic looks up like a store. On a current, full-valid frame, or a dirty frame whose operand bytes turn out to be dirty, the commit stage reads the old line, returns it as the response, sets the dirty state and marks the summary as a store does, and hands the old 64-bit word to the atomic ALU (``bth_slice_atomic``). The next cycle, the ALU stage computes the new value and reads the frame again, and the cycle after, the write stage merges the value into that line and writes data and dirty mask. We keep the 64-bit add and compares out of the commit stage, which has little slack, and we carry only the old word through the ALU, not the line. Every lookup of the same set waits in compare while an atomic of that set is in the commit, ALU or write stage, so a load, store, atomic, flush or victim writeback behind it sees the result. Atomics to other sets flow at one lookup per cycle. The ALU stage gives way only to the fill engine's result step and to the write of the atomic ahead of it, and every other user of the bank gives way to the ALU and write stages, so a read is always followed by its write.
 
-An atomic on a miss, a stale line or a line whose operand bytes are not valid fetches like a load, with an MSHR that has no waiter, and goes to the retry queue to wait for that MSHR's release. Its operands travel in the operation and the retry entry, so it never holds a staging slot. The replay then finds the line full-valid and current. An atomic never joins a waiting list, because the fill engine has no ALU.
+An atomic on a miss, a stale line or a line whose operand bytes are not valid fetches like a load, with an MSHR that has no waiter, and goes to the retry queue to wait for that MSHR's release. Its operands travel in the operation and the retry entry, so it never holds a staging slot. The replay then finds the line full-valid and current. An atomic never joins a waiting list, because the fill engine has no ALU. Each MSHR keeps, in flops, whether its last fill failed and a count of its allocations modulo four, which the retry entry records. A replay that finds the MSHR it waited for released after a failed fill, with the count unchanged, answers SLVERR. If other misses have taken that MSHR in between, the atomic fetches again, unless exactly a multiple of four allocations went by and the last of them failed, where it answers SLVERR without cause.
 
 A system-scope atomic is one lookup. It writes back the line's dirty bytes, charged to their owner or to the shared counter like an eviction, invalidates the frame, allocates a system MSHR and then sends the far atomic. The writeback carries the atomic's op, which tells the link to watch that write. If the write is answered with anything but ACK, times out or expires unsent, the link discards the far atomic and answers it as a timeout, so the home socket never applies an atomic to a line whose dirty bytes were lost. The DATA answer returns through the fill engine as the response.
 

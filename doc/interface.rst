@@ -114,7 +114,7 @@ INCR, WRAP and FIXED bursts of up to 256 beats are accepted, with narrow and una
 
 An atomic is an AW with AWLEN 0 and one W beat. The operand sits at the addressed byte lanes. AWSIZE is 2 for a 32-bit and 3 for a 64-bit operand, and the address must be aligned to it. A compare-swap carries twice the operand (AWSIZE 3 for 32-bit, 4 for 64-bit, aligned to the doubled size), with the compare value in the lower half and the swap value in the upper half. The old value returns on R with the AWID, as one beat with RLAST set, at the operand lanes, and a B follows.
 
-A device-scope atomic runs in the bridge cache as a store by its context. Its operand bytes become dirty, the line is owned by the context or becomes shared as for a store, and a later release writes the result back. The result may also reach the home socket earlier, through an eviction or a release of another context, even before the atomic's R returns. When the operand bytes are not valid in the cache, the line is fetched and merged first, as for a load. If that fetch is answered with poison the line is marked poisoned and the atomic answers SLVERR. After a link error or timeout the atomic fetches again. Atomics to one location are performed one at a time, each on the result of the one before, so every old value returned is either the value before all of them or the result of exactly one other atomic, and no update is lost.
+A device-scope atomic runs in the bridge cache as a store by its context. Its operand bytes become dirty, the line is owned by the context or becomes shared as for a store, and a later release writes the result back. The result may also reach the home socket earlier, through an eviction or a release of another context, even before the atomic's R returns. When the operand bytes are not valid in the cache, the line is fetched and merged first, as for a load, and if that fetch is answered with a link error, poison or timeout the atomic answers SLVERR and is not performed. Atomics to one location are performed one at a time, each on the result of the one before, so every old value returned is either the value before all of them or the result of exactly one other atomic, and no update is lost.
 
 A system-scope atomic first writes back the dirty bytes of its line (of any context, counted for the release of their owner or for the shared lines, as an eviction is), drops the line, and then sends the far atomic, which the link keeps behind that write. If the write is answered with anything but an acknowledgement, times out, or expires before it is sent, the far atomic is not sent and the atomic answers SLVERR. Otherwise the old value is the home socket's. A system-scope atomic to a dirty line marked poisoned is answered SLVERR and nothing is sent, as for a system-scope load of that line.
 
@@ -135,7 +135,7 @@ INCR burst crossing a 4 KiB boundary                                            
 atomic with AWLEN not 0, wrong AWSIZE, misaligned, burst not INCR                                   SLVERR
 atomic whose strobes do not cover exactly the operand                                               SLVERR
 load or atomic of a line marked poisoned (at system scope, only while the line is dirty)            SLVERR
-load whose fill is answered with link error, poison or timeout                                      SLVERR
+load or atomic whose fill is answered with link error, poison or timeout                            SLVERR
 system-scope load or atomic answered with error or timeout                                          SLVERR
 system-scope atomic whose writeback of dirty bytes fails or times out (the far atomic is not sent)  SLVERR
 ==================================================================================================  ========

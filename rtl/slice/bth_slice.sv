@@ -134,6 +134,10 @@ module bth_slice
   logic                                 release_valid;
   mshr_id_t                             release_index;
   gen_t                                 release_gen;
+  logic                                 release_failed;
+  logic                                 release_probe_failed;
+  logic            [    MSHR_SEQ_W-1:0] release_probe_seq;
+  logic            [    MSHR_SEQ_W-1:0] seq_s3;
   logic                                 mshr_live;
   gen_t                                 mshr_oldest_gen;
 
@@ -255,6 +259,8 @@ module bth_slice
       .mshr_free_found     (mshr_free_found),
       .release_probe_index (release_probe_index),
       .release_probe_busy  (release_probe_busy),
+      .release_probe_failed(release_probe_failed),
+      .release_probe_seq   (release_probe_seq),
       .arb_pipe_valid      (arb_pipe_valid),
       .arb_pipe_op         (arb_pipe_op),
       .pipe_arb_ready      (pipe_arb_ready),
@@ -422,6 +428,7 @@ module bth_slice
       .count_index_s3           (count_index_s3),
       .count_s3                 (count_s3),
       .commit_live_s3           (commit_live_s3),
+      .seq_s3                   (seq_s3),
       .commit_alloc_s3          (commit_alloc_s3),
       .commit_alloc_waiter_s3   (commit_alloc_waiter_s3),
       .commit_alloc_device_s3   (commit_alloc_device_s3),
@@ -568,12 +575,16 @@ module bth_slice
       .release_valid         (release_valid),
       .release_index         (release_index),
       .release_gen           (release_gen),
+      .release_failed        (release_failed),
       .probe_index           (probe_index),
       .probe_valid           (probe_valid),
       .probe_set             (probe_set),
       .probe_way             (probe_way),
       .release_probe_index   (release_probe_index),
       .release_probe_busy    (release_probe_busy),
+      .release_probe_failed  (release_probe_failed),
+      .release_probe_seq     (release_probe_seq),
+      .seq_s3                (seq_s3),
       .stat_live             (mshr_live),
       .stat_oldest_gen       (mshr_oldest_gen)
   );
@@ -607,6 +618,7 @@ module bth_slice
       .release_valid         (release_valid),
       .release_index         (release_index),
       .release_gen           (release_gen),
+      .release_failed        (release_failed),
       .fill_bank_want        (fill_bank_want),
       .fill_bank             (fill_bank),
       .fill_bank_row         (fill_bank_row),

@@ -35,6 +35,7 @@ module bth_slice_data_commit
     output mshr_id_t                             count_index_s3,
     input  logic            [WAITER_COUNT_W-1:0] count_s3,
     input  logic                                 commit_live_s3,
+    input  logic            [    MSHR_SEQ_W-1:0] seq_s3,
     output logic                                 commit_alloc_s3,
     output logic                                 commit_alloc_waiter_s3,
     output logic                                 commit_alloc_device_s3,
@@ -124,7 +125,7 @@ module bth_slice_data_commit
   // Fields used by the compare stage and the arbitration stage only
   logic unused_fields;
   assign unused_fields = ^{cmd.data_read, cmd.data_write, cmd.mshr_framed, op.way, op.stage_slot, op.pass_ctx,
-                           op.pass_all};
+                           op.pass_all, op.fill_failed};
 
   // Step control
   assign two_step = cmd.writeback && cmd.read_request;
@@ -270,6 +271,7 @@ module bth_slice_data_commit
     retry_push.wait_mshr = cmd.retry_wait_mshr;
     retry_push.wait_release = cmd.retry_wait_release || cmd.mshr_append;
     retry_push.release_index = cmd.mshr;
+    retry_push.release_seq = seq_s3;
   end
 
   assign revisit_push_valid = first_step && cmd.revisit;

@@ -39,6 +39,7 @@ module bth_slice_mshr_fill
     output logic                                 release_valid,
     output mshr_id_t                             release_index,
     output gen_t                                 release_gen,
+    output logic                                 release_failed,
     // Data-array access of the issue step
     output logic                                 fill_bank_want,
     output bank_t                                fill_bank,
@@ -317,6 +318,7 @@ module bth_slice_mshr_fill
   assign release_valid = release_now;
   assign release_index = issue_mshr_q;
   assign release_gen = line_gen;
+  assign release_failed = !status_ok;
 
   // Result step loads
   always_comb begin

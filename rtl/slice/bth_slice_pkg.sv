@@ -23,6 +23,10 @@ package bth_slice_pkg;
   localparam int unsigned STAGE_SLOT_W = 3;
 
   localparam int unsigned RETRY_DEPTH = 16;
+
+  // Allocation count of each MSHR, modulo four, so that a replay can tell
+  // the fill it waited for from a later use of the same MSHR
+  localparam int unsigned MSHR_SEQ_W = 2;
   localparam int unsigned RETRY_COUNT_W = 5;
 
   localparam int unsigned REVISIT_DEPTH = 4;
@@ -77,6 +81,7 @@ package bth_slice_pkg;
     logic        pass_all;
     logic        scrub_last;
     atom_args_t  atom;
+    logic        fill_failed;  // replay of an atomic whose fetch failed
   } slice_op_t;
 
   typedef struct packed {requester_t requester;} waiter_t;
@@ -90,17 +95,18 @@ package bth_slice_pkg;
   } mshr_row_t;
 
   typedef struct packed {
-    logic       sys;
-    logic       atomic;
-    atom_args_t atom;
-    ctx_t       ctx;
-    line_addr_t line_addr;
-    byte_mask_t mask;
-    requester_t requester;
-    logic       force_fetch;
-    logic       wait_mshr;
-    logic       wait_release;
-    mshr_id_t   release_index;
+    logic                  sys;
+    logic                  atomic;
+    atom_args_t            atom;
+    ctx_t                  ctx;
+    line_addr_t            line_addr;
+    byte_mask_t            mask;
+    requester_t            requester;
+    logic                  force_fetch;
+    logic                  wait_mshr;
+    logic                  wait_release;
+    mshr_id_t              release_index;
+    logic [MSHR_SEQ_W-1:0] release_seq;
   } retry_entry_t;
 
   // Range-walk check of one line, or of one way of a set

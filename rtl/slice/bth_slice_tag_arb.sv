@@ -40,6 +40,8 @@ module bth_slice_tag_arb
     input  logic                                mshr_free_found,
     output mshr_id_t                            release_probe_index,
     input  logic                                release_probe_busy,
+    input  logic                                release_probe_failed,
+    output logic            [   MSHR_SEQ_W-1:0] release_probe_seq,
     // Pipeline
     output logic                                arb_pipe_valid,
     output slice_op_t                           arb_pipe_op,
@@ -184,6 +186,7 @@ module bth_slice_tag_arb
   // A retry waits at the head for a free MSHR, or for the release of the
   // MSHR it ran into
   assign release_probe_index = retry_pop_data.release_index;
+  assign release_probe_seq = retry_pop_data.release_seq;
   assign retry_request = retry_pop_valid && (!retry_pop_data.wait_mshr || mshr_free_found)
       && (!retry_pop_data.wait_release || !release_probe_busy);
 
@@ -308,6 +311,8 @@ module bth_slice_tag_arb
       retry_op.kind = retry_pop_data.sys ? OP_SYS_LOAD : OP_LOAD;
     end
     retry_op.atom = retry_pop_data.atom;
+    retry_op.fill_failed = retry_pop_data.atomic && retry_pop_data.wait_release
+        && release_probe_failed;
     retry_op.ctx = retry_pop_data.ctx;
     retry_op.line_addr = retry_pop_data.line_addr;
     retry_op.mask = retry_pop_data.mask;

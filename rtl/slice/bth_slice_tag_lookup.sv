@@ -322,7 +322,11 @@ module bth_slice_tag_lookup
       // Otherwise it fetches like a load, without joining a waiting list, and
       // replays from the retry queue once the MSHR is gone.
       OP_ATOMIC: begin
-        if (hit && hit_pending) begin
+        if (op_s2.fill_failed) begin
+          // The fetch it waited for was answered with an error or timed out
+          cmd_s2.respond = 1'b1;
+          cmd_s2.status  = RSP_SLVERR;
+        end else if (hit && hit_pending) begin
           cmd_s2.way = hit_way;
           cmd_s2.mshr = hit_mshr;
           cmd_s2.retry = 1'b1;

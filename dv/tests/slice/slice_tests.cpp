@@ -935,6 +935,14 @@ void test_atomics(Env& env, const Args&) {
   wait_all(env, {after});
   env.expect(lreq_index(env, g, kLreqRead, before) > atom_at, "line stayed in the cache after its far atomic");
 
+  // Fetch answered with a link error: refused
+  env.knobs.fill_link_err = 1000;
+  Line q = pool_line(43, 0);
+  int failed = send_atomic(env, q, 1, 8, 0, 1, 0, 0);
+  wait_all(env, {failed});
+  env.knobs.fill_link_err = 0;
+  expect_status(env, failed, kRspSlverr, "atomic whose fetch was answered with a link error");
+
   // Poisoned line: refused, nothing written
   env.knobs.fill_poison = 1000;
   Line p = pool_line(42, 0);
