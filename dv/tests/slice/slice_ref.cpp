@@ -201,6 +201,8 @@ void Model::req_accepted(uint64_t t, const Req& req) {
     span.t_acc = t;
     span.mask = byte_range(req.atom_offset, req.atom_wide ? 8 : 4);
     span.requester = req.requester();
+    span.ctx = req.ctx;
+    span.scope = req.scope;
     ls.atomic_spans.push_back(span);
     ls.gpu_mask |= span.mask;
   }
@@ -441,6 +443,12 @@ void Model::check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
       break;
     }
   const bool refused = rsp.status == kRspSlverr && performed != ls.far_atomics.end() && performed->failed;
+
+  // A dirty line marked poisoned refuses it: nothing is sent and the dirty bytes stay
+  bool dirty = ls.committed.dirty != 0;
+  for (size_t i = ls.settled; i < ls.stores.size() && ls.stores[i].t_acc < t; ++i)
+    dirty |= ls.stores[i].scope == kDev;
+  if (rsp.status == kRspSlverr && performed == ls.far_atomics.end() && ls.poison_t < t && dirty) return;
   if (rsp.status != kRspOk && !refused) {
     report_.error(t, what + fmt(": status %d, and its far atomic was not answered with an error", rsp.status));
     if (performed != ls.far_atomics.end()) ls.far_atomics.erase(performed);
@@ -454,11 +462,16 @@ void Model::check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
   if (!refused && seen != performed->old_value)
     report_.error(t, what + fmt(": old value %#llx, the home held %#llx", (unsigned long long)seen,
                                 (unsigned long long)performed->old_value));
-  // Stores accepted once the line had left the cache stay dirty over the result
+  // Stores accepted once the line had left the cache stay dirty over the
+  // result. A store that overlaps the atomic and missed the writeback ahead of
+  // it was performed after the drop, so it also lands behind the result.
+  uint64_t cut = performed->dropped;
+  auto write = ls.write_cuts.find(performed->dropped);
+  if (write != ls.write_cuts.end() && write->first > o.t_acc) cut = std::min(cut, write->second);
   size_t position = 0;
-  while (position < ls.stores.size() && ls.stores[position].t_acc < performed->dropped) ++position;
+  while (position < ls.stores.size() && ls.stores[position].t_acc < cut) ++position;
   StoreRec st;
-  st.t_acc = performed->dropped;
+  st.t_acc = cut;
   st.t_rspv = t;
   st.scope = kSys;
   st.ctx = req.ctx;
@@ -912,6 +925,7 @@ void Model::match_dirty_write(uint64_t t, const Inc& inc, const WriteObs& w, Lin
   // The owner is a guess while an atomic sits among the line's recent stores
   bool guessed = open != 0;
   for (size_t i = ls.settled > 16 ? ls.settled - 16 : 0; i < k; ++i) guessed |= ls.stores[i].atomic;
+  ls.write_cuts[w.t] = k < ls.stores.size() ? std::min(ls.stores[k].t_acc, t) : t;
   if (k > ls.settled) settle(lreq.line, k - 1, t);
   Acct expected = expected_acct(s);
   if (!guessed && !acct_matches(inc.acct, expected))
@@ -972,8 +986,10 @@ void Model::check_stat(uint64_t t, const Stat& stat) {
         other_pending = true;
     }
     if (sys_pending) continue;
-    // An outstanding atomic may already have made the line shared
-    if (ls.atomics_between(t, t + 1)) other_pending = true;
+    // An atomic of another context is performed before its response, so it
+    // may have made the line shared up to the cycle that response is taken
+    for (const AtomicSpan& span : ls.atomic_spans)
+      if (span.t_acc < t && span.t_done >= t && (span.scope == kSys || span.ctx != s.owner)) other_pending = true;
     bool own_clean = (stat.ctx_clean >> s.owner) & 1;
     bool bad = s.shared ? stat.shared_clean : other_pending ? (own_clean && stat.shared_clean) : own_clean;
     if (bad) {
@@ -1041,6 +1057,7 @@ void Model::reset(uint64_t t) {
     ls.fill_times.clear();
     ls.far_atomics.clear();
     ls.atomic_spans.clear();
+    ls.write_cuts.clear();
   }
   mshr_atomic_.clear();
   out_.clear();

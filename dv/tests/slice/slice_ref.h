@@ -51,6 +51,8 @@ struct AtomicSpan {
   uint64_t t_done = kNever;
   Mask mask = 0;
   int requester = -1;
+  int ctx = 0;
+  Scope scope = kDev;
   // Bytes a write of the line carried while the atomic was outstanding
   Mask written = 0;
   Bytes written_data;
@@ -111,6 +113,9 @@ struct LineState {
   std::deque<FarAtomic> far_atomics;
   uint64_t last_write_t = 0;
   uint64_t far_dropped = 0;  // of the far atomic shown and not yet taken
+  // Dirty writebacks by the cycle they showed, with the acceptance of the
+  // first store they did not carry
+  std::map<uint64_t, uint64_t> write_cuts;
   std::vector<AtomicSpan> atomic_spans;
   Mask atomics_between(uint64_t from, uint64_t to) const;
 };
