@@ -740,8 +740,10 @@ void Model::settle_until(uint64_t t) {
 void Model::apply(DirtyState& s, const StoreRec& st) const {
   put_on(s.image, st.data, st.mask);
   s.optional &= ~st.mask;
+  if (!s.optional) s.optional_ctx = 0;
   if (st.scope == kDev) {
     s.optional |= st.maybe;
+    if (st.maybe) s.optional_ctx |= 1u << st.ctx;
     const Mask dirty = st.mask & ~st.clean & ~st.maybe;
     if (!dirty) return;
     if (!s.dirty) {
@@ -916,6 +918,7 @@ void Model::match_dirty_write(uint64_t t, const Inc& inc, const WriteObs& w, Lin
     DirtyState c = ls.committed;
     c.dirty &= ~lreq.mask;
     c.optional &= ~lreq.mask;
+    if (!c.optional) c.optional_ctx = 0;
     if (!c.dirty) c.shared = false;
     set_committed(lreq.line, ls, c);
     written(t, lreq.line, lreq.mask, inc.from_pass, !inc.from_pass);
@@ -943,6 +946,7 @@ void Model::match_dirty_write(uint64_t t, const Inc& inc, const WriteObs& w, Lin
   DirtyState c = ls.committed;
   c.dirty = 0;
   c.optional = 0;
+  c.optional_ctx = 0;
   c.shared = false;
   set_committed(lreq.line, ls, c);
   written(t, lreq.line, lreq.mask, inc.from_pass, !inc.from_pass);
@@ -990,6 +994,8 @@ void Model::check_stat(uint64_t t, const Stat& stat) {
     // may have made the line shared up to the cycle that response is taken
     for (const AtomicSpan& span : ls.atomic_spans)
       if (span.t_acc < t && span.t_done >= t && (span.scope == kSys || span.ctx != s.owner)) other_pending = true;
+    // So may one whose bytes a write may or may not have taken home
+    if (s.optional && (s.optional_ctx & ~(1u << s.owner))) other_pending = true;
     bool own_clean = (stat.ctx_clean >> s.owner) & 1;
     bool bad = s.shared ? stat.shared_clean : other_pending ? (own_clean && stat.shared_clean) : own_clean;
     if (bad) {

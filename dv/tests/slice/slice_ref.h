@@ -73,6 +73,7 @@ struct FarAtomic {
 struct DirtyState {
   Mask dirty = 0;
   Mask optional = 0;  // an atomic's bytes that a write may or may not have taken home
+  uint32_t optional_ctx = 0;  // contexts of those atomics
   Bytes image;  // GPU bytes as applied so far
   int owner = 0;
   bool shared = false;
