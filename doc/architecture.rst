@@ -79,6 +79,8 @@ A lookup takes four cycles from arbitration to data: arbitrate, read tags, compa
 
 A miss, or a read whose bytes are not all valid, allocates an MSHR and writes the frame into the tag at once, full-valid and stamped with the current generation, so a miss costs one tag write. A flop CAM of the set and way of every live MSHR lets a lookup see a pending frame in the same cycle. A pending frame is never a victim and nothing invalidates it. The fill is merged under the MSHR's keep mask, which starts as the line's dirty mask and gathers every byte stored while the fetch is outstanding, so a fill never overwrites a newer store.
 
+A lookup that must wait for an MSHR goes to the retry queue and replays from there. A retry at the head that still has to wait (for any free MSHR, or for the release of the MSHR it ran into) moves to the back of the queue in a cycle when the commit stage cannot push, so it never holds up a retry whose MSHR is already free. The slice test retry_order shows it: loads whose fill returns after 100 cycles finish while retries of a line held for 3,000 cycles are still waiting ahead of them.
+
 Ordering inside the pipeline
 ----------------------------
 
@@ -86,16 +88,33 @@ A store, a fill and a flush can meet on one frame within a few cycles, and which
 
 - Keep bits are set in compare, before the store's data write. A fill answers its load from the cache only for the bytes that were dirty when the fetch was issued, and merges home data under every byte that is not kept.
 - A store writes its leaf bit, owner-plane entry, summary bit and byte mask in its data-write cycle, and the B follows. A flush clears the leaf bit and the mask in one cycle.
-- A summary bit set in the cycle a pass starts stays set for the next release, and the pass takes the summaries as they were before that cycle. The scan's row read sees the leaf bitmap as it was before a store's leaf write in the same cycle, so that store is caught by the next release.
+- A summary bit set in the cycle a pass starts stays set for the next release, even where that pass also takes it. The scan's row read sees the leaf bitmap as it was before a store's leaf write in the same cycle, so that store is caught by the next release.
 - A load of a present line that is not full-valid and current allocates an MSHR in compare, before its byte mask is read, and is answered from the fill even if its bytes turn out to be dirty.
 - A secondary read never holds compare. It joins its MSHR's waiting list or goes to the retry queue, because a read held in compare would stop the scrub, and an acquire waiting on the scrub would then wait for a fill.
 - Compare uses the generation of its own cycle, so an MSHR allocated in the cycle of a bump carries the old generation and ages with it.
 - A system-scope store to a pending frame sets keep bits for its bytes, as a device-scope store does.
 
+Atomics
+-------
+
+A device-scope atomic looks up like a store. On a current, full-valid frame, or a dirty frame whose operand bytes turn out to be dirty, the commit stage reads the old line, returns it as the response, sets the dirty state and marks the summary as a store does, and hands the old 64-bit word to the atomic ALU (``bth_slice_atomic``). The next cycle, the ALU stage computes the new value and reads the frame again, and the cycle after, the write stage merges the value into that line and writes data and dirty mask. We keep the 64-bit add and compares out of the commit stage, which has little slack, and we carry only the old word through the ALU, not the line. Every lookup of the same set waits in compare while an atomic of that set is in the commit, ALU or write stage, so a load, store, atomic, flush or victim writeback behind it sees the result. Atomics to other sets flow at one lookup per cycle. The ALU stage gives way only to the fill engine's result step and to the write of the atomic ahead of it, and every other user of the bank gives way to the ALU and write stages, so a read is always followed by its write.
+
+An atomic on a miss, a stale line or a line whose operand bytes are not valid fetches like a load, with an MSHR that has no waiter, and goes to the retry queue to wait for that MSHR's release. Its operands travel in the operation and the retry entry, so it never holds a staging slot. The replay then finds the line full-valid and current. An atomic never joins a waiting list, because the fill engine has no ALU. Each MSHR keeps, in flops, whether its last fill failed and a count of its allocations modulo four, which the retry entry records. A replay that finds the MSHR it waited for released after a failed fill, with the count unchanged, answers SLVERR. If other misses have taken that MSHR in between, the atomic fetches again, unless exactly a multiple of four allocations went by and the last of them failed, where it answers SLVERR without cause.
+
+A system-scope atomic is one lookup. It writes back the line's dirty bytes, charged to their owner or to the shared counter like an eviction, invalidates the frame, allocates a system MSHR and then sends the far atomic. The writeback carries the atomic's op, which tells the link to watch that write. If the write is answered with anything but ACK, times out or expires unsent, the link discards the far atomic and answers it as a timeout, so the home socket never applies an atomic to a line whose dirty bytes were lost. The DATA answer returns through the fill engine as the response.
+
 Release
 =======
 
-A release pass starts in every slice together. The scan picks the next group of its pass vector, reads the leaf and owner rows, keeps the frames that are dirty and owned by a context of the pass or shared, and feeds one flush operation per cycle into the tag pipeline while it prefetches the next group. The flush checks the tag again, because the line may have changed since the row was read, then reads data and mask, clears the dirty state and sends one masked write. In the same cycle it sends a counter increment to the scope engine.
+A release pass starts in every slice together. In its first cycle each slice loads a 64-bit pass vector, which is the snapshot of the release: the OR of the summaries of the pass's contexts and the shared-row vector. The shared-row vector marks the groups that may hold a dirty shared frame, and every pass takes it because every release writes back shared lines. A release of all contexts (``pass_all``) loads the dirty-row vector instead, the groups that may hold any dirty frame. In the same cycle the summaries of the pass's contexts are cleared, keeping only a mark that arrives in that cycle, so the live summaries start again from the stores that follow. One vector per slice is all the snapshot costs. A copy of each context's summary would take another 1,024 flops in the large build, and the scan only ever needs their OR.
+
+The scan then picks the lowest group left in the pass vector with a find-first, so a clean group costs no cycle, reads the leaf and owner rows, keeps the frames that are dirty and owned by a context of the pass or shared, and feeds one flush operation per cycle into the tag pipeline while it prefetches the next group. The flush checks the tag again, because the line may have changed since the row was read, then reads data and mask, clears the dirty state and sends one masked write. In the same cycle it sends a counter increment to the scope engine.
+
+We take the snapshot when the pass starts, not when the release is accepted. A store marks its summary in the cycle it dirties the frame, before its response leaves the slice, so every store whose response returned before acceptance is in the snapshot, even when the release waited behind another pass. Stores that land between acceptance and pass start are written back early, which the interface allows. A store during the pass marks the live summary. If its group is still ahead of the scan, the row read sees the frame and this pass writes it as well. If the scan has passed the group (a line rewritten behind the scan pointer), the frame waits for the next release of its context, whose snapshot holds the bit.
+
+The dirty-row and shared-row vectors are set by every update that dirties a frame, or dirties it shared. A read clears the shared-row bit of its group, and clears the dirty-row bit when every dirty frame of the row belongs to the pass, because the flushes of that pass leave the row with nothing the bit stands for. An update in the cycle of the read is missing from the read data, so it keeps its bit. Summary and row bits can outlive their frames (a line written back by an eviction, for example), so a pass can read a row and find nothing. Such a read costs a cycle only when no flush is waiting behind it.
+
+The scan checker asserts the first model-checked invariant in every cycle: every dirty frame is in the leaf bitmap, its group is in the summary of its owner, and a shared frame's group is in the shared-row and dirty-row vectors. While a pass runs, a frame of one of its contexts may be missing from the live summary only in a snapshot group that the scan has not read yet, or in a read group while its flush operation is on its way.
 
 Each context and the shared-line counter have two counters, one per epoch. A write carries its counter and epoch, and its acknowledgement decrements the same counter. When the pass is done in every slice, the engine flips the epochs of the pass's contexts and of the shared counter, waits a few cycles for increments already on their way, and completes the release when the old epoch's counters are zero. So a release waits for exactly the writes that could carry its bytes, including earlier writebacks and write-throughs, and never for writes issued after its pass.
 

@@ -112,7 +112,11 @@ A system-scope load always reads its line once from the home socket, and bytes t
 
 INCR, WRAP and FIXED bursts of up to 256 beats are accepted, with narrow and unaligned transfers. A burst is cut into 64-byte line requests. Write strobes are gathered into a byte mask per line, and only strobed bytes are written. A line with no strobe set is answered OKAY without reaching a slice. The number of W beats is taken from AWLEN, and WLAST is not checked. Lines of one burst may be served by different slices.
 
-An atomic is an AW with AWLEN 0 and one W beat. The operand sits at the addressed byte lanes. AWSIZE is 2 for a 32-bit and 3 for a 64-bit operand, and the address must be aligned to it. A compare-swap carries twice the operand (AWSIZE 3 for 32-bit, 4 for 64-bit, aligned to the doubled size), with the compare value in the lower half and the swap value in the upper half. The old value returns on R with the AWID, as one beat with RLAST set, at the operand lanes, and a B follows. Device-scope atomics run in the bridge cache as a store by their context. A system-scope atomic first writes back the dirty bytes of its line (of any context), drops the line, and then performs the operation at the home socket.
+An atomic is an AW with AWLEN 0 and one W beat. The operand sits at the addressed byte lanes. AWSIZE is 2 for a 32-bit and 3 for a 64-bit operand, and the address must be aligned to it. A compare-swap carries twice the operand (AWSIZE 3 for 32-bit, 4 for 64-bit, aligned to the doubled size), with the compare value in the lower half and the swap value in the upper half. The old value returns on R with the AWID, as one beat with RLAST set, at the operand lanes, and a B follows.
+
+A device-scope atomic runs in the bridge cache as a store by its context. Its operand bytes become dirty, the line is owned by the context or becomes shared as for a store, and a later release writes the result back. The result may also reach the home socket earlier, through an eviction or a release of another context, even before the atomic's R returns. When the operand bytes are not valid in the cache, the line is fetched and merged first, as for a load, and if that fetch is answered with a link error, poison or timeout the atomic answers SLVERR and is not performed. Atomics to one location are performed one at a time, each on the result of the one before, so every old value returned is either the value before all of them or the result of exactly one other atomic, and no update is lost.
+
+A system-scope atomic first writes back the dirty bytes of its line (of any context, counted for the release of their owner or for the shared lines, as an eviction is), drops the line, and then sends the far atomic, which the link keeps behind that write. If the write is answered with anything but an acknowledgement, times out, or expires before it is sent, the far atomic is not sent and the atomic answers SLVERR. Otherwise the old value is the home socket's. A system-scope atomic to a dirty line marked poisoned is answered SLVERR and nothing is sent, as for a system-scope load of that line.
 
 Exclusive accesses (AxLOCK set) are performed as normal accesses and answered OKAY, never EXOKAY, so an exclusive sequence always reports failure.
 
@@ -130,8 +134,8 @@ AxSIZE above 5, WRAP length not 2, 4, 8 or 16, WRAP address not aligned to the s
 INCR burst crossing a 4 KiB boundary                                                                SLVERR
 atomic with AWLEN not 0, wrong AWSIZE, misaligned, burst not INCR                                   SLVERR
 atomic whose strobes do not cover exactly the operand                                               SLVERR
-load of a line marked poisoned                                                                      SLVERR
-fill answered with link error, poison or timeout                                                    SLVERR
+load or atomic of a line marked poisoned (at system scope, only while the line is dirty)            SLVERR
+load or atomic whose fill is answered with link error, poison or timeout                            SLVERR
 system-scope load or atomic answered with error or timeout                                          SLVERR
 system-scope atomic whose writeback of dirty bytes fails or times out (the far atomic is not sent)  SLVERR
 ==================================================================================================  ========
@@ -190,7 +194,9 @@ For each byte of a device-scope load, the bridge returns the value of the latest
 Releases and acquires
 =====================
 
-A system-scope release of context ``c`` (REL) completes once every byte that ``c`` dirtied by a device-scope store or atomic whose response was returned before the release was accepted has reached its home socket and been acknowledged, and once every write-through and writeback of ``c`` sent before that point has been acknowledged. A line written by two contexts is marked shared and is written back by a release of either. Releases of one context complete in the order they were accepted. Queued releases of one context that have not started are merged into one pass and complete together, each with its own completion. A release with ``all`` set covers every context.
+A system-scope release of context ``c`` (REL) completes once every byte that ``c`` dirtied by a device-scope store or atomic whose response was returned before the release was accepted has reached its home socket and been acknowledged, and once every write-through and writeback of ``c`` sent before that point has been acknowledged. A line written by two contexts is marked shared and is written back by the next release of any context. Releases of one context complete in the order they were accepted. Queued releases of one context that have not started are merged into one pass and complete together, each with its own completion. A release with ``all`` set covers every context.
+
+The lines a release writes back are found through a snapshot of the groups (eight consecutive sets of a slice) that its contexts stored to, taken when its pass starts rather than when it is accepted. A store marks its group before its response is returned, so the snapshot holds every store that the rule above requires, also for a release that waited behind a running pass. Such a release also writes back the lines its contexts stored to between its acceptance and the start of its pass, and counts them in its lines. A store that arrives while the pass runs is written back by this release if the scan has not yet read the store's group, and otherwise by a later release, the next one of its context at the latest.
 
 A system-scope acquire (ACQ) makes every clean line in the cache stale, so that later loads fetch again. Dirty bytes stay valid. A load accepted after the acquire's completion never returns a byte fetched before the acquire was accepted, unless the GPU wrote that byte. REL_ACQ performs its release and then its acquire, and completes after both.
 
@@ -403,6 +409,8 @@ release against store of another context                A store of context d is 
 acquire against fill                                    A fill in flight at the acquire serves the loads waiting on it, and later loads fetch again
 system-scope store over dirty bytes of another context  Counted against the shared counter, so every later release waits for it
 system-scope atomic against a dirty line                The dirty bytes are written back first, and the far atomic leaves behind that write
+atomics to one location                                 Performed one at a time in a free order, each on the result of the one before
+store, atomic and load of one location                  An atomic accepted after a store's B returns works on the stored bytes, and a load accepted after the atomic's B returns sees its result
 same ID                                                 R in AR order, B in AW order
 reads and writes of one line on a link                  Nothing is sent behind an outstanding write or far atomic to its line. A write may pass outstanding reads
 read after write on the host master                     A read waits for the B of an outstanding write to its line

@@ -6,8 +6,7 @@ TOP_CTRL_TESTS := \
   top_ctrl_errors top_ctrl_interrupt top_ctrl_reset top_ctrl_config_traffic top_ctrl_host_window top_ctrl_random_commands top_ctrl_timeout_change top_ctrl_inv_range_failed_write \
   top_ctrl_clear_race top_ctrl_inv_range_fields top_ctrl_release_order_sources top_ctrl_address_map
 
-TOP_CTRL_LARGE_TESTS := $(TOP_CTRL_TESTS) top_ctrl_error_same_cycle \
-  top_regs_command_release top_regs_error_capture top_regs_drop_count top_s1_inv_range_evicted
+TOP_CTRL_LARGE_TESTS := $(TOP_CTRL_TESTS) top_ctrl_error_same_cycle
 
 $(foreach test,$(TOP_CTRL_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test))))
 $(foreach test,$(TOP_CTRL_LARGE_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))

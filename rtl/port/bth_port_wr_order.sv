@@ -23,6 +23,7 @@ module bth_port_wr_order
     output logic                            wr_rd_atom_valid,
     output atom_job_t                       wr_rd_atom,
     input  logic                            rd_wr_atom_ready,
+    input  logic                            rd_wr_atom_sent,
     // Slot release
     output logic                            wr_slots_free_valid,
     output logic      [    SLOT_W-1:0]      wr_slots_free_slot,
@@ -34,6 +35,7 @@ module bth_port_wr_order
 );
 
   localparam int unsigned ATOM_DEPTH = 2;
+  localparam int unsigned ATOM_PENDING_W = 3;
 
   // Record of a slot, written at issue
   typedef struct packed {
@@ -74,6 +76,10 @@ module bth_port_wr_order
   logic                                  retire_moves;
   logic                                  stage_free;
   logic                                  b_free;
+  logic       [      ATOM_PENDING_W-1:0] atom_r_pending_q;
+  logic                                  b_atomic_q;
+  logic                                  b_hold;
+  logic                                  b_taken;
   logic                                  atom_push_ready;
 
   logic                                  b_valid_q;
@@ -217,7 +223,7 @@ module bth_port_wr_order
     end
   end
 
-  assign b_free = !b_valid_q || gpu_bth_bready;
+  assign b_free = !b_valid_q || b_taken;
   assign retire_moves = retire_valid_q && (!retire_record.last || b_free)
       && (!retire_record.atomic || atom_push_ready);
 
@@ -240,25 +246,42 @@ module bth_port_wr_order
   // ---------------------------------------------------------------------------
   // B register, old-value queue and slot release
   // ---------------------------------------------------------------------------
+  // An atomic's B waits until its R beat has been taken. B registers and R
+  // beats of atomics both follow the order of the old-value queue, so the B
+  // held here belongs to the last atomic whose R is outstanding.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      atom_r_pending_q <= '0;
+    end else if ((retire_moves && retire_record.atomic) != rd_wr_atom_sent) begin
+      atom_r_pending_q <= rd_wr_atom_sent ? atom_r_pending_q - ATOM_PENDING_W'(1)
+          : atom_r_pending_q + ATOM_PENDING_W'(1);
+    end
+  end
+
+  assign b_hold  = b_atomic_q && atom_r_pending_q != '0;
+  assign b_taken = b_valid_q && !b_hold && gpu_bth_bready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_valid_q <= 1'b0;
-    end else if ((retire_moves && retire_record.last) || gpu_bth_bready) begin
+    end else if ((retire_moves && retire_record.last) || b_taken) begin
       b_valid_q <= retire_moves && retire_record.last;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_id_q   <= '0;
-      b_resp_q <= AXI_RESP_OKAY;
+      b_id_q     <= '0;
+      b_resp_q   <= AXI_RESP_OKAY;
+      b_atomic_q <= 1'b0;
     end else if (retire_moves && retire_record.last) begin
-      b_id_q   <= retire_record.id;
-      b_resp_q <= retire_resp;
+      b_id_q     <= retire_record.id;
+      b_resp_q   <= retire_resp;
+      b_atomic_q <= retire_record.atomic;
     end
   end
 
-  assign bth_gpu_bvalid = b_valid_q;
+  assign bth_gpu_bvalid = b_valid_q && !b_hold;
   assign bth_gpu_bid = b_id_q;
   assign bth_gpu_bresp = b_resp_q;
 

@@ -86,6 +86,8 @@ module bth_slice
   logic                                 retry_pop_valid;
   retry_entry_t                         retry_pop_data;
   logic                                 retry_pop_ready;
+  logic                                 retry_rotate;
+  logic                                 retry_push_maybe;
   logic            [ RETRY_COUNT_W-1:0] retry_count;
   logic                                 retry_full;
   logic                                 retry_empty;
@@ -132,6 +134,10 @@ module bth_slice
   logic                                 release_valid;
   mshr_id_t                             release_index;
   gen_t                                 release_gen;
+  logic                                 release_failed;
+  logic                                 release_probe_failed;
+  logic            [    MSHR_SEQ_W-1:0] release_probe_seq;
+  logic            [    MSHR_SEQ_W-1:0] seq_s3;
   logic                                 mshr_live;
   gen_t                                 mshr_oldest_gen;
 
@@ -197,6 +203,26 @@ module bth_slice
   logic                                 rsp_locked_q;
   logic                                 rsp_turn_q;
 
+  // Atomic ALU
+  logic                                 atomic_issue_valid;
+  atom_issue_t                          atomic_issue;
+  logic                                 atomic_issue_ready;
+  logic                                 atomic_read;
+  bank_t                                atomic_read_bank;
+  bank_row_t                            atomic_read_row;
+  logic                                 atomic_write;
+  bank_t                                atomic_write_bank;
+  bank_row_t                            atomic_write_row;
+  line_data_t                           atomic_write_data;
+  byte_mask_t                           atomic_write_mask;
+  line_data_t                           atomic_read_data;
+  byte_mask_t                           atomic_read_mask;
+  logic                                 atomic_busy_s4;
+  set_t                                 atomic_set_s4;
+  logic                                 atomic_busy_s5;
+  set_t                                 atomic_set_s5;
+  logic                                 commit_alloc_waiter_s3;
+
   // Scan
   ctx_vec_t                             scan_stat_ctx_clean;
   logic                                 scan_stat_shared_clean;
@@ -226,10 +252,15 @@ module bth_slice
       .retry_pop_valid     (retry_pop_valid),
       .retry_pop_data      (retry_pop_data),
       .retry_pop_ready     (retry_pop_ready),
+      .retry_rotate        (retry_rotate),
+      .retry_push_busy     (retry_push_maybe),
+      .retry_push_room     (retry_fifo_push_ready),
       .retry_count         (retry_count),
       .mshr_free_found     (mshr_free_found),
       .release_probe_index (release_probe_index),
       .release_probe_busy  (release_probe_busy),
+      .release_probe_failed(release_probe_failed),
+      .release_probe_seq   (release_probe_seq),
       .arb_pipe_valid      (arb_pipe_valid),
       .arb_pipe_op         (arb_pipe_op),
       .pipe_arb_ready      (pipe_arb_ready),
@@ -279,9 +310,14 @@ module bth_slice
       .inv_idle             (inv_idle)
   );
 
-  // Retry queue, with room for every load in flight
-  assign retry_fifo_push_valid = retry_push_valid;
-  assign retry_fifo_push = retry_push;
+  // Retry queue, with room for every load and atomic in flight. A head that
+  // rotates to the back waits while the commit stage may push, which is known
+  // from its command register, to keep the commit step off the queue's
+  // read-enable path.
+  assign retry_push_maybe = commit_valid_s3 && !commit_phase_s3
+      && (commit_cmd_s3.retry || commit_cmd_s3.partial_check || commit_cmd_s3.mshr_append);
+  assign retry_fifo_push_valid = retry_push_valid || retry_rotate;
+  assign retry_fifo_push = retry_push_valid ? retry_push : retry_pop_data;
 
   bth_fifo #(
       .WIDTH        ($bits(retry_entry_t)),
@@ -302,7 +338,7 @@ module bth_slice
   );
 
   logic unused_retry_flags;
-  assign unused_retry_flags = ^{retry_fifo_push_ready, retry_full, retry_empty};
+  assign unused_retry_flags = ^{retry_full, retry_empty};
 
   // Tag pipeline
   bth_slice_tag_pipe u_pipe (
@@ -355,7 +391,15 @@ module bth_slice
       .result_bank             (result_bank),
       .fill_tag_request        (fill_tag_request),
       .fill_tag_write          (fill_tag_write),
-      .fill_tag_grant          (fill_tag_grant)
+      .fill_tag_grant          (fill_tag_grant),
+      .atomic_read             (atomic_read),
+      .atomic_read_bank        (atomic_read_bank),
+      .atomic_write            (atomic_write),
+      .atomic_write_bank       (atomic_write_bank),
+      .atomic_busy_s4          (atomic_busy_s4),
+      .atomic_set_s4           (atomic_set_s4),
+      .atomic_busy_s5          (atomic_busy_s5),
+      .atomic_set_s5           (atomic_set_s5)
   );
 
   // Commit stage
@@ -384,7 +428,9 @@ module bth_slice
       .count_index_s3           (count_index_s3),
       .count_s3                 (count_s3),
       .commit_live_s3           (commit_live_s3),
+      .seq_s3                   (seq_s3),
       .commit_alloc_s3          (commit_alloc_s3),
+      .commit_alloc_waiter_s3   (commit_alloc_waiter_s3),
       .commit_alloc_device_s3   (commit_alloc_device_s3),
       .commit_append_s3         (commit_append_s3),
       .commit_index_s3          (commit_index_s3),
@@ -416,7 +462,35 @@ module bth_slice
       .slice_xbar_lreq          (slice_xbar_lreq),
       .xbar_slice_lreq_ready    (xbar_slice_lreq_ready),
       .slice_scope_inc_valid    (slice_scope_inc_valid),
-      .slice_scope_inc          (slice_scope_inc)
+      .slice_scope_inc          (slice_scope_inc),
+      .atomic_issue_valid       (atomic_issue_valid),
+      .atomic_issue             (atomic_issue),
+      .atomic_issue_ready       (atomic_issue_ready)
+  );
+
+  // Device-scope atomic ALU
+  bth_slice_atomic u_atomic (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .atomic_issue_valid (atomic_issue_valid),
+      .atomic_issue       (atomic_issue),
+      .atomic_issue_ready (atomic_issue_ready),
+      .result_bank_reserve(result_bank_reserve),
+      .result_bank        (result_bank),
+      .atomic_read        (atomic_read),
+      .atomic_read_bank   (atomic_read_bank),
+      .atomic_read_row    (atomic_read_row),
+      .atomic_write       (atomic_write),
+      .atomic_write_bank  (atomic_write_bank),
+      .atomic_write_row   (atomic_write_row),
+      .atomic_write_data  (atomic_write_data),
+      .atomic_write_mask  (atomic_write_mask),
+      .atomic_read_data   (atomic_read_data),
+      .atomic_read_mask   (atomic_read_mask),
+      .atomic_busy_s4     (atomic_busy_s4),
+      .atomic_set_s4      (atomic_set_s4),
+      .atomic_busy_s5     (atomic_busy_s5),
+      .atomic_set_s5      (atomic_set_s5)
   );
 
   // Data and mask banks
@@ -443,7 +517,17 @@ module bth_slice
       .result_bank      (result_bank),
       .result_row       (result_bank_row),
       .result_write_data(result_bank_write_data),
-      .result_read_data (result_bank_read_data)
+      .result_read_data (result_bank_read_data),
+      .atomic_read      (atomic_read),
+      .atomic_read_bank (atomic_read_bank),
+      .atomic_read_row  (atomic_read_row),
+      .atomic_write     (atomic_write),
+      .atomic_write_bank(atomic_write_bank),
+      .atomic_write_row (atomic_write_row),
+      .atomic_write_data(atomic_write_data),
+      .atomic_write_mask(atomic_write_mask),
+      .atomic_read_data (atomic_read_data),
+      .atomic_read_mask (atomic_read_mask)
   );
 
   // MSHR table
@@ -469,6 +553,7 @@ module bth_slice
       .commit_way_s3         (commit_cmd_s3.way),
       .commit_live_s3        (commit_live_s3),
       .commit_alloc_s3       (commit_alloc_s3),
+      .commit_alloc_waiter_s3(commit_alloc_waiter_s3),
       .commit_alloc_device_s3(commit_alloc_device_s3),
       .commit_append_s3      (commit_append_s3),
       .commit_index_s3       (commit_index_s3),
@@ -490,12 +575,16 @@ module bth_slice
       .release_valid         (release_valid),
       .release_index         (release_index),
       .release_gen           (release_gen),
+      .release_failed        (release_failed),
       .probe_index           (probe_index),
       .probe_valid           (probe_valid),
       .probe_set             (probe_set),
       .probe_way             (probe_way),
       .release_probe_index   (release_probe_index),
       .release_probe_busy    (release_probe_busy),
+      .release_probe_failed  (release_probe_failed),
+      .release_probe_seq     (release_probe_seq),
+      .seq_s3                (seq_s3),
       .stat_live             (mshr_live),
       .stat_oldest_gen       (mshr_oldest_gen)
   );
@@ -529,6 +618,7 @@ module bth_slice
       .release_valid         (release_valid),
       .release_index         (release_index),
       .release_gen           (release_gen),
+      .release_failed        (release_failed),
       .fill_bank_want        (fill_bank_want),
       .fill_bank             (fill_bank),
       .fill_bank_row         (fill_bank_row),

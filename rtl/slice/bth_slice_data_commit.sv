@@ -35,7 +35,9 @@ module bth_slice_data_commit
     output mshr_id_t                             count_index_s3,
     input  logic            [WAITER_COUNT_W-1:0] count_s3,
     input  logic                                 commit_live_s3,
+    input  logic            [    MSHR_SEQ_W-1:0] seq_s3,
     output logic                                 commit_alloc_s3,
+    output logic                                 commit_alloc_waiter_s3,
     output logic                                 commit_alloc_device_s3,
     output logic                                 commit_append_s3,
     output mshr_id_t                             commit_index_s3,
@@ -70,7 +72,11 @@ module bth_slice_data_commit
     output slice_link_req_t                      slice_xbar_lreq,
     input  logic                                 xbar_slice_lreq_ready,
     output logic                                 slice_scope_inc_valid,
-    output acct_inc_t                            slice_scope_inc
+    output acct_inc_t                            slice_scope_inc,
+    // Atomic ALU
+    output logic                                 atomic_issue_valid,
+    output atom_issue_t                          atomic_issue,
+    input  logic                                 atomic_issue_ready
 );
 
   s3_cmd_t         cmd;
@@ -81,6 +87,7 @@ module bth_slice_data_commit
   byte_mask_t      sys_store_mask;
   logic            sys_store_dirty;
   logic            covered;
+  byte_mask_t      check_mask;
   logic            partial_retry;
   logic            append_full;
   logic            two_step;
@@ -118,7 +125,7 @@ module bth_slice_data_commit
   // Fields used by the compare stage and the arbitration stage only
   logic unused_fields;
   assign unused_fields = ^{cmd.data_read, cmd.data_write, cmd.mshr_framed, op.way, op.stage_slot, op.pass_ctx,
-                           op.pass_all};
+                           op.pass_all, op.fill_failed};
 
   // Step control
   assign two_step = cmd.writeback && cmd.read_request;
@@ -132,7 +139,7 @@ module bth_slice_data_commit
   assign tag_yield = commit_tag_yield_s3 && !commit_phase_s3 && cmd.tag_write.enable;
   assign step = commit_valid_s3 && data_ready && !tag_yield
       && !(commit_bank_busy_s3 && !commit_phase_s3 && cmd.data_write) && (!need_lreq || lreq_free)
-      && (!need_rsp || rsp_free);
+      && (!need_rsp || rsp_free) && (!cmd.atomic_perform || atomic_issue_ready);
   assign first_step = step && !commit_phase_s3;
   assign commit_step_s3 = step;
   assign commit_final_s3 = step && (commit_phase_s3 || !two_step);
@@ -142,7 +149,8 @@ module bth_slice_data_commit
   assign merged_data = merge_bytes(bank_read_data, stage_read_data, op.mask);
   assign sys_store_mask = old_mask & ~op.mask;
   assign sys_store_dirty = sys_store_mask != '0;
-  assign covered = (op.mask & ~bank_read_mask) == '0;
+  assign check_mask = (op.kind == OP_ATOMIC) ? atom_bytes(op.atom) : op.mask;
+  assign covered = (check_mask & ~bank_read_mask) == '0;
   assign partial_retry = cmd.partial_check && !covered;
   assign append_full = count_s3 >= WAITER_COUNT_W'(WAITERS);
   assign append_live = commit_live_s3 && !append_full;
@@ -168,7 +176,7 @@ module bth_slice_data_commit
     end
 
     commit_tag_write_s3 = commit_intended_write_s3;
-    commit_tag_write_s3.enable = first_step && cmd.tag_write.enable;
+    commit_tag_write_s3.enable = first_step && cmd.tag_write.enable && !partial_retry;
     if (cmd.sys_store_hit) begin
       commit_tag_write_s3.entry.dirty  = sys_store_dirty;
       commit_tag_write_s3.entry.shared = sys_store_dirty && cmd.old_shared;
@@ -198,8 +206,8 @@ module bth_slice_data_commit
     tag_scan_upd.new_shared = new_shared;
   end
 
-  assign tag_scan_upd_valid = first_step && upd_changed;
-  assign tag_scan_mark_valid = first_step && cmd.mark;
+  assign tag_scan_upd_valid = first_step && upd_changed && !partial_retry;
+  assign tag_scan_mark_valid = first_step && cmd.mark && !partial_retry;
   assign tag_scan_mark.ctx = op.ctx;
   assign tag_scan_mark.group = set_group(set);
 
@@ -207,6 +215,7 @@ module bth_slice_data_commit
   assign count_index_s3 = cmd.mshr;
   assign commit_index_s3 = cmd.mshr;
   assign commit_alloc_s3 = first_step && cmd.mshr_alloc;
+  assign commit_alloc_waiter_s3 = cmd.alloc_waiter;
   assign commit_alloc_device_s3 = !cmd.mshr_sys;
   assign commit_append_s3 = first_step && cmd.mshr_append && append_live;
 
@@ -251,7 +260,9 @@ module bth_slice_data_commit
 
   always_comb begin
     retry_push = '0;
-    retry_push.sys = op.kind == OP_SYS_LOAD;
+    retry_push.sys = op.kind == OP_SYS_LOAD || op.kind == OP_SYS_ATOMIC;
+    retry_push.atomic = op.kind == OP_ATOMIC || op.kind == OP_SYS_ATOMIC;
+    retry_push.atom = op.atom;
     retry_push.ctx = op.ctx;
     retry_push.line_addr = op.line_addr;
     retry_push.mask = op.mask;
@@ -260,6 +271,7 @@ module bth_slice_data_commit
     retry_push.wait_mshr = cmd.retry_wait_mshr;
     retry_push.wait_release = cmd.retry_wait_release || cmd.mshr_append;
     retry_push.release_index = cmd.mshr;
+    retry_push.release_seq = seq_s3;
   end
 
   assign revisit_push_valid = first_step && cmd.revisit;
@@ -268,8 +280,7 @@ module bth_slice_data_commit
   assign revisit_push.way = cmd.way;
   assign revisit_push_mshr = cmd.mshr;
 
-  assign stage_release = commit_final_s3
-      && (op.kind == OP_STORE || op.kind == OP_SYS_STORE || op.kind == OP_ATOMIC);
+  assign stage_release = commit_final_s3 && (op.kind == OP_STORE || op.kind == OP_SYS_STORE);
   assign scrub_wrap = first_step && op.kind == OP_SCRUB && op.scrub_last;
 
   // Link request: writeback or write-through in the first step, read last
@@ -284,6 +295,11 @@ module bth_slice_data_commit
       lreq_value.poison = cmd.poison;
       lreq_value.ctx = cmd.acct_ctx;
       lreq_value.acct = make_acct(cmd.acct_shared, cmd.acct_ctx, scope_slice_ctl);
+      // Marks the write that a far atomic follows, so that the link can
+      // hold the atomic back if the write fails
+      if (op.kind == OP_SYS_ATOMIC) begin
+        lreq_value.atom_op = op.atom.op;
+      end
     end else if (!commit_phase_s3 && cmd.write_through) begin
       lreq_value.kind = LREQ_WRITE;
       lreq_value.line_addr = op.line_addr;
@@ -291,6 +307,16 @@ module bth_slice_data_commit
       lreq_value.data = stage_read_data;
       lreq_value.ctx = op.ctx;
       lreq_value.acct = make_acct(cmd.acct_shared, op.ctx, scope_slice_ctl);
+    end else if (op.kind == OP_SYS_ATOMIC) begin
+      lreq_value.kind = LREQ_ATOMIC;
+      lreq_value.line_addr = op.line_addr;
+      lreq_value.mask = op.mask;
+      lreq_value.data = atom_line(op.atom);
+      lreq_value.ctx = op.ctx;
+      lreq_value.mshr = cmd.mshr;
+      lreq_value.atom_op = op.atom.op;
+      lreq_value.atom_wide = op.atom.wide;
+      lreq_value.atom_offset = op.atom.offset;
     end else begin
       lreq_value.kind = LREQ_READ;
       lreq_value.line_addr = op.line_addr;
@@ -371,5 +397,17 @@ module bth_slice_data_commit
 
   assign commit_rsp_valid = rsp_valid_q;
   assign commit_rsp = rsp_q;
+
+  // Atomic ALU handoff: the old 64-bit word around the operand
+  assign atomic_issue_valid = first_step && cmd.atomic_perform && !partial_retry;
+
+  always_comb begin
+    atomic_issue = '0;
+    atomic_issue.set = set;
+    atomic_issue.way = cmd.way;
+    atomic_issue.old_dirty = cmd.old_dirty;
+    atomic_issue.old_word = bank_read_data[64*int'(op.atom.offset[LINE_OFFSET_W-1:3])+:64];
+    atomic_issue.atom = op.atom;
+  end
 
 endmodule
