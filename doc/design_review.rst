@@ -103,3 +103,108 @@ The plan was reviewed before design by readers who had no part in it, working co
      - medium
      - Each slice counts dirty unshared frames per context and shared dirty frames, and a release whose counts are zero skips the pass.
      - top_s5_empty_after_flush, top_perf_empty_release, and the protocol models (make model)
+
+Review of the later units
+=========================
+
+A second review, again by a reader who had no part in the design and saw only the requirements and the two specification documents, worked cases through the changes that added atomics, the control unit, the inbound unit, the link's timeout rework and the crossbar queues. It reported the cases T1 to T18. Where the fix column says open, the case stands in the README's known issues. The reader worked no case against the age ticks, the per-set ordering of atomics, the summary snapshot or the queue head register, because the documents describe them only briefly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - A system-scope atomic's writeback is answered ERR, or times out and its late ACK frees the same-line entry, and the far atomic queued behind it is then sent.
+     - high
+     - The slice marks the writeback ahead of a far atomic, and the link discards the far atomic and answers it as a timeout when that write is answered other than ACK, times out or expires unsent.
+     - top_far_atomic_failed_writeback (its case with every write tracker held still fails and is listed)
+   * - T2
+     - A system-scope atomic meets a pending fill of its line, the home serves the read before the ATOM, and the fill installs the old word, which a later device load returns.
+     - high
+     - A system-scope atomic to a pending frame waits in the retry queue until the fill releases its MSHR, then writes back, drops and sends.
+     - no directed test yet
+   * - T3
+     - A read answered with ERR or timeout leaves its frame full-valid with old data, and the next load hits it.
+     - high
+     - A failed fill takes one tag write that clears full-valid, so only the dirty bytes stay valid.
+     - slice_fill_errors, which loads the line again after the failed fill
+   * - T4
+     - A device atomic waits on its fill, a store of another context lands in the pending frame, and the fill rule gives the atomic an old value that loses the store.
+     - medium
+     - An atomic never joins a waiting list. It waits for its MSHR's release in the retry queue and replays on the merged line.
+     - top_atomics_pending_and_poisoned, top_atomics_races
+   * - T5
+     - Large build at TIMEOUT 64 with a silent home: two slice queues feed one link at two requests per cycle, timeout answers leave at one per cycle, and the last read is answered at an age of 128 against the 96-cycle bound.
+     - medium
+     - Open. The timeout answer path was widened, but the bound is still missed at the smallest timeout.
+     - link_large_mass_expiry_short_2, which fails and is listed
+   * - T6
+     - An answer that reached the completion buffer inside T waits behind other fills, and the timeout fill overtakes it, so a request answered in time is reported as timed out.
+     - medium
+     - Open, not yet worked against the RTL.
+     - none
+   * - T7
+     - A host request in flight across a reset of the bridge alone is answered under the next handshake, and the stale HWR_ACK matches a reused host tag.
+     - high
+     - A host request that arrives before the link has taken the LRST_ACK of its current LRST is dropped, as Link reset states.
+     - top_host_reset, top_host_lrst_replay
+   * - T8
+     - The LRST sequence number must survive rst_n, which conflicts with the rule that reset clears every flop, stays X when the netlist is started from X, and after a power cycle matches a stale LRST_ACK one time in 256.
+     - medium
+     - Open. The flop is not reset, and gate-level simulation from X has not been run.
+     - link_large_stale_reset_ack_1 for the replay, none for the rest
+   * - T9
+     - The host-access slave is not reset with the bridge, and an R or B from before the reset is taken for a new transaction that reuses its ID.
+     - medium
+     - The interface specification now requires the slave to be reset with rst_n.
+     - top_host_stray_answers covers answers with no transaction outstanding
+   * - T10
+     - A device-scope release fence completes at once with status ok, yet it is the first release of its context after a shared-line failure, which it must report and clear.
+     - medium
+     - Open, not yet worked against the RTL.
+     - none
+   * - T11
+     - Two merged releases of one context complete together, and the rule does not say which of them reports a shared-line failure owed to the context.
+     - low
+     - Open.
+     - none
+   * - T12
+     - With the completion queue full, a command release waits to post, and a later shader fence of the same context waits behind it on software reading CMPL_DATA.
+     - medium
+     - Open, not yet worked against the RTL.
+     - none
+   * - T13
+     - Two error reports arise in one cycle on one link, and their order in ERR_INFO is not stated.
+     - low
+     - Open.
+     - none
+   * - T14
+     - A device atomic to a line marked poisoned is not listed in the Responses table.
+     - medium
+     - An atomic to a poisoned line answers SLVERR and is not performed, as the interface specification now states.
+     - top_atomics_pending_and_poisoned
+   * - T15
+     - A doorbell during the init walk changes the free-entries field of STATUS, which the specification gives as a fixed value until init is done.
+     - low
+     - Open.
+     - none
+   * - T16
+     - A request that arrives just after TIMEOUT is lowered may wait for a tick of the old period.
+     - low
+     - The age tick restarts from zero when the phase is past the new value, so the next tick comes within one new period.
+     - top_ctrl_timeout_change
+   * - T17
+     - A load after a write that failed or timed out returns home bytes, which the load rule does not allow for.
+     - low
+     - Open.
+     - none
+   * - T18
+     - Where a compare-swap's old value sits on R and in the DATA answer is not stated.
+     - low
+     - Open.
+     - none

@@ -324,7 +324,7 @@ The HWRs of one link reach AW and W in the order they arrived on that link, and 
 
 A read of a line waits until every write to that line that arrived earlier on the same link has its B, and is sent on AR only then, so it returns the written bytes. Other reads pass writes. The check compares the 20-bit line hash of the Tags section, so a read can also wait behind a write to another line of the same hash. A write may pass an earlier read of its line, so a host that needs the old value waits for HRD_DATA before it writes. Requests from different links are ordered only by the rules above. They meet in a free order otherwise.
 
-A B with a BID other than 0, or with no write outstanding, and an R whose RID has no read outstanding, are taken and dropped. Each is reported as error type 6 (a stray answer on the host-access master), with status link error and no context or line. The unit takes no B or R and grants no hreq credit while it is in reset. R and B may be held off while the answer before them waits for an hcmp credit.
+A B with a BID other than 0, or with no write outstanding, and an R whose RID has no read outstanding, are taken and dropped. Each is reported as error type 6 (a stray answer on the host-access master), with status link error and no context or line. The unit takes no B or R and grants no hreq credit while it is in reset. R and B may be held off while the answer before them waits for an hcmp credit. The memory behind the master must be reset together with ``rst_n``, because an R or B from before a reset would otherwise be taken for a new transaction that reuses its ID.
 
 Registers
 =========

@@ -692,6 +692,16 @@ void test_fill_errors(Env& env, const Args&) {
   expect_status(env, t1, kRspSlverr, "load answered by a link error");
   env.knobs.fill_link_err = 0;
 
+  // The failed fill leaves nothing valid, so the next load fetches again
+  size_t requests = env.lreq_log.size();
+  int t1_again = env.load(a, kFull, 0);
+  wait_all(env, {t1_again});
+  expect_status(env, t1_again, kRspOk, "load after a failed fill");
+  bool fetched = false;
+  for (size_t i = requests; i < env.lreq_log.size(); ++i)
+    if (env.lreq_log[i].second.line == a && env.lreq_log[i].second.kind == kLreqRead) fetched = true;
+  env.expect(fetched, "load after a failed fill hit the line instead of fetching it");
+
   env.knobs.fill_poison = 1000;
   int t2 = env.load(b, kFull, 0);
   wait_all(env, {t2});
