@@ -166,8 +166,8 @@ A second review, again by a reader who had no part in the design and saw only th
    * - T10
      - A device-scope release fence completes at once with status ok, yet it is the first release of its context after a shared-line failure, which it must report and clear.
      - medium
-     - Open, not yet worked against the RTL.
-     - none
+     - Only system-scope releases report and clear the failure. A device-scope operation completes at once and never enters the release path, and the interface specification now says so.
+     - top_scope_device_ops checks that device-scope operations complete at once with status ok. No test combines one with a shared-line failure.
    * - T11
      - Two merged releases of one context complete together, and the rule does not say which of them reports a shared-line failure owed to the context.
      - low
