@@ -68,6 +68,9 @@ class Env {
   void start(int reset_cycles = 4);
   bool links_up() const;
   bool in_reset() const { return !pins.rst_n; }
+  // The logic leaves reset on the second clock edge after rst_n rises (the
+  // reset synchronizer), so it sees no input in those two cycles.
+  bool logic_in_reset() const { return in_reset() || now < reset_released + kResetSyncEdges; }
   // At power-up a flop that holds an internal reset may start low, and the
   // simulator then sees no falling edge before the first clock. Outputs are
   // judged in reset only from that clock on.

@@ -146,7 +146,7 @@ void HomeAgent::answer_sent(const Answer& answer) {
   ++activity.data;
   if (awaiting_lrst_) {
     ++drops_sent;
-    if (!env_.in_reset()) ++drops_counted;
+    if (!env_.logic_in_reset()) ++drops_counted;
   }
   const int tag = answer.msg.tag;
   open_.erase(tag);

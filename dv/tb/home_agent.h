@@ -83,7 +83,7 @@ class HomeAgent : public Agent {
   void clear_activity() { activity = Activity(); }
   uint64_t reads_beside_writes = 0;  // writes that met an unanswered read of their line
   uint64_t drops_sent = 0;     // answers sent between a bridge reset and LRST
-  uint64_t drops_counted = 0;  // of those, the ones sent after reset was released
+  uint64_t drops_counted = 0;  // of those, the ones sent after the logic left reset
   uint64_t stale_acks_sent = 0;
   Cycle lrst_ack_sent = kNever;  // of the latest handshake
 

@@ -29,6 +29,7 @@ constexpr int kSets = 512;
 constexpr int kWays = 8;
 constexpr int kFramesPerSlice = kSets * kWays;
 constexpr int kInitCycles = 512;
+constexpr int kResetSyncEdges = 2;
 constexpr int kEmptyReleaseLimit = 24;
 constexpr int kHitLatencyLimit = 8;
 constexpr uint64_t kTimeoutReset = 4096;
