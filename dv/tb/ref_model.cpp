@@ -425,19 +425,37 @@ void Model::atomic_old_value(AxiTxn& txn) {
                  txn.port, txn.ax.id, txn.ax.addr, index, seen);
   }
   if (txn.scope() == kScopeSystem) {
-    bool matched = false;
+    // Far atomics to one location may return in another order than they
+    // reached home (different IDs, or one held behind an earlier response of
+    // its ID), so we pair the R with an unclaimed ATOM of the same operation
+    // that arrived while it was outstanding. ATOMs that agree in every field
+    // cannot be told apart, so any of them with the returned old value will do.
+    const uint8_t* wbeat = txn.wdata.data();
+    const uint64_t operand = lanes_value(wbeat + lane, bytes);
+    const uint64_t swap = txn.atom_op() == kAtomCas ? lanes_value(wbeat + lane + bytes, bytes) : 0;
+    AtomSeen* candidate = nullptr;
+    AtomSeen* matched = nullptr;
     for (AtomSeen& seen : atoms_) {
-      if (seen.used || seen.line != line || seen.offset != offset || seen.ctx != txn.ctx()) continue;
-      seen.used = true;
-      matched = true;
-      if (seen.old_value != old_value)
-        env_.error("port %d far atomic addr %#" PRIx64 ": old value %#" PRIx64 ", the home held %#" PRIx64, txn.port,
-                   txn.ax.addr, old_value, seen.old_value);
-      break;
+      if (seen.used || seen.line != line || seen.offset != offset || seen.ctx != txn.ctx() ||
+          seen.op != txn.atom_op() || seen.bytes != bytes || seen.operand != operand || seen.swap != swap ||
+          seen.arrived < txn.accepted || seen.arrived > rbeat.time)
+        continue;
+      if (!candidate) candidate = &seen;
+      if (seen.old_value == old_value) {
+        matched = &seen;
+        break;
+      }
     }
-    if (!matched)
+    if (matched) {
+      matched->used = true;
+    } else if (candidate) {
+      candidate->used = true;
+      env_.error("port %d far atomic addr %#" PRIx64 ": old value %#" PRIx64 ", the home held %#" PRIx64, txn.port,
+                 txn.ax.addr, old_value, candidate->old_value);
+    } else {
       env_.error("port %d system-scope atomic addr %#" PRIx64 " returned without an ATOM at its home", txn.port,
                  txn.ax.addr);
+    }
   }
 
   // Result of the operation, now that the old value is known
@@ -807,7 +825,18 @@ void Model::fault(const Fault& fault) {
 }
 
 void Model::atom_applied(int link, const LinkMsg& msg, uint64_t old_value) {
-  atoms_.push_back({msg.line_addr, msg.atom_offset, msg.ctx, old_value, false});
+  AtomSeen seen;
+  seen.line = msg.line_addr;
+  seen.offset = msg.atom_offset;
+  seen.ctx = msg.ctx;
+  seen.op = msg.atom_op;
+  seen.bytes = msg.atom_wide ? 8 : 4;
+  seen.operand = lanes_value(msg.data + msg.atom_offset, seen.bytes);
+  seen.swap = msg.atom_op == kAtomCas ? lanes_value(msg.data + msg.atom_offset + seen.bytes, seen.bytes) : 0;
+  seen.arrived = env_.now;
+  seen.old_value = old_value;
+  seen.used = false;
+  atoms_.push_back(seen);
 
   // The atomic this ATOM performs, the oldest of its place still waiting
   LineRec& rec = line_rec(msg.line_addr);

@@ -186,6 +186,11 @@ class Model {
     uint64_t line;
     int offset;
     int ctx;
+    int op;
+    int bytes;
+    uint64_t operand;
+    uint64_t swap;
+    Cycle arrived;
     uint64_t old_value;
     bool used;
   };
