@@ -29,6 +29,7 @@ module bth_ctrl_chk
     input logic                             cmpl_empty,
     input logic                             scope_ctrl_cmpl_valid,
     input logic                             ctrl_scope_cmpl_ready,
+    input logic         [QUEUE_COUNT_W-1:0] cmpl_room_q,
     // Errors and interrupt
     input logic         [  NUM_SOURCES-1:0] err_report_valid,
     input logic                             err_clear_captured,
@@ -114,8 +115,23 @@ module bth_ctrl_chk
   else $error("doorbell with room did not push");
 
   a_cmd_valid_when_stored :
-  assert property (@(posedge clk) disable iff (checks_off) cmd_count != '0 |-> ##[0:2] ctrl_scope_cmd_valid)
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd_count != '0 && cmpl_room_q != '0 |-> ##[0:2] ctrl_scope_cmd_valid)
   else $error("stored command not offered to the scope engine");
+
+  // Completion reservation
+  a_cmd_issue_reserved :
+  assert property (@(posedge clk) disable iff (checks_off) ctrl_scope_cmd_valid |-> cmpl_room_q != '0)
+  else $error("command offered without a reserved completion entry");
+
+  a_cmpl_room_bound :
+  assert property (@(posedge clk) disable iff (checks_off)
+      {1'b0, cmpl_room_q} + {1'b0, cmpl_count} <= (QUEUE_COUNT_W + 1)'(CMPL_QUEUE_DEPTH))
+  else $error("reserved completion entries exceed the queue");
+
+  a_cmpl_never_waits :
+  assert property (@(posedge clk) disable iff (checks_off) scope_ctrl_cmpl_valid |-> ctrl_scope_cmpl_ready)
+  else $error("a command completion waited for the completion queue");
 
   // Completion queue
   a_cmpl_ready_is_room :
@@ -227,6 +243,7 @@ bind bth_ctrl bth_ctrl_chk #(
     .cmpl_empty           (cmpl_empty),
     .scope_ctrl_cmpl_valid(scope_ctrl_cmpl_valid),
     .ctrl_scope_cmpl_ready(ctrl_scope_cmpl_ready),
+    .cmpl_room_q          (cmpl_room_q),
     .err_report_valid     (err_report_valid),
     .err_clear_captured   (err_clear_captured),
     .err_clear_more       (err_clear_more),

@@ -84,6 +84,9 @@ module bth_ctrl
   logic         [QUEUE_COUNT_W-1:0] cmd_count;
   logic                             cmd_full;
   logic                             cmd_empty;
+  logic                             cmd_stored_valid;
+  logic                             cmd_issue;
+  logic         [QUEUE_COUNT_W-1:0] cmpl_room_q;
   logic                             cmpl_pop;
   logic                             cmpl_valid;
   cmpl_t                            cmpl_head;
@@ -395,13 +398,27 @@ module bth_ctrl
       .push_valid(doorbell),
       .push_ready(cmd_push_ready),
       .push_data (cmd_entry),
-      .pop_valid (ctrl_scope_cmd_valid),
+      .pop_valid (cmd_stored_valid),
       .pop_ready (scope_ctrl_cmd_ready),
       .pop_data  (ctrl_scope_cmd),
       .count     (cmd_count),
       .full      (cmd_full),
       .empty     (cmd_empty)
   );
+
+  // A command goes to the scope engine only with a completion-queue entry
+  // reserved for it. Otherwise finished commands that can't post would hold
+  // release slots, and shader fences would wait on software reading CMPL_DATA.
+  assign ctrl_scope_cmd_valid = cmd_stored_valid && cmpl_room_q != '0;
+  assign cmd_issue = ctrl_scope_cmd_valid && scope_ctrl_cmd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmpl_room_q <= QUEUE_COUNT_W'(CMPL_QUEUE_DEPTH);
+    end else if (cmd_issue || (cmpl_pop && cmpl_valid)) begin
+      cmpl_room_q <= cmpl_room_q - QUEUE_COUNT_W'(cmd_issue) + QUEUE_COUNT_W'(cmpl_pop && cmpl_valid);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Completion queue
