@@ -654,7 +654,8 @@ TOP_TEST(top_ctrl_queues_full, 400000) {
   ctrl.expect(BTH_ERR_STATUS, ~0u, 0, "ERR_STATUS after clearing bit 2");
   pop_in_order(cmds);
 
-  // Behind a full completion queue a release still writes its lines
+  // Behind a full completion queue a command waits in the command queue
+  // without running, while a shader fence of the same context completes
   cmds.clear();
   for (uint32_t tag = 0; tag < depth; ++tag) {
     cmds.push_back(ring_release(static_cast<int>(tag)));
@@ -674,11 +675,21 @@ TOP_TEST(top_ctrl_queues_full, 400000) {
   late->expected_status = kStatusOk;
   ctrl.write(BTH_CMD_OP, BTH_CMD_OP_WORD(kSopRel, 0, 4, kScopeSystem, 0xF0));
   ctrl.ring(late);
+  // The command is accepted only when it leaves the command queue, after the
+  // fence below has written the lines, so the model's count at the doorbell
+  // does not apply
+  late->expected_lines = -1;
   cmds.push_back(late);
-  env.run_until([&] { return ctrl.writes_seen >= writes + 6; }, 5000, "the writes of a release behind a full completion queue");
+  env.run(2000);
+  if (ctrl.writes_seen != writes) env.error("a command ran with no completion entry free (%d writes)", ctrl.writes_seen - writes);
+  const uint32_t waiting = ctrl.read(BTH_STATUS);
+  if (BTH_STATUS_CMD_FREE(waiting) != depth - 1) env.error("STATUS %#010x, expected one command waiting", waiting);
+  SopPtr fence = env.release(4);
+  env.run_until([&] { return fence->done; }, 5000, "a shader fence behind a full completion queue");
+  if (ctrl.writes_seen < writes + 6) env.error("the shader fence completed with %d of its 6 writes seen", ctrl.writes_seen - writes);
   if (BTH_STATUS_CMPL_COUNT(ctrl.read(BTH_STATUS)) != depth) env.error("the completion queue did not stay full");
   pop_in_order(cmds);
-  expect_record(env, late, 0xF0, kStatusOk, 6, "REL of ctx 4 behind a full completion queue");
+  expect_record(env, late, 0xF0, kStatusOk, 0, "REL of ctx 4 that waited behind a full completion queue");
   full_flush(env);
 }
 
