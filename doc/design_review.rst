@@ -171,18 +171,18 @@ A second review, again by a reader who had no part in the design and saw only th
    * - T11
      - Two merged releases of one context complete together, and the rule does not say which of them reports a shared-line failure owed to the context.
      - low
-     - Open.
-     - none
+     - Every release merged into the pass gets the pass's status and lines, so each reports the failure, as the interface specification now states.
+     - no directed test yet
    * - T12
      - With the completion queue full, a command release waits to post, and a later shader fence of the same context waits behind it on software reading CMPL_DATA.
      - medium
-     - Open, not yet worked against the RTL.
-     - none
+     - A command leaves the command queue only with a completion-queue entry reserved for it, so a finished command never waits in the release queue to post and shader fences never wait on software. The interface specification now states it, and the control unit's checker asserts that a command completion never waits.
+     - top_ctrl_queues_full and top_ctrl_random_commands run with the reservation. No test yet fills the completion queue and then sends a shader fence.
    * - T13
      - Two error reports arise in one cycle on one link, and their order in ERR_INFO is not stated.
      - low
-     - Open.
-     - none
+     - The interface specification now gives the order: an error answer, a report held from the cycle before, a write tracker's timeout, a read tracker's timeout, an unsent request's expiry.
+     - top_ctrl_error_same_cycle covers reports of two links in one cycle. No test yet has two reports of one link in one cycle.
    * - T14
      - A device atomic to a line marked poisoned is not listed in the Responses table.
      - medium
@@ -191,8 +191,8 @@ A second review, again by a reader who had no part in the design and saw only th
    * - T15
      - A doorbell during the init walk changes the free-entries field of STATUS, which the specification gives as a fixed value until init is done.
      - low
-     - Open.
-     - none
+     - The interface specification now says that the command queue fields of STATUS count commands rung during the init walk.
+     - no directed test yet
    * - T16
      - A request that arrives just after TIMEOUT is lowered may wait for a tick of the old period.
      - low
@@ -201,10 +201,10 @@ A second review, again by a reader who had no part in the design and saw only th
    * - T17
      - A load after a write that failed or timed out returns home bytes, which the load rule does not allow for.
      - low
-     - Open.
-     - none
+     - The interface specification now says that a byte whose write failed or timed out may be read back as the home socket holds it.
+     - no directed test yet
    * - T18
      - Where a compare-swap's old value sits on R and in the DATA answer is not stated.
      - low
-     - Open.
-     - none
+     - The interface specification now places a compare-swap's old value at the compare value's lanes on R and at atom_offset in DATA, with the upper half undefined.
+     - no directed test yet

@@ -112,7 +112,7 @@ A system-scope load always reads its line once from the home socket, and bytes t
 
 INCR, WRAP and FIXED bursts of up to 256 beats are accepted, with narrow and unaligned transfers. A burst is cut into 64-byte line requests. Write strobes are gathered into a byte mask per line, and only strobed bytes are written. A line with no strobe set is answered OKAY without reaching a slice. The number of W beats is taken from AWLEN, and WLAST is not checked. Lines of one burst may be served by different slices.
 
-An atomic is an AW with AWLEN 0 and one W beat. The operand sits at the addressed byte lanes. AWSIZE is 2 for a 32-bit and 3 for a 64-bit operand, and the address must be aligned to it. A compare-swap carries twice the operand (AWSIZE 3 for 32-bit, 4 for 64-bit, aligned to the doubled size), with the compare value in the lower half and the swap value in the upper half. The old value returns on R with the AWID, as one beat with RLAST set, at the operand lanes, and a B follows.
+An atomic is an AW with AWLEN 0 and one W beat. The operand sits at the addressed byte lanes. AWSIZE is 2 for a 32-bit and 3 for a 64-bit operand, and the address must be aligned to it. A compare-swap carries twice the operand (AWSIZE 3 for 32-bit, 4 for 64-bit, aligned to the doubled size), with the compare value in the lower half and the swap value in the upper half. The old value returns on R with the AWID, as one beat with RLAST set, at the operand lanes, and a B follows. For a compare-swap the old value sits at the compare value's lanes (the lower half), and the upper half's lanes are undefined.
 
 A device-scope atomic runs in the bridge cache as a store by its context. Its operand bytes become dirty, the line is owned by the context or becomes shared as for a store, and a later release writes the result back. The result may also reach the home socket earlier, through an eviction or a release of another context, even before the atomic's R returns. When the operand bytes are not valid in the cache, the line is fetched and merged first, as for a load, and if that fetch is answered with a link error, poison or timeout the atomic answers SLVERR and is not performed. Atomics to one location are performed one at a time, each on the result of the one before, so every old value returned is either the value before all of them or the result of exactly one other atomic, and no update is lost.
 
@@ -191,10 +191,12 @@ What a load returns
 
 For each byte of a device-scope load, the bridge returns the value of the latest GPU store or atomic to that byte whose response returned before the load's AR was accepted, or of a later one that overlaps the load in time (accepted before the load's response). A byte that the GPU has not written returns a value that the home socket held at some time between the acceptance of the last system-scope acquire completed before the load, and the load's response. Before any acquire, that window starts at reset. A system-scope load returns GPU-written bytes as above, and every other byte as the home socket held it when the bridge's read reached it. Bytes that the load did not request are undefined on R.
 
+These rules hold while the GPU's writes reach their home. A write that is answered with ERR, or times out, may or may not have been applied, and the cache may already have given up the bytes it carried. A load of such a byte may then return the value that the home socket holds, which can be older than the write. The failure itself is reported by a release (see Sticky status).
+
 Releases and acquires
 =====================
 
-A system-scope release of context ``c`` (REL) completes once every byte that ``c`` dirtied by a device-scope store or atomic whose response was returned before the release was accepted has reached its home socket and been acknowledged, and once every write-through and writeback of ``c`` sent before that point has been acknowledged. A line written by two contexts is marked shared and is written back by the next release of any context. Releases of one context complete in the order they were accepted. Queued releases of one context that have not started are merged into one pass and complete together, each with its own completion. A release with ``all`` set covers every context.
+A system-scope release of context ``c`` (REL) completes once every byte that ``c`` dirtied by a device-scope store or atomic whose response was returned before the release was accepted has reached its home socket and been acknowledged, and once every write-through and writeback of ``c`` sent before that point has been acknowledged. A line written by two contexts is marked shared and is written back by the next release of any context. Releases of one context complete in the order they were accepted. Queued releases of one context that have not started are merged into one pass and complete together, each with its own completion. Each of those completions carries the pass's status and lines. A release with ``all`` set covers every context.
 
 The lines a release writes back are found through a snapshot of the groups (eight consecutive sets of a slice) that its contexts stored to, taken when its pass starts rather than when it is accepted. A store marks its group before its response is returned, so the snapshot holds every store that the rule above requires, also for a release that waited behind a running pass. Such a release also writes back the lines its contexts stored to between its acceptance and the start of its pass, and counts them in its lines. A store that arrives while the pass runs is written back by this release if the scan has not yet read the store's group, and otherwise by a later release, the next one of its context at the latest.
 
@@ -207,7 +209,7 @@ Sticky status
 
 A write that fails is reported by a later release even if no release was waiting for it. Each context keeps a sticky status per epoch of its counter. A release reports the worst status among the writes of its context that it drained (its own pass, earlier writebacks and write-throughs of its context), and the shared-line failures owed to its context.
 
-A failed write of a shared line is reported once to every context. When its answer reaches the scope engine, the failure is recorded for every context, and the first release of each context to complete after that reports it and clears it. A release of all contexts counts as a release of each. Only a system-scope REL or REL_ACQ reports and clears it. An operation with scope device completes at once and leaves it for the next system-scope release, and so does an ACQ. The release that waits for the write (because it drains the shared epoch that the write was counted in) always completes after the answer, so it reports the failure, and no later release of its context reports it again. A release that did not wait for the write and completes within 16 cycles of the write's answer at the link port may report the failure or leave it to the next release of its context.
+A failed write of a shared line is reported once to every context. When its answer reaches the scope engine, the failure is recorded for every context, and the first release of each context to complete after that reports it and clears it. Releases merged into one pass complete in one cycle, so each of them reports it. A release of all contexts counts as a release of each. Only a system-scope REL or REL_ACQ reports and clears it. An operation with scope device completes at once and leaves it for the next system-scope release, and so does an ACQ. The release that waits for the write (because it drains the shared epoch that the write was counted in) always completes after the answer, so it reports the failure, and no later release of its context reports it again. A release that did not wait for the write and completes within 16 cycles of the write's answer at the link port may report the failure or leave it to the next release of its context.
 
 Range invalidation
 ------------------
@@ -278,7 +280,7 @@ Timeouts
 
 A request is aged from the cycle it reaches the link, whether it is waiting for the same-line rule, for a tracker or for a credit, or is on the wire. It expires between T and 1.25 T + 16 cycles after that, where T is the TIMEOUT register. An expired request that was not sent is discarded and answered inside the bridge: a read with SLVERR to the GPU, a write with timeout status to its counter. An expired request on the wire is answered the same way, but its tracker and its same-line entry stay held until the late answer arrives, which is then dropped. A tracker whose answer never comes stays held until reset.
 
-Timeout answers of reads and of writes leave on separate paths, one of each per cycle, and a timeout fill goes ahead of completion fills waiting in the link. Requests that expire together are therefore answered about as fast as they can have entered. Error reports leave one per cycle. When two errors arise in one cycle, the second is reported in the next cycle. Timeout reports beyond that are merged, so a timeout in a mass expiry does not always get a report of its own, but a completion error is always reported.
+Timeout answers of reads and of writes leave on separate paths, one of each per cycle, and a timeout fill goes ahead of completion fills waiting in the link. Requests that expire together are therefore answered about as fast as they can have entered. Error reports leave one per cycle. When two errors arise in one cycle, the second is reported in the next cycle. The order is: an error answer of a completion, a report held from the cycle before, a write tracker's timeout, a read tracker's timeout, and the expiry of an unsent request. Timeout reports beyond that are merged, so a timeout in a mass expiry does not always get a report of its own, but a completion error is always reported.
 
 Link reset
 ----------
@@ -290,7 +292,7 @@ An LRST carries an 8-bit sequence number, and the socket echoes it in its LRST_A
 Home agent
 ----------
 
-The socket applies each WR to exactly the bytes of its mask, and each ATOM to its operand bytes. It may answer any request with ERR, and read requests with POISON. The bridge always accepts a completion: it grants completion credits for its whole input buffer and returns each as the buffer drains. LRST_ACK uses no completion credit, and a completion dropped before it returns none.
+The socket applies each WR to exactly the bytes of its mask, and each ATOM to its operand bytes. An ATOM carries its operand in data at atom_offset, and a compare-swap carries its compare value there and its swap value in the next four or eight bytes, with mask set over the bytes carried. DATA answers a far atomic with the old value at atom_offset, the operand's size, and its mask covers those bytes. The bridge returns those bytes on R as described for atomics on the GPU ports. It may answer any request with ERR, and read requests with POISON. The bridge always accepts a completion: it grants completion credits for its whole input buffer and returns each as the buffer drains. LRST_ACK uses no completion credit, and a completion dropped before it returns none.
 
 A completion whose tag names a free tracker is dropped, reported as error type 4, and its credit is returned. A completion of the wrong kind for its tracker (an ACK for a read, say) ends that request with link-error status.
 
@@ -365,7 +367,7 @@ offset  name            type  reset       contents
 0x0C4   IRQ_MASK        RW    0x00000000  bit per IRQ_STATUS bit, 1 enables
 ======  ==============  ====  ==========  ===================================================================================================================================
 
-ID reads 0x01022401 in the large build and 0x00811201 in the small one. STATUS reads 0x00400000 until the slices finish their init walk, and then shows init done and each link as it comes up. In the small build the link 1 fields of STATUS and DROP_COUNT read 0.
+ID reads 0x01022401 in the large build and 0x00811201 in the small one. STATUS reads 0x00400000 until the slices finish their init walk, except that its command queue fields count the commands rung meanwhile. It then shows init done and each link as it comes up. In the small build the link 1 fields of STATUS and DROP_COUNT read 0.
 
 Configuration
 -------------
@@ -393,7 +395,7 @@ Commands
 
 Software stages a command in CMD_OP (and CMD_BASE and CMD_LEN for INV_RANGE) and writes CMD_DOORBELL. The staging registers keep their values, so the same command can be rung again. The queue holds 64 commands. A doorbell written while the queue holds 64 answers PSLVERR, drops the command and sets ERR_STATUS bit 2 and IRQ_STATUS bit 3, so software reads STATUS first when it may run ahead. INV_RANGE takes a line-aligned base and a length in lines, and ignores the context and scope fields. Op 0 to 2 take context or all, and scope, as on the scope-operation port. A command can be rung before the slices finish their init walk, and it starts after it.
 
-Each command posts one completion record to a 64-entry completion queue. Reading CMPL_DATA pops the oldest record, with bit 31 set. A read of an empty queue returns 0. While the completion queue is full, commands finish their work but wait to post. Completions of the scope-operation port never enter this queue.
+Each command posts one completion record to a 64-entry completion queue. Reading CMPL_DATA pops the oldest record, with bit 31 set. A read of an empty queue returns 0. A command leaves the command queue for the release queue only when the completion queue has an entry free for it, counting the entries held for commands already in progress, and it is accepted (in the sense of Releases and acquires) when it leaves. So while software leaves completions unread, at most 64 commands are outstanding or waiting to be read, later commands stay in the command queue, and a command never holds a place in the release queue while waiting to post. Shader fences on the scope-operation port never wait for software reading CMPL_DATA. Completions of the scope-operation port never enter this queue.
 
 Where requests meet
 ===================
@@ -418,7 +420,7 @@ full response buffer or MSHRs                           The port or slice stops 
 full trackers                                           Requests wait in their slice's link queue. Other slices' requests are unaffected
 full release queue                                      ``bth_sop_ready`` stays low
 full command queue                                      The doorbell answers PSLVERR and the command is dropped
-full completion queue                                   Finished commands wait to post
+full completion queue                                   Commands stay in the command queue, and shader fences go on
 ======================================================  ====================================================================================================================================================
 
 Reset
