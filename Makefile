@@ -6,9 +6,9 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test elab synth pnr model mutants mutants-ci clean
+.PHONY: ci lint test elab formal synth pnr model mutants mutants-ci clean
 
-ci: lint test elab mutants-ci
+ci: lint test elab formal mutants-ci
 
 # File lists
 # A build list holds the design as it is synthesized. Lint and simulation add
@@ -61,6 +61,40 @@ FLIP_FLOP_BUDGET.small := 45000
 
 # Tests
 include dv/runner.mk
+
+# Formal proofs
+# Each job is a .sby file of dv/formal, with its task after a colon. A job
+# passes only when SymbiYosys ends in PASS; a failed, undecided or broken
+# proof fails the target.
+FORMAL_DIR := dv/formal
+FORMAL_JOBS := fifo:flop fifo:ram ram_queue:flop ram_queue:macro rr_arb:four rr_arb:five \
+  port_order link_track
+formal_name = $(subst :,_,$(1))
+FORMAL_OUT := $(BUILD_DIR)/formal
+
+formal:
+	@rm -f $(foreach job,$(FORMAL_JOBS),$(FORMAL_OUT)/$(call formal_name,$(job)).result)
+	-@$(MAKE) -s --no-print-directory -k $(TEST_JOBS) $(foreach job,$(FORMAL_JOBS),$(FORMAL_OUT)/$(call formal_name,$(job)).result)
+	@status=0; \
+	for job in $(FORMAL_JOBS); do \
+	  name=$$(echo $$job | tr : _); \
+	  result=$$(cat $(FORMAL_OUT)/$$name.result 2>/dev/null || echo "no result"); \
+	  echo "formal $$name: $$result"; \
+	  [ "$$result" = PASS ] || status=1; \
+	done; \
+	exit $$status
+
+define formal_rule
+$(FORMAL_OUT)/$(call formal_name,$(1)).result: FORCE
+	@mkdir -p $$(@D)
+	@(cd $(FORMAL_DIR) && TMPDIR=/tmp timeout 300 sby -f -d $$(abspath $(FORMAL_OUT)/$(call formal_name,$(1))) \
+	  $(word 1,$(subst :, ,$(1))).sby $(word 2,$(subst :, ,$(1)))) > $(FORMAL_OUT)/$(call formal_name,$(1)).log 2>&1; \
+	status=$$$$?; \
+	if [ $$$$status -eq 0 ]; then echo PASS; elif [ $$$$status -eq 124 ]; then echo timeout; \
+	else echo "exit $$$$status, $$$$(grep -o 'DONE (.*' $(FORMAL_OUT)/$(call formal_name,$(1)).log | tail -n 1)"; fi > $$@
+endef
+
+$(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rule,$(job))))
 
 # Protocol models, outside CI
 model:

@@ -1,6 +1,7 @@
 // Checker binds for the common library
 bind bth_fifo bth_fifo_chk #(
-    .DEPTH(DEPTH)
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
 ) u_bth_fifo_chk (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -10,7 +11,9 @@ bind bth_fifo bth_fifo_chk #(
     .pop_ready (pop_ready),
     .count     (count),
     .full      (full),
-    .empty     (empty)
+    .empty     (empty),
+    .push_data (push_data),
+    .pop_data  (pop_data)
 );
 
 bind bth_fifo bth_handshake_chk #(

@@ -1,7 +1,8 @@
 // FIFO occupancy rules
 module bth_fifo_chk #(
     parameter int DEPTH = 8,
-    localparam int COUNT_WIDTH = $clog2(DEPTH + 1)
+    localparam int COUNT_WIDTH = $clog2(DEPTH + 1),
+    parameter int WIDTH = 32
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -11,7 +12,9 @@ module bth_fifo_chk #(
     input logic                   pop_ready,
     input logic [COUNT_WIDTH-1:0] count,
     input logic                   full,
-    input logic                   empty
+    input logic                   empty,
+    input logic [      WIDTH-1:0] push_data,
+    input logic [      WIDTH-1:0] pop_data
 );
 
   // Disable through a local net, because Verilator reports SYNCASYNCNET when
@@ -65,5 +68,51 @@ module bth_fifo_chk #(
   a_output_latency :
   assert property (@(posedge clk) disable iff (checks_off) !empty |-> ##[0:2] pop_valid)
   else $error("stored entry not presented");
+
+  // Room and a prompt head, as proved at small sizes
+  a_push_ready_room :
+  assert property (@(posedge clk) disable iff (checks_off) push_ready == !full)
+  else $error("push_ready disagrees with full");
+
+  a_output_latency_one :
+  assert property (@(posedge clk) disable iff (checks_off) !empty |-> ##[0:1] pop_valid)
+  else $error("stored entry not presented within a cycle");
+
+  // Entries leave once each and in the order they came, against a model
+  localparam int MODEL_POINTER_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  logic [              WIDTH-1:0] model_q       [DEPTH];
+  logic [MODEL_POINTER_WIDTH-1:0] model_write_q;
+  logic [MODEL_POINTER_WIDTH-1:0] model_read_q;
+
+  function automatic logic [MODEL_POINTER_WIDTH-1:0] model_next(
+      logic [MODEL_POINTER_WIDTH-1:0] pointer);
+    return (pointer == MODEL_POINTER_WIDTH'(DEPTH - 1)) ? '0 : pointer + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_write_q <= '0;
+      model_read_q  <= '0;
+    end else begin
+      if (push_fire) begin
+        model_write_q <= model_next(model_write_q);
+      end
+      if (pop_fire) begin
+        model_read_q <= model_next(model_read_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_fire) begin
+      model_q[model_write_q] <= push_data;
+    end
+  end
+
+  a_in_order :
+  assert property (@(posedge clk) disable iff (checks_off)
+      pop_valid |-> pop_data == model_q[model_read_q])
+  else $error("FIFO head out of order");
 
 endmodule

@@ -91,4 +91,54 @@ module bth_link_track_chk
   assert property (@(posedge clk) disable iff (checks_off) tick |=> !tick [* 2])
   else $error("age ticks closer than the shortest period");
 
+  // Exclusive ownership, as proved: the free bitmaps follow a model of the
+  // trackers handed out and not yet freed by a completion
+  logic [ TRACKERS-1:0] read_busy_q;
+  logic [ TRACKERS-1:0] write_busy_q;
+  logic                 lookup_write;
+  logic [TRACKER_W-1:0] lookup_index;
+
+  assign lookup_write = cmp_track_lookup_tag[LINK_TAG_W-1];
+  assign lookup_index = cmp_track_lookup_tag[TRACKER_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_busy_q  <= '0;
+      write_busy_q <= '0;
+    end else begin
+      if (cmp_track_lookup_valid && !lookup_write) begin
+        read_busy_q[lookup_index] <= 1'b0;
+      end
+      if (cmp_track_lookup_valid && lookup_write) begin
+        write_busy_q[lookup_index] <= 1'b0;
+      end
+      if (issue_track_read_alloc) begin
+        read_busy_q[track_issue_read_index] <= 1'b1;
+      end
+      if (issue_track_write_alloc) begin
+        write_busy_q[track_issue_write_index] <= 1'b1;
+      end
+    end
+  end
+
+  a_read_alloc_unowned :
+  assert property (@(posedge clk) disable iff (checks_off)
+      issue_track_read_alloc |-> !read_busy_q[track_issue_read_index])
+  else $error("read tracker %0d allocated while owned", track_issue_read_index);
+
+  a_write_alloc_unowned :
+  assert property (@(posedge clk) disable iff (checks_off)
+      issue_track_write_alloc |-> !write_busy_q[track_issue_write_index])
+  else $error("write tracker %0d allocated while owned", track_issue_write_index);
+
+  a_release_owned :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ((read_release & ~read_busy_q) | (write_release & ~write_busy_q)) == '0)
+  else $error("tracker freed that was not owned");
+
+  a_free_follows_model :
+  assert property (@(posedge clk) disable iff (checks_off)
+      read_free_q == ~read_busy_q && write_free_q == ~write_busy_q)
+  else $error("tracker free bitmap disagrees with the trackers handed out");
+
 endmodule

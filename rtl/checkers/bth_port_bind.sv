@@ -81,5 +81,7 @@ bind bth_port_order bth_port_order_chk u_bth_port_order_chk (
     .forward_from_b(stage_b_q.valid && stage_b_q.id == port_order_issue_id),
     .previous_taken(port_order_take_valid && port_order_take_slot == stage_b_q.previous
                     && live_tail_q[stage_b_q.previous]),
-    .stale_owner(!stage_b_q.owner_known && !stage_b_owner_match && live_tail_q[stage_b_q.previous])
+    .stale_owner(!stage_b_q.owner_known && !stage_b_owner_match && live_tail_q[stage_b_q.previous]),
+    .issue_id(port_order_issue_id),
+    .issue_hold(port_order_issue_hold)
 );

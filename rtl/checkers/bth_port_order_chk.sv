@@ -5,24 +5,26 @@ module bth_port_order_chk
   import bth_pkg::*;
   import bth_port_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              issue_valid,
-    input logic [SLOT_W-1:0] issue_slot,
-    input logic              take_valid,
-    input logic [SLOT_W-1:0] take_slot,
-    input logic [ SLOTS-1:0] offered,
-    input logic [ SLOTS-1:0] heads,
-    input logic [ SLOTS-1:0] live_tail,
-    input logic              linked,
-    input logic [SLOT_W-1:0] link_previous,
-    input logic              advance_valid,
-    input logic [SLOT_W-1:0] advance_slot,
-    input logic              stage_b_valid,
-    input logic              forward_from_a,
-    input logic              forward_from_b,
-    input logic              previous_taken,
-    input logic              stale_owner
+    input logic                clk,
+    input logic                rst_n,
+    input logic                issue_valid,
+    input logic [  SLOT_W-1:0] issue_slot,
+    input logic                take_valid,
+    input logic [  SLOT_W-1:0] take_slot,
+    input logic [   SLOTS-1:0] offered,
+    input logic [   SLOTS-1:0] heads,
+    input logic [   SLOTS-1:0] live_tail,
+    input logic                linked,
+    input logic [  SLOT_W-1:0] link_previous,
+    input logic                advance_valid,
+    input logic [  SLOT_W-1:0] advance_slot,
+    input logic                stage_b_valid,
+    input logic                forward_from_a,
+    input logic                forward_from_b,
+    input logic                previous_taken,
+    input logic                stale_owner,
+    input logic [AXI_ID_W-1:0] issue_id,
+    input logic                issue_hold
 );
 
   // Disable through a local net, because Verilator reports SYNCASYNCNET when
@@ -60,5 +62,112 @@ module bth_port_order_chk
   cover property (@(posedge clk) disable iff (checks_off) (heads & ~offered) != '0);
   c_back_to_back_advance :
   cover property (@(posedge clk) disable iff (checks_off) advance_valid ##1 advance_valid);
+
+  // Lists in issue order, against a model that numbers the slots of each ID
+  // as they are issued and counts those taken. The next slot of an ID to
+  // leave is the live one whose number equals that count.
+  localparam int unsigned IDS = 1 << AXI_ID_W;
+  localparam int ORDINAL_W = 16;
+  localparam int HEAD_LATENCY = 2;
+  localparam int WAIT_W = $clog2(HEAD_LATENCY + 2);
+
+  logic [    SLOTS-1:0] model_live_q;
+  logic [ AXI_ID_W-1:0] model_id_q       [SLOTS];
+  logic [    SLOTS-1:0] model_hold_q;
+  logic [ORDINAL_W-1:0] model_ordinal_q  [SLOTS];
+  logic [ORDINAL_W-1:0] model_issued_q   [  IDS];
+  logic [ORDINAL_W-1:0] model_taken_q    [  IDS];
+  logic [ AXI_ID_W-1:0] model_taken_id_q;
+  logic [    SLOTS-1:0] next_in_line;
+  logic [    SLOTS-1:0] has_younger;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_live_q <= '0;
+      model_taken_id_q <= '0;
+      for (int id = 0; id < IDS; id++) begin
+        model_issued_q[id] <= '0;
+        model_taken_q[id]  <= '0;
+      end
+    end else begin
+      if (take_valid) begin
+        model_live_q[take_slot] <= 1'b0;
+        model_taken_q[model_id_q[take_slot]] <= model_taken_q[model_id_q[take_slot]] + 1'b1;
+        model_taken_id_q <= model_id_q[take_slot];
+      end
+      if (issue_valid) begin
+        model_live_q[issue_slot] <= 1'b1;
+        model_issued_q[issue_id] <= model_issued_q[issue_id] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      model_id_q[issue_slot] <= issue_id;
+      model_hold_q[issue_slot] <= issue_hold;
+      model_ordinal_q[issue_slot] <= model_issued_q[issue_id];
+    end
+  end
+
+  // Slots of one ID leave in issue order, so every younger slot of a next
+  // slot is still live
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      next_in_line[slot] = model_live_q[slot]
+          && model_ordinal_q[slot] == model_taken_q[model_id_q[slot]];
+      has_younger[slot] = model_issued_q[model_id_q[slot]] != model_ordinal_q[slot] + 1'b1;
+    end
+  end
+
+  a_take_in_order :
+  assert property (@(posedge clk) disable iff (checks_off) take_valid |-> next_in_line[take_slot])
+  else $error("order table: slot %0d taken out of issue order", take_slot);
+
+  a_heads_next_in_line :
+  assert property (@(posedge clk) disable iff (checks_off) (heads & ~next_in_line) == '0)
+  else $error("order table: a head is not the oldest live slot of its ID");
+
+  a_lists_live :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ((offered | live_tail) & ~model_live_q) == '0)
+  else $error("order table: a slot that is not live is in a list");
+
+  a_advance_successor :
+  assert property (@(posedge clk) disable iff (checks_off)
+      advance_valid |-> next_in_line[advance_slot] && model_id_q[advance_slot] == model_taken_id_q)
+  else $error("order table: successor %0d is not the next slot of its ID", advance_slot);
+
+  // The next slot of an ID is a head within HEAD_LATENCY cycles, and a held
+  // head is offered within as many cycles once a younger slot follows it
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_model_progress
+    logic [WAIT_W-1:0] head_wait_q;
+    logic [WAIT_W-1:0] offer_wait_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_wait_q <= '0;
+      end else if (!next_in_line[slot] || heads[slot]) begin
+        head_wait_q <= '0;
+      end else if (head_wait_q <= WAIT_W'(HEAD_LATENCY)) begin
+        head_wait_q <= head_wait_q + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        offer_wait_q <= '0;
+      end else if (!heads[slot] || offered[slot] || !(has_younger[slot] || !model_hold_q[slot])) begin
+        offer_wait_q <= '0;
+      end else if (offer_wait_q <= WAIT_W'(HEAD_LATENCY)) begin
+        offer_wait_q <= offer_wait_q + 1'b1;
+      end
+    end
+
+    a_head_progress :
+    assert property (@(posedge clk) disable iff (checks_off)
+        head_wait_q <= WAIT_W'(HEAD_LATENCY) && offer_wait_q <= WAIT_W'(HEAD_LATENCY))
+    else $error("order table: slot %0d waits too long to be offered", slot);
+  end
 
 endmodule

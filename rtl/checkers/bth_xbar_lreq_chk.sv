@@ -77,4 +77,45 @@ module bth_xbar_lreq_chk #(
       .payload(push_data)
   );
 
+  // Room from the second cycle after reset, and a head within a cycle, as
+  // proved at small sizes
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  a_push_ready_room :
+  assert property (@(posedge clk) disable iff (checks_off)
+      push_ready == (active_q && count_q < COUNT_WIDTH'(DEPTH)))
+  else $error("queue push_ready disagrees with its room");
+
+  a_head_within_one :
+  assert property (@(posedge clk) disable iff (checks_off) count_q != '0 |-> ##[0:1] pop_valid)
+  else $error("stored entry not presented within a cycle");
+
+  a_count_step :
+  assert property (@(posedge clk) disable iff (checks_off) 1'b1 |=> count_q == $past(
+      count_q
+  ) + COUNT_WIDTH'($past(
+      push_valid && push_ready
+  )) - COUNT_WIDTH'($past(
+      pop_valid && pop_ready
+  )))
+  else $error("queue count does not follow pushes and pops");
+
+  bth_handshake_chk #(
+      .WIDTH(WIDTH)
+  ) u_pop_handshake_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (pop_valid),
+      .ready  (pop_ready),
+      .payload(pop_data)
+  );
+
 endmodule

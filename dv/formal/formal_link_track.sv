@@ -1,0 +1,134 @@
+// bth_link_track tracker ownership against a model of the busy trackers
+module formal_link_track
+  import bth_pkg::*;
+  import bth_link_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic         [ TIMEOUT_W-1:0] cfg_timeout,
+    input logic                          read_alloc,
+    input logic                          write_alloc,
+    input age_t                          read_age,
+    input age_t                          write_age,
+    input line_hash_t                    write_hash,
+    input read_entry_t                   read_entry,
+    input write_entry_t                  write_entry,
+    input line_hash_t                    head_hash,
+    input logic                          lookup_valid,
+    input logic         [LINK_TAG_W-1:0] lookup_tag,
+    input logic                          lookup_ack,
+    input logic                          timeout_ready
+);
+
+  logic                       started_q = 1'b0;
+  logic                       checks_on;
+  logic                       read_free;
+  logic       [TRACKER_W-1:0] read_index;
+  logic                       write_free;
+  logic       [TRACKER_W-1:0] write_index;
+  line_hash_t                 head_hashes      [1];
+  logic       [ TRACKERS-1:0] head_match       [1];
+  logic       [ TRACKERS-1:0] write_release;
+  logic       [ TRACKERS-1:0] write_failed;
+  logic                       lookup_write;
+  logic       [TRACKER_W-1:0] lookup_index;
+
+  // Model: trackers handed out and not yet answered by a completion
+  logic       [ TRACKERS-1:0] read_busy_q;
+  logic       [ TRACKERS-1:0] write_busy_q;
+
+  // Reset in the first cycle only
+  always_ff @(posedge clk) started_q <= 1'b1;
+  always_comb assume (rst_n == started_q);
+  assign checks_on = started_q && rst_n;
+
+  assign head_hashes[0] = head_hash;
+
+  bth_link_track #(
+      .NUM_SLICES(1)
+  ) u_track (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .cfg_timeout                  (cfg_timeout),
+      .track_issue_tick             (),
+      .issue_track_read_alloc       (read_alloc),
+      .issue_track_read_age         (read_age),
+      .issue_track_read_entry       (read_entry),
+      .track_issue_read_free        (read_free),
+      .track_issue_read_index       (read_index),
+      .issue_track_write_alloc      (write_alloc),
+      .issue_track_write_age        (write_age),
+      .issue_track_write_hash       (write_hash),
+      .issue_track_write_entry      (write_entry),
+      .track_issue_write_free       (write_free),
+      .track_issue_write_index      (write_index),
+      .issue_track_head_hash        (head_hashes),
+      .track_issue_head_match       (head_match),
+      .track_issue_write_release    (write_release),
+      .track_issue_write_failed     (write_failed),
+      .cmp_track_lookup_valid       (lookup_valid),
+      .cmp_track_lookup_tag         (lookup_tag),
+      .cmp_track_lookup_ack         (lookup_ack),
+      .track_cmp_lookup_live        (),
+      .track_cmp_lookup_answered    (),
+      .track_cmp_lookup_info        (),
+      .cmp_track_read_timeout_ready (timeout_ready),
+      .track_cmp_read_timeout_valid (),
+      .track_cmp_read_timeout_info  (),
+      .track_cmp_write_timeout_valid(),
+      .track_cmp_write_timeout_info (),
+      .track_cmp_timeout_starved    ()
+  );
+
+  // The issue side takes a tracker only when one is offered
+  always_comb begin
+    if (read_alloc) begin
+      assume (read_free);
+    end
+    if (write_alloc) begin
+      assume (write_free);
+    end
+  end
+
+  assign lookup_write = lookup_tag[LINK_TAG_W-1];
+  assign lookup_index = lookup_tag[TRACKER_W-1:0];
+
+  // Model update. A completion frees the tracker it names when that one is
+  // busy, and is dropped otherwise.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_busy_q  <= '0;
+      write_busy_q <= '0;
+    end else begin
+      for (int tracker = 0; tracker < TRACKERS; tracker++) begin
+        if (read_alloc && read_index == TRACKER_W'(tracker)) begin
+          read_busy_q[tracker] <= 1'b1;
+        end else if (lookup_valid && !lookup_write && lookup_index == TRACKER_W'(tracker)) begin
+          read_busy_q[tracker] <= 1'b0;
+        end
+        if (write_alloc && write_index == TRACKER_W'(tracker)) begin
+          write_busy_q[tracker] <= 1'b1;
+        end else if (lookup_valid && lookup_write && lookup_index == TRACKER_W'(tracker)) begin
+          write_busy_q[tracker] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // A tracker is handed out only while free, a freed tracker was busy, and
+  // the free bitmaps follow the model
+  always_comb begin
+    if (checks_on) begin
+      if (read_alloc) begin
+        assert (!read_busy_q[read_index]);
+      end
+      if (write_alloc) begin
+        assert (!write_busy_q[write_index]);
+      end
+      assert (((u_track.read_release & ~read_busy_q) | (write_release & ~write_busy_q)) == '0);
+      assert (u_track.read_free_q == ~read_busy_q);
+      assert (u_track.write_free_q == ~write_busy_q);
+    end
+  end
+
+endmodule
