@@ -364,3 +364,75 @@ Each known fault of the review was planted in a copy of the messages model outsi
      - found
      - 7
      - range invalidation completed before its line reached home
+
+Formal proofs of units
+======================
+
+The models above check the protocol. A few units of the RTL also have properties that random simulation reaches poorly (order, exclusive ownership, nothing lost or duplicated, progress within a bound), and these are proved on the RTL itself with SymbiYosys. ``make formal`` runs the jobs of ``dv/formal`` and is part of CI. Each harness drives one unit from reset with free inputs, constrains only what the unit's neighbours guarantee, and checks with immediate assertions, because Yosys (through ``read_slang``) takes no other kind. Every property is also written as a concurrent assertion in the unit's bound checker under ``rtl/checkers``, so the unit tests check it at full size in simulation.
+
+Queues are checked by two tracked words. The solver picks two data values, and the harness assumes each is pushed at most once, the first before the second. It counts the entries ahead of each tracked word as it is pushed and as entries leave, so a tracked word must appear at the head exactly when that count reaches zero, and the second must leave after the first. With the value free, this covers every entry, and it shows that no entry is lost, duplicated or reordered.
+
+What is proved
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Properties
+     - Method
+   * - ``bth_fifo``, flop ring
+     - 3 entries of 2 bits
+     - Order and integrity by the tracked words. The count equals the entries held, ``full`` and ``empty`` follow it, and ``push_ready`` is ``!full``. A held entry is shown at once, and a shown head holds until taken.
+     - unbounded, ``abc pdr``
+   * - ``bth_fifo``, RAM body
+     - 3 entries of 2 bits, behind the 32x46 register-file model
+     - As above, except that a held entry is shown within one cycle.
+     - unbounded, ``abc pdr``
+   * - ``bth_ram_queue``
+     - 4 entries of 2 bits, in flops and in the 32x46 model
+     - Order and integrity. From the second cycle after reset ``push_ready`` is high exactly while fewer than 4 entries are held. A held entry is shown within one cycle, and a shown head holds until taken.
+     - unbounded, ``abc pdr``
+   * - ``bth_rr_arb``
+     - 4 and 5 requesters
+     - The grant is one-hot and goes only to a requester, and some requester is granted whenever one requests. A held request is passed over by at most N-1 accepted grants, so with every grant accepted it is granted within N cycles.
+     - unbounded, ``abc pdr``
+   * - ``bth_link_track``
+     - 128 read and 128 write trackers
+     - A tracker is allocated only while no one owns it. Only a completion frees a tracker, and only an owned one. The free bitmaps equal a model of the trackers handed out and not yet freed.
+     - unbounded, k-induction (``smtbmc yices``)
+   * - ``bth_port_order``
+     - 128 slots and 256 IDs, with issues to slots 0 to 3 and IDs 0 and 1
+     - A head is live and the oldest live slot of its ID. Only live slots are offered or are live tails. A successor is live, has the ID of the slot taken before it, and is not yet a head. The oldest slot of an ID is a head within 2 cycles, and a held head is offered within 2 cycles once a younger slot of its ID follows it or its hold is clear.
+     - bounded, 10 steps from reset (``smtbmc bitwuzla``), with a cover run
+
+The arbiter's bound counts accepted grants, because a consumer that never accepts keeps the grant where it is. The FIFO and queue latencies are tighter than the older checker rules, which allowed two cycles.
+
+The times below were measured with ``make formal JOBS=2`` on the shared 8-core machine while other builds ran (load average about 12). With the jobs in parallel the target takes about as long as the order table's bounded proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Seconds
+   * - ``fifo_flop``, ``fifo_ram``
+     - 4, 6
+   * - ``ram_queue_flop``, ``ram_queue_macro``
+     - 9, 10
+   * - ``rr_arb_four``, ``rr_arb_five``
+     - under 1 each
+   * - ``link_track``
+     - 14
+   * - ``port_order_bmc``, ``port_order_cover``
+     - 39, 9
+   * - whole target
+     - 58
+
+What is not proved
+------------------
+
+- The order table's slot and ID counts are package constants, so it cannot be built small. Its harness issues to four slots and two IDs, but the table's three RAMs keep their full depth with arbitrary contents, and neither ``abc pdr`` nor BMC beyond about ten steps finished within the CI budget. The proof is therefore bounded. A cover run of the same harness (``port_order_cover``) shows what fits in the ten steps: a successor taken after its predecessor (step 7), and a taken slot issued again behind a live slot of its ID (step 5). Longer histories, such as a list of three slots or a slot reused twice, may not fit and are left to simulation. The same properties run at full size in the port's unit tests and in every top-level test.
+- The link trackers are proved at their full count, because the count is a package constant, and only for allocation and release. Their ages, timeout engines and tables are not proved.
+- The FIFOs and queues are proved at 2 bits of data and the depths above. A wider word adds no behaviour, because the data is only stored and moved, but a depth that is not tried (a RAM body split over several macro rows, for example) is covered by simulation only.
+- The crossbars, the control unit's queues and the other units have no formal proof. A harness of the response crossbar at two slices and two ports did not close, neither with ``abc pdr`` in five minutes nor by k-induction, and was left out.

@@ -183,4 +183,44 @@ module formal_port_order
     end
   end
 
+  // Reach of the bounded proof: a successor taken, and a taken slot issued
+  // again behind a live slot of its ID
+  logic [USED_SLOTS-1:0] taken_once_q;
+  logic [USED_SLOTS-1:0] advanced_q;
+  logic                  issue_behind;
+
+  always_comb begin
+    issue_behind = 1'b0;
+    for (int slot = 0; slot < USED_SLOTS; slot++) begin
+      if (live_q[slot] && id_q[slot] == issue_id) begin
+        issue_behind = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_once_q <= '0;
+      advanced_q   <= '0;
+    end else begin
+      for (int slot = 0; slot < USED_SLOTS; slot++) begin
+        if (take_valid && take_slot == SLOT_W'(slot)) begin
+          taken_once_q[slot] <= 1'b1;
+        end
+        if (advance_valid && advance_slot == SLOT_W'(slot)) begin
+          advanced_q[slot] <= 1'b1;
+        end else if (take_valid && take_slot == SLOT_W'(slot)) begin
+          advanced_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (checks_on) begin
+      cover (take_valid && advanced_q[take_slot]);
+      cover (issue_valid && taken_once_q[issue_slot] && issue_behind);
+    end
+  end
+
 endmodule

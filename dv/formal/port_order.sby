@@ -1,8 +1,14 @@
 # bth_port_order with issues to four slots and two IDs. The table keeps its
 # full slot and ID space, and no unbounded engine closed on it, so this is a
-# bounded proof of ten steps, the reset and nine cycles after it.
+# bounded proof of ten steps, the reset and nine cycles after it. The cover
+# task shows that a taken successor and a reissued slot fit in those steps.
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
+bmc: mode bmc
+cover: mode cover
 depth 10
 
 [engines]
