@@ -435,4 +435,4 @@ What is not proved
 - The order table's slot and ID counts are package constants, so it cannot be built small. Its harness issues to four slots and two IDs, but the table's three RAMs keep their full depth with arbitrary contents, and neither ``abc pdr`` nor BMC beyond about ten steps finished within the CI budget. The proof is therefore bounded. A cover run of the same harness (``port_order_cover``) shows what fits in the ten steps: a successor taken after its predecessor (step 7), and a taken slot issued again behind a live slot of its ID (step 5). Longer histories, such as a list of three slots or a slot reused twice, may not fit and are left to simulation. The same properties run at full size in the port's unit tests and in every top-level test.
 - The link trackers are proved at their full count, because the count is a package constant, and only for allocation and release. Their ages, timeout engines and tables are not proved.
 - The FIFOs and queues are proved at 2 bits of data and the depths above. A wider word adds no behaviour, because the data is only stored and moved, but a depth that is not tried (a RAM body split over several macro rows, for example) is covered by simulation only.
-- The crossbars, the control unit's queues and the other units have no formal proof. A harness of the response crossbar at two slices and two ports did not close, neither with ``abc pdr`` in five minutes nor by k-induction, and was left out.
+- The crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above. A harness of the response crossbar at two slices and two ports did not close, neither with ``abc pdr`` in five minutes nor by k-induction, and was left out.
