@@ -87,6 +87,8 @@ else ifeq ($(SIM),poppy)
 SIM_VERILATE := poppy verilate --build -j 1
 SIM_SEPARATE_COMPILE :=
 SIM_BUILD_DIR := $(BUILD_DIR)/poppy
+# Unit tests with a make file of their own take their simulator from VERILATOR
+export VERILATOR := poppy verilate
 ifneq ($(COVERAGE),)
 $(error poppy counts no coverage, so COVERAGE needs SIM=verilator)
 endif
@@ -96,6 +98,23 @@ endif
 
 # Test names the simulator's build folders take
 SIM_RESERVED_NAMES := poppy
+
+# Unit tests whose bound checkers carry the properties that make formal
+# proves, run once on Poppy as the requirements ask. Outside CI.
+POPPY_CHECKER_TESTS := common_units link_large_random_1 link_small_random_1 \
+  link_large_trackers_held_1 port_unit
+
+.PHONY: poppy-checkers
+poppy-checkers:
+	@rm -f $(POPPY_CHECKER_TESTS:%=$(BUILD_DIR)/poppy/%/result)
+	-@$(MAKE) -s --no-print-directory -k $(TEST_JOBS) SIM=poppy $(POPPY_CHECKER_TESTS:%=$(BUILD_DIR)/poppy/%/result)
+	@status=0; \
+	for test in $(POPPY_CHECKER_TESTS); do \
+	  result=$$(cat $(BUILD_DIR)/poppy/$$test/result 2>/dev/null || echo "no result"); \
+	  echo "poppy $$test: $$result"; \
+	  [ "$$result" = pass ] || status=1; \
+	done; \
+	exit $$status
 
 # Team tools that CI runs
 CI_TEAM_TOOLS := gatesyn
