@@ -1,6 +1,4 @@
-// bth_port_order with issues held to the first few slots and IDs, against a
-// model of the per-ID lists. The table itself keeps its full slot and ID
-// space, which the package fixes.
+// bth_port_order against a model of the per-ID lists, on a few slots and IDs
 module formal_port_order
   import bth_pkg::*;
   import bth_port_pkg::*;
@@ -56,7 +54,8 @@ module formal_port_order
   );
 
   // Issues go to a free slot of the first few, never the one taken now, and
-  // only an offered head is taken
+  // only an offered head is taken. The table keeps its full slot and ID
+  // space, which the package fixes.
   always_comb begin
     if (issue_valid) begin
       assume (issue_slot < SLOT_W'(USED_SLOTS));

@@ -1,5 +1,4 @@
-// bth_rr_arb: one-hot grant to a requester, and a bound on the grants that
-// pass over a held request
+// bth_rr_arb grant rules and its bound on passed-over requests
 module formal_rr_arb #(
     parameter int N = 4
 ) (

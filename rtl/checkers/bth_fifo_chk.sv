@@ -74,6 +74,10 @@ module bth_fifo_chk #(
   assert property (@(posedge clk) disable iff (checks_off) push_ready == !full)
   else $error("push_ready disagrees with full");
 
+  a_valid_with_entry :
+  assert property (@(posedge clk) disable iff (checks_off) pop_valid |-> !empty)
+  else $error("head shown while empty");
+
   a_output_latency_one :
   assert property (@(posedge clk) disable iff (checks_off) !empty |-> ##[0:1] pop_valid)
   else $error("stored entry not presented within a cycle");
