@@ -48,7 +48,11 @@ bind bth_link_issue bth_link_issue_chk #(
     .head_discarded           (head_discarded),
     .aside_discarded          (aside_discarded),
     .issue_cmp_discard_valid  (issue_cmp_discard_valid),
-    .cmp_issue_discard_ready  (cmp_issue_discard_ready)
+    .cmp_issue_discard_ready  (cmp_issue_discard_ready),
+    .issue_cmp_write_discard_valid(issue_cmp_write_discard_valid),
+    .cmp_issue_write_discard_ready(cmp_issue_write_discard_ready),
+    .discard_fill_pick        (discard_fill_pick),
+    .discard_write_pick       (discard_write_pick)
 );
 
 bind bth_link_track bth_link_track_chk u_bth_link_track_chk (
@@ -63,6 +67,7 @@ bind bth_link_track bth_link_track_chk u_bth_link_track_chk (
     .read_release           (read_release),
     .write_release          (write_release),
     .cmp_track_lookup_valid (cmp_track_lookup_valid),
+    .lookup_read_table      (lookup_read_table),
     .cmp_track_lookup_tag   (cmp_track_lookup_tag),
     .read_engine_go         (read_engine_go),
     .write_engine_go        (write_engine_go),
@@ -99,7 +104,7 @@ bind bth_link_cmp bth_link_cmp_chk #(
     .err_candidate_valid          (err_candidate_valid),
     .err_second_valid             (err_second_valid),
     .discard_fire             (discard_fire),
-    .discard_is_ack           (discard_is_ack),
+    .write_discard_fire       (write_discard_fire),
     .link_ctrl_drop_count     (link_ctrl_drop_count),
     .link_xbar_fill_valid     (link_xbar_fill_valid),
     .xbar_link_fill_ready     (xbar_link_fill_ready),
@@ -120,6 +125,16 @@ bind bth_ram_queue bth_xbar_lreq_chk #(
     .pop_ready (pop_ready),
     .pop_data  (pop_data),
     .count_q   (count_q)
+);
+
+bind bth_xbar_lreq bth_xbar_lreq_slice_chk #(
+    .NUM_SLICES(NUM_SLICES)
+) u_bth_xbar_lreq_slice_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .slice_xbar_lreq_valid(slice_xbar_lreq_valid),
+    .slice_xbar_lreq      (slice_xbar_lreq),
+    .xbar_slice_lreq_ready(xbar_slice_lreq_ready)
 );
 
 bind bth_xbar_fill bth_xbar_fill_chk #(

@@ -27,10 +27,10 @@ module bth_link_cmp_chk
     input logic                               track_cmp_write_timeout_valid,
     input logic                               timeout_is_ack,
     input logic                               timeout_is_fill,
-    input logic [                        4:0] err_candidate_valid,
+    input logic [                        5:0] err_candidate_valid,
     input logic                               err_second_valid,
     input logic                               discard_fire,
-    input logic                               discard_is_ack,
+    input logic                               write_discard_fire,
     input logic            [DROP_COUNT_W-1:0] link_ctrl_drop_count,
     input logic                               link_xbar_fill_valid,
     input logic                               xbar_link_fill_ready,
@@ -84,13 +84,13 @@ module bth_link_cmp_chk
   // One answer per cycle on each output
   a_one_write_answer :
   assert property (@(posedge clk) disable iff (checks_off) $onehot0(
-      {answer_is_ack, timeout_is_ack, discard_fire && discard_is_ack}
+      {answer_is_ack, timeout_is_ack, write_discard_fire}
   ))
   else $error("two write answers in one cycle");
 
   a_one_side_answer :
   assert property (@(posedge clk) disable iff (checks_off) $onehot0(
-      {track_cmp_read_timeout_valid, timeout_is_fill, discard_fire && !discard_is_ack}
+      {track_cmp_read_timeout_valid, timeout_is_fill, discard_fire}
   ))
   else $error("two timeout fills in one cycle");
 

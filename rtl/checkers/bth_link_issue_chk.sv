@@ -28,7 +28,11 @@ module bth_link_issue_chk
     input logic            [NUM_SLICES-1:0] head_discarded,
     input logic            [NUM_SLICES-1:0] aside_discarded,
     input logic                             issue_cmp_discard_valid,
-    input logic                             cmp_issue_discard_ready
+    input logic                             cmp_issue_discard_ready,
+    input logic                             issue_cmp_write_discard_valid,
+    input logic                             cmp_issue_write_discard_ready,
+    input logic            [NUM_SLICES-1:0] discard_fill_pick,
+    input logic            [NUM_SLICES-1:0] discard_write_pick
 );
 
   logic checks_off;
@@ -86,15 +90,18 @@ module bth_link_issue_chk
   ))
   else $error("write tracker takes a wrong line hash");
 
-  a_one_discard_per_cycle :
-  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
-      {head_discarded, aside_discarded}
-  ))
-  else $error("more than one unsent request discarded in a cycle");
+  // One discard per class, from different slices
+  a_discard_picks :
+  assert property (@(posedge clk) disable iff (checks_off)
+      $onehot0(discard_fill_pick) && $onehot0(discard_write_pick)
+      && (discard_fill_pick & discard_write_pick) == '0)
+  else $error("discard slots picked badly");
 
   a_discard_handshake :
   assert property (@(posedge clk) disable iff (checks_off)
-      ({head_discarded, aside_discarded} != '0) == (issue_cmp_discard_valid && cmp_issue_discard_ready))
+      $countones({head_discarded, aside_discarded})
+      == $countones({issue_cmp_discard_valid && cmp_issue_discard_ready,
+                     issue_cmp_write_discard_valid && cmp_issue_write_discard_ready}))
   else $error("discard without its answer slot");
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice

@@ -14,6 +14,7 @@ module bth_link_track_chk
     input logic [  TRACKERS-1:0] read_release,
     input logic [  TRACKERS-1:0] write_release,
     input logic                  cmp_track_lookup_valid,
+    input logic                  lookup_read_table,
     input logic [LINK_TAG_W-1:0] cmp_track_lookup_tag,
     input logic                  read_engine_go,
     input logic                  write_engine_go,
@@ -59,7 +60,7 @@ module bth_link_track_chk
   else $error("released tracker is not the one named by the completion");
 
   // Each engine answers an expired tracker, never beside a completion of its
-  // class
+  // class that reads the table
   a_read_engine_expired :
   assert property (@(posedge clk) disable iff (checks_off)
       read_engine_go |-> read_expired[read_expired_index])
@@ -72,17 +73,18 @@ module bth_link_track_chk
 
   a_read_engine_alone :
   assert property (@(posedge clk) disable iff (checks_off)
-      read_engine_go |-> !(cmp_track_lookup_valid && !cmp_track_lookup_tag[LINK_TAG_W-1]))
+      read_engine_go |-> !(lookup_read_table && !cmp_track_lookup_tag[LINK_TAG_W-1]))
   else $error("read timeout answer beside a read completion lookup");
 
   a_write_engine_alone :
   assert property (@(posedge clk) disable iff (checks_off)
-      write_engine_go |-> !(cmp_track_lookup_valid && cmp_track_lookup_tag[LINK_TAG_W-1]))
+      write_engine_go |-> !(lookup_read_table && cmp_track_lookup_tag[LINK_TAG_W-1]))
   else $error("write timeout answer beside a write completion lookup");
 
   a_engine_progress :
   assert property (@(posedge clk) disable iff (checks_off)
-      (read_expired != '0 || write_expired != '0) |-> ##[0:4096] (read_engine_go || write_engine_go))
+      (read_expired != '0 || write_expired != '0) |-> ##[0:4096]
+      (read_engine_go || write_engine_go || (read_expired == '0 && write_expired == '0)))
   else $error("expired trackers left unanswered");
 
   // At most one tick per cycle, and at least three cycles apart, since the

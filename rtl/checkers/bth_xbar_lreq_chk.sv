@@ -1,4 +1,6 @@
-// Slice-to-link queue rules: in-order, bounded, and a head that holds
+// Slice-to-link queue rules: in-order, bounded, and a head that holds. The
+// push side is checked at the slices, because each entry takes its link's
+// tick count in the cycle it is pushed.
 module bth_xbar_lreq_chk #(
     parameter int WIDTH = 64,
     parameter int DEPTH = 32,
@@ -66,15 +68,5 @@ module bth_xbar_lreq_chk #(
   assert property (@(posedge clk) disable iff (checks_off)
       pop_valid |-> pop_data == model_q[model_read_q])
   else $error("queue head out of order");
-
-  bth_handshake_chk #(
-      .WIDTH(WIDTH)
-  ) u_push_handshake_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (push_valid),
-      .ready  (push_ready),
-      .payload(push_data)
-  );
 
 endmodule

@@ -21,10 +21,12 @@ module bth_link
     input cfg_t cfg,
     input logic init_done,
 
-    // Slice queue heads
+    // Slice queue heads, and the stamp that new entries take
     input  logic            xbar_link_lreq_valid[NUM_SLICES],
     input  slice_link_req_t xbar_link_lreq      [NUM_SLICES],
+    input  stamp_t          xbar_link_lreq_stamp[NUM_SLICES],
     output logic            link_xbar_lreq_ready[NUM_SLICES],
+    output stamp_t          link_xbar_lreq_stamp,
 
     // Fills
     output logic            link_xbar_fill_valid,
@@ -110,6 +112,9 @@ module bth_link
   logic                             issue_cmp_discard_valid;
   requester_info_t                  issue_cmp_discard;
   logic                             cmp_issue_discard_ready;
+  logic                             issue_cmp_write_discard_valid;
+  requester_info_t                  issue_cmp_write_discard;
+  logic                             cmp_issue_write_discard_ready;
   logic                             cmp_track_lookup_valid;
   logic            [LINK_TAG_W-1:0] cmp_track_lookup_tag;
   logic                             track_cmp_lookup_live;
@@ -205,7 +210,9 @@ module bth_link
       .issue_write_sent         (issue_write_sent),
       .xbar_link_lreq_valid     (xbar_link_lreq_valid),
       .xbar_link_lreq           (xbar_link_lreq),
+      .xbar_link_lreq_stamp     (xbar_link_lreq_stamp),
       .link_xbar_lreq_ready     (link_xbar_lreq_ready),
+      .link_xbar_lreq_stamp     (link_xbar_lreq_stamp),
       .track_issue_tick         (track_issue_tick),
       .issue_track_read_alloc   (issue_track_read_alloc),
       .issue_track_read_age     (issue_track_read_age),
@@ -225,6 +232,9 @@ module bth_link
       .issue_cmp_discard_valid  (issue_cmp_discard_valid),
       .issue_cmp_discard        (issue_cmp_discard),
       .cmp_issue_discard_ready  (cmp_issue_discard_ready),
+      .issue_cmp_write_discard_valid(issue_cmp_write_discard_valid),
+      .issue_cmp_write_discard      (issue_cmp_write_discard),
+      .cmp_issue_write_discard_ready(cmp_issue_write_discard_ready),
       .bth_link_rd_valid        (bth_link_rd_valid),
       .bth_link_rd_msg          (bth_link_rd_msg),
       .bth_link_wr_valid        (bth_link_wr_valid),
@@ -294,6 +304,9 @@ module bth_link
       .issue_cmp_discard_valid  (issue_cmp_discard_valid),
       .issue_cmp_discard        (issue_cmp_discard),
       .cmp_issue_discard_ready  (cmp_issue_discard_ready),
+      .issue_cmp_write_discard_valid(issue_cmp_write_discard_valid),
+      .issue_cmp_write_discard      (issue_cmp_write_discard),
+      .cmp_issue_write_discard_ready(cmp_issue_write_discard_ready),
       .link_xbar_fill_valid     (link_xbar_fill_valid),
       .link_xbar_fill           (link_xbar_fill),
       .xbar_link_fill_ready     (xbar_link_fill_ready),

@@ -45,6 +45,9 @@ module bth_link_cmp
     input  logic            issue_cmp_discard_valid,
     input  requester_info_t issue_cmp_discard,
     output logic            cmp_issue_discard_ready,
+    input  logic            issue_cmp_write_discard_valid,
+    input  requester_info_t issue_cmp_write_discard,
+    output logic            cmp_issue_write_discard_ready,
 
     // Fills
     output logic            link_xbar_fill_valid,
@@ -151,10 +154,10 @@ module bth_link_cmp
 
   // Timeout and discard answers
   logic                               discard_fire;
+  logic                               write_discard_fire;
   logic                               timeout_is_ack;
   logic                               timeout_is_fill;
   logic                               side_busy;
-  logic                               discard_is_ack;
 
   // Credit return
   logic            [      OWED_W-1:0] credit_owed_q;
@@ -319,7 +322,7 @@ module bth_link_cmp
   // An engine that answers as a fill starts only with room for two side
   // entries, one for it and one for a discard in between. Write answers of
   // the write engine meet no completion acknowledgement, because the engine
-  // waits while a write completion is looked up.
+  // waits while a write completion reads the table.
   assign cmp_track_read_timeout_ready = side_count <= SIDE_COUNT_W'(SIDE_DEPTH - 2);
 
   assign timeout_is_ack = track_cmp_write_timeout_valid
@@ -327,13 +330,13 @@ module bth_link_cmp
   assign timeout_is_fill = track_cmp_write_timeout_valid
       && track_cmp_write_timeout_info.kind != LREQ_WRITE;
   assign side_busy = track_cmp_read_timeout_valid || timeout_is_fill;
-  assign discard_is_ack = issue_cmp_discard.kind == LREQ_WRITE;
 
-  assign cmp_issue_discard_ready = discard_is_ack ? !answer_is_ack && !timeout_is_ack
-      : !side_busy && side_push_ready;
+  assign cmp_issue_discard_ready = !side_busy && side_push_ready;
   assign discard_fire = issue_cmp_discard_valid && cmp_issue_discard_ready;
+  assign cmp_issue_write_discard_ready = !answer_is_ack && !timeout_is_ack;
+  assign write_discard_fire = issue_cmp_write_discard_valid && cmp_issue_write_discard_ready;
 
-  assign side_push = side_busy || (discard_fire && !discard_is_ack);
+  assign side_push = side_busy || discard_fire;
 
   always_comb begin
     side_push_desc        = '0;
@@ -464,7 +467,7 @@ module bth_link_cmp
     if (!rst_n) begin
       link_scope_ack_valid <= 1'b0;
     end else begin
-      link_scope_ack_valid <= answer_is_ack || timeout_is_ack || (discard_fire && discard_is_ack);
+      link_scope_ack_valid <= answer_is_ack || timeout_is_ack || write_discard_fire;
     end
   end
 
@@ -473,8 +476,8 @@ module bth_link_cmp
       link_scope_ack <= '{acct: answer_info.acct, status: answer_status};
     end else if (timeout_is_ack) begin
       link_scope_ack <= '{acct: track_cmp_write_timeout_info.acct, status: CMPL_TIMEOUT};
-    end else if (discard_fire) begin
-      link_scope_ack <= '{acct: issue_cmp_discard.acct, status: CMPL_TIMEOUT};
+    end else if (write_discard_fire) begin
+      link_scope_ack <= '{acct: issue_cmp_write_discard.acct, status: CMPL_TIMEOUT};
     end
   end
 
@@ -482,10 +485,10 @@ module bth_link_cmp
   // Error reports and drop count
   // ---------------------------------------------------------------------------
   // Candidates in order: the completion in the answer stage, a report held
-  // from an earlier cycle, the write and read engines, a discard. The first
+  // from an earlier cycle, the write and read engines, the two discards. The first
   // is sent and the second held, so that a completion report is never lost
   // and two errors in one cycle always give two reports.
-  localparam int ERR_SOURCES = 5;
+  localparam int ERR_SOURCES = 6;
 
   link_err_t                   answer_err;
   logic                        answer_err_valid;
@@ -538,6 +541,7 @@ module bth_link_cmp
   end
 
   assign err_candidate_valid = {
+    write_discard_fire,
     discard_fire,
     track_cmp_read_timeout_valid,
     track_cmp_write_timeout_valid,
@@ -563,6 +567,12 @@ module bth_link_cmp
           status: CMPL_TIMEOUT,
           ctx: issue_cmp_discard.ctx,
           line_addr: issue_cmp_discard.line_addr
+      };
+  assign err_candidate[5] = '{
+          type_code: LINK_ERR_TIMEOUT,
+          status: CMPL_TIMEOUT,
+          ctx: issue_cmp_write_discard.ctx,
+          line_addr: issue_cmp_write_discard.line_addr
       };
 
   always_comb begin
@@ -619,6 +629,12 @@ module bth_link_cmp
           link_bth_cmp_msg.atom_wide,
           link_bth_cmp_msg.atom_offset
       };
+
+  // A discard needs only the fields of its answer and report
+  logic unused_discard_fields;
+  assign unused_discard_fields = ^{issue_cmp_discard.kind, issue_cmp_discard.acct,
+                                   issue_cmp_write_discard.kind, issue_cmp_write_discard.slice,
+                                   issue_cmp_write_discard.mshr};
 
   // A read timeout needs only the requester of its fill and report
   logic unused_read_timeout_fields;

@@ -25,10 +25,12 @@ module bth_link_issue
     output logic        issue_read_sent,
     output logic        issue_write_sent,
 
-    // Slice queue heads
+    // Slice queue heads and the stamp of new entries
     input  logic            xbar_link_lreq_valid[NUM_SLICES],
     input  slice_link_req_t xbar_link_lreq      [NUM_SLICES],
+    input  stamp_t          xbar_link_lreq_stamp[NUM_SLICES],
     output logic            link_xbar_lreq_ready[NUM_SLICES],
+    output stamp_t          link_xbar_lreq_stamp,
 
     // Trackers
     input  logic                         track_issue_tick,
@@ -48,10 +50,13 @@ module bth_link_issue
     input  logic         [ TRACKERS-1:0] track_issue_write_release,
     input  logic         [ TRACKERS-1:0] track_issue_write_failed,
 
-    // Unsent expired requests
+    // Unsent expired requests, reads and far atomics, and writes
     output logic            issue_cmp_discard_valid,
     output requester_info_t issue_cmp_discard,
     input  logic            cmp_issue_discard_ready,
+    output logic            issue_cmp_write_discard_valid,
+    output requester_info_t issue_cmp_write_discard,
+    input  logic            cmp_issue_write_discard_ready,
 
     // Wire
     output logic      bth_link_rd_valid,
@@ -98,8 +103,31 @@ module bth_link_issue
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Discard choice
-  logic            [NUM_SLICES-1:0] discard_head_pick;
-  logic            [NUM_SLICES-1:0] discard_aside_pick;
+  logic            [NUM_SLICES-1:0] fill_candidate;
+  logic            [NUM_SLICES-1:0] fill_candidate_aside;
+  stamp_t                           fill_elapsed       [NUM_SLICES];
+  logic            [NUM_SLICES-1:0] write_candidate;
+  logic            [NUM_SLICES-1:0] write_candidate_aside;
+  stamp_t                           write_elapsed      [NUM_SLICES];
+  logic            [NUM_SLICES-1:0] discard_fill_pick;
+  logic            [NUM_SLICES-1:0] discard_write_pick;
+  stamp_t                           fill_oldest;
+  stamp_t                           write_oldest;
+
+  // A discard answers from the requester fields alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic requester_info_t requester(slice_link_req_t request,
+                                                logic [SLICE_ID_W-1:0] slice);
+    return '{
+        kind: request.kind,
+        acct: request.acct,
+        slice: slice,
+        mshr: request.mshr,
+        ctx: request.ctx,
+        line_addr: request.line_addr
+    };
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Wire registers
   logic                             rd_valid_q;
@@ -113,9 +141,22 @@ module bth_link_issue
   link_msg_t                        wr_msg_q;
   link_msg_t                        wr_msg_next;
 
+  // Tick count
+  stamp_t                           stamp_q;
+
   // ---------------------------------------------------------------------------
   // Heads and aside slots
   // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_q <= '0;
+    end else if (track_issue_tick) begin
+      stamp_q <= stamp_q + stamp_t'(1);
+    end
+  end
+
+  assign link_xbar_lreq_stamp = stamp_q;
+
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
     slice_link_req_t                head;
     line_hash_t                     head_hash;
@@ -127,6 +168,9 @@ module bth_link_issue
     logic                           aside_valid_q;
     slice_link_req_t                aside_q;
     age_t                           aside_age_q;
+    stamp_t                         aside_stamp_q;
+    logic                           aside_fill;
+    logic                           head_fill;
     logic            [TRACKERS-1:0] aside_blocker_q;
     logic                           aside_leaving;
 
@@ -135,8 +179,9 @@ module bth_link_issue
     assign head_hash = line_hash(head.line_addr);
     assign issue_track_head_hash[slice] = head_hash;
 
-    // A head is new in its first cycle at the queue output, which is its
-    // entry into the link, and starts its age there
+    // A request is aged from its entry into the slice queue. In its first
+    // cycle at the queue output the age comes from its stamp, and from then
+    // on it is held here.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         head_seen_q <= 1'b0;
@@ -145,7 +190,7 @@ module bth_link_issue
       end
     end
 
-    assign head_age = head_seen_q ? head_age_q : AGE_NEW;
+    assign head_age = head_seen_q ? head_age_q : stamp_age(stamp_q, xbar_link_lreq_stamp[slice]);
     assign head_age_next[slice] = age_advance(head_age, track_issue_tick);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -198,7 +243,8 @@ module bth_link_issue
 
     always_ff @(posedge clk) begin
       if (head_moved[slice]) begin
-        aside_q <= head;
+        aside_q       <= head;
+        aside_stamp_q <= xbar_link_lreq_stamp[slice];
       end
     end
 
@@ -277,8 +323,25 @@ module bth_link_issue
     assign head_sent[slice] = (read_go && read_grant[slice] && !read_from_aside[slice])
         || (write_go && write_grant[slice] && !write_from_aside[slice]);
 
-    assign head_discarded[slice] = discard_head_pick[slice] && cmp_issue_discard_ready;
-    assign aside_discarded[slice] = discard_aside_pick[slice] && cmp_issue_discard_ready;
+    // Discard candidates, the older aside request first within a class
+    assign aside_fill = aside_q.kind != LREQ_WRITE;
+    assign head_fill = head.kind != LREQ_WRITE;
+    assign fill_candidate_aside[slice] = aside_expired[slice] && aside_fill;
+    assign fill_candidate[slice] = fill_candidate_aside[slice] || (head_expired[slice] && head_fill);
+    assign fill_elapsed[slice] = stamp_q - (fill_candidate_aside[slice] ? aside_stamp_q
+        : xbar_link_lreq_stamp[slice]);
+    assign write_candidate_aside[slice] = aside_expired[slice] && !aside_fill;
+    assign write_candidate[slice] = write_candidate_aside[slice]
+        || (head_expired[slice] && !head_fill);
+    assign write_elapsed[slice] = stamp_q - (write_candidate_aside[slice] ? aside_stamp_q
+        : xbar_link_lreq_stamp[slice]);
+
+    assign head_discarded[slice] = (discard_fill_pick[slice] && !fill_candidate_aside[slice]
+        && cmp_issue_discard_ready) || (discard_write_pick[slice] && !write_candidate_aside[slice]
+        && cmp_issue_write_discard_ready);
+    assign aside_discarded[slice] = (discard_fill_pick[slice] && fill_candidate_aside[slice]
+        && cmp_issue_discard_ready) || (discard_write_pick[slice] && write_candidate_aside[slice]
+        && cmp_issue_write_discard_ready);
 
     assign link_xbar_lreq_ready[slice] = head_sent[slice] || head_moved[slice]
         || head_discarded[slice];
@@ -374,41 +437,52 @@ module bth_link_issue
   // ---------------------------------------------------------------------------
   // Unsent expired requests
   // ---------------------------------------------------------------------------
-  // One per cycle, aside slots before heads and lower slices first; expiry is
-  // rare enough that a fixed order serves.
+  // Reads and far atomics are answered as fills and writes as write answers,
+  // so each class has a discard slot of its own. Each slot takes the oldest
+  // expired request of its class by stamp, so that two slice queues that
+  // expire together drain in entry order. The write slot skips the slice the
+  // fill slot took, so that a slice gives up one request per cycle and its
+  // far-atomic fence sees one departure.
   always_comb begin
-    discard_head_pick       = '0;
-    discard_aside_pick      = '0;
+    discard_fill_pick       = '0;
     issue_cmp_discard_valid = 1'b0;
-    issue_cmp_discard       = '0;
-    for (int slice = NUM_SLICES - 1; slice >= 0; slice--) begin
-      if (head_expired[slice]) begin
-        discard_head_pick = '0;
-        discard_aside_pick = '0;
-        discard_head_pick[slice] = 1'b1;
+    fill_oldest             = '0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      if (fill_candidate[slice] && (!issue_cmp_discard_valid || fill_elapsed[slice] > fill_oldest)) begin
+        discard_fill_pick = '0;
+        discard_fill_pick[slice] = 1'b1;
         issue_cmp_discard_valid = 1'b1;
-        issue_cmp_discard = '{
-            kind: xbar_link_lreq[slice].kind,
-            acct: xbar_link_lreq[slice].acct,
-            slice: SLICE_ID_W'(slice),
-            mshr: xbar_link_lreq[slice].mshr,
-            ctx: xbar_link_lreq[slice].ctx,
-            line_addr: xbar_link_lreq[slice].line_addr
-        };
+        fill_oldest = fill_elapsed[slice];
       end
-      if (aside_expired[slice]) begin
-        discard_head_pick = '0;
-        discard_aside_pick = '0;
-        discard_aside_pick[slice] = 1'b1;
-        issue_cmp_discard_valid = 1'b1;
-        issue_cmp_discard = '{
-            kind: aside_request[slice].kind,
-            acct: aside_request[slice].acct,
-            slice: SLICE_ID_W'(slice),
-            mshr: aside_request[slice].mshr,
-            ctx: aside_request[slice].ctx,
-            line_addr: aside_request[slice].line_addr
-        };
+    end
+  end
+
+  always_comb begin
+    discard_write_pick            = '0;
+    issue_cmp_write_discard_valid = 1'b0;
+    write_oldest                  = '0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      if (write_candidate[slice] && !discard_fill_pick[slice]
+          && (!issue_cmp_write_discard_valid || write_elapsed[slice] > write_oldest)) begin
+        discard_write_pick = '0;
+        discard_write_pick[slice] = 1'b1;
+        issue_cmp_write_discard_valid = 1'b1;
+        write_oldest = write_elapsed[slice];
+      end
+    end
+  end
+
+  always_comb begin
+    issue_cmp_discard       = '0;
+    issue_cmp_write_discard = '0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      if (discard_fill_pick[slice]) begin
+        issue_cmp_discard = requester(fill_candidate_aside[slice] ? aside_request[slice]
+                                      : xbar_link_lreq[slice], SLICE_ID_W'(slice));
+      end
+      if (discard_write_pick[slice]) begin
+        issue_cmp_write_discard = requester(write_candidate_aside[slice] ? aside_request[slice]
+                                            : xbar_link_lreq[slice], SLICE_ID_W'(slice));
       end
     end
   end

@@ -21,6 +21,20 @@ package bth_link_pkg;
     return (tick && age < AGE_EXPIRED) ? age + age_t'(1) : age;
   endfunction
 
+  // Tick count stored with each slice-to-link queue entry. The age of a new
+  // queue head is the count's difference to its stamp. Every entry is younger
+  // than the head in front of it, which leaves within a few cycles of its
+  // expiry, so the difference never wraps through its 64 ticks (four
+  // timeouts) while the queue drains.
+  localparam int unsigned STAMP_W = 6;
+  typedef logic [STAMP_W-1:0] stamp_t;
+
+  function automatic age_t stamp_age(stamp_t now, stamp_t stamp);
+    stamp_t elapsed;
+    elapsed = now - stamp;
+    return (elapsed >= stamp_t'(AGE_EXPIRED)) ? AGE_EXPIRED : age_t'(elapsed);
+  endfunction
+
   // Smallest timeout the link honours, in cycles
   localparam int unsigned TIMEOUT_MIN = 64;
 

@@ -190,8 +190,9 @@ module bth_link_track
   // Timeout engine
   // ---------------------------------------------------------------------------
   // Each engine answers one expired tracker of its class per cycle, in cycles
-  // with no completion lookup of that class, so that its table read port and
-  // its answer slot are free.
+  // in which no completion of that class reads its table. A late answer to a
+  // tracker already answered reads nothing, so a stream of them does not
+  // hold the engine up.
   for (genvar tracker = 0; tracker < TRACKERS; tracker++) begin : g_expired
     assign read_expired[tracker]  = !read_free_q[tracker] && read_age_q[tracker] == AGE_EXPIRED;
     assign write_expired[tracker] = !write_free_q[tracker] && write_age_q[tracker] == AGE_EXPIRED;
@@ -216,12 +217,12 @@ module bth_link_track
   // A far atomic is answered as a fill, like a read, so the two engines
   // take turns when both want the fill path in one cycle
   assign write_engine_atomic = write_atomic_q[write_expired_index];
-  assign write_engine_fill = !(cmp_track_lookup_valid && lookup_write) && write_expired_found
+  assign write_engine_fill = !(lookup_read_table && lookup_write) && write_expired_found
       && write_engine_atomic && cmp_track_read_timeout_ready;
-  assign read_engine_wants = !(cmp_track_lookup_valid && !lookup_write)
+  assign read_engine_wants = !(lookup_read_table && !lookup_write)
       && cmp_track_read_timeout_ready && read_expired_found;
   assign read_engine_go = read_engine_wants && !(write_engine_fill && prefer_write_fill_q);
-  assign write_engine_go = !(cmp_track_lookup_valid && lookup_write) && write_expired_found
+  assign write_engine_go = !(lookup_read_table && lookup_write) && write_expired_found
       && (!write_engine_atomic || (write_engine_fill && !read_engine_go));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -234,7 +235,7 @@ module bth_link_track
 
   // Completions in every cycle would starve an engine, so the answer side
   // holds back completion credits while that happens
-  assign track_cmp_timeout_starved = cmp_track_lookup_valid
+  assign track_cmp_timeout_starved = lookup_read_table
       && (lookup_write ? write_expired_found : read_expired_found);
 
   always_comb begin

@@ -170,6 +170,8 @@ module bth_top
   logic xbar_link_lreq_valid[NUM_LINKS][NUM_SLICES];
   slice_link_req_t xbar_link_lreq[NUM_LINKS][NUM_SLICES];
   logic link_xbar_lreq_ready[NUM_LINKS][NUM_SLICES];
+  bth_link_pkg::stamp_t xbar_link_lreq_stamp[NUM_LINKS][NUM_SLICES];
+  bth_link_pkg::stamp_t link_xbar_lreq_stamp[NUM_LINKS];
   logic link_xbar_fill_valid[NUM_LINKS];
   link_slice_rsp_t link_xbar_fill[NUM_LINKS];
   logic xbar_link_fill_ready[NUM_LINKS];
@@ -359,7 +361,8 @@ module bth_top
   // ---------------------------------------------------------------------------
   bth_xbar_lreq #(
       .NUM_SLICES(NUM_SLICES),
-      .NUM_LINKS (NUM_LINKS)
+      .NUM_LINKS (NUM_LINKS),
+      .STAMP_W   (bth_link_pkg::STAMP_W)
   ) u_xbar_lreq (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
@@ -369,7 +372,9 @@ module bth_top
       .xbar_slice_lreq_ready(xbar_slice_lreq_ready),
       .xbar_link_lreq_valid (xbar_link_lreq_valid),
       .xbar_link_lreq       (xbar_link_lreq),
-      .link_xbar_lreq_ready (link_xbar_lreq_ready)
+      .xbar_link_lreq_stamp (xbar_link_lreq_stamp),
+      .link_xbar_lreq_ready (link_xbar_lreq_ready),
+      .link_xbar_lreq_stamp (link_xbar_lreq_stamp)
   );
 
   bth_xbar_fill #(
@@ -397,7 +402,9 @@ module bth_top
         .init_done           (init_done_q && inb_ready),
         .xbar_link_lreq_valid(xbar_link_lreq_valid[link]),
         .xbar_link_lreq      (xbar_link_lreq[link]),
+        .xbar_link_lreq_stamp(xbar_link_lreq_stamp[link]),
         .link_xbar_lreq_ready(link_xbar_lreq_ready[link]),
+        .link_xbar_lreq_stamp(link_xbar_lreq_stamp[link]),
         .link_xbar_fill_valid(link_xbar_fill_valid[link]),
         .link_xbar_fill      (link_xbar_fill[link]),
         .xbar_link_fill_ready(xbar_link_fill_ready[link]),

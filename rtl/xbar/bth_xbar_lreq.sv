@@ -1,14 +1,16 @@
 // Slice-to-link crossbar. Each slice request is routed by the address map to
 // its home link and queued in the in-order queue of its slice and link pair,
 // so that every request for one line follows one path. Each queue head is
-// offered to its link on its own, and a slice stalls only when the queue of
-// its current request's link is full.
+// offered to its link on its own, and a slice stalls when the queue of its
+// current request's link is full or that link's intake of its answer class
+// is used up.
 module bth_xbar_lreq
   import bth_pkg::*;
 #(
     parameter int NUM_SLICES  = BUILD_SLICES,
     parameter int NUM_LINKS   = BUILD_LINKS,
-    parameter int QUEUE_DEPTH = 32
+    parameter int QUEUE_DEPTH = 32,
+    parameter int STAMP_W     = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,52 +21,104 @@ module bth_xbar_lreq
     input  slice_link_req_t slice_xbar_lreq      [NUM_SLICES],
     output logic            xbar_slice_lreq_ready[NUM_SLICES],
 
-    // Links, one queue head per slice
-    output logic            xbar_link_lreq_valid[NUM_LINKS][NUM_SLICES],
-    output slice_link_req_t xbar_link_lreq      [NUM_LINKS][NUM_SLICES],
-    input  logic            link_xbar_lreq_ready[NUM_LINKS][NUM_SLICES]
+    // Links, one queue head per slice. Each entry keeps the link's tick
+    // count from its push, so that the link ages it from there.
+    output logic                   xbar_link_lreq_valid[NUM_LINKS][NUM_SLICES],
+    output slice_link_req_t        xbar_link_lreq      [NUM_LINKS][NUM_SLICES],
+    output logic     [STAMP_W-1:0] xbar_link_lreq_stamp[NUM_LINKS][NUM_SLICES],
+    input  logic                   link_xbar_lreq_ready[NUM_LINKS][NUM_SLICES],
+    input  logic     [STAMP_W-1:0] link_xbar_lreq_stamp[NUM_LINKS]
 );
 
   localparam int REQ_W = $bits(slice_link_req_t);
+  localparam int ENTRY_W = STAMP_W + REQ_W;
+  localparam int INTAKE_W = 9;
+  localparam int CLASSES = 2;
+  localparam int CLASS_FILL = 0;
+  localparam int CLASS_ACK = 1;
+
+  // Intake limit. A link answers expired requests at one fill and one write
+  // answer per cycle, so the requests of each class that enter its queues may
+  // run ahead of one per cycle by only what the timeout bound leaves spare
+  // (T/8, which never binds at the default timeout).
+  logic [TIMEOUT_W-4:0] timeout_eighth;
+  logic [ INTAKE_W-1:0] intake_cap;
+  logic [NUM_SLICES-1:0] push_fill_class;
+  logic                  intake_open   [NUM_LINKS][CLASSES];
+  logic [NUM_SLICES-1:0] queue_push_fire [NUM_LINKS];
+
+  assign timeout_eighth = cfg.timeout[TIMEOUT_W-1:3];
+  assign intake_cap = timeout_eighth < (TIMEOUT_W - 3)'(8) ? INTAKE_W'(8)
+      : timeout_eighth > (TIMEOUT_W - 3)'({INTAKE_W{1'b1}}) ? '1 : timeout_eighth[INTAKE_W-1:0];
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_class
+    assign push_fill_class[slice] = slice_xbar_lreq[slice].kind != LREQ_WRITE;
+  end
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_intake
+    for (genvar class_index = 0; class_index < CLASSES; class_index++) begin : g_class
+      logic [  INTAKE_W-1:0] count_q;
+      logic [  INTAKE_W-1:0] count_next;
+      logic [NUM_SLICES-1:0] class_push;
+
+      assign class_push = queue_push_fire[link]
+          & (class_index == CLASS_FILL ? push_fill_class : ~push_fill_class);
+      assign count_next = count_q + INTAKE_W'(1) - INTAKE_W'($countones(class_push));
+      assign intake_open[link][class_index] = count_q >= INTAKE_W'(NUM_SLICES);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q <= INTAKE_W'(NUM_SLICES);
+        end else begin
+          count_q <= count_next > intake_cap ? intake_cap : count_next;
+        end
+      end
+    end
+  end
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
     logic [LINK_ID_W-1:0] home_link;
     logic [NUM_LINKS-1:0] queue_push_ready;
+    logic [NUM_LINKS-1:0] queue_open;
 
     // Address map
     assign home_link = cfg_home_link(cfg, slice_xbar_lreq[slice].line_addr);
 
     for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
-      logic             push_valid;
-      logic [REQ_W-1:0] head_data;
+      logic               push_valid;
+      logic [ENTRY_W-1:0] head_data;
 
-      assign push_valid = slice_xbar_lreq_valid[slice] && home_link == LINK_ID_W'(link);
+      assign queue_open[link] = intake_open[link][push_fill_class[slice] ? CLASS_FILL : CLASS_ACK];
+      assign push_valid = slice_xbar_lreq_valid[slice] && home_link == LINK_ID_W'(link)
+          && queue_open[link];
+      assign queue_push_fire[link][slice] = push_valid && queue_push_ready[link];
 
       bth_ram_queue #(
-          .WIDTH(REQ_W),
+          .WIDTH(ENTRY_W),
           .DEPTH(QUEUE_DEPTH)
       ) u_queue (
           .clk       (clk),
           .rst_n     (rst_n),
           .push_valid(push_valid),
           .push_ready(queue_push_ready[link]),
-          .push_data (slice_xbar_lreq[slice]),
+          .push_data ({link_xbar_lreq_stamp[link], slice_xbar_lreq[slice]}),
           .pop_valid (xbar_link_lreq_valid[link][slice]),
           .pop_ready (link_xbar_lreq_ready[link][slice]),
           .pop_data  (head_data)
       );
 
-      assign xbar_link_lreq[link][slice] = slice_link_req_t'(head_data);
+      assign xbar_link_lreq[link][slice] = slice_link_req_t'(head_data[REQ_W-1:0]);
+      assign xbar_link_lreq_stamp[link][slice] = head_data[ENTRY_W-1:REQ_W];
     end
 
     // Ready of the routed queue
     if (NUM_LINKS > 1) begin : g_route_ready
-      assign xbar_slice_lreq_ready[slice] = queue_push_ready[home_link];
+      assign xbar_slice_lreq_ready[slice] = queue_push_ready[home_link] && queue_open[home_link];
     end else begin : g_one_link
       logic unused_home_link;
 
       assign unused_home_link = ^home_link;
-      assign xbar_slice_lreq_ready[slice] = queue_push_ready[0];
+      assign xbar_slice_lreq_ready[slice] = queue_push_ready[0] && queue_open[0];
     end
   end
 

@@ -13,5 +13,6 @@ rtl/checkers/bth_link_issue_chk.sv
 rtl/checkers/bth_link_track_chk.sv
 rtl/checkers/bth_link_cmp_chk.sv
 rtl/checkers/bth_xbar_lreq_chk.sv
+rtl/checkers/bth_xbar_lreq_slice_chk.sv
 rtl/checkers/bth_xbar_fill_chk.sv
 rtl/checkers/bth_link_bind.sv

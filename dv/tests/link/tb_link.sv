@@ -128,6 +128,8 @@ module tb_link
   logic            xbar_link_lreq_valid [ NUM_LINKS] [NUM_SLICES];
   slice_link_req_t xbar_link_lreq       [ NUM_LINKS] [NUM_SLICES];
   logic            link_xbar_lreq_ready [ NUM_LINKS] [NUM_SLICES];
+  stamp_t          xbar_link_lreq_stamp [ NUM_LINKS] [NUM_SLICES];
+  stamp_t          link_xbar_lreq_stamp [ NUM_LINKS];
   logic            link_xbar_fill_valid [ NUM_LINKS];
   link_slice_rsp_t link_xbar_fill       [ NUM_LINKS];
   logic            xbar_link_fill_ready [ NUM_LINKS];
@@ -175,7 +177,8 @@ module tb_link
   bth_xbar_lreq #(
       .NUM_SLICES (NUM_SLICES),
       .NUM_LINKS  (NUM_LINKS),
-      .QUEUE_DEPTH(QUEUE_DEPTH)
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .STAMP_W    (STAMP_W)
   ) u_xbar_lreq (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -185,7 +188,9 @@ module tb_link
       .xbar_slice_lreq_ready(xbar_slice_lreq_ready),
       .xbar_link_lreq_valid (xbar_link_lreq_valid),
       .xbar_link_lreq       (xbar_link_lreq),
-      .link_xbar_lreq_ready (link_xbar_lreq_ready)
+      .xbar_link_lreq_stamp (xbar_link_lreq_stamp),
+      .link_xbar_lreq_ready (link_xbar_lreq_ready),
+      .link_xbar_lreq_stamp (link_xbar_lreq_stamp)
   );
 
   // Links
@@ -232,7 +237,9 @@ module tb_link
         .init_done           (init_done),
         .xbar_link_lreq_valid(xbar_link_lreq_valid[link]),
         .xbar_link_lreq      (xbar_link_lreq[link]),
+        .xbar_link_lreq_stamp(xbar_link_lreq_stamp[link]),
         .link_xbar_lreq_ready(link_xbar_lreq_ready[link]),
+        .link_xbar_lreq_stamp(link_xbar_lreq_stamp[link]),
         .link_xbar_fill_valid(link_xbar_fill_valid[link]),
         .link_xbar_fill      (link_xbar_fill[link]),
         .xbar_link_fill_ready(xbar_link_fill_ready[link]),

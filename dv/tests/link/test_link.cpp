@@ -252,6 +252,7 @@ struct Scenario {
   uint64_t ack_delay = 40;      // cycles from LRST to LRST_ACK
   int stale_per_reset = 0;      // stale answers sent after a reset
   bool replay_reset_ack = false; // the LRST_ACK of the handshake before a reset comes again
+  bool one_link = false;        // every line maps to link 0
 
   // Host channels: the home sends host requests, a stand-in inbound unit
   // takes them and answers
@@ -292,7 +293,7 @@ struct Request {
   uint64_t seq = 0;              // order among requests of one line
 
   int64_t push_cycle = -1;
-  int64_t entry_cycle = -1;      // first cycle at its queue head
+  int64_t entry_cycle = -1;      // push into its slice-to-link queue
   int64_t send_cycle = -1;
   int tag = -1;
 
@@ -333,6 +334,10 @@ class Bench {
     trace_->open("link_trace.fst");
 #endif
     cfg_.timeout = scenario.timeout;
+    if (scenario.one_link) {
+      cfg_.map_split = true;
+      cfg_.split_page = field_mask(kLineAddrBits - 6);
+    }
     for (int slice = 0; slice < kSlices; ++slice) {
       for (int mshr = 0; mshr < 128; ++mshr) slices_[slice].free_mshrs.push_back(mshr);
     }
@@ -1306,6 +1311,7 @@ void Bench::sample_and_update() {
     Request* request = slices_[slice].pending;
     if (!request || !get_bits(dut.req_ready, slice, 1)) continue;
     request->push_cycle = int64_t(g_cycle);
+    request->entry_cycle = int64_t(g_cycle);
     LinkBook& book = books_[request->link];
     book.queues[slice].push_back(request);
     if (request->kind == kRead) {
@@ -1321,7 +1327,7 @@ void Bench::sample_and_update() {
     issued_++;
   }
 
-  // Queue heads: entry times and departures
+  // Queue heads: departures
   for (int link = 0; link < kLinks; ++link) {
     for (int slice = 0; slice < kSlices; ++slice) {
       auto& queue = books_[link].queues[slice];
@@ -1332,7 +1338,6 @@ void Bench::sample_and_update() {
           fail("link %d slice %d: queue head with nothing pushed", link, slice);
           continue;
         }
-        if (queue.front()->entry_cycle < 0) queue.front()->entry_cycle = int64_t(g_cycle);
         if (ready) queue.pop_front();
       } else if (ready) {
         fail("link %d slice %d: head taken while not valid", link, slice);
@@ -1750,6 +1755,32 @@ bool make_scenario(const std::string& name, Scenario& s) {
     s.fill_ready_pct = 100;
     s.strict_timeout = true;
     s.hot_pct = 10;
+    return true;
+  }
+  if (name == "one_link_expiry" || name == "one_link_expiry_mixed") {
+    // Every slice feeds link 0 at the smallest timeout, and the home goes
+    // silent with the read trackers full, so both slice queues expire at up
+    // to two requests per cycle against one answer path per class
+    s.one_link = true;
+    s.timeout = 64;
+    s.init_delay = 8;
+    s.ack_delay = 16;
+    s.latency = 40;
+    s.jitter = 16;
+    s.requests = 4000;
+    s.request_pct = 100;
+    s.read_pct = name == "one_link_expiry" ? 100 : 50;
+    s.atomic_pct = name == "one_link_expiry" ? 0 : 15;
+    s.stall_start = 3000;
+    s.stall_length = 600;
+    s.rd_grant = 128;
+    s.wr_grant = 128;
+    s.credit_jitter = 0;
+    s.credit_stall_pct = 0;
+    s.err_permille = s.poison_permille = s.wrong_permille = s.lost_permille = s.late_permille = 0;
+    s.fill_ready_pct = 100;
+    s.strict_timeout = true;
+    s.hot_pct = 0;
     return true;
   }
   if (name == "reset") {
