@@ -123,7 +123,11 @@ An acquire bumps the generation in every slice in the same cycle. A background s
 Link
 ====
 
-Each link has 128 read and 128 write trackers with tag-only tables in 1R1W macros and free bitmaps in flops. Requests from a slice reach the link through one in-order queue per slice and link pair, and the same-line check runs at the head of each queue against a 20-bit hash per write tracker. A blocked request waits aside so that other lines can pass. Every request is aged from its entry into the link, so a request stuck behind a lost answer still times out.
+Each link has 128 read and 128 write trackers with tag-only tables in 1R1W macros and free bitmaps in flops. Requests from a slice reach the link through one in-order queue per slice and link pair, and the same-line check runs at the head of each queue against a 20-bit hash per write tracker. A blocked request waits aside so that other lines can pass.
+
+Every request is aged from its push into its slice-to-link queue, so a request stuck behind a lost answer, or queued behind write trackers held by late answers, still times out. Ages count ticks of a sixteenth of T. The link keeps a 6-bit tick count, each queue entry stores the count from its push, and the link takes a new head's age from the difference and holds it in a register from then on. The difference cannot wrap through its 64 ticks in practice, because an entry is younger than the head in front of it, and an expired head leaves through its discard slot within a few cycles. A far atomic behind a writeback that waited far past T in its queue is therefore discarded with its writeback, as the interface specification requires.
+
+Expired requests leave on two paths per link: fills (reads and far atomics) and write answers, one of each per cycle. Each path takes trackers from its timeout engine and unsent requests from its discard slot, oldest first by stamp. A completion that reads its tracker's row holds that class's engine for the cycle, and a late answer to a tracker already answered holds nothing. With two slices feeding one link, requests can enter at two per cycle, more than one path drains, so the crossbar lets the requests of each class into a link's queues at most T/8 - 4 ahead of one per cycle. At the default timeout the limit is far above anything the trackers and queues can hold, and it never binds. At T = 64 it is 4 requests, and the link tests one_link_expiry and one_link_expiry_mixed feed one link from both slices there.
 
 Read misses
 ===========

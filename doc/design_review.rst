@@ -141,13 +141,13 @@ A second review, again by a reader who had no part in the design and saw only th
    * - T5
      - Large build at TIMEOUT 64 with a silent home: two slice queues feed one link at two requests per cycle, timeout answers leave at one per cycle, and the last read is answered at an age of 128 against the 96-cycle bound.
      - medium
-     - Open. The timeout answer path was widened, but the bound is still missed at the smallest timeout.
-     - link_large_mass_expiry_short_2, which fails and is listed
+     - Each link takes the fill-answered and write-answered requests into its queues at most T/8 - 4 ahead of one per cycle, discards one unsent request of each class per cycle, oldest first, and a late answer to a tracker already answered no longer holds up its timeout engine.
+     - link_large_one_link_expiry_1, link_large_one_link_expiry_mixed_1, link_large_mass_expiry_short_1 and _2
    * - T6
      - An answer that reached the completion buffer inside T waits behind other fills, and the timeout fill overtakes it, so a request answered in time is reported as timed out.
      - medium
-     - Open, not yet worked against the RTL.
-     - none
+     - None needed. The case does not arise in the RTL: a completion looks up and frees its tracker one cycle after it arrives, a tracker expires no earlier than T + 1 cycles after entry, and the timeout engine waits in any cycle in which a completion of its class reads the table. A freed tracker is never answered by the engine, so its fill keeps its own status however long it waits. The interface specification now states the rule.
+     - link_large_answer_at_timeout_1 and _2, which time answers from three cycles before T to two after while fills back up; the link bench fails any timeout for a request whose answer arrived before T
    * - T7
      - A host request in flight across a reset of the bridge alone is answered under the next handshake, and the stale HWR_ACK matches a reused host tag.
      - high
@@ -176,8 +176,8 @@ A second review, again by a reader who had no part in the design and saw only th
    * - T12
      - With the completion queue full, a command release waits to post, and a later shader fence of the same context waits behind it on software reading CMPL_DATA.
      - medium
-     - Open, not yet worked against the RTL.
-     - none
+     - None needed. The case does not arise in the RTL: a completion looks up and frees its tracker one cycle after it arrives, a tracker expires no earlier than T + 1 cycles after entry, and the timeout engine waits in any cycle in which a completion of its class reads the table. A freed tracker is never answered by the engine, so its fill keeps its own status however long it waits. The interface specification now states the rule.
+     - link_large_answer_at_timeout_1 and _2, which time answers from three cycles before T to two after while fills back up; the link bench fails any timeout for a request whose answer arrived before T
    * - T13
      - Two error reports arise in one cycle on one link, and their order in ERR_INFO is not stated.
      - low

@@ -276,9 +276,9 @@ Each link has 128 read and 128 write trackers. A read uses a read tracker. A wri
 Timeouts
 --------
 
-A request is aged from the cycle it reaches the link, whether it is waiting for the same-line rule, for a tracker or for a credit, or is on the wire. It expires between T and 1.25 T + 16 cycles after that, where T is the TIMEOUT register. An expired request that was not sent is discarded and answered inside the bridge: a read with SLVERR to the GPU, a write with timeout status to its counter. An expired request on the wire is answered the same way, but its tracker and its same-line entry stay held until the late answer arrives, which is then dropped. A tracker whose answer never comes stays held until reset.
+A request is aged from the cycle it enters the link's queue for its slice, whether it is waiting behind older requests of that queue, for the same-line rule, for a tracker or for a credit, or is on the wire. It expires between T and 1.25 T + 16 cycles after that, where T is the TIMEOUT register. An answer that reaches the link before T has passed always ends its request with its own status, however long its fill then waits in the link. An expired request that was not sent is discarded and answered inside the bridge: a read with SLVERR to the GPU, a write with timeout status to its counter. An expired request on the wire is answered the same way, but its tracker and its same-line entry stay held until the late answer arrives, which is then dropped. A tracker whose answer never comes stays held until reset.
 
-Timeout answers of reads and of writes leave on separate paths, one of each per cycle, and a timeout fill goes ahead of completion fills waiting in the link. Requests that expire together are therefore answered about as fast as they can have entered. Error reports leave one per cycle. When two errors arise in one cycle, the second is reported in the next cycle. Timeout reports beyond that are merged, so a timeout in a mass expiry does not always get a report of its own, but a completion error is always reported.
+Timeout answers of reads and far atomics leave as fills, and those of writes as write answers, one of each per cycle, and a timeout fill goes ahead of completion fills waiting in the link. To keep requests that expire together inside the bound, a link takes the requests of each of these two classes into its queues at most T/8 - 4 ahead of one per cycle, and a slice whose request is held back waits. Error reports leave one per cycle. When two errors arise in one cycle, the second is reported in the next cycle. Timeout reports beyond that are merged, so a timeout in a mass expiry does not always get a report of its own, but a completion error is always reported.
 
 Link reset
 ----------
@@ -372,7 +372,7 @@ Configuration
 
 HOST_*, MAP_CTRL, SPLIT_*, TIMEOUT and SCRUB form the configuration that the ports, links and scope engine read. Each of these registers is a flop that every unit reads directly, so a write reaches every unit in the cycle after its access phase, and all units see the same value in every cycle. Software changes the two kinds at different times:
 
-- TIMEOUT and SCRUB may be written at any time. A new TIMEOUT applies to every request in flight from the link's next age tick, so a request that was waiting when it changed expires between the smaller of the old and new T and 1.25 times the larger plus 16 cycles after it reached the link. A new SCRUB share applies from the next scrub slot.
+- TIMEOUT and SCRUB may be written at any time. A new TIMEOUT applies to every request in flight from the link's next age tick, so a request that was waiting when it changed expires between the smaller of the old and new T and 1.25 times the larger plus 16 cycles after it entered the link's queue. A new SCRUB share applies from the next scrub slot.
 - HOST_*, MAP_CTRL and SPLIT_* may be changed only while the bridge is quiet: no GPU request outstanding, nothing dirty (after a release of all contexts has completed) and no write unanswered on a link. An acquire must follow before loads rely on the new map, because clean lines fetched from the old home stay valid until then. Note that the two halves of an address are separate writes, so the bridge may act on the half-written value in between.
 
 A write to HOST_*, MAP_CTRL or SPLIT_* under traffic takes effect in the same way, and the bridge keeps working: it never hangs, and every request gets its response, every command and operation its completion. Requests decoded before the change keep their decode. The outcome for the lines that changed home or left the window is then undefined: a write of such a line can reach either socket, and the same-line rule orders it only against requests sent to the same link.

@@ -8,9 +8,9 @@ module bth_link_issue_chk
 ) (
     input logic                             clk,
     input logic                             rst_n,
-    input logic                             xbar_link_lreq_valid     [NUM_SLICES],
-    input slice_link_req_t                  xbar_link_lreq           [NUM_SLICES],
-    input logic                             link_xbar_lreq_ready     [NUM_SLICES],
+    input logic                             xbar_link_lreq_valid         [NUM_SLICES],
+    input slice_link_req_t                  xbar_link_lreq               [NUM_SLICES],
+    input logic                             link_xbar_lreq_ready         [NUM_SLICES],
     input logic                             issue_track_read_alloc,
     // Only the line address of a table row is checked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -21,7 +21,7 @@ module bth_link_issue_chk
     input line_hash_t                       issue_track_write_hash,
     input logic            [ TRACKER_W-1:0] track_issue_write_index,
     input logic            [  TRACKERS-1:0] track_issue_write_release,
-    input logic            [  TRACKERS-1:0] track_issue_head_match   [NUM_SLICES],
+    input logic            [  TRACKERS-1:0] track_issue_head_match       [NUM_SLICES],
     input logic            [NUM_SLICES-1:0] head_sent,
     input logic            [NUM_SLICES-1:0] aside_sent,
     input logic            [NUM_SLICES-1:0] head_moved,
@@ -92,16 +92,20 @@ module bth_link_issue_chk
 
   // One discard per class, from different slices
   a_discard_picks :
-  assert property (@(posedge clk) disable iff (checks_off)
-      $onehot0(discard_fill_pick) && $onehot0(discard_write_pick)
-      && (discard_fill_pick & discard_write_pick) == '0)
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
+      discard_fill_pick
+  ) && $onehot0(
+      discard_write_pick
+  ) && (discard_fill_pick & discard_write_pick) == '0)
   else $error("discard slots picked badly");
 
   a_discard_handshake :
-  assert property (@(posedge clk) disable iff (checks_off)
-      $countones({head_discarded, aside_discarded})
-      == $countones({issue_cmp_discard_valid && cmp_issue_discard_ready,
-                     issue_cmp_write_discard_valid && cmp_issue_write_discard_ready}))
+  assert property (@(posedge clk) disable iff (checks_off) $countones(
+      {head_discarded, aside_discarded}
+  ) == $countones(
+      {issue_cmp_discard_valid && cmp_issue_discard_ready,
+                     issue_cmp_write_discard_valid && cmp_issue_write_discard_ready}
+  ))
   else $error("discard without its answer slot");
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice

@@ -70,11 +70,11 @@ module bth_link_issue
   logic            [NUM_SLICES-1:0] head_expired;
   logic            [NUM_SLICES-1:0] head_send_ok;
   logic            [NUM_SLICES-1:0] head_blocked;
-  age_t                             head_age_next      [NUM_SLICES];
+  age_t                             head_age_next         [NUM_SLICES];
   logic            [NUM_SLICES-1:0] aside_expired;
   logic            [NUM_SLICES-1:0] aside_send_ok;
-  age_t                             aside_age_next     [NUM_SLICES];
-  slice_link_req_t                  aside_request      [NUM_SLICES];
+  age_t                             aside_age_next        [NUM_SLICES];
+  slice_link_req_t                  aside_request         [NUM_SLICES];
 
   logic            [NUM_SLICES-1:0] read_request;
   logic            [NUM_SLICES-1:0] read_from_aside;
@@ -105,10 +105,10 @@ module bth_link_issue
   // Discard choice
   logic            [NUM_SLICES-1:0] fill_candidate;
   logic            [NUM_SLICES-1:0] fill_candidate_aside;
-  stamp_t                           fill_elapsed       [NUM_SLICES];
+  stamp_t                           fill_elapsed          [NUM_SLICES];
   logic            [NUM_SLICES-1:0] write_candidate;
   logic            [NUM_SLICES-1:0] write_candidate_aside;
-  stamp_t                           write_elapsed      [NUM_SLICES];
+  stamp_t                           write_elapsed         [NUM_SLICES];
   logic            [NUM_SLICES-1:0] discard_fill_pick;
   logic            [NUM_SLICES-1:0] discard_write_pick;
   stamp_t                           fill_oldest;
@@ -118,31 +118,31 @@ module bth_link_issue
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic requester_info_t requester(slice_link_req_t request,
                                                 logic [SLICE_ID_W-1:0] slice);
-    return '{
-        kind: request.kind,
-        acct: request.acct,
-        slice: slice,
-        mshr: request.mshr,
-        ctx: request.ctx,
-        line_addr: request.line_addr
-    };
+    requester_info_t info;
+    info.kind      = request.kind;
+    info.acct      = request.acct;
+    info.slice     = slice;
+    info.mshr      = request.mshr;
+    info.ctx       = request.ctx;
+    info.line_addr = request.line_addr;
+    return info;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Wire registers
-  logic                             rd_valid_q;
-  link_op_e                         rd_op_q;
-  logic            [LINK_TAG_W-1:0] rd_tag_q;
-  line_addr_t                       rd_line_addr_q;
-  ctx_t                             rd_ctx_q;
-  logic            [          15:0] rd_grants_q;
-  logic            [           7:0] rd_seq_q;
-  logic                             wr_valid_q;
-  link_msg_t                        wr_msg_q;
-  link_msg_t                        wr_msg_next;
+  logic                        rd_valid_q;
+  link_op_e                    rd_op_q;
+  logic       [LINK_TAG_W-1:0] rd_tag_q;
+  line_addr_t                  rd_line_addr_q;
+  ctx_t                        rd_ctx_q;
+  logic       [          15:0] rd_grants_q;
+  logic       [           7:0] rd_seq_q;
+  logic                        wr_valid_q;
+  link_msg_t                   wr_msg_q;
+  link_msg_t                   wr_msg_next;
 
   // Tick count
-  stamp_t                           stamp_q;
+  stamp_t                      stamp_q;
 
   // ---------------------------------------------------------------------------
   // Heads and aside slots
@@ -477,12 +477,16 @@ module bth_link_issue
     issue_cmp_write_discard = '0;
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       if (discard_fill_pick[slice]) begin
-        issue_cmp_discard = requester(fill_candidate_aside[slice] ? aside_request[slice]
-                                      : xbar_link_lreq[slice], SLICE_ID_W'(slice));
+        issue_cmp_discard = requester(
+          fill_candidate_aside[slice] ? aside_request[slice] : xbar_link_lreq[slice],
+          SLICE_ID_W'(slice)
+        );
       end
       if (discard_write_pick[slice]) begin
-        issue_cmp_write_discard = requester(write_candidate_aside[slice] ? aside_request[slice]
-                                            : xbar_link_lreq[slice], SLICE_ID_W'(slice));
+        issue_cmp_write_discard = requester(
+          write_candidate_aside[slice] ? aside_request[slice] : xbar_link_lreq[slice],
+          SLICE_ID_W'(slice)
+        );
       end
     end
   end
@@ -522,12 +526,12 @@ module bth_link_issue
   assign bth_link_rd_valid = rd_valid_q;
 
   always_comb begin
-    bth_link_rd_msg            = '0;
-    bth_link_rd_msg.op         = rd_op_q;
-    bth_link_rd_msg.tag        = rd_tag_q;
-    bth_link_rd_msg.line_addr  = rd_line_addr_q;
-    bth_link_rd_msg.ctx        = rd_ctx_q;
-    bth_link_rd_msg.data[15:0] = rd_grants_q;
+    bth_link_rd_msg             = '0;
+    bth_link_rd_msg.op          = rd_op_q;
+    bth_link_rd_msg.tag         = rd_tag_q;
+    bth_link_rd_msg.line_addr   = rd_line_addr_q;
+    bth_link_rd_msg.ctx         = rd_ctx_q;
+    bth_link_rd_msg.data[15:0]  = rd_grants_q;
     bth_link_rd_msg.data[31:24] = rd_seq_q;
   end
 

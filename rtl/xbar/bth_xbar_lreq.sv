@@ -23,11 +23,11 @@ module bth_xbar_lreq
 
     // Links, one queue head per slice. Each entry keeps the link's tick
     // count from its push, so that the link ages it from there.
-    output logic                   xbar_link_lreq_valid[NUM_LINKS][NUM_SLICES],
-    output slice_link_req_t        xbar_link_lreq      [NUM_LINKS][NUM_SLICES],
-    output logic     [STAMP_W-1:0] xbar_link_lreq_stamp[NUM_LINKS][NUM_SLICES],
-    input  logic                   link_xbar_lreq_ready[NUM_LINKS][NUM_SLICES],
-    input  logic     [STAMP_W-1:0] link_xbar_lreq_stamp[NUM_LINKS]
+    output logic                          xbar_link_lreq_valid[NUM_LINKS][NUM_SLICES],
+    output slice_link_req_t               xbar_link_lreq      [NUM_LINKS][NUM_SLICES],
+    output logic            [STAMP_W-1:0] xbar_link_lreq_stamp[NUM_LINKS][NUM_SLICES],
+    input  logic                          link_xbar_lreq_ready[NUM_LINKS][NUM_SLICES],
+    input  logic            [STAMP_W-1:0] link_xbar_lreq_stamp[NUM_LINKS]
 );
 
   localparam int REQ_W = $bits(slice_link_req_t);
@@ -39,17 +39,18 @@ module bth_xbar_lreq
 
   // Intake limit. A link answers expired requests at one fill and one write
   // answer per cycle, so the requests of each class that enter its queues may
-  // run ahead of one per cycle by only what the timeout bound leaves spare
-  // (T/8, which never binds at the default timeout).
-  logic [TIMEOUT_W-4:0] timeout_eighth;
-  logic [ INTAKE_W-1:0] intake_cap;
+  // run ahead of one per cycle by only what the timeout bound leaves spare,
+  // less the answer pipeline (T/8 - 4, which never binds at the default
+  // timeout).
+  logic [ TIMEOUT_W-4:0] timeout_eighth;
+  logic [  INTAKE_W-1:0] intake_cap;
   logic [NUM_SLICES-1:0] push_fill_class;
-  logic                  intake_open   [NUM_LINKS][CLASSES];
+  logic                  intake_open     [NUM_LINKS] [CLASSES];
   logic [NUM_SLICES-1:0] queue_push_fire [NUM_LINKS];
 
   assign timeout_eighth = cfg.timeout[TIMEOUT_W-1:3];
-  assign intake_cap = timeout_eighth < (TIMEOUT_W - 3)'(8) ? INTAKE_W'(8)
-      : timeout_eighth > (TIMEOUT_W - 3)'({INTAKE_W{1'b1}}) ? '1 : timeout_eighth[INTAKE_W-1:0];
+  assign intake_cap = timeout_eighth < (TIMEOUT_W - 3)'(8) ? INTAKE_W'(4)
+      : timeout_eighth > (TIMEOUT_W - 3)'({INTAKE_W{1'b1}}) ? '1 : timeout_eighth[INTAKE_W-1:0] - INTAKE_W'(4);
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_class
     assign push_fill_class[slice] = slice_xbar_lreq[slice].kind != LREQ_WRITE;
@@ -88,7 +89,7 @@ module bth_xbar_lreq
       logic               push_valid;
       logic [ENTRY_W-1:0] head_data;
 
-      assign queue_open[link] = intake_open[link][push_fill_class[slice] ? CLASS_FILL : CLASS_ACK];
+      assign queue_open[link] = intake_open[link][push_fill_class[slice]?CLASS_FILL : CLASS_ACK];
       assign push_valid = slice_xbar_lreq_valid[slice] && home_link == LINK_ID_W'(link)
           && queue_open[link];
       assign queue_push_fire[link][slice] = push_valid && queue_push_ready[link];

@@ -253,6 +253,7 @@ struct Scenario {
   int stale_per_reset = 0;      // stale answers sent after a reset
   bool replay_reset_ack = false; // the LRST_ACK of the handshake before a reset comes again
   bool one_link = false;        // every line maps to link 0
+  int edge_pct = 0;             // answers timed to reach the link about T after entry
 
   // Host channels: the home sends host requests, a stand-in inbound unit
   // takes them and answers
@@ -497,6 +498,7 @@ class Bench {
   int64_t init_done_at_ = -1;
   uint64_t resets_done_ = 0;
   uint64_t timeouts_seen_ = 0;
+  uint64_t edge_answers_ = 0;    // answers in the last three cycles before T
   int64_t worst_overrun_ = INT64_MIN;
   int64_t worst_early_ = INT64_MAX;
   uint64_t late_drops_expected_ = 0;
@@ -748,6 +750,8 @@ void Bench::drive() {
     if (answer.request) {
       Request* request = answer.request;
       request->home_answer_cycle = int64_t(g_cycle);
+      int64_t before_timeout = request->entry_cycle + int64_t(cfg_.timeout) - int64_t(g_cycle);
+      if (before_timeout >= 1 && before_timeout <= 3) edge_answers_++;
       home.tags.erase(answer.tag);
       LineState& state = line_state(request->line);
       if (state.outstanding_write == request) state.outstanding_write = nullptr;
@@ -913,6 +917,10 @@ void Bench::home_answer(Home& home, Request* request, int tag, LineState& state)
   answer.request = request;
   int latency = s_.latency + (s_.jitter ? int(random_.below(s_.jitter + 1)) : 0);
   answer.due = int64_t(g_cycle) + latency;
+  if (request && s_.edge_pct && random_.percent(s_.edge_pct)) {
+    answer.due = std::max<int64_t>(int64_t(g_cycle) + 1,
+                                   request->entry_cycle + int64_t(cfg_.timeout) - 3 + int(random_.below(6)));
+  }
 
   uint32_t roll = random_.below(1000);
   int threshold = 0;
@@ -1541,6 +1549,10 @@ void Bench::report() {
                 book.err_events[kErrTimeout], book.err_events[kErrFreeTag], book.err_events[kErrBeforeAck],
                 unsigned(get_bits(dut_->drop_count, link * 16, 16)));
   }
+  if (s_.edge_pct) {
+    std::printf("answers that reached the link in the last three cycles before T: %" PRIu64 "\n", edge_answers_);
+    if (edge_answers_ < 100) fail("only %" PRIu64 " answers reached the link just before T", edge_answers_);
+  }
   if (timeouts_seen_) {
     std::printf("timeout answers: %" PRIu64 ", earliest %" PRId64 " cycles past the timeout, latest %" PRId64
                 " cycles %s the bound of 1.25 T + 16 (T = %u)\n",
@@ -1781,6 +1793,24 @@ bool make_scenario(const std::string& name, Scenario& s) {
     s.fill_ready_pct = 100;
     s.strict_timeout = true;
     s.hot_pct = 0;
+    return true;
+  }
+  if (name == "answer_at_timeout") {
+    // Answers reach the link from three cycles before T to two after, while
+    // fills back up and other trackers time out, so that an answer taken in
+    // time waits behind fills as its tracker's timeout comes due. It must be
+    // answered with its own status.
+    s.unique_acct = true;
+    s.timeout = 400;
+    s.requests = 5000;
+    s.edge_pct = 70;
+    s.lost_permille = 30;
+    s.late_permille = 0;
+    s.fill_ready_pct = 40;
+    s.strict_timeout = true;
+    s.hot_pct = 20;
+    s.rd_grant = 64;
+    s.wr_grant = 64;
     return true;
   }
   if (name == "reset") {
