@@ -176,8 +176,8 @@ A second review, again by a reader who had no part in the design and saw only th
    * - T12
      - With the completion queue full, a command release waits to post, and a later shader fence of the same context waits behind it on software reading CMPL_DATA.
      - medium
-     - None needed. The case does not arise in the RTL: a completion looks up and frees its tracker one cycle after it arrives, a tracker expires no earlier than T + 1 cycles after entry, and the timeout engine waits in any cycle in which a completion of its class reads the table. A freed tracker is never answered by the engine, so its fill keeps its own status however long it waits. The interface specification now states the rule.
-     - link_large_answer_at_timeout_1 and _2, which time answers from three cycles before T to two after while fills back up; the link bench fails any timeout for a request whose answer arrived before T
+     - Open, not yet worked against the RTL.
+     - none
    * - T13
      - Two error reports arise in one cycle on one link, and their order in ERR_INFO is not stated.
      - low
