@@ -252,6 +252,8 @@ struct Scenario {
   uint64_t ack_delay = 40;      // cycles from LRST to LRST_ACK
   int stale_per_reset = 0;      // stale answers sent after a reset
   bool replay_reset_ack = false; // the LRST_ACK of the handshake before a reset comes again
+  bool one_link = false;        // every line maps to link 0
+  int edge_pct = 0;             // answers timed to reach the link about T after entry
 
   // Host channels: the home sends host requests, a stand-in inbound unit
   // takes them and answers
@@ -292,7 +294,7 @@ struct Request {
   uint64_t seq = 0;              // order among requests of one line
 
   int64_t push_cycle = -1;
-  int64_t entry_cycle = -1;      // first cycle at its queue head
+  int64_t entry_cycle = -1;      // push into its slice-to-link queue
   int64_t send_cycle = -1;
   int tag = -1;
 
@@ -333,6 +335,10 @@ class Bench {
     trace_->open("link_trace.fst");
 #endif
     cfg_.timeout = scenario.timeout;
+    if (scenario.one_link) {
+      cfg_.map_split = true;
+      cfg_.split_page = field_mask(kLineAddrBits - 6);
+    }
     for (int slice = 0; slice < kSlices; ++slice) {
       for (int mshr = 0; mshr < 128; ++mshr) slices_[slice].free_mshrs.push_back(mshr);
     }
@@ -492,6 +498,7 @@ class Bench {
   int64_t init_done_at_ = -1;
   uint64_t resets_done_ = 0;
   uint64_t timeouts_seen_ = 0;
+  uint64_t edge_answers_ = 0;    // answers in the last three cycles before T
   int64_t worst_overrun_ = INT64_MIN;
   int64_t worst_early_ = INT64_MAX;
   uint64_t late_drops_expected_ = 0;
@@ -743,6 +750,8 @@ void Bench::drive() {
     if (answer.request) {
       Request* request = answer.request;
       request->home_answer_cycle = int64_t(g_cycle);
+      int64_t before_timeout = request->entry_cycle + int64_t(cfg_.timeout) - int64_t(g_cycle);
+      if (before_timeout >= 1 && before_timeout <= 3) edge_answers_++;
       home.tags.erase(answer.tag);
       LineState& state = line_state(request->line);
       if (state.outstanding_write == request) state.outstanding_write = nullptr;
@@ -908,6 +917,10 @@ void Bench::home_answer(Home& home, Request* request, int tag, LineState& state)
   answer.request = request;
   int latency = s_.latency + (s_.jitter ? int(random_.below(s_.jitter + 1)) : 0);
   answer.due = int64_t(g_cycle) + latency;
+  if (request && s_.edge_pct && random_.percent(s_.edge_pct)) {
+    answer.due = std::max<int64_t>(int64_t(g_cycle) + 1,
+                                   request->entry_cycle + int64_t(cfg_.timeout) - 3 + int(random_.below(6)));
+  }
 
   uint32_t roll = random_.below(1000);
   int threshold = 0;
@@ -1306,6 +1319,7 @@ void Bench::sample_and_update() {
     Request* request = slices_[slice].pending;
     if (!request || !get_bits(dut.req_ready, slice, 1)) continue;
     request->push_cycle = int64_t(g_cycle);
+    request->entry_cycle = int64_t(g_cycle);
     LinkBook& book = books_[request->link];
     book.queues[slice].push_back(request);
     if (request->kind == kRead) {
@@ -1321,7 +1335,7 @@ void Bench::sample_and_update() {
     issued_++;
   }
 
-  // Queue heads: entry times and departures
+  // Queue heads: departures
   for (int link = 0; link < kLinks; ++link) {
     for (int slice = 0; slice < kSlices; ++slice) {
       auto& queue = books_[link].queues[slice];
@@ -1332,7 +1346,6 @@ void Bench::sample_and_update() {
           fail("link %d slice %d: queue head with nothing pushed", link, slice);
           continue;
         }
-        if (queue.front()->entry_cycle < 0) queue.front()->entry_cycle = int64_t(g_cycle);
         if (ready) queue.pop_front();
       } else if (ready) {
         fail("link %d slice %d: head taken while not valid", link, slice);
@@ -1535,6 +1548,10 @@ void Bench::report() {
                 book.status_answers[kLinkErr], book.err_events[kErrAnswer], book.err_events[kErrPoison],
                 book.err_events[kErrTimeout], book.err_events[kErrFreeTag], book.err_events[kErrBeforeAck],
                 unsigned(get_bits(dut_->drop_count, link * 16, 16)));
+  }
+  if (s_.edge_pct) {
+    std::printf("answers that reached the link in the last three cycles before T: %" PRIu64 "\n", edge_answers_);
+    if (edge_answers_ < 100) fail("only %" PRIu64 " answers reached the link just before T", edge_answers_);
   }
   if (timeouts_seen_) {
     std::printf("timeout answers: %" PRIu64 ", earliest %" PRId64 " cycles past the timeout, latest %" PRId64
@@ -1750,6 +1767,50 @@ bool make_scenario(const std::string& name, Scenario& s) {
     s.fill_ready_pct = 100;
     s.strict_timeout = true;
     s.hot_pct = 10;
+    return true;
+  }
+  if (name == "one_link_expiry" || name == "one_link_expiry_mixed") {
+    // Every slice feeds link 0 at the smallest timeout, and the home goes
+    // silent with the read trackers full, so both slice queues expire at up
+    // to two requests per cycle against one answer path per class
+    s.one_link = true;
+    s.timeout = 64;
+    s.init_delay = 8;
+    s.ack_delay = 16;
+    s.latency = 40;
+    s.jitter = 16;
+    s.requests = 4000;
+    s.request_pct = 100;
+    s.read_pct = name == "one_link_expiry" ? 100 : 50;
+    s.atomic_pct = name == "one_link_expiry" ? 0 : 15;
+    s.stall_start = 3000;
+    s.stall_length = 600;
+    s.rd_grant = 128;
+    s.wr_grant = 128;
+    s.credit_jitter = 0;
+    s.credit_stall_pct = 0;
+    s.err_permille = s.poison_permille = s.wrong_permille = s.lost_permille = s.late_permille = 0;
+    s.fill_ready_pct = 100;
+    s.strict_timeout = true;
+    s.hot_pct = 0;
+    return true;
+  }
+  if (name == "answer_at_timeout") {
+    // Answers reach the link from three cycles before T to two after, while
+    // fills back up and other trackers time out, so that an answer taken in
+    // time waits behind fills as its tracker's timeout comes due. It must be
+    // answered with its own status.
+    s.unique_acct = true;
+    s.timeout = 400;
+    s.requests = 5000;
+    s.edge_pct = 70;
+    s.lost_permille = 30;
+    s.late_permille = 0;
+    s.fill_ready_pct = 40;
+    s.strict_timeout = true;
+    s.hot_pct = 20;
+    s.rd_grant = 64;
+    s.wr_grant = 64;
     return true;
   }
   if (name == "reset") {
