@@ -23,6 +23,7 @@ ApbPtr ApbMaster::write(uint32_t addr, uint32_t data, uint32_t strb) {
 }
 
 void ApbMaster::bridge_reset() {
+  if (hold_through_reset) return;
   queue_.clear();
   current_.reset();
   access_ = false;
@@ -30,7 +31,7 @@ void ApbMaster::bridge_reset() {
 
 void ApbMaster::drive(Pins& pins) {
   ApbPins& apb = pins.apb;
-  if (!current_ && !queue_.empty() && !env_.in_reset()) {
+  if (!current_ && !queue_.empty() && (!env_.in_reset() || hold_through_reset)) {
     current_ = queue_.front();
     queue_.pop_front();
     access_ = false;
@@ -59,6 +60,7 @@ void ApbMaster::monitor(const Pins& pins) {
   current_->rdata = pins.apb.prdata;
   current_->slverr = pins.apb.pslverr;
   current_->done = true;
+  current_->done_time = env_.now;
   current_.reset();
   access_ = false;
 }

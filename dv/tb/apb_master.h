@@ -20,6 +20,7 @@ struct ApbTxn {
   bool slverr = false;
   bool done = false;
   int wait_states = 0;
+  Cycle done_time = kNever;
 };
 using ApbPtr = std::shared_ptr<ApbTxn>;
 
@@ -34,6 +35,10 @@ class ApbMaster : public Agent {
   ApbPtr read(uint32_t addr);
   ApbPtr write(uint32_t addr, uint32_t data, uint32_t strb = 0xF);
   bool idle() const { return queue_.empty() && !current_; }
+
+  // Accesses start in reset too, and one in progress when rst_n falls is held
+  // until the bridge takes it, as by a master that is not reset with the bridge
+  bool hold_through_reset = false;
 
  private:
   Env& env_;

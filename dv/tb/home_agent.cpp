@@ -95,18 +95,19 @@ void HomeAgent::drive(Pins& pins) {
     cmp_msg_.data[2] = static_cast<uint8_t>(config.hcmp_credits);
     cmp_msg_.data[3] = static_cast<uint8_t>(awaiting_lrst_ ? lrst_seq_ : previous_seq_);
     cmp_kind_ = kCmpStaleAck;
+  } else if (lrst_pending_) {
+    // LRST_ACK takes no completion credit either
+    if (now >= lrst_ack_due_) {
+      cmp_msg_ = LinkMsg();
+      cmp_msg_.op = kMsgLrstAck;
+      cmp_msg_.data[0] = static_cast<uint8_t>(config.rd_credits);
+      cmp_msg_.data[1] = static_cast<uint8_t>(config.wr_credits);
+      cmp_msg_.data[2] = static_cast<uint8_t>(config.hcmp_credits);
+      cmp_msg_.data[3] = static_cast<uint8_t>(lrst_seq_);
+      cmp_kind_ = kCmpLrstAck;
+    }
   } else if (cmp_credits_ > 0) {
-    if (lrst_pending_) {
-      if (now >= lrst_ack_due_) {
-        cmp_msg_ = LinkMsg();
-        cmp_msg_.op = kMsgLrstAck;
-        cmp_msg_.data[0] = static_cast<uint8_t>(config.rd_credits);
-        cmp_msg_.data[1] = static_cast<uint8_t>(config.wr_credits);
-        cmp_msg_.data[2] = static_cast<uint8_t>(config.hcmp_credits);
-        cmp_msg_.data[3] = static_cast<uint8_t>(lrst_seq_);
-        cmp_kind_ = kCmpLrstAck;
-      }
-    } else if (!spurious_.empty()) {
+    if (!spurious_.empty()) {
       cmp_msg_ = spurious_.front();
       cmp_kind_ = kCmpSpurious;
     } else {
@@ -150,6 +151,7 @@ void HomeAgent::answer_sent(const Answer& answer) {
   }
   const int tag = answer.msg.tag;
   open_.erase(tag);
+  if (answer_hook) answer_hook(answer.msg);
   if (answer.request_op == kMsgWr) env_.model.write_answered(link_, tag);
   if (answer.msg.op == kMsgErr || answer.msg.op == kMsgPoison) {
     Fault fault;
@@ -172,8 +174,14 @@ void HomeAgent::monitor(const Pins& pins) {
   if (cmp_out_ && cmp_kind_ == kCmpStaleAck) {
     stale_pending_ = false;
     ++stale_acks_sent;
+    if (!env_.logic_in_reset()) ++drops_counted;
+  } else if (cmp_out_ && cmp_kind_ == kCmpLrstAck && awaiting_lrst_) {
+    // The bridge was reset after this LRST, so the acknowledgement is stale
+    lrst_pending_ = false;
+    ++cut_acks_sent;
+    if (!env_.logic_in_reset()) ++drops_counted;
   } else if (cmp_out_) {
-    --cmp_credits_;
+    if (cmp_kind_ != kCmpLrstAck) --cmp_credits_;
     if (cmp_kind_ == kCmpLrstAck) {
       lrst_ack_sent = now;
       lrst_pending_ = false;
@@ -206,7 +214,10 @@ void HomeAgent::monitor(const Pins& pins) {
     return;
   }
 
-  // Credits the bridge returns
+  // Credits the bridge returns. Completions dropped before LRST_ACK return
+  // none, and the bridge holds no grant before its LRST.
+  if (link.cmp_credit && awaiting_lrst_ && !env_.logic_in_reset())
+    env_.error("link %d: completion credit returned before the bridge's LRST", link_);
   if (link.cmp_credit && !awaiting_lrst_) {
     if (++cmp_credits_ > cmp_grant_)
       env_.error("link %d: bridge returned more completion credits than the %d it granted", link_, cmp_grant_);

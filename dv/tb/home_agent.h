@@ -67,6 +67,7 @@ class HomeAgent : public Agent {
   std::function<void(const LinkMsg&, AnswerPlan&)> plan_hook;
   std::function<void(const LinkMsg&)> arrival_hook;
   std::function<void(const LinkMsg&)> hcmp_hook;  // host completions, to the CPU agent
+  std::function<void(const LinkMsg&)> answer_hook;  // each answer as it leaves on cmp
 
   // Activity, for the measurements
   struct Activity {
@@ -83,8 +84,12 @@ class HomeAgent : public Agent {
   void clear_activity() { activity = Activity(); }
   uint64_t reads_beside_writes = 0;  // writes that met an unanswered read of their line
   uint64_t drops_sent = 0;     // answers sent between a bridge reset and LRST
-  uint64_t drops_counted = 0;  // of those, the ones sent after the logic left reset
+  // Answers and stale LRST_ACKs that the bridge must count in DROP_COUNT,
+  // because they reached it after its logic left reset
+  uint64_t drops_counted = 0;
   uint64_t stale_acks_sent = 0;
+  uint64_t cut_acks_sent = 0;  // LRST_ACKs of a handshake cut short by a bridge reset
+  bool handshake_open() const { return lrst_pending_ && !awaiting_lrst_; }
   Cycle lrst_ack_sent = kNever;  // of the latest handshake
 
  private:

@@ -81,6 +81,24 @@ const LineRec* Model::find_line(uint64_t line) const {
   return found == lines_.end() ? nullptr : &found->second;
 }
 
+// TIMEOUT
+void Model::set_timeout_cycles(uint64_t cycles) {
+  timeout_cycles_ = cycles;
+  timeout_changes_.push_back({env_.now, cycles});
+}
+
+uint64_t Model::timeout_floor(Cycle from, Cycle to) const {
+  uint64_t floor = kTimeoutReset;
+  for (const auto& change : timeout_changes_) {
+    if (change.first > to) break;
+    if (change.first <= from)
+      floor = change.second;
+    else
+      floor = std::min(floor, change.second);
+  }
+  return floor;
+}
+
 // Reset
 void Model::bridge_reset(Cycle time) {
   reset_time_ = time;
@@ -189,6 +207,10 @@ Cycle Model::acquire_window_start(Cycle ar_time) const {
 }
 
 bool Model::read_error_allowed(uint64_t line, Cycle accepted, Cycle answered) const {
+  // A read that waits in its link for a credit, a tracker or the same-line
+  // rule may expire unsent. Its age starts when it reaches the link, which is
+  // no earlier than its acceptance, so only a read outstanding for T or more.
+  if (answered >= accepted + timeout_floor(accepted, answered)) return true;
   auto found = read_faults_.find(line);
   if (found != read_faults_.end()) {
     for (size_t index : found->second) {

@@ -120,7 +120,9 @@ class Model {
   void atom_applied(int link, const LinkMsg& msg, uint64_t old_value);
 
   uint64_t timeout_cycles() const { return timeout_cycles_; }
-  void set_timeout_cycles(uint64_t cycles) { timeout_cycles_ = cycles; }
+  void set_timeout_cycles(uint64_t cycles);
+  // Smallest T in effect at any time from `from` to `to`
+  uint64_t timeout_floor(Cycle from, Cycle to) const;
   // Host window of the HOST_* registers, in 4 KiB pages
   uint64_t host_first_page = 0;
   uint64_t host_last_page = (uint64_t{1} << 36) - 1;
@@ -152,6 +154,7 @@ class Model {
 
   Env& env_;
   uint64_t timeout_cycles_ = kTimeoutReset;
+  std::vector<std::pair<Cycle, uint64_t>> timeout_changes_;  // cycle of each TIMEOUT write and its T
   std::unordered_map<uint64_t, LineRec> lines_;
   uint64_t store_serial_ = 0;
 

@@ -62,3 +62,11 @@ $(eval $(call top_test,top_random_backpressure_seed2,top_smoke,top_random_backpr
 TOP_SEED2_SMALL := $(filter-out top_random_device top_random_mixed top_random_backpressure,$(TOP_RANDOM_TESTS))
 $(foreach test,$(TOP_SEED2_SMALL),$(eval $(call top_test,$(test)_seed2,top_smoke,$(test),+seed=2 +verilator+seed+2)))
 $(foreach test,$(TOP_RANDOM_TESTS),$(eval $(call top_test,$(test)_seed2_large,top_smoke_large,$(test),+seed=2 +verilator+seed+2)))
+
+# Later review cases without a test elsewhere, and resets at every phase
+TOP_LATER_TESTS := \
+  top_t2_sys_atomic_pending_fill top_t5_mass_expiry_one_link top_t6_answer_near_timeout \
+  top_t10_device_release_owed_failure top_reset_phases
+
+$(foreach test,$(TOP_LATER_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test))))
+$(foreach test,$(TOP_LATER_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))
