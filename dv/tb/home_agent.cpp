@@ -380,7 +380,7 @@ void HomeAgent::arrive(const LinkMsg& msg, int channel) {
     if (was_poisoned && plan.kind == AnswerPlan::kNormal) plan.kind = AnswerPlan::kPoison;
     if (plan.kind == AnswerPlan::kPoison) answer.msg.op = kMsgPoison;
   } else if (msg.op == kMsgWr) {
-    const bool applied = plan.kind != AnswerPlan::kErr || plan.apply;
+    const bool applied = (plan.kind != AnswerPlan::kErr && plan.kind != AnswerPlan::kLost) || plan.apply;
     if (applied) {
       for (int offset = 0; offset < kLineBytes; ++offset)
         if ((msg.mask >> offset) & 1) bytes[offset] = msg.data[offset];
@@ -398,8 +398,14 @@ void HomeAgent::arrive(const LinkMsg& msg, int channel) {
     const int offset = msg.atom_offset;
     const int span = (msg.atom_op == kAtomCas ? 2 : 1) * bytes_count;
     answer.msg.op = kMsgData;
+    const uint64_t carried = (span >= 64 ? ~uint64_t{0} : ((uint64_t{1} << span) - 1)) << (offset % kLineBytes);
     if (offset + span > kLineBytes || offset % bytes_count || msg.atom_op == kAtomNone || msg.atom_op > kAtomCas) {
       env_.error("link %d: ATOM op %d with offset %d for a %d-byte operand", link_, msg.atom_op, offset, bytes_count);
+      answer.msg.op = kMsgErr;
+    } else if (msg.mask != carried) {
+      env_.error("link %d: ATOM op %d at offset %d with mask %016" PRIx64 ", expected %016" PRIx64
+                 " over the bytes it carries",
+                 link_, msg.atom_op, offset, msg.mask, carried);
       answer.msg.op = kMsgErr;
     } else if (plan.kind == AnswerPlan::kErr) {
       answer.msg.op = kMsgErr;

@@ -16,7 +16,7 @@ namespace tb {
 struct AnswerPlan {
   enum Kind { kNormal, kErr, kPoison, kLost } kind = kNormal;
   int extra_delay = 0;
-  bool apply = true;  // a write answered with ERR may or may not land
+  bool apply = true;  // a write answered with ERR, or never answered, may or may not land
 };
 
 struct HomeConfig {

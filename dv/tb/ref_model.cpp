@@ -829,6 +829,9 @@ void Model::fault(const Fault& fault) {
   switch (fault.kind) {
     case FaultKind::kErr:
     case FaultKind::kPoison:
+      // An answer that comes T or more after the write reached home may find
+      // it expired, and is then dropped (its timeout is reported instead)
+      if (fault.answered - fault.arrived >= timeout_floor(fault.arrived, fault.answered)) return;
       item.fault_time = fault.answered;
       break;
     case FaultKind::kLost:

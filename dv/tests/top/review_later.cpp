@@ -1,5 +1,6 @@
 // Directed tests of the later review cases (T2 to T18) that no other test covers
 #include <map>
+#include <set>
 
 #include "helpers.h"
 
@@ -323,6 +324,245 @@ TOP_TEST(top_t10_device_release_owed_failure, 200000) {
   expect_status(env, owed, kStatusLinkErr, "next system-scope release of the second writer");
   SopPtr cleared = env.release(2);
   expect_status(env, cleared, kStatusOk, "the release after that");
+  full_flush(env);
+}
+
+// T11: two releases of one context merged into one pass each carry the
+// pass's status and lines, so each reports a shared-line failure owed to the
+// context. Context 4 stores nothing. Its two releases queue behind a long pass
+// of context 1, which writes back a shared line first (group 0) and is
+// answered ERR while the pass still waits for trackers.
+TOP_TEST(top_t11_merged_releases_shared_failure, 300000) {
+  env.start();
+  constexpr int kDelay = 800;
+  const uint64_t shared = kRegion + 0x10000;
+  std::vector<uint64_t> dirty;
+  for (int link = 0; link < kLinks; ++link)
+    for (uint64_t line : lines_of(shared + 0x400, 300, link))
+      if (((line >> 4) & 63) != 0 && ((line >> 3) & 63) != 0 && static_cast<int>(dirty.size()) < 160 * (link + 1))
+        dirty.push_back(line);
+  const std::set<uint64_t> slow(dirty.begin(), dirty.end());
+  Cycle failed = kNever;
+  for (auto& agent : env.home) {
+    agent->plan_hook = [&](const LinkMsg& msg, AnswerPlan& plan) {
+      if (msg.op != kMsgWr) return;
+      if (slow.count(msg.line_addr)) plan.extra_delay = kDelay;
+      if (msg.line_addr == shared && failed == kNever) {
+        plan.kind = AnswerPlan::kErr;
+        plan.apply = false;
+      }
+    };
+    agent->answer_hook = [&](const LinkMsg& msg) {
+      if (msg.line_addr == shared && msg.op == kMsgErr && failed == kNever) failed = env.now;
+    };
+  }
+  std::vector<TxnPtr> stores;
+  for (size_t index = 0; index < dirty.size(); ++index)
+    stores.push_back(env.store(static_cast<int>(index) % kPorts, dirty[index] * kLineBytes, pattern(64, static_cast<int>(index)), 1));
+  env.wait_all(stores);
+  env.wait(env.store(0, shared * kLineBytes, pattern(8, 1), 2));
+  env.wait(env.store(1 % kPorts, shared * kLineBytes + 8, pattern(8, 2), 3));
+
+  SopPtr pass = env.release(1);
+  SopPtr first = env.release(4);
+  SopPtr second = env.release(4);
+  expect_status(env, pass, kStatusLinkErr, "release whose pass wrote the shared line back");
+  env.wait(first, 50000);
+  env.wait(second, 50000);
+  if (failed == kNever) {
+    env.error("T11: the shared line's writeback was never answered ERR, so the case was not exercised");
+  } else if (first->done && second->done) {
+    env.note("T11: ERR at %" PRIu64 ", merged releases completed at %" PRIu64 " and %" PRIu64 " with status %d and %d, "
+             "lines %d and %d",
+             failed, first->completed, second->completed, first->cmpl.status, second->cmpl.status, first->cmpl.lines,
+             second->cmpl.lines);
+    if (std::min(first->completed, second->completed) <= failed + 16)
+      env.error("T11: a merged release completed within 16 cycles of the ERR, so the case was not exercised");
+    expect_status(env, first, kStatusLinkErr, "first merged release of ctx 4");
+    expect_status(env, second, kStatusLinkErr, "second merged release of ctx 4");
+    if (first->cmpl.lines != second->cmpl.lines)
+      env.error("T11: merged releases report %d and %d lines, expected the pass's count in both", first->cmpl.lines,
+                second->cmpl.lines);
+  }
+  expect_status(env, env.release(4), kStatusOk, "next release of ctx 4, after the failure was reported");
+  expect_status(env, env.release(2), kStatusLinkErr, "first release of a writer of the shared line");
+  expect_status(env, env.release(2), kStatusOk, "next release of that writer");
+  clear_hooks(env);
+  full_flush(env);
+}
+
+// T15: doorbells rung during the init walk count in STATUS's command queue
+// fields, while the rest of STATUS keeps its reset value until the walk ends
+TOP_TEST(top_t15_status_during_init, 100000) {
+  env.start();
+  CtrlModel& ctrl = env.ctrl;
+  env.assert_reset();
+  env.run(3);
+  env.release_reset();
+  env.run(3);
+  ctrl.expect(BTH_STATUS, ~0u, BTH_STATUS_RESET, "STATUS at the start of the init walk");
+  std::vector<CmdPtr> commands;
+  auto ring = [&](int count) {
+    for (int index = 0; index < count; ++index) {
+      const int tag = static_cast<int>(commands.size());
+      commands.push_back(ctrl.command(tag % 3 == 0 ? kSopAcq : kSopRel, tag % kContexts, false, kScopeDevice, tag));
+    }
+  };
+  ring(5);
+  ctrl.expect(BTH_STATUS, ~0u, 59u << 16, "STATUS after 5 doorbells in the init walk");
+  ring(59);
+  ctrl.expect(BTH_STATUS, ~0u, 1u << 8, "STATUS with the command queue full in the init walk");
+
+  // A doorbell on the full queue is dropped
+  auto extra = std::make_shared<CmdTxn>();
+  extra->op.op = kSopRel;
+  extra->op.ctx = 1;
+  extra->op.scope = kScopeDevice;
+  extra->op.tag = 0x80;
+  extra->dropped = true;
+  ctrl.stage(extra);
+  ctrl.ring(extra);
+  ctrl.expect(BTH_STATUS, ~0u, 1u << 8, "STATUS after a doorbell dropped in the init walk");
+  if (env.now >= env.reset_released + kInitCycles)
+    env.error("T15: the doorbells took until %" PRIu64 " cycles after reset, past the init walk",
+              env.now - env.reset_released);
+  ctrl.expect(BTH_ERR_STATUS, 0x4, 0x4, "ERR_STATUS after the dropped doorbell");
+
+  // After the walk every command runs and posts
+  env.run_until([&] { return env.links_up(); }, kInitCycles + 2000, "link reset handshake after reset");
+  ctrl.drain(20000);
+  for (const CmdPtr& cmd : commands)
+    if (!cmd->done) env.error("T15: command tag %d rung in the init walk did not complete", cmd->op.tag);
+  full_flush(env);
+}
+
+// T17: a byte whose write failed or timed out may read back as the home
+// holds it once the cache has given the line up (an acquire drops the clean
+// copy), and otherwise as the GPU stored it
+TOP_TEST(top_t17_load_after_failed_write, 200000) {
+  env.start();
+  constexpr Cycle kTimeout = 256;
+  env.ctrl.set_timeout(static_cast<uint32_t>(kTimeout));
+  struct Variant {
+    const char* name;
+    bool apply;
+    int delay;
+    int status;
+  };
+  const Variant variants[] = {{"ERR, not applied", false, 0, kStatusLinkErr},
+                              {"ERR past the timeout, not applied", false, 400, kStatusTimeout},
+                              {"ERR, applied", true, 0, kStatusLinkErr}};
+  int index = 0;
+  for (const Variant& variant : variants) {
+    const uint64_t line = lines_of(kRegion + 0x14000 + static_cast<uint64_t>(index) * 0x40, 1, index % kLinks)[0];
+    Cycle answered = kNever;
+    for (auto& agent : env.home) {
+      agent->plan_hook = [&, line](const LinkMsg& msg, AnswerPlan& plan) {
+        if (msg.op != kMsgWr || msg.line_addr != line || answered != kNever) return;
+        plan.kind = AnswerPlan::kErr;
+        plan.apply = variant.apply;
+        plan.extra_delay = variant.delay;
+      };
+      agent->answer_hook = [&, line](const LinkMsg& msg) {
+        if (msg.line_addr == line && msg.op == kMsgErr) answered = env.now;
+      };
+    }
+    const std::vector<uint8_t> stored = pattern(64, 30 + index);
+    env.wait(env.store(0, line * kLineBytes, stored, 1));
+    SopPtr release = env.release(1);
+    expect_status(env, release, variant.status, variant.name);
+    env.run_until([&] { return answered != kNever; }, 2000, "the ERR answer of the write");
+    env.wait(env.acquire(1));
+
+    for (int ctx : {1, 2}) {
+      TxnPtr load = env.load(ctx % kPorts, line * kLineBytes, 64, ctx);
+      env.wait(load);
+      if (!load_okay(load)) {
+        env.error("T17 %s: load of ctx %d was not answered OKAY", variant.name, ctx);
+        continue;
+      }
+      for (int offset = 0; offset < kLineBytes; ++offset) {
+        const uint8_t seen = static_cast<uint8_t>(load_word(load, offset, 1));
+        const uint8_t held = env.home[static_cast<size_t>(home_link(line))]->read_byte(line * kLineBytes + offset);
+        if (seen != stored[static_cast<size_t>(offset)] && seen != held) {
+          env.error("T17 %s: load of ctx %d byte %d reads %02x, expected the stored %02x or the home's %02x",
+                    variant.name, ctx, offset, seen, stored[static_cast<size_t>(offset)], held);
+          break;
+        }
+      }
+    }
+    clear_hooks(env);
+    ++index;
+  }
+  env.ctrl.set_timeout(static_cast<uint32_t>(kTimeoutReset));
+  full_flush(env);
+}
+
+// T18: a compare-swap's old value sits at the compare value's lanes on R. The
+// ATOM carries the compare value at atom_offset and the swap value after it,
+// with its mask over both, and the home's DATA holds the old value at
+// atom_offset. Each case is worked by hand from the untouched home word.
+TOP_TEST(top_t18_compare_swap_lanes, 200000) {
+  env.start();
+  struct Case {
+    int bytes;
+    int offset;
+    int scope;
+    bool match;
+  };
+  const Case cases[] = {{4, 0, kScopeDevice, true},   {4, 56, kScopeDevice, false}, {8, 16, kScopeDevice, true},
+                        {8, 48, kScopeDevice, true},  {4, 24, kScopeSystem, true},  {4, 40, kScopeSystem, false},
+                        {8, 0, kScopeSystem, false},  {8, 48, kScopeSystem, true}};
+  int index = 0;
+  for (const Case& item : cases) {
+    const uint64_t line = lines_of(kRegion + 0x18000 + static_cast<uint64_t>(index) * 0x40, 1, index % kLinks)[0];
+    const uint64_t addr = line * kLineBytes + static_cast<uint64_t>(item.offset);
+    const uint64_t width = item.bytes == 8 ? ~0ull : 0xFFFFFFFFull;
+    const uint64_t old_value = home_word(env, addr, item.bytes);
+    const uint64_t compare = item.match ? old_value : (old_value ^ 0x100) & width;
+    const uint64_t swap = 0xA5C3E1F00F1E3C5Aull & width;
+    const uint64_t result = item.match ? swap : old_value;
+    bool atom_seen = false;
+    for (auto& agent : env.home)
+      agent->arrival_hook = [&, line](const LinkMsg& msg) {
+        if (msg.op != kMsgAtom || msg.line_addr != line) return;
+        atom_seen = true;
+        uint64_t carried_compare = 0;
+        uint64_t carried_swap = 0;
+        for (int byte = item.bytes - 1; byte >= 0; --byte) {
+          carried_compare = (carried_compare << 8) | msg.data[item.offset + byte];
+          carried_swap = (carried_swap << 8) | msg.data[item.offset + item.bytes + byte];
+        }
+        const uint64_t mask = (item.bytes == 8 ? 0xFFFFull : 0xFFull) << item.offset;
+        if (msg.atom_offset != item.offset || msg.atom_wide != (item.bytes == 8) || msg.atom_op != kAtomCas ||
+            msg.mask != mask || carried_compare != compare || carried_swap != swap)
+          env.error("T18 case %d: ATOM offset %d wide %d op %d mask %016" PRIx64 " compare %#" PRIx64
+                    " swap %#" PRIx64 ", expected offset %d, wide %d, CAS, mask %016" PRIx64 " and %#" PRIx64
+                    ", %#" PRIx64,
+                    index, msg.atom_offset, msg.atom_wide, msg.atom_op, msg.mask, carried_compare, carried_swap,
+                    item.offset, item.bytes == 8, mask, compare, swap);
+      };
+    TxnPtr atomic = env.atomic(index % kPorts, addr, kAtomCas, item.bytes, compare, swap, 1, item.scope, 0x60 + index);
+    env.wait(atomic);
+    expect_okay(env, atomic, "compare-swap");
+    if (atomic->done && !atomic->beats.empty() && atomic->beats[0].resp == kRespOkay) {
+      const int lane = item.offset % kBeatBytes;
+      uint64_t seen = 0;
+      for (int byte = item.bytes - 1; byte >= 0; --byte) seen = (seen << 8) | atomic->beats[0].data[lane + byte];
+      if (seen != old_value)
+        env.error("T18 case %d: %d-bit %s compare-swap at offset %d returns %#" PRIx64
+                  " at the compare lanes, expected the old value %#" PRIx64,
+                  index, item.bytes * 8, item.scope == kScopeSystem ? "system" : "device", item.offset, seen, old_value);
+    }
+    if (item.scope == kScopeSystem && !atom_seen) env.error("T18 case %d: no ATOM reached the home", index);
+    TxnPtr load = env.load((index + 1) % kPorts, line * kLineBytes, 64, 2);
+    env.wait(load);
+    if (load_okay(load) && load_word(load, item.offset, item.bytes) != result)
+      env.error("T18 case %d: the word reads %#" PRIx64 " after the compare-swap, expected %#" PRIx64, index,
+                load_word(load, item.offset, item.bytes), result);
+    clear_hooks(env);
+    ++index;
+  }
   full_flush(env);
 }
 
