@@ -175,12 +175,23 @@ TOP_TEST(top_t6_answer_near_timeout, 100000) {
       if (by_line.count(msg.line_addr)) answered[msg.line_addr] = env.now;
     };
   }
-  for (auto& port : env.gpu) port->config.r_ready_pct = 50;
+  // Hits on a port of their own keep the slice's data array busy beside the fills
+  const int hit_port = kPorts - 1;
+  std::vector<uint64_t> hot = lines_of(kRegion + 0x6000, 16, 0, 0);
+  std::vector<TxnPtr> stores;
+  for (size_t index = 0; index < hot.size(); ++index)
+    stores.push_back(env.store(hit_port, hot[index] * kLineBytes, pattern(64, static_cast<int>(index)), 2));
+  env.wait_all(stores);
+  for (int port = 0; port < kLinks; ++port) env.gpu[static_cast<size_t>(port)]->config.r_ready_pct = 50;
 
   std::vector<std::vector<uint64_t>> lines;
   for (int link = 0; link < kLinks; ++link) lines.push_back(lines_of(kRegion + 0x4000, kPerLink, link, 0));
   std::vector<TxnPtr> loads;
+  std::vector<TxnPtr> hits;
   for (int step = 0; step < kPerLink; ++step) {
+    if (env.gpu[static_cast<size_t>(hit_port)]->queued() < 2)
+      hits.push_back(env.load(hit_port, hot[static_cast<size_t>(step) % hot.size()] * kLineBytes, 64, 2, kScopeDevice,
+                              200 + step % 8));
     for (int link = 0; link < kLinks; ++link) {
       const uint64_t line = lines[static_cast<size_t>(link)][static_cast<size_t>(step)];
       margin[line] = 2 + step % 8;
@@ -191,6 +202,7 @@ TOP_TEST(top_t6_answer_near_timeout, 100000) {
     env.run(1);
   }
   env.wait_all(loads, 40000);
+  env.wait_all(hits, 40000);
 
   int inside = 0;
   int near = 0;
