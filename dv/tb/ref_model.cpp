@@ -863,12 +863,14 @@ void Model::atom_applied(int link, const LinkMsg& msg, uint64_t old_value) {
   seen.used = false;
   atoms_.push_back(seen);
 
-  // The atomic this ATOM performs, the oldest of its place still waiting
+  // The atomic this ATOM performs, the oldest of its place and width whose
+  // ATOM has not arrived yet
   LineRec& rec = line_rec(msg.line_addr);
-  const StoreRec* atomic = nullptr;
+  const uint64_t operand_mask = (msg.atom_wide ? 0xFFull : 0xFull) << msg.atom_offset;
+  StoreRec* atomic = nullptr;
   for (const StorePtr& store : rec.stores)
-    if (store->atomic && store->scope == kScopeSystem && !store->value_known && store->ctx == msg.ctx &&
-        (store->mask & 1ull << msg.atom_offset) && !(store->mask & ((1ull << msg.atom_offset) - 1))) {
+    if (store->atomic && store->scope == kScopeSystem && !store->value_known && !store->atom_seen &&
+        store->ctx == msg.ctx && store->mask == operand_mask) {
       atomic = store.get();
       break;
     }
@@ -877,6 +879,7 @@ void Model::atom_applied(int link, const LinkMsg& msg, uint64_t old_value) {
                msg.line_addr, msg.atom_offset, msg.ctx);
     return;
   }
+  atomic->atom_seen = true;
 
   // Every device-scope byte whose B returned before the atomic was accepted is
   // at home by now, or a newer value of it

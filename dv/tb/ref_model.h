@@ -32,6 +32,7 @@ struct StoreRec {
   Cycle accepted = 0;
   Cycle done = kNever;
   bool failed = false;
+  bool atom_seen = false;  // a system-scope atomic whose ATOM reached its home
 };
 using StorePtr = std::shared_ptr<StoreRec>;
 
