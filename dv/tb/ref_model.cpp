@@ -81,6 +81,24 @@ const LineRec* Model::find_line(uint64_t line) const {
   return found == lines_.end() ? nullptr : &found->second;
 }
 
+// TIMEOUT
+void Model::set_timeout_cycles(uint64_t cycles) {
+  timeout_cycles_ = cycles;
+  timeout_changes_.push_back({env_.now, cycles});
+}
+
+uint64_t Model::timeout_floor(Cycle from, Cycle to) const {
+  uint64_t floor = kTimeoutReset;
+  for (const auto& change : timeout_changes_) {
+    if (change.first > to) break;
+    if (change.first <= from)
+      floor = change.second;
+    else
+      floor = std::min(floor, change.second);
+  }
+  return floor;
+}
+
 // Reset
 void Model::bridge_reset(Cycle time) {
   reset_time_ = time;
@@ -189,6 +207,10 @@ Cycle Model::acquire_window_start(Cycle ar_time) const {
 }
 
 bool Model::read_error_allowed(uint64_t line, Cycle accepted, Cycle answered) const {
+  // A read that waits in its link for a credit, a tracker or the same-line
+  // rule may expire unsent. Its age starts when it reaches the link, which is
+  // no earlier than its acceptance, so only a read outstanding for T or more.
+  if (answered >= accepted + timeout_floor(accepted, answered)) return true;
   auto found = read_faults_.find(line);
   if (found != read_faults_.end()) {
     for (size_t index : found->second) {
@@ -807,6 +829,9 @@ void Model::fault(const Fault& fault) {
   switch (fault.kind) {
     case FaultKind::kErr:
     case FaultKind::kPoison:
+      // An answer that comes T or more after the write reached home may find
+      // it expired, and is then dropped (its timeout is reported instead)
+      if (fault.answered - fault.arrived >= timeout_floor(fault.arrived, fault.answered)) return;
       item.fault_time = fault.answered;
       break;
     case FaultKind::kLost:
@@ -838,12 +863,14 @@ void Model::atom_applied(int link, const LinkMsg& msg, uint64_t old_value) {
   seen.used = false;
   atoms_.push_back(seen);
 
-  // The atomic this ATOM performs, the oldest of its place still waiting
+  // The atomic this ATOM performs, the oldest of its place and width whose
+  // ATOM has not arrived yet
   LineRec& rec = line_rec(msg.line_addr);
-  const StoreRec* atomic = nullptr;
+  const uint64_t operand_mask = (msg.atom_wide ? 0xFFull : 0xFull) << msg.atom_offset;
+  StoreRec* atomic = nullptr;
   for (const StorePtr& store : rec.stores)
-    if (store->atomic && store->scope == kScopeSystem && !store->value_known && store->ctx == msg.ctx &&
-        (store->mask & 1ull << msg.atom_offset) && !(store->mask & ((1ull << msg.atom_offset) - 1))) {
+    if (store->atomic && store->scope == kScopeSystem && !store->value_known && !store->atom_seen &&
+        store->ctx == msg.ctx && store->mask == operand_mask) {
       atomic = store.get();
       break;
     }
@@ -852,6 +879,7 @@ void Model::atom_applied(int link, const LinkMsg& msg, uint64_t old_value) {
                msg.line_addr, msg.atom_offset, msg.ctx);
     return;
   }
+  atomic->atom_seen = true;
 
   // Every device-scope byte whose B returned before the atomic was accepted is
   // at home by now, or a newer value of it
