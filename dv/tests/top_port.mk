@@ -5,8 +5,9 @@ $(foreach test,$(PORT_READ_MISS_TESTS),$(eval $(call top_test,$(test),top_smoke,
 $(foreach test,$(PORT_READ_MISS_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))
 
 # With PORT_PROBES set, both top builds carry the occupancy and lifetime
-# probes of dv/tests/top/read_miss_probes.sv, which print averages to run.log
+# probes of dv/tests/top/read_miss_probes.sv and the atomic timing probe of
+# dv/tests/port/atomic_probe.sv, which print to run.log
 ifneq ($(PORT_PROBES),)
-top_smoke.sources += dv/tests/top/read_miss_probes.sv
-top_smoke_large.sources += dv/tests/top/read_miss_probes.sv
+top_smoke.sources += dv/tests/top/read_miss_probes.sv dv/tests/port/atomic_probe.sv
+top_smoke_large.sources += dv/tests/top/read_miss_probes.sv dv/tests/port/atomic_probe.sv
 endif

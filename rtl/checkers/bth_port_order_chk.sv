@@ -1,6 +1,7 @@
-// Order table of one port direction: only offered heads are taken, an issued
-// slot is free of the lists, a link goes behind a live tail, and the cover
-// points of the same-cycle cases that the table must get right
+// Order table of one port direction: only offered heads, the pick and the
+// successor are taken, an issued slot is free of the lists, a link goes behind
+// a live tail, and the cover points of the same-cycle cases that the table
+// must get right
 module bth_port_order_chk
   import bth_pkg::*;
   import bth_port_pkg::*;
@@ -11,6 +12,17 @@ module bth_port_order_chk
     input logic [SLOT_W-1:0] issue_slot,
     input logic              take_valid,
     input logic [SLOT_W-1:0] take_slot,
+    input logic              take_pick,
+    input logic              take_successor,
+    input logic              take_head,
+    input logic [ SLOTS-1:0] done,
+    input logic              pick_valid,
+    input logic [SLOT_W-1:0] pick_slot,
+    input logic              successor_valid,
+    input logic [SLOT_W-1:0] successor_slot,
+    input logic              successor_waiting,
+    input logic [SLOT_W-1:0] successor_waiting_slot,
+    input logic              successor_evict,
     input logic [ SLOTS-1:0] offered,
     input logic [ SLOTS-1:0] heads,
     input logic [ SLOTS-1:0] live_tail,
@@ -31,12 +43,46 @@ module bth_port_order_chk
   assign checks_off = !rst_n;
 
   a_take_offered :
-  assert property (@(posedge clk) disable iff (checks_off) take_valid |-> offered[take_slot])
+  assert property (@(posedge clk) disable iff (checks_off)
+      take_valid && !take_successor |-> offered[take_slot])
   else $error("order table: slot %0d taken while not an offered head", take_slot);
+
+  a_take_one_way :
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
+      {take_pick, take_successor, take_head}
+  ))
+  else $error("order table: more than one slot taken in a cycle");
+
+  a_take_pick :
+  assert property (@(posedge clk) disable iff (checks_off)
+      take_pick |-> pick_valid && take_slot == pick_slot)
+  else $error("order table: pick taken as slot %0d, offered %0d", take_slot, pick_slot);
+
+  a_take_successor :
+  assert property (@(posedge clk) disable iff (checks_off)
+      take_successor |-> successor_valid && take_slot == successor_slot)
+  else $error("order table: successor taken as slot %0d, offered %0d", take_slot, successor_slot);
+
+  // The pick is registered, so it must still be an answered head when used
+  a_pick_ready :
+  assert property (@(posedge clk) disable iff (checks_off)
+      pick_valid |-> offered[pick_slot] && done[pick_slot])
+  else $error("order table: pick %0d is no longer an answered head", pick_slot);
+
+  a_successor_ready :
+  assert property (@(posedge clk) disable iff (checks_off)
+      successor_valid |-> done[successor_slot] && !heads[successor_slot])
+  else $error("order table: successor %0d unanswered or a head already", successor_slot);
+
+  a_waiting_not_head :
+  assert property (@(posedge clk) disable iff (checks_off)
+      successor_waiting |-> !heads[successor_waiting_slot])
+  else $error("order table: waiting successor %0d is a head too", successor_waiting_slot);
 
   a_issue_unlisted :
   assert property (@(posedge clk) disable iff (checks_off)
-      issue_valid |-> !heads[issue_slot] && !live_tail[issue_slot])
+      issue_valid |-> !heads[issue_slot] && !live_tail[issue_slot]
+      && !(successor_waiting && successor_waiting_slot == issue_slot))
   else $error("order table: slot %0d issued while still in a list", issue_slot);
 
   a_link_live_tail :
@@ -60,5 +106,11 @@ module bth_port_order_chk
   cover property (@(posedge clk) disable iff (checks_off) (heads & ~offered) != '0);
   c_back_to_back_advance :
   cover property (@(posedge clk) disable iff (checks_off) advance_valid ##1 advance_valid);
+  c_back_to_back_successor :
+  cover property (@(posedge clk) disable iff (checks_off) take_successor ##1 take_successor);
+  c_successor_evicted :
+  cover property (@(posedge clk) disable iff (checks_off) successor_evict);
+  c_successor_taken_late :
+  cover property (@(posedge clk) disable iff (checks_off) take_successor && !advance_valid);
 
 endmodule

@@ -1,9 +1,12 @@
 // Response order of one direction. The slots of each AXI ID form a list in
-// issue order, linked through a RAM, and only list heads are offered to the
-// response engine. An ID-indexed RAM holds the last slot issued per ID; an
-// issued slot is linked behind it two cycles later, once that slot is known
-// to be still a live tail of the same ID, and becomes a head otherwise. Every
-// ID of the 8-bit space can hold slots at once.
+// issue order, linked through a RAM, and only list heads may be taken. An
+// ID-indexed RAM holds the last slot issued per ID; an issued slot is linked
+// behind it two cycles later, once that slot is known to be still a live tail
+// of the same ID, and becomes a head otherwise. Every ID of the 8-bit space
+// can hold slots at once. Answered heads are offered two ways: a registered
+// round-robin pick over every head, and the successor of a slot just taken,
+// which comes straight from the link RAM so that one ID's lines can leave on
+// consecutive cycles.
 module bth_port_order
   import bth_pkg::*;
   import bth_port_pkg::*;
@@ -15,12 +18,23 @@ module bth_port_order
     input  logic [AXI_ID_W-1:0] port_order_issue_id,
     input  logic [  SLOT_W-1:0] port_order_issue_slot,
     input  logic                port_order_issue_hold,
-    // Slot taken by the response engine, always an offered head
-    input  logic                port_order_take_valid,
-    input  logic [  SLOT_W-1:0] port_order_take_slot,
-    // Heads that may be taken
+    // Answered slots
+    input  logic [   SLOTS-1:0] port_order_done,
+    // Slot taken by the response engine: the pick, the successor, or a head
+    // named by the engine, whose answer bypasses the buffer
+    input  logic                port_order_take_pick,
+    input  logic                port_order_take_successor,
+    input  logic                port_order_take_head,
+    input  logic [  SLOT_W-1:0] port_order_head_slot,
+    // Heads not held back, answered or not
     output logic [   SLOTS-1:0] order_port_heads,
-    // Successor of the slot taken in the previous cycle, now a head
+    // Answered head picked round robin in the previous cycle
+    output logic                order_port_pick_valid,
+    output logic [  SLOT_W-1:0] order_port_pick_slot,
+    // Answered successor of a slot taken earlier
+    output logic                order_port_successor_valid,
+    output logic [  SLOT_W-1:0] order_port_successor_slot,
+    // Successor of the slot taken in the previous cycle, as read from the RAM
     output logic                order_port_advance_valid,
     output logic [  SLOT_W-1:0] order_port_advance_slot
 );
@@ -62,7 +76,34 @@ module bth_port_order
   logic                    stage_b_owner_match;
   logic                    stage_b_linked;
 
+  logic     [   SLOTS-1:0] offered;
+  logic     [   SLOTS-1:0] ready;
+  logic     [   SLOTS-1:0] ready_rest;
+  logic     [   SLOTS-1:0] ready_above;
+  logic     [  SLOT_W-1:0] ready_above_index;
+  logic                    ready_above_found;
+  logic     [  SLOT_W-1:0] ready_rest_index;
+  logic                    ready_rest_found;
+  logic                    pick_update;
+  logic                    pick_valid_q;
+  logic     [  SLOT_W-1:0] pick_slot_q;
+
+  logic                    successor_valid;
+  logic     [  SLOT_W-1:0] successor_slot;
+  logic                    successor_valid_q;
+  logic     [  SLOT_W-1:0] successor_slot_q;
+  logic                    successor_evict;
+
+  logic                    successor_done;
+  logic                    successor_held;
+  logic     [   SLOTS-1:0] successor_select;
+  logic                    successor_live_tail;
+
+  logic                    take_valid;
+  logic     [  SLOT_W-1:0] take_slot;
+  logic     [   SLOTS-1:0] take_select;
   logic                    take_live_tail;
+  logic                    take_previous;
   logic                    take_link_read;
   logic                    advance_valid_q;
   logic     [  SLOT_W-1:0] link_read_data;
@@ -154,7 +195,7 @@ module bth_port_order
 
   assign stage_b_linked = stage_b_q.valid && stage_b_owner_match
       && live_tail_q[stage_b_q.previous] && stage_b_q.previous != stage_b_q.slot
-      && !(port_order_take_valid && port_order_take_slot == stage_b_q.previous);
+      && !take_previous;
 
   bth_ram_1r1w #(
       .DEPTH        (SLOTS),
@@ -163,7 +204,7 @@ module bth_port_order
   ) u_link_ram (
       .clk          (clk),
       .read_enable  (take_link_read),
-      .read_address (port_order_take_slot),
+      .read_address (take_slot),
       .read_data    (link_read_data),
       .write_enable (stage_b_linked),
       .write_address(stage_b_q.previous),
@@ -174,16 +215,120 @@ module bth_port_order
   // ---------------------------------------------------------------------------
   // Take and advance
   // ---------------------------------------------------------------------------
+  // The successor comes late, from the link RAM, so every lookup of the taken
+  // slot is made for each source apart and only then selected by the take.
+  assign take_valid = port_order_take_pick || port_order_take_successor || port_order_take_head;
+
+  always_comb begin
+    take_slot = port_order_head_slot;
+    take_select = SLOTS'(1) << port_order_head_slot;
+    take_live_tail = live_tail_q[port_order_head_slot];
+    take_previous = port_order_head_slot == stage_b_q.previous;
+    if (port_order_take_pick) begin
+      take_slot = pick_slot_q;
+      take_select = SLOTS'(1) << pick_slot_q;
+      take_live_tail = live_tail_q[pick_slot_q];
+      take_previous = pick_slot_q == stage_b_q.previous;
+    end else if (port_order_take_successor) begin
+      take_slot = successor_slot;
+      take_select = successor_select;
+      take_live_tail = successor_live_tail;
+      take_previous = successor_slot == stage_b_q.previous;
+    end
+    take_previous = take_previous && take_valid;
+  end
+
   // A taken slot that is no longer a tail has its successor in the link RAM,
-  // which becomes a head in the next cycle
-  assign take_live_tail = live_tail_q[port_order_take_slot];
-  assign take_link_read = port_order_take_valid && !take_live_tail;
+  // which is offered in the next cycle
+  assign take_link_read = take_valid && !take_live_tail;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       advance_valid_q <= 1'b0;
     end else begin
       advance_valid_q <= take_link_read;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Successor
+  // ---------------------------------------------------------------------------
+  // A successor not taken at once waits in a register, so that the next line
+  // of a multi-beat visit still follows without a gap. A newer successor
+  // sends the waiting one to the heads, where the pick finds it.
+  assign successor_valid = advance_valid_q || successor_valid_q;
+  assign successor_slot  = advance_valid_q ? link_read_data : successor_slot_q;
+  assign successor_evict = advance_valid_q && successor_valid_q;
+
+  always_comb begin
+    if (advance_valid_q) begin
+      successor_select = SLOTS'(1) << link_read_data;
+      successor_done = port_order_done[link_read_data];
+      successor_live_tail = live_tail_q[link_read_data];
+      successor_held = live_tail_q[link_read_data] && hold_q[link_read_data];
+    end else begin
+      successor_select = SLOTS'(1) << successor_slot_q;
+      successor_done = port_order_done[successor_slot_q];
+      successor_live_tail = live_tail_q[successor_slot_q];
+      successor_held = live_tail_q[successor_slot_q] && hold_q[successor_slot_q];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      successor_valid_q <= 1'b0;
+      successor_slot_q  <= '0;
+    end else if (advance_valid_q || port_order_take_successor) begin
+      successor_valid_q <= successor_valid && !port_order_take_successor;
+      successor_slot_q  <= successor_slot;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pick
+  // ---------------------------------------------------------------------------
+  // The pick is registered to keep the 128-slot search off the take path. It
+  // stays offered until taken, because an answered head leaves the heads only
+  // when it is taken, and the next pick starts above it.
+  assign offered = heads_q & ~(live_tail_q & hold_q);
+  // A head taken by the engine is still a head in this cycle
+  assign ready = offered & port_order_done
+      & ~(port_order_take_head ? SLOTS'(1) << port_order_head_slot : SLOTS'(0));
+  assign ready_rest = pick_valid_q ? ready & ~(SLOTS'(1) << pick_slot_q) : ready;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      ready_above[slot] = ready[slot] && SLOT_W'(slot) > pick_slot_q;
+    end
+  end
+
+  bth_ffs #(
+      .N(SLOTS)
+  ) u_ready_above (
+      .vector(ready_above),
+      .index (ready_above_index),
+      .found (ready_above_found)
+  );
+
+  bth_ffs #(
+      .N(SLOTS)
+  ) u_ready_rest (
+      .vector(ready_rest),
+      .index (ready_rest_index),
+      .found (ready_rest_found)
+  );
+
+  assign pick_update = !pick_valid_q || port_order_take_pick;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_slot_q  <= '0;
+    end else if (pick_update) begin
+      pick_valid_q <= ready_rest_found;
+      if (ready_rest_found) begin
+        pick_slot_q <= ready_above_found ? ready_above_index : ready_rest_index;
+      end
     end
   end
 
@@ -204,19 +349,19 @@ module bth_port_order
     if (stage_b_linked) begin
       live_tail_clear[stage_b_q.previous] = 1'b1;
     end
-    if (advance_valid_q) begin
-      heads_set[link_read_data] = 1'b1;
+    if (successor_evict) begin
+      heads_set[successor_slot_q] = 1'b1;
     end
-    if (port_order_take_valid) begin
-      heads_clear[port_order_take_slot] = 1'b1;
-      live_tail_clear[port_order_take_slot] = 1'b1;
+    if (take_valid) begin
+      heads_clear = take_select;
+      live_tail_clear = live_tail_clear | take_select;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       heads_q <= '0;
-    end else if (heads_set != '0 || heads_clear != '0) begin
+    end else begin
       heads_q <= (heads_q & ~heads_clear) | heads_set;
     end
   end
@@ -224,7 +369,7 @@ module bth_port_order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_tail_q <= '0;
-    end else if (live_tail_set != '0 || live_tail_clear != '0) begin
+    end else begin
       live_tail_q <= (live_tail_q & ~live_tail_clear) | live_tail_set;
     end
   end
@@ -240,7 +385,11 @@ module bth_port_order
   end
 
   // A held slot waits while it is the tail, until its successor is linked
-  assign order_port_heads = heads_q & ~(live_tail_q & hold_q);
+  assign order_port_heads = offered;
+  assign order_port_pick_valid = pick_valid_q;
+  assign order_port_pick_slot = pick_slot_q;
+  assign order_port_successor_valid = successor_valid && successor_done && !successor_held;
+  assign order_port_successor_slot = successor_slot;
   assign order_port_advance_valid = advance_valid_q;
   assign order_port_advance_slot = link_read_data;
 

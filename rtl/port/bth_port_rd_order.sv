@@ -1,6 +1,7 @@
-// Read response engine. The order table offers the head slot of every ARID,
-// and a ready head is taken round robin over the slots, so a hit never waits
-// behind another ID's miss. A taken slot is read from the response buffer one
+// Read response engine. The order table offers an answered head of any ARID,
+// picked round robin, and the answered successor of a line just taken, so a
+// hit never waits behind another ID's miss and one ID's lines can follow each
+// other without a gap. A taken slot is read from the response buffer one
 // beat per cycle through a select stage and a read stage. A response that
 // arrives for a head while the R path is idle goes straight to the R register
 // for its first beat, and its ID and RLAST follow from the record RAM in the
@@ -51,11 +52,12 @@ module bth_port_rd_order
   } read_kind_e;
 
   typedef enum logic [2:0] {
-    SELECT_NONE   = 3'd0,
-    SELECT_NEXT   = 3'd1,
-    SELECT_TAKE   = 3'd2,
-    SELECT_ATOM   = 3'd3,
-    SELECT_BYPASS = 3'd4
+    SELECT_NONE      = 3'd0,
+    SELECT_NEXT      = 3'd1,
+    SELECT_TAKE      = 3'd2,
+    SELECT_ATOM      = 3'd3,
+    SELECT_BYPASS    = 3'd4,
+    SELECT_SUCCESSOR = 3'd5
   } select_e;
 
   // Record of a slot, written at issue
@@ -77,23 +79,24 @@ module bth_port_rd_order
 
   // Order and heads
   logic         [     SLOTS-1:0] heads;
+  logic                          pick_valid;
+  logic         [    SLOT_W-1:0] pick_slot;
+  logic                          successor_valid;
+  logic         [    SLOT_W-1:0] successor_slot;
   logic                          advance_valid;
   logic         [    SLOT_W-1:0] advance_slot;
   logic         [     SLOTS-1:0] slot_done;
-  logic         [     SLOTS-1:0] ready;
-  logic         [     SLOTS-1:0] ready_above;
-  logic         [    SLOT_W-1:0] ready_above_index;
-  logic                          ready_above_found;
-  logic         [    SLOT_W-1:0] ready_first_index;
-  logic                          ready_found;
-  logic         [    SLOT_W-1:0] pick_slot;
-  logic         [    SLOT_W-1:0] pointer_q;
+  logic                          line_valid;
   logic         [     SLOTS-1:0] first_half_q;
   logic                          atom_turn_q;
+  logic                          successor_turn_q;
   logic                          bypass_ok;
 
   // Select
   select_e                       select;
+  logic                          select_line;
+  logic                          select_successor;
+  logic                          select_pick;
   logic                          take_valid;
   logic         [    SLOT_W-1:0] take_slot;
 
@@ -146,17 +149,24 @@ module bth_port_rd_order
   // Order
   // ---------------------------------------------------------------------------
   bth_port_order u_order (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .port_order_issue_valid  (port_rd_issue_valid),
-      .port_order_issue_id     (port_rd_issue_id),
-      .port_order_issue_slot   (port_rd_issue_slot),
-      .port_order_issue_hold   (1'b0),
-      .port_order_take_valid   (take_valid),
-      .port_order_take_slot    (take_slot),
-      .order_port_heads        (heads),
-      .order_port_advance_valid(advance_valid),
-      .order_port_advance_slot (advance_slot)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .port_order_issue_valid    (port_rd_issue_valid),
+      .port_order_issue_id       (port_rd_issue_id),
+      .port_order_issue_slot     (port_rd_issue_slot),
+      .port_order_issue_hold     (1'b0),
+      .port_order_done           (slot_done),
+      .port_order_take_pick      (select_pick),
+      .port_order_take_successor (select_successor),
+      .port_order_take_head      (r_bypass_q),
+      .port_order_head_slot      (read_slot_q),
+      .order_port_heads          (heads),
+      .order_port_pick_valid     (pick_valid),
+      .order_port_pick_slot      (pick_slot),
+      .order_port_successor_valid(successor_valid),
+      .order_port_successor_slot (successor_slot),
+      .order_port_advance_valid  (advance_valid),
+      .order_port_advance_slot   (advance_slot)
   );
 
   // Half of the first beat, for a response that bypasses the buffer
@@ -172,48 +182,27 @@ module bth_port_rd_order
     end
   end
 
-  // Round robin over the slots, starting above the last one taken
-  assign ready = heads & slot_done;
+  // A bypassed head is taken from the order table one cycle late, from the
+  // read stage, to keep the crossbar's response off the table's update. No
+  // other line is taken in that cycle.
+  assign line_valid = (pick_valid || successor_valid) && !r_bypass_q;
+  assign bypass_ok  = port_rd_rsp_valid && heads[port_rd_rsp_slot];
 
-  always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      ready_above[slot] = ready[slot] && SLOT_W'(slot) > pointer_q;
-    end
-  end
-
-  bth_ffs #(
-      .N(SLOTS)
-  ) u_ready_above (
-      .vector(ready_above),
-      .index (ready_above_index),
-      .found (ready_above_found)
-  );
-
-  bth_ffs #(
-      .N(SLOTS)
-  ) u_ready_first (
-      .vector(ready),
-      .index (ready_first_index),
-      .found (ready_found)
-  );
-
-  assign pick_slot = ready_above_found ? ready_above_index : ready_first_index;
-  assign bypass_ok = port_rd_rsp_valid && heads[port_rd_rsp_slot];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pointer_q <= '0;
-    end else if (select == SELECT_TAKE) begin
-      pointer_q <= pick_slot;
-    end
-  end
-
-  // Atomic old values and list heads take turns
+  // Atomic old values and lines take turns, and so do the order table's pick
+  // and the successor of the line just taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       atom_turn_q <= 1'b0;
-    end else if (select == SELECT_ATOM || select == SELECT_TAKE) begin
-      atom_turn_q <= select == SELECT_TAKE;
+    end else if (select == SELECT_ATOM || select == SELECT_TAKE || select == SELECT_SUCCESSOR) begin
+      atom_turn_q <= select != SELECT_ATOM;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      successor_turn_q <= 1'b1;
+    end else if (select == SELECT_TAKE || select == SELECT_SUCCESSOR) begin
+      successor_turn_q <= select == SELECT_TAKE;
     end
   end
 
@@ -267,15 +256,24 @@ module bth_port_rd_order
   // Select
   // ---------------------------------------------------------------------------
   // A visit with beats left goes first, then a ready head or an atomic, and
-  // only an idle R path takes a response straight from the crossbar
+  // only an idle R path takes a response straight from the crossbar. The
+  // order table's takes are formed apart from the bypass, because the
+  // crossbar's response arrives late in the cycle.
+  assign select_line = select_free && !visit_more && line_valid
+      && !(wr_rd_atom_valid && atom_turn_q);
+  assign select_successor = select_line && successor_valid && (successor_turn_q || !pick_valid);
+  assign select_pick = select_line && !select_successor;
+
   always_comb begin
     select = SELECT_NONE;
     if (select_free) begin
       if (visit_more) begin
         select = SELECT_NEXT;
-      end else if (wr_rd_atom_valid && (atom_turn_q || !ready_found)) begin
+      end else if (wr_rd_atom_valid && (atom_turn_q || !line_valid)) begin
         select = SELECT_ATOM;
-      end else if (ready_found) begin
+      end else if (select_successor) begin
+        select = SELECT_SUCCESSOR;
+      end else if (select_pick) begin
         select = SELECT_TAKE;
       end else if (!read_valid_q && r_free && bypass_ok) begin
         select = SELECT_BYPASS;
@@ -284,8 +282,16 @@ module bth_port_rd_order
   end
 
   assign rd_wr_atom_ready = select == SELECT_ATOM;
-  assign take_valid = select == SELECT_TAKE || select == SELECT_BYPASS;
-  assign take_slot = (select == SELECT_BYPASS) ? port_rd_rsp_slot : pick_slot;
+  assign take_valid = select == SELECT_TAKE || select == SELECT_SUCCESSOR
+      || select == SELECT_BYPASS;
+
+  always_comb begin
+    case (select)
+      SELECT_SUCCESSOR: take_slot = successor_slot;
+      SELECT_BYPASS:    take_slot = port_rd_rsp_slot;
+      default:          take_slot = pick_slot;
+    endcase
+  end
 
   // Records
   always_comb begin
@@ -318,7 +324,7 @@ module bth_port_rd_order
     rd_buffer_read_valid = 1'b1;
     case (select)
       SELECT_NEXT: rd_buffer_read_slot = visit.slot;
-      SELECT_TAKE: rd_buffer_read_slot = take_slot;
+      SELECT_TAKE, SELECT_SUCCESSOR: rd_buffer_read_slot = take_slot;
       SELECT_ATOM: rd_buffer_read_slot = wr_rd_atom.slot;
       default: begin
         rd_buffer_read_slot  = read_slot_q;
@@ -364,7 +370,7 @@ module bth_port_rd_order
           read_rlast_q     <= 1'b1;
           read_slot_last_q <= 1'b1;
         end
-        SELECT_TAKE: begin
+        SELECT_TAKE, SELECT_SUCCESSOR: begin
           read_kind_q <= READ_FIRST;
           read_slot_q <= take_slot;
         end

@@ -1,6 +1,6 @@
-// Read burst splitter. AR requests queue two deep; the head is decoded and cut
-// into line visits, one per cycle, each presented with its byte mask and the
-// record that the R channel needs later. A burst that fails the decode, or a
+// Read burst splitter. AR requests are decoded as they enter a queue two deep,
+// and the head is cut into line visits, one per cycle, each presented with its
+// byte mask and the record that the R channel needs later. A burst that fails the decode, or a
 // line outside the host window, is presented for local completion instead.
 module bth_port_rd_req
   import bth_pkg::*;
@@ -28,7 +28,7 @@ module bth_port_rd_req
     input  logic                       port_rd_line_fire
 );
 
-  localparam int unsigned QUEUE_W = $bits(axi_addr_t);
+  localparam int unsigned QUEUE_W = $bits(axi_addr_t) + $bits(burst_info_t) + 1;
 
   logic                           queue_push_ready;
   logic                           queue_valid;
@@ -39,6 +39,9 @@ module bth_port_rd_req
   logic                           queue_empty;
 
   burst_info_t                    head_info;
+  burst_info_t                    push_info;
+  logic                           push_in_host;
+  logic                           head_in_host;
   logic                           split_first_q;
   logic        [BURST_ADDR_W-1:0] split_address_q;
   logic        [     BEATS_W-1:0] split_remaining_q;
@@ -49,6 +52,25 @@ module bth_port_rd_req
   // AR queue
   assign bth_gpu_arready = queue_push_ready && init_done;
 
+  // The burst is decoded, and its page checked against the host window, on
+  // its way into the queue, to keep both off the path from the queue head to
+  // the line request
+  assign push_info = burst_decode(
+      gpu_bth_ar.addr[BURST_ADDR_W-1:0],
+      gpu_bth_ar.len,
+      gpu_bth_ar.size,
+      gpu_bth_ar.burst,
+      gpu_bth_ar.user,
+      1'b0,
+      NUM_CTX
+  );
+
+  // A burst stays in one 4 KiB page, and the window may change only while no
+  // GPU request is outstanding
+  assign push_in_host = cfg_in_host(
+      cfg, {gpu_bth_ar.addr[ADDR_W-1:BURST_ADDR_W], (BURST_ADDR_W - LINE_OFFSET_W)'(0)}
+  );
+
   bth_fifo #(
       .WIDTH(QUEUE_W),
       .DEPTH(2)
@@ -57,25 +79,16 @@ module bth_port_rd_req
       .rst_n     (rst_n),
       .push_valid(gpu_bth_arvalid && init_done),
       .push_ready(queue_push_ready),
-      .push_data (gpu_bth_ar),
+      .push_data ({gpu_bth_ar, push_info, push_in_host}),
       .pop_valid (queue_valid),
       .pop_ready (queue_pop),
-      .pop_data  (queue_head),
+      .pop_data  ({queue_head, head_info, head_in_host}),
       .count     (queue_count),
       .full      (queue_full),
       .empty     (queue_empty)
   );
 
-  // Decode and split of the head
-  assign head_info = burst_decode(
-      queue_head.addr[BURST_ADDR_W-1:0],
-      queue_head.len,
-      queue_head.size,
-      queue_head.burst,
-      queue_head.user,
-      1'b0,
-      NUM_CTX
-  );
+  // Split of the head
   assign visit_address = split_first_q ? queue_head.addr[BURST_ADDR_W-1:0] : split_address_q;
   assign visit_remaining = split_first_q ? head_info.beats : split_remaining_q;
   assign visit = burst_visit(
@@ -128,7 +141,7 @@ module bth_port_rd_req
   always_comb begin
     if (head_info.slverr) begin
       rd_port_line_state = SLOT_SLVERR;
-    end else if (!cfg_in_host(cfg, rd_port_line_addr)) begin
+    end else if (!head_in_host) begin
       rd_port_line_state = SLOT_DECERR;
     end else begin
       rd_port_line_state = SLOT_PENDING;
@@ -137,6 +150,6 @@ module bth_port_rd_req
 
   logic unused_queue;
   assign unused_queue = ^{queue_count, queue_full, queue_empty, head_info.atomic,
-                          head_info.atom_wide};
+                          head_info.atom_wide, queue_head.len};
 
 endmodule

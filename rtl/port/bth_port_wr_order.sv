@@ -1,5 +1,6 @@
-// Write response walker. The order table offers the head slot of every AWID,
-// and one answered head is retired per cycle, round robin over the slots. A
+// Write response walker. The order table offers an answered head of any AWID,
+// picked round robin, and the successor of the line just taken, and one of
+// them is retired per cycle. A
 // retired line passes the worst response of its burst so far to the next line
 // of the burst, which the table keeps back until it is linked, and the last
 // line sends B. An atomic also hands its slot to the R engine, which returns
@@ -46,23 +47,27 @@ module bth_port_wr_order
     logic                half;
   } wr_record_t;
 
-  // Order and heads
+  // Order
+  logic       [               SLOTS-1:0] slot_done;
   logic       [               SLOTS-1:0] heads;
+  logic                                  pick_valid;
+  logic       [              SLOT_W-1:0] pick_slot;
+  logic                                  successor_valid;
+  logic       [              SLOT_W-1:0] successor_slot;
   logic                                  advance_valid;
   logic       [              SLOT_W-1:0] advance_slot;
-  logic       [               SLOTS-1:0] slot_done;
-  logic       [               SLOTS-1:0] ready;
-  logic       [               SLOTS-1:0] ready_above;
-  logic       [              SLOT_W-1:0] ready_above_index;
-  logic                                  ready_above_found;
-  logic       [              SLOT_W-1:0] ready_first_index;
-  logic                                  ready_found;
-  logic       [              SLOT_W-1:0] pointer_q;
+  logic                                  successor_turn_q;
   logic                                  issue_first_q;
 
   // Walker
   logic                                  take_valid;
+  logic                                  take_pick;
+  logic                                  take_successor;
   logic       [              SLOT_W-1:0] take_slot;
+  logic                                  carry_write;
+  logic                                  carry_forward_q;
+  logic       [          AXI_RESP_W-1:0] carry_forward_data_q;
+  logic       [          AXI_RESP_W-1:0] carry_fresh;
   logic                                  retire_valid_q;
   logic                                  retire_fresh_q;
   logic       [              SLOT_W-1:0] retire_slot_q;
@@ -95,17 +100,24 @@ module bth_port_wr_order
   // A line before the end of its burst is held while it is the tail, so that
   // a retired line always has the next line of its burst behind it
   bth_port_order u_order (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .port_order_issue_valid  (port_wr_issue_valid),
-      .port_order_issue_id     (port_wr_issue_id),
-      .port_order_issue_slot   (port_wr_issue_slot),
-      .port_order_issue_hold   (!port_wr_issue_last),
-      .port_order_take_valid   (take_valid),
-      .port_order_take_slot    (take_slot),
-      .order_port_heads        (heads),
-      .order_port_advance_valid(advance_valid),
-      .order_port_advance_slot (advance_slot)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .port_order_issue_valid    (port_wr_issue_valid),
+      .port_order_issue_id       (port_wr_issue_id),
+      .port_order_issue_slot     (port_wr_issue_slot),
+      .port_order_issue_hold     (!port_wr_issue_last),
+      .port_order_done           (slot_done),
+      .port_order_take_pick      (take_pick),
+      .port_order_take_successor (take_successor),
+      .port_order_take_head      (1'b0),
+      .port_order_head_slot      ('0),
+      .order_port_heads          (heads),
+      .order_port_pick_valid     (pick_valid),
+      .order_port_pick_slot      (pick_slot),
+      .order_port_successor_valid(successor_valid),
+      .order_port_successor_slot (successor_slot),
+      .order_port_advance_valid  (advance_valid),
+      .order_port_advance_slot   (advance_slot)
   );
 
   // Lines of a burst issue together, so a line after a last line starts one
@@ -141,43 +153,23 @@ module bth_port_wr_order
   // ---------------------------------------------------------------------------
   // Take
   // ---------------------------------------------------------------------------
+  // The successor of the line just taken and the order table's pick take
+  // turns when both are offered
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     assign slot_done[slot] = slot_state_e'(slots_state[slot]) != SLOT_PENDING;
   end
 
-  assign ready = heads & slot_done;
-
-  always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      ready_above[slot] = ready[slot] && SLOT_W'(slot) > pointer_q;
-    end
-  end
-
-  bth_ffs #(
-      .N(SLOTS)
-  ) u_ready_above (
-      .vector(ready_above),
-      .index (ready_above_index),
-      .found (ready_above_found)
-  );
-
-  bth_ffs #(
-      .N(SLOTS)
-  ) u_ready_first (
-      .vector(ready),
-      .index (ready_first_index),
-      .found (ready_found)
-  );
-
   assign stage_free = !retire_valid_q || retire_moves;
-  assign take_valid = ready_found && stage_free;
-  assign take_slot  = ready_above_found ? ready_above_index : ready_first_index;
+  assign take_successor = stage_free && successor_valid && (successor_turn_q || !pick_valid);
+  assign take_pick = stage_free && pick_valid && !take_successor;
+  assign take_valid = take_successor || take_pick;
+  assign take_slot = take_successor ? successor_slot : pick_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pointer_q <= '0;
+      successor_turn_q <= 1'b1;
     end else if (take_valid) begin
-      pointer_q <= take_slot;
+      successor_turn_q <= take_pick;
     end
   end
 
@@ -206,12 +198,12 @@ module bth_port_wr_order
       carry_held_q  <= AXI_RESP_OKAY;
     end else if (retire_fresh_q) begin
       record_held_q <= record_read_data;
-      carry_held_q  <= carry_read_data;
+      carry_held_q  <= carry_fresh;
     end
   end
 
   assign retire_record = retire_fresh_q ? record_read_data : record_held_q;
-  assign retire_carry  = retire_fresh_q ? carry_read_data : carry_held_q;
+  assign retire_carry  = retire_fresh_q ? carry_fresh : carry_held_q;
 
   // Worst response of the burst so far: DECERR above SLVERR above OKAY
   always_comb begin
@@ -227,7 +219,24 @@ module bth_port_wr_order
   assign retire_moves = retire_valid_q && (!retire_record.last || b_free)
       && (!retire_record.atomic || atom_push_ready);
 
-  // The next line of the burst became a head with this cycle's advance
+  // The next line of the burst is this cycle's advance. When it is taken in
+  // the same cycle, its carry read misses this write and is forwarded instead.
+  assign carry_write = retire_moves && !retire_record.last && advance_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_forward_q      <= 1'b0;
+      carry_forward_data_q <= AXI_RESP_OKAY;
+    end else begin
+      carry_forward_q <= carry_write && take_successor && advance_valid;
+      if (carry_write) begin
+        carry_forward_data_q <= retire_resp;
+      end
+    end
+  end
+
+  assign carry_fresh = carry_forward_q ? carry_forward_data_q : carry_read_data;
+
   bth_ram_1r1w #(
       .DEPTH        (SLOTS),
       .WIDTH        (AXI_RESP_W),
@@ -237,7 +246,7 @@ module bth_port_wr_order
       .read_enable  (take_valid),
       .read_address (take_slot),
       .read_data    (carry_read_data),
-      .write_enable (retire_moves && !retire_record.last && advance_valid),
+      .write_enable (carry_write),
       .write_address(advance_slot),
       .write_data   (retire_resp),
       .write_mask   ({AXI_RESP_W{1'b1}})
@@ -306,6 +315,6 @@ module bth_port_wr_order
   assign wr_slots_free_slot  = retire_slot_q;
 
   logic unused_atom;
-  assign unused_atom = ^{atom_count, atom_full, atom_empty};
+  assign unused_atom = ^{atom_count, atom_full, atom_empty, heads};
 
 endmodule

@@ -1,9 +1,9 @@
-// Write burst gatherer. AW requests queue two deep; W beats of the head burst
-// merge into a one-line buffer under their strobes, and the line is presented
-// when the burst leaves it or ends. The next beat is taken in the cycle the
-// full buffer leaves, so a burst streams at one beat per cycle. Beats of a
-// burst that fails the decode are taken and dropped, and the burst then
-// presents one line for local completion.
+// Write burst gatherer. AW requests are decoded as they enter a queue two
+// deep, and W beats of the head burst merge into a one-line buffer under their
+// strobes. The line is presented when the burst leaves it or ends. The next
+// beat is taken in the cycle the full buffer leaves, so a burst streams at one
+// beat per cycle. Beats of a burst that fails the decode are taken and
+// dropped, and the burst then presents one line for local completion.
 module bth_port_wr_req
   import bth_pkg::*;
   import bth_port_pkg::*;
@@ -39,7 +39,7 @@ module bth_port_wr_req
     input  logic                            port_wr_line_fire
 );
 
-  localparam int unsigned QUEUE_W = $bits(axi_addr_t);
+  localparam int unsigned QUEUE_W = $bits(axi_addr_t) + $bits(burst_info_t) + 1;
 
   // Line buffer fields besides data and mask
   typedef struct packed {
@@ -64,6 +64,9 @@ module bth_port_wr_req
   logic                           queue_empty;
 
   burst_info_t                    head_info;
+  burst_info_t                    push_info;
+  logic                           push_in_host;
+  logic                           head_in_host;
   logic                           beat_first_q;
   logic        [BURST_ADDR_W-1:0] beat_address_q;
   logic        [     BEATS_W-1:0] beat_remaining_q;
@@ -95,6 +98,25 @@ module bth_port_wr_req
   // AW queue
   assign bth_gpu_awready = queue_push_ready && init_done;
 
+  // The burst is decoded, and its page checked against the host window, on
+  // its way into the queue, to keep both off the path from the queue head to
+  // the line buffer
+  assign push_info = burst_decode(
+      gpu_bth_aw.addr[BURST_ADDR_W-1:0],
+      gpu_bth_aw.len,
+      gpu_bth_aw.size,
+      gpu_bth_aw.burst,
+      gpu_bth_aw.user,
+      1'b1,
+      NUM_CTX
+  );
+
+  // A burst stays in one 4 KiB page, and the window may change only while no
+  // GPU request is outstanding
+  assign push_in_host = cfg_in_host(
+      cfg, {gpu_bth_aw.addr[ADDR_W-1:BURST_ADDR_W], (BURST_ADDR_W - LINE_OFFSET_W)'(0)}
+  );
+
   bth_fifo #(
       .WIDTH(QUEUE_W),
       .DEPTH(2)
@@ -103,24 +125,15 @@ module bth_port_wr_req
       .rst_n     (rst_n),
       .push_valid(gpu_bth_awvalid && init_done),
       .push_ready(queue_push_ready),
-      .push_data (gpu_bth_aw),
+      .push_data ({gpu_bth_aw, push_info, push_in_host}),
       .pop_valid (queue_valid),
       .pop_ready (queue_pop),
-      .pop_data  (queue_head),
+      .pop_data  ({queue_head, head_info, head_in_host}),
       .count     (queue_count),
       .full      (queue_full),
       .empty     (queue_empty)
   );
 
-  assign head_info = burst_decode(
-      queue_head.addr[BURST_ADDR_W-1:0],
-      queue_head.len,
-      queue_head.size,
-      queue_head.burst,
-      queue_head.user,
-      1'b1,
-      NUM_CTX
-  );
 
   // W handshake
   assign bth_gpu_wready = init_done && queue_valid && (!buffer_full_q || port_wr_line_fire);
@@ -198,7 +211,7 @@ module bth_port_wr_req
     merge_info.atom_offset = beat_address[LINE_OFFSET_W-1:0];
     if (head_info.slverr || beat_atomic_bad) begin
       merge_info.state = SLOT_SLVERR;
-    end else if (!cfg_in_host(cfg, merge_info.line_addr)) begin
+    end else if (!head_in_host) begin
       merge_info.state = SLOT_DECERR;
     end else if (merge_mask == '0) begin
       merge_info.state = SLOT_OKAY;
@@ -257,6 +270,6 @@ module bth_port_wr_req
   assign wr_port_line_atom_offset = buffer_info_q.atom_offset;
 
   logic unused_queue;
-  assign unused_queue = ^{queue_count, queue_full, queue_empty, head_info.single};
+  assign unused_queue = ^{queue_count, queue_full, queue_empty, head_info.single, queue_head.len};
 
 endmodule

@@ -318,8 +318,9 @@ class Bench {
   void check_idle();
   void phase_latency();
   void phase_throughput();
-  void reset_pulse(bool mid_traffic);
-  TransferPtr line_transfer(bool write, unsigned id);
+  void phase_back_to_back();
+  void reset_pulse(bool mid_traffic, bool at_once);
+  TransferPtr line_transfer(bool write, unsigned id, unsigned size = 5);
   void run_script(uint64_t limit);
   void phase_order();
 
@@ -864,7 +865,7 @@ void Bench::clock() {
   g_cycle++;
 }
 
-void Bench::reset_pulse(bool mid_traffic) {
+void Bench::reset_pulse(bool mid_traffic, bool at_once) {
   Vtb_port* top = top_.get();
   // Masters drop their valids in reset, and outstanding work is lost
   reset_model();
@@ -877,7 +878,7 @@ void Bench::reset_pulse(bool mid_traffic) {
     clock();
   }
   top->rst_n = 1;
-  unsigned wait = mid_traffic ? random_.below(20) : 3;
+  unsigned wait = at_once ? 0 : mid_traffic ? random_.below(20) : 3;
   for (unsigned cycle = 0; cycle < wait; ++cycle) {
     drive();
     clock();
@@ -1047,25 +1048,92 @@ void Bench::phase_throughput() {
   generate_ = true;
 }
 
-// One full line of one ID, inside the window and without errors
-TransferPtr Bench::line_transfer(bool write, unsigned id) {
+// Answered lines of one ID leave on consecutive cycles. Narrow one-beat reads,
+// then one-beat writes, of one ID are all answered while RREADY or BREADY is
+// low, and are then drained with it high. The AXI limit there is one beat or
+// one B per cycle, so the lines must leave in exactly as many cycles as there
+// are lines.
+void Bench::phase_back_to_back() {
+  Vtb_port* top = top_.get();
+  shape_ = Shape();
+  shape_.error_percent = shape_.slice_error_percent = 0;
+  shape_.atomic_percent = shape_.outside_percent = 0;
+  shape_.long_latency_percent = 0;
+  shape_.slice_ready_percent = 100;
+  generate_ = false;
+
+  for (int round = 0; round < 4; ++round) {
+    bool write = round % 2 == 1;
+    const unsigned count = 32 + random_.below(64);
+    unsigned id = random_.below(256);
+    shape_.rready_percent = shape_.bready_percent = 0;
+    for (unsigned index = 0; index < count; ++index) {
+      TransferPtr t = line_transfer(write, id, random_.below(write ? 6 : 5));
+      (write ? aw_script_ : ar_script_).push_back(t);
+    }
+
+    // Every line issued and answered
+    uint64_t stop = g_cycle + 5000;
+    while ((!ar_script_.empty() || !aw_script_.empty() || ar_current_ || aw_current_ || !w_queue_.empty()
+            || !pending_.empty() || rsp_presented_) && g_cycle < stop) {
+      drive();
+      clock();
+    }
+    for (int cycle = 0; cycle < 8; ++cycle) {
+      drive();
+      clock();
+    }
+
+    // Drain with the ready held high
+    shape_.rready_percent = shape_.bready_percent = 100;
+    uint64_t first = 0, last = 0, seen = 0;
+    while (!idle() && g_cycle < stop) {
+      drive();
+      top->clk = 0;
+      top->eval();
+      bool fire = write ? top->bvalid && top->bready : top->rvalid && top->rready;
+      if (fire) {
+        if (!seen) first = g_cycle;
+        last = g_cycle;
+        seen++;
+      }
+      clock();
+    }
+    uint64_t expected_cycles = count;
+    uint64_t cycles = seen ? last - first + 1 : 0;
+    std::printf("back to back %s: %llu lines of ID %02x in %llu cycles, expected %llu\n",
+                write ? "writes" : "reads", static_cast<unsigned long long>(seen), id,
+                static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(expected_cycles));
+    if (!idle()) fail("back-to-back round %d did not drain", round);
+    if (seen != count || cycles != expected_cycles)
+      fail("%s of one ID: %llu lines in %llu cycles, expected %u in %llu", write ? "B" : "R",
+           static_cast<unsigned long long>(seen), static_cast<unsigned long long>(cycles), count,
+           static_cast<unsigned long long>(expected_cycles));
+  }
+  generate_ = true;
+}
+
+// One line of one ID, inside the window and without errors: a full line in
+// two beats, or one narrow beat
+TransferPtr Bench::line_transfer(bool write, unsigned id, unsigned size) {
   TransferPtr t = make_transfer(write);
   stat_bursts_[t->burst]--;
   stat_bursts_[kIncr]++;
   t->id = id;
   t->burst = kIncr;
-  t->size = 5;
-  t->len = 1;
+  t->size = size;
+  t->len = size == 5 ? 1 : 0;
   t->atomic = false;
   t->slverr = false;
   t->lock = false;
   t->addr = ((window_.base + random_.below(1 << 16)) << 12) | (random_.below(64) << 6);
+  if (size < 5) t->addr |= random_.below(kLineBytes) & ~((1u << size) - 1);
   t->user = random_.below(kNumCtx) | (random_.below(2) << 4);
   t->visits.clear();
   t->wdata.clear();
   t->wstrb.clear();
   if (write) {
-    for (int beat = 0; beat < 2; ++beat) {
+    for (unsigned beat = 0; beat <= t->len; ++beat) {
       std::array<uint8_t, kBusBytes> data;
       for (auto& byte : data) byte = static_cast<uint8_t>(random_.next());
       t->wdata.push_back(data);
@@ -1156,6 +1224,37 @@ void Bench::phase_order() {
     run_script(20000);
     if (!idle()) fail("full-buffer round %d did not drain", quarter);
   }
+
+  // Every ID value in one held round: a random order of the 256 values, each
+  // a read or a write, fills the buffer, and the transfers behind it wait at
+  // AR and AW until lines are answered
+  std::vector<unsigned> ids(256);
+  for (unsigned index = 0; index < ids.size(); ++index) ids[index] = index;
+  std::mt19937_64 shuffle_engine(random_.next());
+  std::shuffle(ids.begin(), ids.end(), shuffle_engine);
+  rsp_hold_ = true;
+  for (unsigned id : ids) {
+    bool write = random_.chance(50);
+    (write ? aw_script_ : ar_script_).push_back(line_transfer(write, id));
+  }
+  uint64_t stop = g_cycle + 3000;
+  while (pending_.size() < static_cast<size_t>(kSlots) && g_cycle < stop) {
+    drive();
+    clock();
+  }
+  for (int cycle = 0; cycle < 8; ++cycle) {
+    drive();
+    clock();
+  }
+  unsigned accepted = outstanding_reads_ + outstanding_writes_;
+  std::printf("all IDs: %u of 256 transfers accepted with the buffer full, %zu lines at the slice\n", accepted,
+              pending_.size());
+  if (pending_.size() != static_cast<size_t>(kSlots) || top->idle_free_slots != 0)
+    fail("all-ID round: %zu lines at the slice, %u slots free", pending_.size(), top->idle_free_slots);
+  if (accepted < static_cast<unsigned>(kSlots)) fail("all-ID round: only %u transfers accepted", accepted);
+  rsp_hold_ = false;
+  run_script(40000);
+  if (!idle()) fail("all-ID round did not drain");
   check_idle();
   generate_ = true;
 }
@@ -1185,6 +1284,7 @@ int Bench::run() {
     phase_latency();
   } else if (options_.mode == "throughput") {
     phase_throughput();
+    phase_back_to_back();
   } else if (options_.mode == "order") {
     phase_order();
   } else if (options_.mode == "reset") {
@@ -1198,7 +1298,8 @@ int Bench::run() {
         drive();
         clock();
       }
-      reset_pulse(true);
+      // Every other round offers an AR and an AW in the first cycle out of reset
+      reset_pulse(true, round % 2 == 0);
       new_shape();
       phase_random(100 + random_.below(200));
     }
