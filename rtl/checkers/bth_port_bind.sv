@@ -80,6 +80,8 @@ bind bth_port_order bth_port_order_chk u_bth_port_order_chk (
     .successor_waiting(successor_valid_q),
     .successor_waiting_slot(successor_slot_q),
     .successor_evict(successor_evict),
+    .successor_passed(passed_q),
+    .relink(relink_q),
     .offered(order_port_heads),
     .heads(heads_q),
     .live_tail(live_tail_q),
@@ -92,4 +94,28 @@ bind bth_port_order bth_port_order_chk u_bth_port_order_chk (
     .forward_from_b(stage_b_q.valid && stage_b_q.id == port_order_issue_id),
     .previous_taken(take_previous && live_tail_q[stage_b_q.previous]),
     .stale_owner(!stage_b_q.owner_known && !stage_b_owner_match && live_tail_q[stage_b_q.previous])
+);
+
+bind bth_port_queue bth_fifo_chk #(
+    .DEPTH(2)
+) u_bth_fifo_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_valid(push_valid),
+    .push_ready(push_ready),
+    .pop_valid (pop_valid),
+    .pop_ready (pop_ready),
+    .count     (2'(head_valid_q) + 2'(spare_valid_q)),
+    .full      (spare_valid_q),
+    .empty     (!head_valid_q)
+);
+
+bind bth_port_queue bth_handshake_chk #(
+    .WIDTH(WIDTH)
+) u_pop_handshake_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (pop_valid),
+    .ready  (pop_ready),
+    .payload(pop_data)
 );

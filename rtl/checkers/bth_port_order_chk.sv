@@ -23,6 +23,8 @@ module bth_port_order_chk
     input logic              successor_waiting,
     input logic [SLOT_W-1:0] successor_waiting_slot,
     input logic              successor_evict,
+    input logic              successor_passed,
+    input logic              relink,
     input logic [ SLOTS-1:0] offered,
     input logic [ SLOTS-1:0] heads,
     input logic [ SLOTS-1:0] live_tail,
@@ -110,6 +112,10 @@ module bth_port_order_chk
   cover property (@(posedge clk) disable iff (checks_off) take_successor ##1 take_successor);
   c_successor_evicted :
   cover property (@(posedge clk) disable iff (checks_off) successor_evict);
+  c_successor_passed :
+  cover property (@(posedge clk) disable iff (checks_off) successor_passed && successor_waiting);
+  c_relink :
+  cover property (@(posedge clk) disable iff (checks_off) relink);
   c_successor_taken_late :
   cover property (@(posedge clk) disable iff (checks_off) take_successor && !advance_valid);
 

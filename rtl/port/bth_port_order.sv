@@ -96,8 +96,12 @@ module bth_port_order
 
   logic                    successor_done;
   logic                    successor_held;
-  logic     [   SLOTS-1:0] successor_select;
   logic                    successor_live_tail;
+  logic                    passed_q;
+  logic                    successor_taken_q;
+  logic     [  SLOT_W-1:0] successor_taken_slot_q;
+  logic                    relink_q;
+  logic     [  SLOT_W-1:0] relink_slot_q;
 
   logic                    take_valid;
   logic     [  SLOT_W-1:0] take_slot;
@@ -223,19 +227,14 @@ module bth_port_order
     take_slot = port_order_head_slot;
     take_select = SLOTS'(1) << port_order_head_slot;
     take_live_tail = live_tail_q[port_order_head_slot];
-    take_previous = port_order_head_slot == stage_b_q.previous;
     if (port_order_take_pick) begin
       take_slot = pick_slot_q;
       take_select = SLOTS'(1) << pick_slot_q;
       take_live_tail = live_tail_q[pick_slot_q];
-      take_previous = pick_slot_q == stage_b_q.previous;
     end else if (port_order_take_successor) begin
       take_slot = successor_slot;
-      take_select = successor_select;
       take_live_tail = successor_live_tail;
-      take_previous = successor_slot == stage_b_q.previous;
     end
-    take_previous = take_previous && take_valid;
   end
 
   // A taken slot that is no longer a tail has its successor in the link RAM,
@@ -250,24 +249,50 @@ module bth_port_order
     end
   end
 
+  // A taken successor is never a head, and its live-tail flag is cleared one
+  // cycle late, from this register, to keep the late take off the 128 flags.
+  // Until then a link behind it is refused by the compare below, and a link
+  // made in the cycle of the take is undone by making the new slot a head.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      successor_taken_q <= 1'b0;
+      successor_taken_slot_q <= '0;
+      relink_q <= 1'b0;
+      relink_slot_q <= '0;
+    end else begin
+      successor_taken_q <= port_order_take_successor;
+      relink_q <= stage_b_linked && port_order_take_successor
+          && successor_slot == stage_b_q.previous;
+      if (port_order_take_successor) begin
+        successor_taken_slot_q <= successor_slot;
+      end
+      if (stage_b_q.valid) begin
+        relink_slot_q <= stage_b_q.slot;
+      end
+    end
+  end
+
+  assign take_previous = (port_order_take_pick && pick_slot_q == stage_b_q.previous)
+      || (port_order_take_head && port_order_head_slot == stage_b_q.previous)
+      || (successor_taken_q && successor_taken_slot_q == stage_b_q.previous);
+
   // ---------------------------------------------------------------------------
   // Successor
   // ---------------------------------------------------------------------------
   // A successor not taken at once waits in a register, so that the next line
-  // of a multi-beat visit still follows without a gap. A newer successor
-  // sends the waiting one to the heads, where the pick finds it.
-  assign successor_valid = advance_valid_q || successor_valid_q;
-  assign successor_slot  = advance_valid_q ? link_read_data : successor_slot_q;
-  assign successor_evict = advance_valid_q && successor_valid_q;
+  // of a multi-beat visit still follows without a gap. The pick goes first,
+  // and a waiting successor passed over by it, or followed by a newer one,
+  // goes to the heads, where the pick finds it in turn.
+  assign successor_valid = advance_valid_q || (successor_valid_q && !passed_q);
+  assign successor_slot = advance_valid_q ? link_read_data : successor_slot_q;
+  assign successor_evict = successor_valid_q && (advance_valid_q || passed_q);
 
   always_comb begin
     if (advance_valid_q) begin
-      successor_select = SLOTS'(1) << link_read_data;
       successor_done = port_order_done[link_read_data];
       successor_live_tail = live_tail_q[link_read_data];
       successor_held = live_tail_q[link_read_data] && hold_q[link_read_data];
     end else begin
-      successor_select = SLOTS'(1) << successor_slot_q;
       successor_done = port_order_done[successor_slot_q];
       successor_live_tail = live_tail_q[successor_slot_q];
       successor_held = live_tail_q[successor_slot_q] && hold_q[successor_slot_q];
@@ -278,9 +303,13 @@ module bth_port_order
     if (!rst_n) begin
       successor_valid_q <= 1'b0;
       successor_slot_q  <= '0;
-    end else if (advance_valid_q || port_order_take_successor) begin
-      successor_valid_q <= successor_valid && !port_order_take_successor;
-      successor_slot_q  <= successor_slot;
+      passed_q          <= 1'b0;
+    end else begin
+      passed_q <= port_order_take_pick && successor_valid_q;
+      if (advance_valid_q || port_order_take_successor || successor_evict) begin
+        successor_valid_q <= successor_valid && !port_order_take_successor;
+        successor_slot_q  <= successor_slot;
+      end
     end
   end
 
@@ -352,9 +381,15 @@ module bth_port_order
     if (successor_evict) begin
       heads_set[successor_slot_q] = 1'b1;
     end
-    if (take_valid) begin
+    if (relink_q) begin
+      heads_set[relink_slot_q] = 1'b1;
+    end
+    if (port_order_take_pick || port_order_take_head) begin
       heads_clear = take_select;
       live_tail_clear = live_tail_clear | take_select;
+    end
+    if (successor_taken_q) begin
+      live_tail_clear[successor_taken_slot_q] = 1'b1;
     end
   end
 

@@ -89,7 +89,6 @@ module bth_port_rd_order
   logic                          line_valid;
   logic         [     SLOTS-1:0] first_half_q;
   logic                          atom_turn_q;
-  logic                          successor_turn_q;
   logic                          bypass_ok;
 
   // Select
@@ -97,6 +96,7 @@ module bth_port_rd_order
   logic                          select_line;
   logic                          select_successor;
   logic                          select_pick;
+  logic                          select_atom;
   logic                          take_valid;
   logic         [    SLOT_W-1:0] take_slot;
 
@@ -188,21 +188,12 @@ module bth_port_rd_order
   assign line_valid = (pick_valid || successor_valid) && !r_bypass_q;
   assign bypass_ok  = port_rd_rsp_valid && heads[port_rd_rsp_slot];
 
-  // Atomic old values and lines take turns, and so do the order table's pick
-  // and the successor of the line just taken
+  // Atomic old values and lines take turns
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       atom_turn_q <= 1'b0;
     end else if (select == SELECT_ATOM || select == SELECT_TAKE || select == SELECT_SUCCESSOR) begin
       atom_turn_q <= select != SELECT_ATOM;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      successor_turn_q <= 1'b1;
-    end else if (select == SELECT_TAKE || select == SELECT_SUCCESSOR) begin
-      successor_turn_q <= select == SELECT_TAKE;
     end
   end
 
@@ -257,19 +248,22 @@ module bth_port_rd_order
   // ---------------------------------------------------------------------------
   // A visit with beats left goes first, then a ready head or an atomic, and
   // only an idle R path takes a response straight from the crossbar. The
-  // order table's takes are formed apart from the bypass, because the
-  // crossbar's response arrives late in the cycle.
-  assign select_line = select_free && !visit_more && line_valid
+  // order table's pick goes before the successor, and both are formed apart
+  // from the bypass, because the successor and the crossbar's response arrive
+  // late in the cycle.
+  assign select_line = select_free && !visit_more && !r_bypass_q
       && !(wr_rd_atom_valid && atom_turn_q);
-  assign select_successor = select_line && successor_valid && (successor_turn_q || !pick_valid);
-  assign select_pick = select_line && !select_successor;
+  assign select_pick = select_line && pick_valid;
+  assign select_successor = select_line && !pick_valid && successor_valid;
+  assign select_atom = select_free && !visit_more && wr_rd_atom_valid
+      && (atom_turn_q || !line_valid);
 
   always_comb begin
     select = SELECT_NONE;
     if (select_free) begin
       if (visit_more) begin
         select = SELECT_NEXT;
-      end else if (wr_rd_atom_valid && (atom_turn_q || !line_valid)) begin
+      end else if (select_atom) begin
         select = SELECT_ATOM;
       end else if (select_successor) begin
         select = SELECT_SUCCESSOR;
@@ -281,7 +275,7 @@ module bth_port_rd_order
     end
   end
 
-  assign rd_wr_atom_ready = select == SELECT_ATOM;
+  assign rd_wr_atom_ready = select_atom;
   assign take_valid = select == SELECT_TAKE || select == SELECT_SUCCESSOR
       || select == SELECT_BYPASS;
 
@@ -320,17 +314,21 @@ module bth_port_rd_order
 
   // Response buffer read. A stalled read stage reads its slot again, because
   // the buffer output holds only for the cycle after a read.
+  // The address is formed without the bypass, which reads nothing.
   always_comb begin
     rd_buffer_read_valid = 1'b1;
-    case (select)
-      SELECT_NEXT: rd_buffer_read_slot = visit.slot;
-      SELECT_TAKE, SELECT_SUCCESSOR: rd_buffer_read_slot = take_slot;
-      SELECT_ATOM: rd_buffer_read_slot = wr_rd_atom.slot;
-      default: begin
-        rd_buffer_read_slot  = read_slot_q;
-        rd_buffer_read_valid = read_stall;
-      end
-    endcase
+    rd_buffer_read_slot  = read_slot_q;
+    if (select_free && visit_more) begin
+      rd_buffer_read_slot = visit.slot;
+    end else if (select_atom) begin
+      rd_buffer_read_slot = wr_rd_atom.slot;
+    end else if (select_successor) begin
+      rd_buffer_read_slot = successor_slot;
+    end else if (select_pick) begin
+      rd_buffer_read_slot = pick_slot;
+    end else begin
+      rd_buffer_read_valid = read_stall;
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -56,7 +56,6 @@ module bth_port_wr_order
   logic       [              SLOT_W-1:0] successor_slot;
   logic                                  advance_valid;
   logic       [              SLOT_W-1:0] advance_slot;
-  logic                                  successor_turn_q;
   logic                                  issue_first_q;
 
   // Walker
@@ -153,25 +152,17 @@ module bth_port_wr_order
   // ---------------------------------------------------------------------------
   // Take
   // ---------------------------------------------------------------------------
-  // The successor of the line just taken and the order table's pick take
-  // turns when both are offered
+  // The order table's pick goes first, so that the late successor never
+  // holds up the pick's take
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     assign slot_done[slot] = slot_state_e'(slots_state[slot]) != SLOT_PENDING;
   end
 
   assign stage_free = !retire_valid_q || retire_moves;
-  assign take_successor = stage_free && successor_valid && (successor_turn_q || !pick_valid);
-  assign take_pick = stage_free && pick_valid && !take_successor;
-  assign take_valid = take_successor || take_pick;
-  assign take_slot = take_successor ? successor_slot : pick_slot;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      successor_turn_q <= 1'b1;
-    end else if (take_valid) begin
-      successor_turn_q <= take_pick;
-    end
-  end
+  assign take_pick = stage_free && pick_valid;
+  assign take_successor = stage_free && !pick_valid && successor_valid;
+  assign take_valid = take_pick || take_successor;
+  assign take_slot = take_pick ? pick_slot : successor_slot;
 
   // ---------------------------------------------------------------------------
   // Retire stage

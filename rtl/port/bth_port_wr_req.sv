@@ -59,9 +59,6 @@ module bth_port_wr_req
   logic                           queue_valid;
   logic                           queue_pop;
   axi_addr_t                      queue_head;
-  logic        [   $clog2(3)-1:0] queue_count;
-  logic                           queue_full;
-  logic                           queue_empty;
 
   burst_info_t                    head_info;
   burst_info_t                    push_info;
@@ -117,9 +114,8 @@ module bth_port_wr_req
       cfg, {gpu_bth_aw.addr[ADDR_W-1:BURST_ADDR_W], (BURST_ADDR_W - LINE_OFFSET_W)'(0)}
   );
 
-  bth_fifo #(
-      .WIDTH(QUEUE_W),
-      .DEPTH(2)
+  bth_port_queue #(
+      .WIDTH(QUEUE_W)
   ) u_aw_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -128,10 +124,7 @@ module bth_port_wr_req
       .push_data ({gpu_bth_aw, push_info, push_in_host}),
       .pop_valid (queue_valid),
       .pop_ready (queue_pop),
-      .pop_data  ({queue_head, head_info, head_in_host}),
-      .count     (queue_count),
-      .full      (queue_full),
-      .empty     (queue_empty)
+      .pop_data  ({queue_head, head_info, head_in_host})
   );
 
 
@@ -270,6 +263,6 @@ module bth_port_wr_req
   assign wr_port_line_atom_offset = buffer_info_q.atom_offset;
 
   logic unused_queue;
-  assign unused_queue = ^{queue_count, queue_full, queue_empty, head_info.single, queue_head.len};
+  assign unused_queue = ^{head_info.single, queue_head.len};
 
 endmodule
