@@ -132,6 +132,8 @@ A port keeps every line it has issued in a response slot until the line's respon
 
 A head that is answered is offered in one of two ways. The order table picks one answered head round robin over the 128 slots and holds it in a register, so the search never sits on the take path, and a hit is never held behind another ID's miss. The pick stays valid until it is taken, because an answered head leaves the heads only when it is taken. The walker also gets the successor of the slot it took one cycle earlier, read from the link RAM, and may take it in that very cycle if it is answered. Lines of one ID thus leave on consecutive cycles (the port unit test's back-to-back rounds measure it). A successor that is not taken at once waits in a register, which keeps a two-beat line followed by the next one of its ID. The pick goes first, so the successor, which arrives late in the cycle, never decides whether the pick is taken. A waiting successor that the pick passes over, or that a newer successor follows, moves to the heads, where the pick finds it in turn. The successor is never a head, and its live-tail flag is cleared one cycle after its take, which keeps the late take off the 128 flags. A slot linked behind it in the cycle of the take becomes a head instead. A head whose answer arrives while the R path is idle bypasses the buffer, which keeps the hit at 8 cycles. On the write side, a line taken in the cycle its predecessor retires reads its worst-response carry before that predecessor writes it, so the carry is forwarded.
 
+The AR and AW queues of a port decode each burst and check its page against the host window as the burst enters, and they keep their head in a register, so the burst splitters start from flops. The window may change only while no GPU request is outstanding, which makes the early check safe.
+
 Beyond the ports, the read-miss rate is set by MSHR life: 128 MSHRs per slice at 80% of a line per cycle per link leave at most 160 cycles per miss. In the two-link build the fills of both links meet at each slice, and each slice answers four ports. With one register per slice in the fill crossbar and one per port in the response crossbar, a fill that lost its slice to the other link's fill held its link's completion buffer, and a response that lost its port held the slice's fill engine, which takes one fill at a time. Before the change the completion buffers of the large build ran 10 to 14 rows full of 16, against 4 in the small build. Buffered completions hold their credits, so read trackers lived 155 to 174 cycles against 146, and MSHRs 183 to 190 cycles against 156.
 
 Each crossbar now parks a fill or response that loses in a register of its link or slice and sends it first next time, so the link or slice can hand over its next one. The fill crossbar gained one register per link, and the response crossbar keeps two registers per slice in place of one per port. The large build now shows 3 to 4 completion rows in use, 146-cycle tracker life and 157-cycle MSHR life, as the small build does.
