@@ -1155,9 +1155,9 @@ void Bench::run_script(uint64_t limit) {
 
 // Directed order cases, checked by the model of AXI order: reuse of an ID
 // while older responses of it are outstanding, and a response buffer filled
-// with lines of distinct IDs, over every value of the 8-bit ID space. The
-// buffer holds 128 lines, so at most 128 IDs of a direction are outstanding
-// at once.
+// with lines of distinct IDs, over every value of the 8-bit ID space. Reads
+// and writes share the 128 lines of the buffer, so with one line per transfer
+// at most 128 transfers hold a line at once, and a few more wait at AR and AW.
 void Bench::phase_order() {
   Vtb_port* top = top_.get();
   shape_ = Shape();
