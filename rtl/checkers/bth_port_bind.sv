@@ -67,8 +67,21 @@ bind bth_port_order bth_port_order_chk u_bth_port_order_chk (
     .rst_n(rst_n),
     .issue_valid(port_order_issue_valid),
     .issue_slot(port_order_issue_slot),
-    .take_valid(port_order_take_valid),
-    .take_slot(port_order_take_slot),
+    .take_valid(take_valid),
+    .take_slot(take_slot),
+    .take_pick(port_order_take_pick),
+    .take_successor(port_order_take_successor),
+    .take_head(port_order_take_head),
+    .done(port_order_done),
+    .pick_valid(order_port_pick_valid),
+    .pick_slot(order_port_pick_slot),
+    .successor_valid(order_port_successor_valid),
+    .successor_slot(order_port_successor_slot),
+    .successor_waiting(successor_valid_q),
+    .successor_waiting_slot(successor_slot_q),
+    .successor_evict(successor_evict),
+    .successor_passed(passed_q),
+    .relink(relink_q),
     .offered(order_port_heads),
     .heads(heads_q),
     .live_tail(live_tail_q),
@@ -79,9 +92,35 @@ bind bth_port_order bth_port_order_chk u_bth_port_order_chk (
     .stage_b_valid(stage_b_q.valid),
     .forward_from_a(stage_a_q.valid && stage_a_q.id == port_order_issue_id),
     .forward_from_b(stage_b_q.valid && stage_b_q.id == port_order_issue_id),
-    .previous_taken(port_order_take_valid && port_order_take_slot == stage_b_q.previous
-                    && live_tail_q[stage_b_q.previous]),
+    .previous_taken(take_previous && live_tail_q[stage_b_q.previous]),
     .stale_owner(!stage_b_q.owner_known && !stage_b_owner_match && live_tail_q[stage_b_q.previous]),
     .issue_id(port_order_issue_id),
     .issue_hold(port_order_issue_hold)
+);
+
+bind bth_port_queue bth_fifo_chk #(
+    .DEPTH(2),
+    .WIDTH(WIDTH)
+) u_bth_fifo_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_valid(push_valid),
+    .push_ready(push_ready),
+    .pop_valid (pop_valid),
+    .pop_ready (pop_ready),
+    .count     (2'(head_valid_q) + 2'(spare_valid_q)),
+    .full      (spare_valid_q),
+    .empty     (!head_valid_q),
+    .push_data (push_data),
+    .pop_data  (pop_data)
+);
+
+bind bth_port_queue bth_handshake_chk #(
+    .WIDTH(WIDTH)
+) u_pop_handshake_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (pop_valid),
+    .ready  (pop_ready),
+    .payload(pop_data)
 );

@@ -1,6 +1,7 @@
-// Order table of one port direction: only offered heads are taken, an issued
-// slot is free of the lists, a link goes behind a live tail, and the cover
-// points of the same-cycle cases that the table must get right
+// Order table of one port direction: only offered heads, the pick and the
+// successor are taken, an issued slot is free of the lists, a link goes behind
+// a live tail, and the cover points of the same-cycle cases that the table
+// must get right
 module bth_port_order_chk
   import bth_pkg::*;
   import bth_port_pkg::*;
@@ -11,6 +12,19 @@ module bth_port_order_chk
     input logic [  SLOT_W-1:0] issue_slot,
     input logic                take_valid,
     input logic [  SLOT_W-1:0] take_slot,
+    input logic                take_pick,
+    input logic                take_successor,
+    input logic                take_head,
+    input logic [   SLOTS-1:0] done,
+    input logic                pick_valid,
+    input logic [  SLOT_W-1:0] pick_slot,
+    input logic                successor_valid,
+    input logic [  SLOT_W-1:0] successor_slot,
+    input logic                successor_waiting,
+    input logic [  SLOT_W-1:0] successor_waiting_slot,
+    input logic                successor_evict,
+    input logic                successor_passed,
+    input logic                relink,
     input logic [   SLOTS-1:0] offered,
     input logic [   SLOTS-1:0] heads,
     input logic [   SLOTS-1:0] live_tail,
@@ -33,12 +47,46 @@ module bth_port_order_chk
   assign checks_off = !rst_n;
 
   a_take_offered :
-  assert property (@(posedge clk) disable iff (checks_off) take_valid |-> offered[take_slot])
+  assert property (@(posedge clk) disable iff (checks_off)
+      take_valid && !take_successor |-> offered[take_slot])
   else $error("order table: slot %0d taken while not an offered head", take_slot);
+
+  a_take_one_way :
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
+      {take_pick, take_successor, take_head}
+  ))
+  else $error("order table: more than one slot taken in a cycle");
+
+  a_take_pick :
+  assert property (@(posedge clk) disable iff (checks_off)
+      take_pick |-> pick_valid && take_slot == pick_slot)
+  else $error("order table: pick taken as slot %0d, offered %0d", take_slot, pick_slot);
+
+  a_take_successor :
+  assert property (@(posedge clk) disable iff (checks_off)
+      take_successor |-> successor_valid && take_slot == successor_slot)
+  else $error("order table: successor taken as slot %0d, offered %0d", take_slot, successor_slot);
+
+  // The pick is registered, so it must still be an answered head when used
+  a_pick_ready :
+  assert property (@(posedge clk) disable iff (checks_off)
+      pick_valid |-> offered[pick_slot] && done[pick_slot])
+  else $error("order table: pick %0d is no longer an answered head", pick_slot);
+
+  a_successor_ready :
+  assert property (@(posedge clk) disable iff (checks_off)
+      successor_valid |-> done[successor_slot] && !heads[successor_slot])
+  else $error("order table: successor %0d unanswered or a head already", successor_slot);
+
+  a_waiting_not_head :
+  assert property (@(posedge clk) disable iff (checks_off)
+      successor_waiting |-> !heads[successor_waiting_slot])
+  else $error("order table: waiting successor %0d is a head too", successor_waiting_slot);
 
   a_issue_unlisted :
   assert property (@(posedge clk) disable iff (checks_off)
-      issue_valid |-> !heads[issue_slot] && !live_tail[issue_slot])
+      issue_valid |-> !heads[issue_slot] && !live_tail[issue_slot]
+      && !(successor_waiting && successor_waiting_slot == issue_slot))
   else $error("order table: slot %0d issued while still in a list", issue_slot);
 
   a_link_live_tail :
@@ -62,6 +110,16 @@ module bth_port_order_chk
   cover property (@(posedge clk) disable iff (checks_off) (heads & ~offered) != '0);
   c_back_to_back_advance :
   cover property (@(posedge clk) disable iff (checks_off) advance_valid ##1 advance_valid);
+  c_back_to_back_successor :
+  cover property (@(posedge clk) disable iff (checks_off) take_successor ##1 take_successor);
+  c_successor_evicted :
+  cover property (@(posedge clk) disable iff (checks_off) successor_evict);
+  c_successor_passed :
+  cover property (@(posedge clk) disable iff (checks_off) successor_passed && successor_waiting);
+  c_relink :
+  cover property (@(posedge clk) disable iff (checks_off) relink);
+  c_successor_taken_late :
+  cover property (@(posedge clk) disable iff (checks_off) take_successor && !advance_valid);
 
   // Lists in issue order, against a model that numbers the slots of each ID
   // as they are issued and counts those taken. The next slot of an ID to
@@ -128,9 +186,20 @@ module bth_port_order_chk
   assert property (@(posedge clk) disable iff (checks_off) (heads & ~next_in_line) == '0)
   else $error("order table: a head is not the oldest live slot of its ID");
 
+  // A taken slot's live-tail flag clears one cycle late
+  logic [SLOTS-1:0] taken_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_last_q <= '0;
+    end else begin
+      taken_last_q <= take_valid ? SLOTS'(1) << take_slot : '0;
+    end
+  end
+
   a_lists_live :
   assert property (@(posedge clk) disable iff (checks_off)
-      ((offered | live_tail) & ~model_live_q) == '0)
+      (offered & ~model_live_q) == '0 && (live_tail & ~(model_live_q | taken_last_q)) == '0)
   else $error("order table: a slot that is not live is in a list");
 
   a_advance_successor :
@@ -139,7 +208,16 @@ module bth_port_order_chk
   else $error("order table: successor %0d is not the next slot of its ID", advance_slot);
 
   // The next slot of an ID is a head within HEAD_LATENCY cycles, and a held
-  // head is offered within as many cycles once a younger slot follows it
+  // head is offered within as many cycles once a younger slot follows it. A
+  // successor waiting in its register counts as an offered head.
+  logic [SLOTS-1:0] waiting_slot;
+  logic [SLOTS-1:0] listed;
+  logic [SLOTS-1:0] shown;
+
+  assign waiting_slot = successor_waiting ? SLOTS'(1) << successor_waiting_slot : '0;
+  assign listed = heads | waiting_slot;
+  assign shown = offered | waiting_slot;
+
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_model_progress
     logic [WAIT_W-1:0] head_wait_q;
     logic [WAIT_W-1:0] offer_wait_q;
@@ -147,7 +225,7 @@ module bth_port_order_chk
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         head_wait_q <= '0;
-      end else if (!next_in_line[slot] || heads[slot]) begin
+      end else if (!next_in_line[slot] || listed[slot]) begin
         head_wait_q <= '0;
       end else if (head_wait_q <= WAIT_W'(HEAD_LATENCY)) begin
         head_wait_q <= head_wait_q + 1'b1;
@@ -157,7 +235,7 @@ module bth_port_order_chk
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         offer_wait_q <= '0;
-      end else if (!heads[slot] || offered[slot] || !(has_younger[slot] || !model_hold_q[slot])) begin
+      end else if (!listed[slot] || shown[slot] || !(has_younger[slot] || !model_hold_q[slot])) begin
         offer_wait_q <= '0;
       end else if (offer_wait_q <= WAIT_W'(HEAD_LATENCY)) begin
         offer_wait_q <= offer_wait_q + 1'b1;
