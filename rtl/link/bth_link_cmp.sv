@@ -1,7 +1,8 @@
 // Completion and answer side of one link. An arriving completion writes its
 // data into a free row of the completion buffer, looks up its tracker one
 // cycle later and is answered one cycle after that: write answers go to the
-// scope engine at once, fills queue in arrival order for the crossbar. Timeout
+// scope engine at once, fills queue in arrival order for the crossbar and go
+// straight to the output stage when the queues are empty. Timeout
 // answers of trackers and of unsent requests take the cycles that completions
 // of their class leave free. Error reports leave one per cycle, and one that
 // meets another waits a cycle; a third in that cycle is merged.
@@ -147,6 +148,8 @@ module bth_link_cmp
   logic                               stage_from_buffer_q;
   logic                               stage_accept;
   logic                               stage_load;
+  logic                               fill_direct;
+  logic                               stage_read;
   logic                               take_side;
   fill_desc_t                         stage_next;
   logic                               stage_next_valid;
@@ -194,7 +197,7 @@ module bth_link_cmp
       .WIDTH(LINE_W)
   ) u_buffer (
       .clk          (clk),
-      .read_enable  (stage_next_valid && stage_next.has_data),
+      .read_enable  (stage_read),
       .read_address (stage_next.entry),
       .read_data    (buffer_read_data),
       .write_enable (entry_alloc),
@@ -290,7 +293,7 @@ module bth_link_cmp
   assign answer_frees_entry = answer_valid_q && answer_has_data_q && !answer_is_fill;
   assign answer_returns_credit = answer_valid_q && answer_credit_q && !answer_is_fill;
 
-  assign fill_push = answer_is_fill;
+  assign fill_push = answer_is_fill && !fill_direct;
   assign fill_push_desc = '{
           slice: answer_info.slice,
           mshr: answer_info.mshr,
@@ -383,6 +386,10 @@ module bth_link_cmp
   assign side_pop = stage_load && take_side;
   assign fill_pop = stage_load && fill_pop_valid && !take_side;
 
+  // Queue bypass. A fill that finds both queues empty and the stage free is
+  // loaded into the stage in its answer cycle.
+  assign fill_direct = answer_is_fill && stage_load && fill_empty && side_empty;
+
   always_comb begin
     if (!stage_load) begin
       stage_next       = stage_q;
@@ -390,11 +397,20 @@ module bth_link_cmp
     end else if (take_side) begin
       stage_next       = side_pop_desc;
       stage_next_valid = 1'b1;
-    end else begin
+    end else if (fill_pop_valid) begin
       stage_next       = fill_pop_desc;
-      stage_next_valid = fill_pop_valid;
+      stage_next_valid = 1'b1;
+    end else begin
+      stage_next       = fill_push_desc;
+      stage_next_valid = answer_is_fill;
     end
   end
+
+  // The bypass reads the row of any answer with data, which keeps the tracker
+  // table's output off the buffer's read enable. A row read for nothing is
+  // not used.
+  assign stage_read = stage_next.has_data && (stage_next_valid || (stage_load && !take_side
+      && !fill_pop_valid && answer_valid_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,7 +418,7 @@ module bth_link_cmp
       stage_from_buffer_q <= 1'b0;
     end else if (stage_load) begin
       stage_valid_q       <= stage_next_valid;
-      stage_from_buffer_q <= fill_pop;
+      stage_from_buffer_q <= fill_pop || fill_direct;
     end
   end
 
@@ -644,7 +660,6 @@ module bth_link_cmp
   // The fill queue holds one entry per completion credit, so it never refuses
   // a push; its checker watches that
   logic unused_fifo_flags;
-  assign unused_fifo_flags = ^{fill_push_ready, fill_count, fill_full, fill_empty, side_full,
-                               side_empty};
+  assign unused_fifo_flags = ^{fill_push_ready, fill_count, fill_full, side_full};
 
 endmodule
