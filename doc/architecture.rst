@@ -146,6 +146,8 @@ The request crossbar then held the large build back. The MSHRs of a slice are fu
 
 With the queues, the MSHRs of the large build run 122 to 125 full at a 158-cycle life, and a port that waits at the crossbar waits for a queue whose slice is busy. The weaker link reaches 76.7% with a new ID per load (``make build/top_perf_read_miss_large/result``) and 75.5% with random IDs. A second entry per queue was tried and gave 77.3% for twice the flip-flops, so it was not kept. What is left is MSHR life and the uneven split of misses between the links (3,042 and 2,958 of 6,000 in the measured run). Each slice serves both links, so the weaker link gets its share of the total, and 80% on that link needs about 162% of a line per cycle in total. With 124 of 128 MSHRs busy per slice, that takes an MSHR life of about 153 cycles. The figures of this section come from probes that print occupancy and life per 1,000 cycles, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``, and those before a change from the same probes on the design before it.
 
+Two bypasses then took two cycles off every fill. A completion is looked up one cycle after it arrives and answered the cycle after that. A fill whose answer finds the link's fill queue and timeout-answer queue empty and the output stage free or leaving is now loaded into the stage in its answer cycle, and its buffer row is read in that cycle. The fill crossbar hands a fill straight to a slice whose output register is empty and which is ready, so the register holds only a fill that its slice did not take. On today's design the large build went from 76.6% to 77.3% with a new ID per load and from 77.1% to 77.9% with random IDs, and the small build from 81.4% to 83.1% and from 82.1% to 83.3% (``make build/top_perf_read_miss_large/result`` and its variants, before and after). The lookup stage is the next cycle to take. Reading the tracker table in the arrival cycle from the wire's tag would answer a completion one cycle earlier, but the lookup then also releases the tracker and holds back the timeout engines from an input port, so it was left for a change of the tracker unit.
+
 Budgets
 =======
 
