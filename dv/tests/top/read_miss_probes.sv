@@ -23,7 +23,7 @@ module probe_window #(
       if (cycles == 1000) begin
         $write("probe %0d %s %m:", total_cycles, label);
         for (int index = 0; index < N; index++) begin
-          $write(" %0.1f", real'(sum[index]) / 1000.0);
+          $write(" %0.3f", real'(sum[index]) / 1000.0);
           sum[index] = 0;
         end
         $write("\n");
@@ -229,4 +229,423 @@ bind bth_xbar_rsp probe_xbar_rsp #(
     .rst_n      (rst_n),
     .slice_valid(slice_xbar_rsp_valid),
     .slice_ready(xbar_slice_rsp_ready)
+);
+
+// Miss timeline: the time of each step of every load miss, keyed by line
+// address, averaged over the misses that release an MSHR. The first miss is
+// printed step by step. Steps before the MSHR allocation count from the
+// load's last pass, so a load that went round the retry queue shows its wait
+// between the crossbar and the allocation.
+package probe_trace_pkg;
+  localparam int STEPS = 14;
+  const string step_name[STEPS] = '{
+      "AR handshake",
+      "port to crossbar",
+      "crossbar to slice",
+      "arbitration grant (last)",
+      "MSHR allocation",
+      "slice-to-link push",
+      "link takes queue head",
+      "read sent",
+      "answer received",
+      "fill leaves link",
+      "fill taken by slice",
+      "MSHR release",
+      "response leaves slice",
+      "response to port"
+  };
+  longint        stamp        [longint];
+  longint        line_of_mshr [int];
+  longint        line_of_req  [int];
+  longint        release_at   [int];
+  longint        sum          [STEPS];
+  longint        count;
+  longint        gap_sum;
+  longint        gap_count;
+  longint        retry_count;
+  bit            first_done;
+  longint        first_line = -1;
+
+  longint cycle;
+
+  function automatic longint cycle_now();
+    return cycle;
+  endfunction
+
+
+  function automatic void mark(longint line, int step);
+    longint now = cycle_now();
+    stamp[line*16+step] = now;
+    if (first_line == -1 && step == 0) first_line = line;
+    if (line == first_line && !first_done) begin
+      $display("trace %0d: %s (line %h)", now, step_name[step], line);
+      if (step == STEPS - 1) first_done = 1;
+    end
+  endfunction
+
+  // Sum the step intervals of a released miss
+  function automatic void close(longint line);
+    for (int step = 0; step <= 11; step++) begin
+      if (!stamp.exists(line * 16 + step)) return;
+    end
+    for (int step = 1; step <= 11; step++) begin
+      sum[step] += stamp[line*16+step] - stamp[line*16+step-1];
+    end
+    count++;
+    if (count == 2000) begin
+      $write("probe trace columns, cycles from the step before to:");
+      for (int step = 1; step <= 11; step++) $write(" %s;", step_name[step]);
+      $write("\n");
+    end
+    if (count % 2000 == 0) begin
+      $write("probe trace over %0d misses:", count);
+      for (int step = 1; step <= 11; step++) $write(" %0.2f", real'(sum[step]) / count);
+      $write(" | release to next allocation %0.2f over %0d, retries per miss %0.3f\n",
+             gap_count ? real'(gap_sum) / gap_count : 0.0, gap_count, real'(retry_count) / count);
+    end
+  endfunction
+endpackage
+
+module probe_trace_top #(
+    parameter int P = 4
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [P-1:0]                    arvalid,
+    input logic [P-1:0]                    arready,
+    input logic [P-1:0][bth_pkg::ADDR_W-1:0] araddr
+);
+  // One count per cycle, on the falling edge so that every probe reads the
+  // same value at the rising edge
+  always @(negedge clk) probe_trace_pkg::cycle++;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int port = 0; port < P; port++) begin
+        if (arvalid[port] && arready[port]) begin
+          probe_trace_pkg::mark(longint'(araddr[port] >> bth_pkg::LINE_OFFSET_W), 0);
+        end
+      end
+    end
+  end
+endmodule
+
+bind bth_top probe_trace_top #(
+    .P(NUM_PORTS)
+) u_probe_trace_top (
+    .clk    (clk),
+    .rst_n  (rst_sync_n),
+    .arvalid(gpu_bth_arvalid),
+    .arready(bth_gpu_arready),
+    .araddr (gpu_bth_araddr)
+);
+
+module probe_trace_xbar_req #(
+    parameter int P = 4,
+    parameter int S = 2
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic            [P-1:0]             port_valid,
+    input logic            [P-1:0]             port_ready,
+    input bth_pkg::port_slice_req_t [P-1:0]    port_req,
+    input logic            [S-1:0]             slice_valid,
+    input logic            [S-1:0]             slice_ready,
+    input bth_pkg::port_slice_req_t [S-1:0]    slice_req
+);
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int port = 0; port < P; port++) begin
+        if (port_valid[port] && port_ready[port] && port_req[port].op == bth_pkg::REQ_LOAD) begin
+          probe_trace_pkg::mark(longint'(port_req[port].line_addr), 1);
+        end
+      end
+      for (int slice = 0; slice < S; slice++) begin
+        if (slice_valid[slice] && slice_ready[slice] && slice_req[slice].op == bth_pkg::REQ_LOAD) begin
+          probe_trace_pkg::mark(longint'(slice_req[slice].line_addr), 2);
+          probe_trace_pkg::line_of_req[int'(slice_req[slice].requester)] =
+              longint'(slice_req[slice].line_addr);
+        end
+      end
+    end
+  end
+endmodule
+
+bind bth_xbar_req probe_trace_xbar_req #(
+    .P(NUM_PORTS),
+    .S(NUM_SLICES)
+) u_probe_trace_xbar_req (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .port_valid (port_xbar_req_valid),
+    .port_ready (xbar_port_req_ready),
+    .port_req   (port_xbar_req),
+    .slice_valid(xbar_slice_req_valid),
+    .slice_ready(slice_xbar_req_ready),
+    .slice_req  (xbar_slice_req)
+);
+
+module probe_trace_slice #(
+    parameter int SLICE = 0
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             grant,
+    input bth_slice_pkg::slice_op_t         grant_op,
+    input logic                             grant_retry,
+    input logic                             alloc_valid,
+    input bth_pkg::mshr_id_t                alloc_index,
+    input bth_pkg::line_addr_t              alloc_line,
+    input logic                             lreq_valid,
+    input logic                             lreq_ready,
+    input bth_pkg::slice_link_req_t         lreq,
+    input logic                             fill_valid,
+    input logic                             fill_ready,
+    input bth_pkg::link_slice_rsp_t         fill,
+    input logic                             release_valid,
+    input bth_pkg::mshr_id_t                release_index,
+    input logic                             rsp_taken,
+    input bth_pkg::slice_port_rsp_t         rsp
+);
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int key;
+      if (grant && grant_op.kind == bth_slice_pkg::OP_LOAD) begin
+        probe_trace_pkg::mark(longint'(grant_op.line_addr), 3);
+        if (grant_retry) probe_trace_pkg::retry_count++;
+      end
+      if (alloc_valid) begin
+        key = SLICE * 1024 + int'(alloc_index);
+        probe_trace_pkg::mark(longint'(alloc_line), 4);
+        probe_trace_pkg::line_of_mshr[key] = longint'(alloc_line);
+        if (probe_trace_pkg::release_at.exists(key)) begin
+          probe_trace_pkg::gap_sum += probe_trace_pkg::cycle_now() - probe_trace_pkg::release_at[key];
+          probe_trace_pkg::gap_count++;
+        end
+      end
+      if (lreq_valid && lreq_ready && lreq.kind == bth_pkg::LREQ_READ) begin
+        probe_trace_pkg::mark(longint'(lreq.line_addr), 5);
+      end
+      if (fill_valid && fill_ready) begin
+        key = SLICE * 1024 + int'(fill.mshr);
+        if (probe_trace_pkg::line_of_mshr.exists(key)) begin
+          probe_trace_pkg::mark(probe_trace_pkg::line_of_mshr[key], 10);
+        end
+      end
+      if (release_valid) begin
+        key = SLICE * 1024 + int'(release_index);
+        probe_trace_pkg::release_at[key] = probe_trace_pkg::cycle_now();
+        if (probe_trace_pkg::line_of_mshr.exists(key)) begin
+          probe_trace_pkg::mark(probe_trace_pkg::line_of_mshr[key], 11);
+          probe_trace_pkg::close(probe_trace_pkg::line_of_mshr[key]);
+        end
+      end
+      if (rsp_taken && probe_trace_pkg::line_of_req.exists(int'(rsp.requester))) begin
+        probe_trace_pkg::mark(probe_trace_pkg::line_of_req[int'(rsp.requester)], 12);
+      end
+    end
+  end
+endmodule
+
+bind bth_slice probe_trace_slice #(
+    .SLICE(SLICE_ID)
+) u_probe_trace_slice (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .grant        (arb_pipe_valid && pipe_arb_ready),
+    .grant_op     (arb_pipe_op),
+    .grant_retry  (retry_pop_ready && !retry_rotate),
+    .alloc_valid  (mshr_alloc_valid),
+    .alloc_index  (mshr_alloc_index),
+    .alloc_line   (u_pipe.s2_op_q.line_addr),
+    .lreq_valid   (slice_xbar_lreq_valid),
+    .lreq_ready   (xbar_slice_lreq_ready),
+    .lreq         (slice_xbar_lreq),
+    .fill_valid   (xbar_slice_fill_valid),
+    .fill_ready   (slice_xbar_fill_ready),
+    .fill         (xbar_slice_fill),
+    .release_valid(release_valid),
+    .release_index(release_index),
+    .rsp_taken    (fill_rsp_taken),
+    .rsp          (fill_rsp)
+);
+
+module probe_trace_link #(
+    parameter int S = 2
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          lreq_valid[S],
+    input logic                          lreq_ready[S],
+    input bth_pkg::slice_link_req_t      lreq      [S],
+    input logic                          rd_valid,
+    input bth_pkg::link_msg_t            rd_msg,
+    input logic                          cmp_valid,
+    input bth_pkg::link_msg_t            cmp_msg,
+    input logic                          fill_valid,
+    input logic                          fill_ready,
+    input bth_pkg::link_slice_rsp_t      fill
+);
+  longint line_of_tag[int];
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int slice = 0; slice < S; slice++) begin
+        if (lreq_valid[slice] && lreq_ready[slice] && lreq[slice].kind == bth_pkg::LREQ_READ) begin
+          probe_trace_pkg::mark(longint'(lreq[slice].line_addr), 6);
+        end
+      end
+      if (rd_valid && rd_msg.op == bth_pkg::MSG_RD) begin
+        probe_trace_pkg::mark(longint'(rd_msg.line_addr), 7);
+        line_of_tag[int'(rd_msg.tag)] = longint'(rd_msg.line_addr);
+      end
+      if (cmp_valid && cmp_msg.op == bth_pkg::MSG_DATA && line_of_tag.exists(int'(cmp_msg.tag))) begin
+        probe_trace_pkg::mark(line_of_tag[int'(cmp_msg.tag)], 8);
+      end
+      if (fill_valid && fill_ready) begin
+        int key;
+        key = int'(fill.slice) * 1024 + int'(fill.mshr);
+        if (probe_trace_pkg::line_of_mshr.exists(key)) begin
+          probe_trace_pkg::mark(probe_trace_pkg::line_of_mshr[key], 9);
+        end
+      end
+    end
+  end
+endmodule
+
+bind bth_link probe_trace_link #(
+    .S(NUM_SLICES)
+) u_probe_trace_link (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .lreq_valid(xbar_link_lreq_valid),
+    .lreq_ready(link_xbar_lreq_ready),
+    .lreq      (xbar_link_lreq),
+    .rd_valid  (bth_link_rd_valid),
+    .rd_msg    (bth_link_rd_msg),
+    .cmp_valid (link_bth_cmp_valid),
+    .cmp_msg   (link_bth_cmp_msg),
+    .fill_valid(link_xbar_fill_valid),
+    .fill_ready(xbar_link_fill_ready),
+    .fill      (link_xbar_fill)
+);
+
+module probe_trace_rsp #(
+    parameter int P = 4
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [P-1:0]                     valid,
+    input logic [P-1:0]                     ready,
+    input bth_pkg::slice_port_rsp_t [P-1:0] rsp
+);
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int port = 0; port < P; port++) begin
+        if (valid[port] && ready[port] && probe_trace_pkg::line_of_req.exists(int'(rsp[port].requester))) begin
+          probe_trace_pkg::mark(probe_trace_pkg::line_of_req[int'(rsp[port].requester)], 13);
+        end
+      end
+    end
+  end
+endmodule
+
+bind bth_xbar_rsp probe_trace_rsp #(
+    .P(NUM_PORTS)
+) u_probe_trace_rsp (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(xbar_port_rsp_valid),
+    .ready(port_xbar_rsp_ready),
+    .rsp  (xbar_port_rsp)
+);
+
+// Free MSHRs of a slice by what the front of the slice holds
+module probe_free (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [127:0] valid,
+    input logic         offer,
+    input logic         offer_taken,
+    input logic         skid,
+    input logic         s1_load,
+    input logic         s2_load,
+    input logic         retry_waiting,
+    input logic         alloc
+);
+  logic [5:0][31:0] value;
+  logic [31:0] free;
+  assign free = 128 - $countones(valid);
+  assign value[0] = free;
+  assign value[1] = (!offer && !skid && !s1_load && !s2_load) ? free : 0;
+  assign value[2] = offer;
+  assign value[3] = offer && !offer_taken;
+  assign value[4] = retry_waiting ? free : 0;
+  assign value[5] = (s2_load && !alloc) ? free : 0;
+  probe_window #(6) u_window (
+      .clk,
+      .rst_n,
+      .value,
+      .label("free MSHRs: all, nothing in front, offer, offer held, retry waiting, s2 load not allocating")
+  );
+endmodule
+
+bind bth_slice probe_free u_probe_free (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .valid        (u_mshr.valid_q),
+    .offer        (xbar_slice_req_valid),
+    .offer_taken  (slice_xbar_req_ready),
+    .skid         (u_arb.skid_valid_q),
+    .s1_load      (u_pipe.s1_valid_q),
+    .s2_load      (u_pipe.s2_valid_q),
+    .retry_waiting(retry_pop_valid),
+    .alloc        (mshr_alloc_valid)
+);
+
+// Tag pipeline slots of a slice
+module probe_pipe (
+    input logic clk,
+    input logic rst_n,
+    input logic grant_port,
+    input logic grant_retry,
+    input logic grant_other,
+    input logic arb_ready,
+    input logic s2_valid,
+    input logic s2_advance,
+    input logic s3_free_next,
+    input logic s2_hold,
+    input logic s2_bank_ok,
+    input logic retry_push
+);
+  logic [8:0][31:0] value;
+  assign value[0] = grant_port;
+  assign value[1] = grant_retry;
+  assign value[2] = grant_other;
+  assign value[3] = !arb_ready;
+  assign value[4] = s2_valid && !s2_advance;
+  assign value[5] = s2_valid && !s3_free_next;
+  assign value[6] = s2_valid && s2_hold;
+  assign value[7] = s2_valid && s3_free_next && !s2_hold && !s2_bank_ok;
+  assign value[8] = retry_push;
+  probe_window #(9) u_window (
+      .clk,
+      .rst_n,
+      .value,
+      .label("pipe: port, retry, other grants, arb stalled, s2 held, by s3, by hold, by bank, retry pushes")
+  );
+endmodule
+
+bind bth_slice probe_pipe u_probe_pipe (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .grant_port  (u_arb.grant_port),
+    .grant_retry (u_arb.grant_retry),
+    .grant_other (u_arb.grant_scrub || u_arb.grant_flush || u_arb.grant_inv),
+    .arb_ready   (pipe_arb_ready),
+    .s2_valid    (u_pipe.s2_valid_q),
+    .s2_advance  (u_pipe.s2_advance),
+    .s3_free_next(u_pipe.s3_free_next),
+    .s2_hold     (u_pipe.s2_hold),
+    .s2_bank_ok  (u_pipe.s2_bank_ok),
+    .retry_push  (retry_push_valid)
 );
