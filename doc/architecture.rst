@@ -136,7 +136,29 @@ Each crossbar now parks a fill or response that loses in a register of its link 
 
 The request crossbar then held the large build back. The MSHRs of a slice are full now and then, and a port whose next line went to that slice waited at the crossbar with its lines for the other slice behind it, so the other slice was fed by fewer ports. The MSHRs ran 119 to 121 of 128 full on average, against 126 in the small build. Every port now has a one-entry queue toward each slice, and a line for a full slice waits there while the port goes on with the other slice. A port is taken whenever its queue toward the addressed slice was empty at the start of the cycle, so slice ready never reaches port ready. A line into an empty queue can still win the slice's arbitration in the cycle it arrives, which keeps the hit at 8 cycles. Queues reorder lines of one port to different slices, and this is allowed because lines of one address always meet in one slice and the port's response slots restore ID order. The queues cost 5,176 flip-flops in the large build (eight of 647 bits) and 1,294 in the small one. Each stays in flops because the queues are written and read independently in the same cycle. This takes the crossbars of the large build to 10,620 flip-flops against their budget of 6,000, within the 90,000 of the whole build (``make synth``).
 
-With the queues, the MSHRs of the large build run 122 to 125 full at a 158-cycle life, and a port that waits at the crossbar waits for a queue whose slice is busy. The weaker link reaches 76.7% with a new ID per load (``make build/top_perf_read_miss_large/result``) and 75.5% with random IDs. A second entry per queue was tried and gave 77.3% for twice the flip-flops, so it was not kept. What is left is MSHR life and the uneven split of misses between the links (3,042 and 2,958 of 6,000 in the measured run). Each slice serves both links, so the weaker link gets its share of the total, and 80% on that link needs about 162% of a line per cycle in total. With 124 of 128 MSHRs busy per slice, that takes an MSHR life of about 153 cycles. The figures of this section come from probes that print occupancy and life per 1,000 cycles, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``, and those before a change from the same probes on the design before it.
+With the queues, the MSHRs of the large build ran 122 to 125 full at a 158-cycle life, and the weaker link reached 76.3% with a new ID per load. A second entry per queue was tried and gave 77.3% for twice the flip-flops, so it was not kept. Each slice serves both links, so the weaker link gets its share of the total (2,966 of the 6,000 misses in the measured run), and 80% on that link needs about 162% of a line per cycle in total, which is 0.81 allocations per cycle in each slice.
+
+To find the second limit we traced misses step by step. The table gives the cycles from the step before, for the first miss of the run, when the bridge is still nearly empty, and as the average over all 6,000 misses under full load. An MSHR lives from the cycle after its allocation to the cycle after its release, so the quiet miss holds its MSHR for 155 cycles, 144 of them in the home agent, and 11 are our own.
+
+==============================================  =====  ===========
+step                                            quiet  under load
+==============================================  =====  ===========
+request crossbar to arbitration grant           0      0.8 to 1.1
+MSHR allocation (tag read, compare)             2      2.1
+push into the slice-to-link queue               2      2.0
+link takes the queue head                       2      2.3 to 2.6
+read sent                                       1      1.0
+answer received (home agent)                    144    144.0
+fill leaves the link                            4      4.7 to 4.9
+fill taken by the fill engine                   1      1.7
+MSHR release                                    1      1.1
+==============================================  =====  ===========
+
+The second limit is the uneven feed of the two slices together with the MSHR life. Per slice and cycle, the arbitration stage grants 0.77 to 0.79 port loads and 0.06 to 0.09 retries, the compare stage waits 0.04 to 0.05 cycles for a bank that a fill engine write holds, and about 0.1 cycles are idle. The MSHRs are full in 6% to 10% of the cycles, and 4 to 9 of them are free on average, because a freed MSHR waits 7.5 cycles on average for its next miss. While one slice is full its loads go round the retry queue, its crossbar queues fill, and every port ends up waiting on that slice while the other slice runs short. Both slices alternate in this way, so neither stays at 128 busy MSHRs. Each cycle of MSHR life is worth about half a point on the weaker link: with the fill bypass described below, answering after 141 cycles instead of 144 raised it from 77.1% to 78.5% in the probes build. At today's supply, 80% therefore needs an MSHR life of about 150 cycles under load, about 7 cycles less than now, which would leave 4 of the 11 cycles of our own. The cycles of our own are the commit stage and its link request register (2), the slice-to-link queue and the link's head check (2), the link's send register (1), the completion buffer's write, tracker lookup and answer stages (4), the fill crossbar's slice register (1) and the fill engine's issue step (1).
+
+Four changes were measured and none is in the design. Bypassing the fill crossbar's slice register when it is empty and the fill engine is ready took a fill from the link to the engine in 0.7 cycles instead of 1.7 and the weaker link to 77.1% (77.5% with random IDs, 82.0% on the small build), with no change in flip-flops. With it, though, top_random_atomics_seed2 (a far atomic that reached home before a dirty byte's writeback) and top_random_link_errors_large (a release answered with a link error that no write had) failed, while other seeds of both passed, and we have not found the cause yet. Letting the compare stage go on without its bank read when a fill takes the bank for another set removed the bank waits but turned the freed slots into retries, for 0.3 points more; it also makes slice_random_seed1 meet the modulo-four case of the device-scope atomics above. A 64-entry retry queue and granting the crossbar queues of blocked ports first gained nothing.
+
+The figures of this section come from probes that print occupancy and life per 1,000 cycles and the step timeline, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``. Those before a change come from the same probes on the design before it.
 
 Budgets
 =======
@@ -147,7 +169,7 @@ target                                               budget
 hit, AR handshake to first R beat (8 cycles)         port decode and hash 1, crossbar 1 (the slice's arbitration register), tag read 1, compare 1, data read 1, slice to crossbar 1, port R register 1, spare 1
 empty release (24 cycles)                            acceptance 1, clean check 2, epoch flip 1, settle 6, zero test 1, completion 2
 release write channel busy (85%)                     write tracker life of at most 150 cycles at a 144-cycle acknowledgement, so at most 3 cycles from an acknowledgement to the next write, and 32-deep queues per slice and link pair
-random read misses (80% of 64 B per cycle per link)  MSHR and read-tracker life of at most 160 cycles, so at most 12 cycles of the bridge's own per miss
+random read misses (80% of 64 B per cycle per link)  MSHR life of at most 150 cycles under load, so about 4 cycles of the bridge's own per miss, and read-tracker life of at most 160 cycles
 flip-flops, large build (90,000)                     ports 3,000 each, slices 11,000 each, links 7,000 each, crossbars 6,000, scope engine 3,000, inbound 4,000, control 3,500
 flip-flops, small build (45,000)                     the same units at their small counts
 ===================================================  ==================================================================================================================================================================================
