@@ -156,7 +156,7 @@ MSHR release                                    1      1.1
 
 The second limit is the uneven feed of the two slices together with the MSHR life. Per slice and cycle, the arbitration stage grants 0.77 to 0.79 port loads and 0.06 to 0.09 retries, the compare stage waits 0.04 to 0.05 cycles for a bank that a fill engine write holds, and about 0.1 cycles are idle. The MSHRs are full in 6% to 10% of the cycles, and 4 to 9 of them are free on average, because a freed MSHR waits 7.5 cycles on average for its next miss. While one slice is full its loads go round the retry queue, its crossbar queues fill, and every port ends up waiting on that slice while the other slice runs short. Both slices alternate in this way, so neither stays at 128 busy MSHRs. Each cycle of MSHR life is worth about half a point on the weaker link: with the fill bypass described below, answering after 141 cycles instead of 144 raised it from 77.1% to 78.5% in the probes build. At today's supply, 80% therefore needs an MSHR life of about 150 cycles under load, about 7 cycles less than now, which would leave 4 of the 11 cycles of our own. The cycles of our own are the commit stage and its link request register (2), the slice-to-link queue and the link's head check (2), the link's send register (1), the completion buffer's write, tracker lookup and answer stages (4), the fill crossbar's slice register (1) and the fill engine's issue step (1).
 
-Four changes were measured and none is in the design. Bypassing the fill crossbar's slice register when it is empty and the fill engine is ready took a fill from the link to the engine in 0.7 cycles instead of 1.7 and the weaker link to 77.1% (77.5% with random IDs, 82.0% on the small build), with no change in flip-flops. With it, though, top_random_atomics_seed2 (a far atomic that reached home before a dirty byte's writeback) and top_random_link_errors_large (a release answered with a link error that no write had) failed, while other seeds of both passed, and we have not found the cause yet. Letting the compare stage go on without its bank read when a fill takes the bank for another set removed the bank waits but turned the freed slots into retries, for 0.3 points more; it also makes slice_random_seed1 meet the modulo-four case of the device-scope atomics above. A 64-entry retry queue and granting the crossbar queues of blocked ports first gained nothing.
+Four changes were measured and none is in the design. Bypassing the fill crossbar's slice register when it is empty and the fill engine is ready took a fill from the link to the engine in 0.7 cycles instead of 1.7 and the weaker link to 77.1% (77.5% with random IDs, 82.0% on the small build), with no change in flip-flops. With it, though, top_random_atomics_seed2 (a far atomic that reached home before a dirty byte's writeback) and top_random_link_errors_large (a release answered with a link error that no write had) failed, while other seeds of both passed, and we have not found the cause yet. In the first, the line's writeback carried the right byte and the home returned it in later fills, and the check fired while two far atomics of the line were at home together, so the reference model's check of the second atomic is a suspect, but that has not been shown. Letting the compare stage go on without its bank read when a fill takes the bank for another set removed the bank waits but turned the freed slots into retries, for 0.3 points more; it also makes slice_random_seed1 meet the modulo-four case of the device-scope atomics above. A 64-entry retry queue and granting the crossbar queues of blocked ports first gained nothing.
 
 The figures of this section come from probes that print occupancy and life per 1,000 cycles and the step timeline, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``. Those before a change come from the same probes on the design before it.
 
