@@ -6,7 +6,7 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test elab synth pnr model mutants mutants-ci clean
+.PHONY: ci lint test coverage elab synth pnr model mutants mutants-ci clean
 
 ci: lint test elab mutants-ci
 

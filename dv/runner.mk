@@ -32,6 +32,9 @@ TESTS :=
 include $(TEST_REGISTRATIONS)
 
 TEST_OUT := $(SIM_BUILD_DIR)$(if $(COVERAGE),/coverage)
+ifneq ($(COVERAGE),)
+include dv/coverage/coverage.mk
+endif
 TEST_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 SIM_FLAGS := --cc --exe --assert --output-split 20000 --output-split-cfuncs 1000 --x-assign unique --x-initial unique -Wno-lint -Wno-style \
   -CFLAGS -I$(CURDIR)/dv $(if $(COVERAGE),--coverage-line --coverage-user) $(if $(TRACE),--trace-fst)
@@ -68,7 +71,7 @@ endef
 define test_run_rule
 $(TEST_OUT)/$(1)/result: $(if $($(1).command),FORCE,$(TEST_OUT)/$(call test_build,$(1))/sim)
 	@mkdir -p $$(@D)
-	@rm -f $$@
+	@rm -f $$@ $(if $(COVERAGE),$$(@D)/coverage.dat)
 	@TEST_NAME=$(1) TEST_DIR=$$(@D) timeout $(or $($(1).timeout),$(TEST_TIMEOUT)) \
 	  $(or $($(1).command),$(TEST_OUT)/$(call test_build,$(1))/sim $(call RUN_FLAGS,$(1)) $($(1).args)) \
 	  > $$(@D)/run.log 2>&1; \
@@ -80,7 +83,7 @@ endef
 $(foreach build,$(SIM_BUILDS),$(eval $(call sim_build_rule,$(build))))
 $(foreach test,$(TESTS),$(eval $(call test_run_rule,$(test))))
 
-.PHONY: test test-runs FORCE
+.PHONY: test test-runs coverage FORCE
 FORCE:
 
 test:
@@ -89,3 +92,9 @@ test:
 	@sh dv/tally.sh $(KNOWN_FAILING) $(foreach test,$(TESTS),$(test)=$(TEST_OUT)/$(test))
 
 test-runs: $(TESTS:%=$(TEST_OUT)/%/result)
+
+# Coverage
+# Every test is built with coverage counting in build/coverage/ and run once,
+# and the checks of dv/coverage/coverage.mk join the same tally.
+coverage:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) COVERAGE=1 test

@@ -201,6 +201,24 @@ module bth_ctrl_chk
       cfg_timeout >= TIMEOUT_W'(bth_link_pkg::TIMEOUT_MIN))
   else $error("configured timeout below its floor");
 
+
+  // Cover points, queues, errors and interrupt
+  c_command_queue_full :
+  cover property (@(posedge clk) disable iff (checks_off) cmd_full);
+  c_completion_queue_full :
+  cover property (@(posedge clk) disable iff (checks_off) cmpl_full);
+  c_interrupt :
+  cover property (@(posedge clk) disable iff (checks_off) bth_irq);
+  c_apb_slverr :
+  cover property (@(posedge clk) disable iff (checks_off)
+      apb_bth_psel && apb_bth_penable && bth_apb_pready && bth_apb_pslverr);
+  c_second_error_kept :
+  cover property (@(posedge clk) disable iff (checks_off) err_more);
+  c_reports_same_cycle :
+  cover property (@(posedge clk) disable iff (checks_off) $countones(err_report_valid) > 1);
+  c_drop :
+  cover property (@(posedge clk) disable iff (checks_off) dropped_q);
+
 endmodule
 
 bind bth_ctrl bth_ctrl_chk #(

@@ -66,4 +66,11 @@ module bth_fifo_chk #(
   assert property (@(posedge clk) disable iff (checks_off) !empty |-> ##[0:2] pop_valid)
   else $error("stored entry not presented");
 
+
+  // Cover points, every FIFO together
+  c_full :
+  cover property (@(posedge clk) disable iff (checks_off) full);
+  c_push_refused :
+  cover property (@(posedge clk) disable iff (checks_off) push_valid && !push_ready);
+
 endmodule

@@ -228,4 +228,19 @@ module bth_inbound_chk
     else $error("inbound: wait slot %0d waits for a write that has its B", slot);
   end
 
+
+  // Cover points, outstanding host accesses
+  c_outstanding_full :
+  cover property (@(posedge clk) disable iff (checks_off)
+      outstanding_q == COUNT_W'(OUTSTANDING));
+  c_read_ids_exhausted :
+  cover property (@(posedge clk) disable iff (checks_off)
+      active_q && read_id_free_q == '0);
+  c_request_parks :
+  cover property (@(posedge clk) disable iff (checks_off)
+      intake_parks);
+  c_wait_slots_full :
+  cover property (@(posedge clk) disable iff (checks_off)
+      &wait_valid_q);
+
 endmodule

@@ -175,4 +175,34 @@ module bth_link_chk
   assert property (@(posedge clk) disable iff (checks_off) !$isunknown(link_state_q))
   else $error("link %0d: link state unknown", LINK_ID);
 
+
+  // Cover points, link reset, credits and answers
+  c_link_reset_from_run :
+  cover property (@(posedge clk) disable iff (checks_off)
+      link_state_q == LINK_RUN ##1 link_state_q != LINK_RUN);
+  c_read_credits_out :
+  cover property (@(posedge clk) disable iff (checks_off)
+      link_state_q == LINK_RUN && read_credit_q == '0);
+  c_write_credits_out :
+  cover property (@(posedge clk) disable iff (checks_off)
+      link_state_q == LINK_RUN && write_credit_q == '0);
+  c_hcmp_credits_out :
+  cover property (@(posedge clk) disable iff (checks_off)
+      link_state_q == LINK_RUN && hcmp_credit_q == '0);
+  c_poisoned_write :
+  cover property (@(posedge clk) disable iff (checks_off)
+      bth_link_wr_valid && bth_link_wr_msg.poison);
+  c_poison_answer :
+  cover property (@(posedge clk) disable iff (checks_off)
+      link_bth_cmp_valid && link_bth_cmp_msg.op == MSG_POISON);
+  c_error_answer :
+  cover property (@(posedge clk) disable iff (checks_off)
+      link_bth_cmp_valid && link_bth_cmp_msg.op == MSG_ERR);
+  c_host_read :
+  cover property (@(posedge clk) disable iff (checks_off)
+      link_bth_cmp_valid && link_bth_cmp_msg.op == MSG_HRD);
+  c_host_write :
+  cover property (@(posedge clk) disable iff (checks_off)
+      link_bth_cmp_valid && link_bth_cmp_msg.op == MSG_HWR);
+
 endmodule

@@ -126,4 +126,28 @@ module bth_link_cmp_chk
       .payload(link_xbar_fill)
   );
 
+
+  // Cover points, timeouts, discards and stalls
+  c_read_timeout :
+  cover property (@(posedge clk) disable iff (checks_off)
+      track_cmp_read_timeout_valid);
+  c_write_timeout :
+  cover property (@(posedge clk) disable iff (checks_off)
+      track_cmp_write_timeout_valid);
+  c_timeout_starved :
+  cover property (@(posedge clk) disable iff (checks_off)
+      track_cmp_timeout_starved);
+  c_second_error :
+  cover property (@(posedge clk) disable iff (checks_off)
+      err_second_valid);
+  c_answer_discarded :
+  cover property (@(posedge clk) disable iff (checks_off)
+      discard_fire);
+  c_fill_push_stalled :
+  cover property (@(posedge clk) disable iff (checks_off)
+      fill_push && !fill_push_ready);
+  c_no_free_entry :
+  cover property (@(posedge clk) disable iff (checks_off)
+      arrival_needs_entry && !entry_free_found);
+
 endmodule

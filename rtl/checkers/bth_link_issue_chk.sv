@@ -155,4 +155,9 @@ module bth_link_issue_chk
     );
   end
 
+
+  // Cover points, the same-line rule
+  c_aside_sent :
+  cover property (@(posedge clk) disable iff (checks_off) |aside_sent);
+
 endmodule

@@ -91,4 +91,15 @@ module bth_link_track_chk
   assert property (@(posedge clk) disable iff (checks_off) tick |=> !tick [* 2])
   else $error("age ticks closer than the shortest period");
 
+
+  // Cover points, trackers
+  c_read_trackers_all_busy :
+  cover property (@(posedge clk) disable iff (checks_off) read_free_q == '0);
+  c_write_trackers_all_busy :
+  cover property (@(posedge clk) disable iff (checks_off) write_free_q == '0);
+  c_read_expired :
+  cover property (@(posedge clk) disable iff (checks_off) |read_expired);
+  c_write_expired :
+  cover property (@(posedge clk) disable iff (checks_off) |write_expired);
+
 endmodule

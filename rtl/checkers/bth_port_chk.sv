@@ -270,4 +270,31 @@ module bth_port_chk
     end
   end
 
+
+  // Cover points, bursts, atomics and responses
+  c_wrap_read :
+  cover property (@(posedge clk) disable iff (checks_off)
+      arvalid && arready && arburst == AXI_BURST_WRAP);
+  c_fixed_read :
+  cover property (@(posedge clk) disable iff (checks_off)
+      arvalid && arready && arburst == AXI_BURST_FIXED);
+  c_longest_read :
+  cover property (@(posedge clk) disable iff (checks_off) arvalid && arready && arlen == '1);
+  c_atomic_write :
+  cover property (@(posedge clk) disable iff (checks_off)
+      awvalid && awready && awuser.atom_op != ATOM_NONE);
+  c_read_slverr :
+  cover property (@(posedge clk) disable iff (checks_off)
+      rvalid && rready && rresp == AXI_RESP_SLVERR);
+  c_read_decerr :
+  cover property (@(posedge clk) disable iff (checks_off)
+      rvalid && rready && rresp == AXI_RESP_DECERR);
+  c_write_slverr :
+  cover property (@(posedge clk) disable iff (checks_off)
+      bvalid && bready && bresp == AXI_RESP_SLVERR);
+  c_request_stalled :
+  cover property (@(posedge clk) disable iff (checks_off) req_valid && !req_ready);
+  c_r_stalled :
+  cover property (@(posedge clk) disable iff (checks_off) rvalid && !rready);
+
 endmodule

@@ -333,6 +333,54 @@ module bth_scope_chk
   assert property (@(posedge clk) disable iff (checks_off) !order_violation)
   else $error("release completed ahead of an older release of its context");
 
+
+  // Cover points, release groups, passes and completions
+  // A context's group is live from its start to its completion
+  logic [NUM_CTX-1:0] group_live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_live_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (release_slots_ctx_start[c]) begin
+          group_live_q[c] <= 1'b1;
+        end else if (release_slots_done_valid && !release_slots_done_all && release_slots_done_ctx == ctx_t'(c)) begin
+          group_live_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  c_release_joins_group :
+  cover property (@(posedge clk) disable iff (checks_off)
+      |(release_slots_ctx_start & group_live_q));
+  c_pass_several_contexts :
+  cover property (@(posedge clk) disable iff (checks_off) pass_start && $countones(pass_ctx) > 1);
+  c_release_all :
+  cover property (@(posedge clk) disable iff (checks_off) release_slots_all_start);
+  c_command_refused :
+  cover property (@(posedge clk) disable iff (checks_off)
+      ctrl_scope_cmd_valid && !scope_ctrl_cmd_ready);
+  c_inv_range :
+  cover property (@(posedge clk) disable iff (checks_off)
+      ctrl_scope_cmd_valid && scope_ctrl_cmd_ready && ctrl_scope_cmd.op == SOP_INV_RANGE);
+  c_completion_timeout :
+  cover property (@(posedge clk) disable iff (checks_off)
+      scope_ctrl_cmpl_valid && scope_ctrl_cmpl.status == CMPL_TIMEOUT);
+  c_completion_poison :
+  cover property (@(posedge clk) disable iff (checks_off)
+      scope_ctrl_cmpl_valid && scope_ctrl_cmpl.status == CMPL_POISON);
+  c_completion_link_error :
+  cover property (@(posedge clk) disable iff (checks_off)
+      scope_ctrl_cmpl_valid && scope_ctrl_cmpl.status == CMPL_LINK_ERR);
+  c_lines_saturate :
+  cover property (@(posedge clk) disable iff (checks_off)
+      scope_ctrl_cmpl_valid && scope_ctrl_cmpl.lines == '1);
+  c_port_acquire :
+  cover property (@(posedge clk) disable iff (checks_off)
+      sop_bth_valid && bth_sop_ready && sop_bth_op.op == SOP_ACQ);
+
 endmodule
 
 bind bth_scope bth_scope_chk #(

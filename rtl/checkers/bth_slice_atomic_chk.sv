@@ -49,6 +49,12 @@ module bth_slice_atomic_chk
       !(atomic_read && atomic_write && atomic_read_bank == atomic_write_bank))
   else $error("atomic read and write on bank %0d in one cycle", atomic_read_bank);
 
+
+  // Cover points, atomic unit stalls
+  c_atomic_issue_stalled :
+  cover property (@(posedge clk) disable iff (checks_off)
+      atomic_issue_valid && !atomic_issue_ready);
+
 endmodule
 
 bind bth_slice_atomic bth_slice_atomic_chk u_bth_slice_atomic_chk (

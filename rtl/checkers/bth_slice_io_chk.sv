@@ -128,6 +128,122 @@ module bth_slice_io_chk
       .payload(scan_tag_flush)
   );
 
+
+  // Cover points, atomics by operation and width, fills by status
+  c_atomic_add_32 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_ADD && xbar_slice_req.atom_wide == 1'b0);
+  c_atomic_add_64 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_ADD && xbar_slice_req.atom_wide == 1'b1);
+  c_atomic_smin_32 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_SMIN && xbar_slice_req.atom_wide == 1'b0);
+  c_atomic_smin_64 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_SMIN && xbar_slice_req.atom_wide == 1'b1);
+  c_atomic_smax_32 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_SMAX && xbar_slice_req.atom_wide == 1'b0);
+  c_atomic_smax_64 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_SMAX && xbar_slice_req.atom_wide == 1'b1);
+  c_atomic_umin_32 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_UMIN && xbar_slice_req.atom_wide == 1'b0);
+  c_atomic_umin_64 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_UMIN && xbar_slice_req.atom_wide == 1'b1);
+  c_atomic_umax_32 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_UMAX && xbar_slice_req.atom_wide == 1'b0);
+  c_atomic_umax_64 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_UMAX && xbar_slice_req.atom_wide == 1'b1);
+  c_atomic_and_32 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_AND && xbar_slice_req.atom_wide == 1'b0);
+  c_atomic_and_64 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_AND && xbar_slice_req.atom_wide == 1'b1);
+  c_atomic_or_32 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_OR && xbar_slice_req.atom_wide == 1'b0);
+  c_atomic_or_64 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_OR && xbar_slice_req.atom_wide == 1'b1);
+  c_atomic_xor_32 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_XOR && xbar_slice_req.atom_wide == 1'b0);
+  c_atomic_xor_64 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_XOR && xbar_slice_req.atom_wide == 1'b1);
+  c_atomic_xchg_32 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_XCHG && xbar_slice_req.atom_wide == 1'b0);
+  c_atomic_xchg_64 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_XCHG && xbar_slice_req.atom_wide == 1'b1);
+  c_atomic_cas_32 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_CAS && xbar_slice_req.atom_wide == 1'b0);
+  c_atomic_cas_64 :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_ATOMIC
+      && xbar_slice_req.atom_op == ATOM_CAS && xbar_slice_req.atom_wide == 1'b1);
+  c_far_atomic_sent :
+  cover property (@(posedge clk) disable iff (checks_off)
+      slice_xbar_lreq_valid && xbar_slice_lreq_ready && slice_xbar_lreq.kind == LREQ_ATOMIC);
+  c_poisoned_writeback :
+  cover property (@(posedge clk) disable iff (checks_off)
+      slice_xbar_lreq_valid && xbar_slice_lreq_ready && slice_xbar_lreq.kind == LREQ_WRITE && slice_xbar_lreq.poison);
+  c_fill_poison :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_fill_valid && slice_xbar_fill_ready && xbar_slice_fill.status == CMPL_POISON);
+  c_fill_timeout :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_fill_valid && slice_xbar_fill_ready && xbar_slice_fill.status == CMPL_TIMEOUT);
+  c_fill_link_error :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_fill_valid && slice_xbar_fill_ready && xbar_slice_fill.status == CMPL_LINK_ERR);
+  c_system_load :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_LOAD && xbar_slice_req.scope == SCOPE_SYS);
+  c_system_store :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && slice_xbar_req_ready && xbar_slice_req.op == REQ_STORE && xbar_slice_req.scope == SCOPE_SYS);
+  c_request_stalled :
+  cover property (@(posedge clk) disable iff (checks_off)
+      xbar_slice_req_valid && !slice_xbar_req_ready);
+  c_response_stalled :
+  cover property (@(posedge clk) disable iff (checks_off)
+      slice_xbar_rsp_valid && !xbar_slice_rsp_ready);
+  c_link_request_stalled :
+  cover property (@(posedge clk) disable iff (checks_off)
+      slice_xbar_lreq_valid && !xbar_slice_lreq_ready);
+  c_range_walk_by_set :
+  cover property (@(posedge clk) disable iff (checks_off)
+      scope_slice_inv_valid && slice_scope_inv_ready && scope_slice_inv.by_set);
+
 endmodule
 
 bind bth_slice bth_slice_io_chk u_bth_slice_io_chk (

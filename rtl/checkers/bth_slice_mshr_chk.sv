@@ -96,6 +96,25 @@ module bth_slice_mshr_chk
       counted <= live_device && live_device <= counted + 1)
   else $error("%0d live device MSHRs but %0d counted by generation", live_device, counted);
 
+
+  // Cover points, MSHR occupancy and merges
+  logic waiters_full;
+
+  always_comb begin
+    waiters_full = 1'b0;
+    for (int i = 0; i < MSHRS; i++)
+    waiters_full |= valid[i] && count[i] == WAITER_COUNT_W'(WAITERS);
+  end
+
+  c_all_busy :
+  cover property (@(posedge clk) disable iff (checks_off) &valid);
+  c_secondary_merge :
+  cover property (@(posedge clk) disable iff (checks_off) commit_append);
+  c_waiters_full :
+  cover property (@(posedge clk) disable iff (checks_off) waiters_full);
+  c_system_miss :
+  cover property (@(posedge clk) disable iff (checks_off) |(valid & sys));
+
 endmodule
 
 bind bth_slice_mshr bth_slice_mshr_chk u_bth_slice_mshr_chk (

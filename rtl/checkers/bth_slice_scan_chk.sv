@@ -651,6 +651,15 @@ module bth_slice_scan_chk
                                  scope_slice_ctl.gen_bump, scope_slice_ctl.scrub_due,
                                  scope_slice_ctl.scrub_urgent};
 
+
+  // Cover points, passes and flushes
+  c_pass_all :
+  cover property (@(posedge clk) disable iff (checks_off)
+      scope_slice_ctl.pass_start && scope_slice_ctl.pass_all);
+  c_flush_stalled :
+  cover property (@(posedge clk) disable iff (checks_off)
+      scan_tag_flush_valid && !tag_scan_flush_ready);
+
 endmodule
 
 bind bth_slice_scan bth_slice_scan_chk #(

@@ -111,6 +111,11 @@ module bth_slice_tag_chk
   )))
   else $error("set %0d: lookup left compare before an atomic result was written", set);
 
+
+  // Cover points, pinned sets
+  c_all_ways_pinned :
+  cover property (@(posedge clk) disable iff (checks_off) s2_valid && &pinned);
+
 endmodule
 
 bind bth_slice_tag_pipe bth_slice_tag_chk u_bth_slice_tag_chk (

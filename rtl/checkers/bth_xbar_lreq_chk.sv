@@ -77,4 +77,11 @@ module bth_xbar_lreq_chk #(
       .payload(push_data)
   );
 
+
+  // Cover points, slice-to-link queue
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (checks_off) count_q == COUNT_WIDTH'(DEPTH));
+  c_push_refused :
+  cover property (@(posedge clk) disable iff (checks_off) push_valid && !push_ready);
+
 endmodule

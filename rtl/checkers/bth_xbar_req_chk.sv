@@ -109,4 +109,20 @@ module bth_xbar_req_chk
     end
   end
 
+
+  // Cover points, slice contention
+  logic contended;
+
+  always_comb begin
+    contended = 1'b0;
+    for (int a = 0; a < NUM_PORTS; a++) begin
+      for (int b = a + 1; b < NUM_PORTS; b++) begin
+        contended |= port_xbar_req_valid[a] && port_xbar_req_valid[b] && port_xbar_req_slice[a] == port_xbar_req_slice[b];
+      end
+    end
+  end
+
+  c_ports_contend :
+  cover property (@(posedge clk) disable iff (checks_off) contended);
+
 endmodule

@@ -803,6 +803,9 @@ int main(int argc, char** argv) {
     if (context->gotFinish()) break;
   }
   t.final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
 
   // A run cut short by an assertion leaves every test unfinished
   const bool finished = g_cycle == cycles;

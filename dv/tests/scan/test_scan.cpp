@@ -905,6 +905,9 @@ int main(int argc, char** argv) {
   if (g_cycle >= watchdog) error("watchdog: run did not drain by cycle %lu", static_cast<unsigned long>(watchdog));
   if (harness.dirty_frames() != 0) error("%d frames dirty after the final pass", harness.dirty_frames());
   if (!top->shared_clean || top->ctx_clean != 0xffff) error("clean flags not all set after the final pass");
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   top->final();
 
   // The random run must have reached the cases it is for

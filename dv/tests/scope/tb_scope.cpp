@@ -484,6 +484,7 @@ int main(int argc, char** argv) {
     else if (!strcmp(argv[i], "--seed") && i + 1 < argc) seed = strtoull(argv[++i], nullptr, 0);
     else if (!strcmp(argv[i], "--cycles") && i + 1 < argc) cycles = strtol(argv[++i], nullptr, 0);
     else if (!strcmp(argv[i], "--coverage") && i + 1 < argc) coverage = argv[++i];
+    else if (!strncmp(argv[i], "+verilator+coverage+file+", 25)) coverage = argv[i] + 25;
   }
 
   Config cfg;

@@ -1358,6 +1358,9 @@ int main(int argc, char** argv) {
   }
   if (out) std::fclose(out);
 
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   int errors = env.report.errors();
   std::printf("%s: %s (%d errors)\n", entry->name, errors ? "FAIL" : "PASS", errors);
   return errors ? 1 : 0;

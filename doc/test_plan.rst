@@ -1,0 +1,106 @@
+==========
+Test plan
+==========
+
+The bridge is checked at two levels. The top-level testbench (``dv/tb``) drives ``bth_top`` through its GPU ports, scope-operation port, links, host-access master and registers, and compares every response, link message and register read with one transaction-level reference model written from the interface specification. The slice, link, scope engine, scan, port and common units also have testbenches of their own, each with its own model, because their corner cases are hard to reach through the top. Every test is self-checking, starts from random register and memory contents on a fixed seed, and runs with the assertions of the bound checkers (``rtl/checkers``) on.
+
+Top-level tests run on both builds. A test named ``top_x`` runs on the small build, and ``top_x_large`` is the same test on the large build. ``make test`` runs them all, and the tests that fail for now are listed in ``dv/tests/known_failing.list`` with their reasons.
+
+Features and tests
+==================
+
+The table follows the sections of the interface specification. Unit tests are named by their prefix, because each runs on several seeds, slices or builds.
+
+====================================  ==========================================================================================================================================
+feature (interface section)           tests
+====================================  ==========================================================================================================================================
+Builds, ID register                   ``top_regs_reset_values``, ``top_ctrl_register_map``
+Device-scope loads and stores         ``top_first_access``, ``top_random_device``, ``top_random_evict``, ``top_random_hot``, ``slice_load_store``, ``slice_evict``
+System-scope loads and stores         ``top_random_mixed``, ``top_s2_sys_store_over_dirty``, ``slice_system``
+Bursts, strobes, narrow transfers     ``port_unit``, ``top_random_w_first``, ``top_random_device``
+Responses (DECERR, SLVERR)            ``top_refused_requests``, ``port_unit``, ``top_random_link_errors``
+Ordering by ID                        ``top_random_large_ids``, ``top_perf_read_miss_random_ids``, ``top_perf_read_miss_one_id``, ``port_unit``
+Device-scope atomics                  ``top_atomics_directed``, ``top_random_atomics``, ``top_atomics_one_location``, ``top_atomics_races``, ``slice_atomics``
+System-scope and far atomics          ``top_r2_sys_atomic_store``, ``top_sys_atomic_dirty_line``, ``top_atomics_pending_and_poisoned``, ``top_far_atomic_failed_writeback``
+What a load returns                   ``top_litmus_gpu_to_cpu``, ``top_litmus_cpu_to_gpu``, ``top_r1_flush_read_order``, ``top_rewrite_behind_scan``
+Releases and acquires                 ``top_scope_device_ops``, ``top_release_skips_clean_groups``, ``top_release_shared_groups``, ``top_r4_release_during_pass``, ``scope_``, ``scan_``, ``slice_release``, ``slice_acquire``
+Generations and the scrub             ``top_r3_fill_generation_wrap``, ``top_generation_wrap_partial``, ``top_secondary_reads_scrub``, ``slice_gen_wrap``
+Sticky status                         ``top_r9_sticky_status``, ``top_s4_shared_failure``, ``top_s5_empty_after_flush``
+Range invalidation                    ``top_ctrl_inv_range``, ``top_ctrl_inv_range_fields``, ``top_s1_inv_range_evicted``, ``slice_range_walk``, ``scope_large_range_walks``
+Link messages, credits and trackers   ``link_``, ``top_random_backpressure``
+Same-line rule                        ``link_large_same_line_1``, ``top_link_write_after_read``, ``top_s3_lost_ack_same_line``
+Timeouts                              ``link_large_timeout_1``, ``link_large_mass_expiry_1``, ``top_random_lost_answers``, ``top_ctrl_timeout_change``, ``top_r5_late_write_answer``
+Error and poison answers              ``top_random_link_errors``, ``top_poison_during_flush``, ``slice_fill_errors``, ``top_spurious_completions``
+Link reset                            ``link_large_reset_1``, ``link_large_no_reset_ack_1``, ``link_large_stale_reset_ack_1``, ``top_regs_drop_count``, ``top_host_lrst_replay``
+Host-access master                    ``top_host_``
+Registers and commands                ``top_ctrl_``, ``top_regs_command_release``
+Errors and interrupt                  ``top_ctrl_errors``, ``top_ctrl_interrupt``, ``top_regs_error_capture``, ``top_ctrl_error_same_cycle_large``
+Where requests meet                   ``top_random_hot``, ``top_atomics_races``, ``top_ctrl_queues_full``, ``slice_mshr_full``, ``slice_retry_order``
+Reset under traffic                   ``top_random_reset``, ``top_reset_during_flush``, ``top_r6_reset_with_answers_pending``, ``top_ctrl_reset``, ``top_host_reset``, ``scope_large_reset_midway``
+Limits and performance                ``top_perf_hit_latency``, ``top_perf_empty_release``, ``top_perf_release_busy``, ``top_perf_read_miss``, ``top_perf_host_throughput``, ``slice_hit_perf``
+RAM wrappers, FIFOs, synchronizer     ``common_units``
+====================================  ==========================================================================================================================================
+
+Coverage
+========
+
+``make coverage`` builds every test with line, branch and cover-point counting, runs each once, and merges the counts. The target is 90% of the lines and of the branches of the design files of both builds, counted per unit and in total. The bound checkers and the behavioural models of the RAM macros are not counted. Branches are the two arms of every ``if``, as the simulator counts them. A line left out of the figures is listed in ``dv/coverage/exclusions`` with its reason, and an exclusion that names a line without a coverage point fails the check.
+
+The checks appear in the tally as three tests of their own (``coverage_lines``, ``coverage_branches`` and ``coverage_points``). A missed target is therefore listed in the known-failing list like a failing test. ``make ci`` runs ``make coverage`` in place of ``make test``, so one run of the tests serves both. The unit tests of the port and the slice smoke tests are run from harnesses that write no counts, and their share of the figures is taken by the other tests.
+
+Cover points
+============
+
+Cover points are ``cover property`` statements in the bound checkers, and every one must be reached at least once by the whole run. A point in a checker bound to several instances counts the sum over them. The table names each point by its checker and label.
+
+==========================  ==================================================================================  =========================================================================
+checker                     cover points                                                                        case
+==========================  ==================================================================================  =========================================================================
+``bth_slice_io_chk``        ``c_atomic_<op>_32``, ``c_atomic_<op>_64`` for each of the ten operations           every atomic operation accepted by a slice at both widths
+``bth_slice_io_chk``        ``c_far_atomic_sent``, ``c_system_load``, ``c_system_store``                        system-scope traffic leaving the slice
+``bth_slice_io_chk``        ``c_fill_poison``, ``c_fill_timeout``, ``c_fill_link_error``                        a fill of each failing status
+``bth_slice_io_chk``        ``c_poisoned_writeback``                                                            a poisoned dirty line written back
+``bth_slice_io_chk``        ``c_request_stalled``, ``c_response_stalled``, ``c_link_request_stalled``           backpressure at each slice boundary
+``bth_slice_io_chk``        ``c_range_walk_by_set``                                                             a range walk by set
+``bth_slice_mshr_chk``      ``c_all_busy``                                                                      every MSHR of a slice live
+``bth_slice_mshr_chk``      ``c_secondary_merge``, ``c_waiters_full``                                           a secondary miss merged into a live MSHR, and an MSHR with every waiter
+``bth_slice_mshr_chk``      ``c_system_miss``                                                                   a system-scope read outstanding
+``bth_slice_tag_chk``       ``c_all_ways_pinned``                                                               a lookup whose set has every way pinned by an MSHR
+``bth_slice_tag_arb_chk``   ``c_scrub_forced_over_port``, ``c_urgent_scrub_over_port``                          the scrub taking its slot, or going ahead while urgent, over a port request
+``bth_slice_tag_arb_chk``   ``c_port_share_over_flush``                                                         the port share granted while a flush waits
+``bth_slice_tag_arb_chk``   ``c_retry_queue_full``, ``c_no_free_mshr``                                          a full retry queue, and a request with no free MSHR
+``bth_slice_atomic_chk``    ``c_atomic_issue_stalled``                                                          an atomic held at the atomic unit
+``bth_slice_scan_chk``      ``c_pass_all``, ``c_flush_stalled``                                                 a pass over every context, and a flush held by the tag pipeline
+``bth_link_chk``            ``c_link_reset_from_run``                                                           a link reset after the link has run
+``bth_link_chk``            ``c_read_credits_out``, ``c_write_credits_out``, ``c_hcmp_credits_out``             credit exhaustion of each outbound class
+``bth_link_chk``            ``c_poisoned_write``, ``c_poison_answer``, ``c_error_answer``                       poison and error on the link
+``bth_link_chk``            ``c_host_read``, ``c_host_write``                                                   host requests arriving
+``bth_link_issue_chk``      ``c_aside_sent``, ``c_aside_and_head_sent``, ``c_head_moved_as_aside_leaves``       the same-line rule's aside slot
+``bth_link_issue_chk``      ``c_head_moved``, ``c_head_discarded``, ``c_aside_discarded``                       a blocked head moved aside, and expired requests discarded in the queue
+``bth_link_track_chk``      ``c_read_trackers_all_busy``, ``c_write_trackers_all_busy``                         every tracker of a class in use
+``bth_link_track_chk``      ``c_read_expired``, ``c_write_expired``                                             a tracker that expires
+``bth_link_cmp_chk``        ``c_read_timeout``, ``c_write_timeout``, ``c_fill_and_ack_timeouts_close``          timeouts of each kind, and both in one cycle
+``bth_link_cmp_chk``        ``c_timeout_starved``, ``c_credits_held_for_timeouts``                              timeout answers held for want of room
+``bth_link_cmp_chk``        ``c_second_error``, ``c_answer_discarded``, ``c_late_answer_dropped``               two errors in a cycle, and answers dropped
+``bth_link_cmp_chk``        ``c_fill_stalled``, ``c_fill_push_stalled``, ``c_no_free_entry``                    fills held by the crossbar, and a full completion buffer
+``bth_xbar_lreq_chk``       ``c_queue_full``, ``c_push_refused``                                                a full slice-to-link queue
+``bth_fifo_chk``            ``c_full``, ``c_push_refused``                                                      a full FIFO (any instance)
+``bth_scope_chk``           ``c_release_joins_group``                                                           release coalescing: a release joining its context's waiting group
+``bth_scope_chk``           ``c_pass_several_contexts``, ``c_release_all``                                      a pass shared by contexts, and a release of all contexts
+``bth_scope_chk``           ``c_command_refused``, ``c_inv_range``, ``c_port_acquire``                          a full release queue, a range invalidation and an acquire
+``bth_scope_chk``           ``c_completion_timeout``, ``c_completion_poison``, ``c_completion_link_error``      a completion of each failing status
+``bth_scope_chk``           ``c_lines_saturate``                                                                a completion whose line count saturates
+``bth_ctrl_chk``            ``c_command_queue_full``, ``c_completion_queue_full``                               full command and completion queues
+``bth_ctrl_chk``            ``c_interrupt``, ``c_apb_slverr``, ``c_drop``                                       the interrupt, PSLVERR and a dropped command
+``bth_ctrl_chk``            ``c_second_error_kept``, ``c_reports_same_cycle``                                   error capture with later and simultaneous reports
+``bth_inbound_chk``         ``c_outstanding_full``, ``c_read_ids_exhausted``                                    every host transaction or read ID in use
+``bth_inbound_chk``         ``c_request_parks``, ``c_wait_slots_full``                                          host reads waiting behind writes to their line
+``bth_port_chk``            ``c_wrap_read``, ``c_fixed_read``, ``c_longest_read``                               WRAP, FIXED and 256-beat bursts
+``bth_port_chk``            ``c_atomic_write``, ``c_read_slverr``, ``c_read_decerr``, ``c_write_slverr``        atomics and error responses at a port
+``bth_port_chk``            ``c_request_stalled``, ``c_r_stalled``                                              backpressure from the crossbar and from the GPU
+``bth_port_slots_chk``      ``c_slots_exhausted``                                                               every response slot of a port in use
+``bth_port_order_chk``      ``c_forward_from_a``, ``c_forward_from_b``, ``c_previous_taken_at_link``            ordering forwards between the order stages
+``bth_port_order_chk``      ``c_stale_tail_other_owner``, ``c_held_head``, ``c_back_to_back_advance``           ordering list corner cases
+``bth_xbar_req_chk``        ``c_ports_contend``                                                                 two ports asking for one slice in a cycle
+``bth_xbar_rsp_chk``        ``c_port_stalled``                                                                  a response held by its port
+==========================  ==================================================================================  =========================================================================
