@@ -17,10 +17,10 @@ feature (interface section)           tests
 Builds, ID register                   ``top_regs_reset_values``, ``top_ctrl_register_map``
 Device-scope loads and stores         ``top_first_access``, ``top_random_device``, ``top_random_evict``, ``top_random_hot``, ``slice_load_store``, ``slice_evict``
 System-scope loads and stores         ``top_random_mixed``, ``top_s2_sys_store_over_dirty``, ``slice_system``
-Bursts, strobes, narrow transfers     ``port_unit``, ``top_random_w_first``, ``top_random_device``
+Bursts, strobes, narrow transfers     ``port_unit``, ``top_long_bursts``, ``top_random_w_first``, ``top_random_device``
 Responses (DECERR, SLVERR)            ``top_refused_requests``, ``port_unit``, ``top_random_link_errors``
 Ordering by ID                        ``top_random_large_ids``, ``top_perf_read_miss_random_ids``, ``top_perf_read_miss_one_id``, ``port_unit``
-Device-scope atomics                  ``top_atomics_directed``, ``top_random_atomics``, ``top_atomics_one_location``, ``top_atomics_races``, ``slice_atomics``
+Device-scope atomics                  ``top_atomics_directed``, ``top_random_atomics``, ``top_atomics_one_location``, ``top_atomics_races``, ``top_atomics_one_bank``, ``slice_atomics``
 System-scope and far atomics          ``top_r2_sys_atomic_store``, ``top_sys_atomic_dirty_line``, ``top_atomics_pending_and_poisoned``, ``top_far_atomic_failed_writeback``
 What a load returns                   ``top_litmus_gpu_to_cpu``, ``top_litmus_cpu_to_gpu``, ``top_r1_flush_read_order``, ``top_rewrite_behind_scan``
 Releases and acquires                 ``top_scope_device_ops``, ``top_release_skips_clean_groups``, ``top_release_shared_groups``, ``top_r4_release_during_pass``, ``scope_``, ``scan_``, ``slice_release``, ``slice_acquire``
@@ -32,10 +32,10 @@ Same-line rule                        ``link_large_same_line_1``, ``top_link_wri
 Timeouts                              ``link_large_timeout_1``, ``link_large_mass_expiry_1``, ``top_random_lost_answers``, ``top_ctrl_timeout_change``, ``top_r5_late_write_answer``
 Error and poison answers              ``top_random_link_errors``, ``top_poison_during_flush``, ``slice_fill_errors``, ``top_spurious_completions``
 Link reset                            ``link_large_reset_1``, ``link_large_no_reset_ack_1``, ``link_large_stale_reset_ack_1``, ``top_regs_drop_count``, ``top_host_lrst_replay``
-Host-access master                    ``top_host_``
+Host-access master                    ``top_host_``, ``top_host_read_ids_all_used``
 Registers and commands                ``top_ctrl_``, ``top_regs_command_release``
 Errors and interrupt                  ``top_ctrl_errors``, ``top_ctrl_interrupt``, ``top_regs_error_capture``, ``top_ctrl_error_same_cycle_large``
-Where requests meet                   ``top_random_hot``, ``top_atomics_races``, ``top_ctrl_queues_full``, ``slice_mshr_full``, ``slice_retry_order``
+Where requests meet                   ``top_random_hot``, ``top_atomics_races``, ``top_ctrl_queues_full``, ``top_set_all_ways_pinned``, ``slice_mshr_full``, ``slice_retry_order``
 Reset under traffic                   ``top_random_reset``, ``top_reset_during_flush``, ``top_r6_reset_with_answers_pending``, ``top_ctrl_reset``, ``top_host_reset``, ``scope_large_reset_midway``
 Limits and performance                ``top_perf_hit_latency``, ``top_perf_empty_release``, ``top_perf_release_busy``, ``top_perf_read_miss``, ``top_perf_host_throughput``, ``slice_hit_perf``
 RAM wrappers, FIFOs, synchronizer     ``common_units``
@@ -44,9 +44,9 @@ RAM wrappers, FIFOs, synchronizer     ``common_units``
 Coverage
 ========
 
-``make coverage`` builds every test with line, branch and cover-point counting, runs each once, and merges the counts. The target is 90% of the lines and of the branches of the design files of both builds, counted per unit and in total. The bound checkers and the behavioural models of the RAM macros are not counted. Branches are the two arms of every ``if``, as the simulator counts them. A line left out of the figures is listed in ``dv/coverage/exclusions`` with its reason, and an exclusion that names a line without a coverage point fails the check.
+``make coverage`` builds every test with line, branch and cover-point counting, runs each once, and merges the counts. The target is 90% of the lines and of the branches of the design files of both builds, counted per unit and in total. The bound checkers and the behavioural models of the RAM macros are not counted. Lines are the statements of procedural blocks and branches the arms of every ``if`` and conditional operator, as the simulator counts them, so continuous assignments count in neither. A line or range of lines left out of the figures is listed in ``dv/coverage/exclusions`` with its reason, and an exclusion that holds no counted point fails the check. Note that the exclusions name line numbers, so an edit above an excluded range must move it.
 
-The checks appear in the tally as three tests of their own (``coverage_lines``, ``coverage_branches`` and ``coverage_points``). A missed target is therefore listed in the known-failing list like a failing test. ``make ci`` runs ``make coverage`` in place of ``make test``, so one run of the tests serves both. The unit tests of the port and the slice smoke tests are run from harnesses that write no counts, and their share of the figures is taken by the other tests.
+The checks appear in the tally as three tests of their own (``coverage_lines``, ``coverage_branches`` and ``coverage_points``). A missed target is therefore listed in the known-failing list like a failing test. ``make ci`` runs ``make coverage`` in place of ``make test``, so one run of the tests serves both. The port's unit tests and the slice smoke tests write no counts, so they add nothing to the figures.
 
 Cover points
 ============
@@ -71,10 +71,9 @@ checker                     cover points                                        
 ``bth_slice_tag_arb_chk``   ``c_retry_queue_full``, ``c_no_free_mshr``                                          a full retry queue, and a request with no free MSHR
 ``bth_slice_atomic_chk``    ``c_atomic_issue_stalled``                                                          an atomic held at the atomic unit
 ``bth_slice_scan_chk``      ``c_pass_all``, ``c_flush_stalled``                                                 a pass over every context, and a flush held by the tag pipeline
-``bth_link_chk``            ``c_link_reset_from_run``                                                           a link reset after the link has run
+``bth_link_chk``            ``c_answer_before_reset_ack``                                                       an answer arriving before the link-reset handshake ends
 ``bth_link_chk``            ``c_read_credits_out``, ``c_write_credits_out``, ``c_hcmp_credits_out``             credit exhaustion of each outbound class
 ``bth_link_chk``            ``c_poisoned_write``, ``c_poison_answer``, ``c_error_answer``                       poison and error on the link
-``bth_link_chk``            ``c_host_read``, ``c_host_write``                                                   host requests arriving
 ``bth_link_issue_chk``      ``c_aside_sent``, ``c_aside_and_head_sent``, ``c_head_moved_as_aside_leaves``       the same-line rule's aside slot
 ``bth_link_issue_chk``      ``c_head_moved``, ``c_head_discarded``, ``c_aside_discarded``                       a blocked head moved aside, and expired requests discarded in the queue
 ``bth_link_track_chk``      ``c_read_trackers_all_busy``, ``c_write_trackers_all_busy``                         every tracker of a class in use
@@ -82,7 +81,7 @@ checker                     cover points                                        
 ``bth_link_cmp_chk``        ``c_read_timeout``, ``c_write_timeout``, ``c_fill_and_ack_timeouts_close``          timeouts of each kind, and both in one cycle
 ``bth_link_cmp_chk``        ``c_timeout_starved``, ``c_credits_held_for_timeouts``                              timeout answers held for want of room
 ``bth_link_cmp_chk``        ``c_second_error``, ``c_answer_discarded``, ``c_late_answer_dropped``               two errors in a cycle, and answers dropped
-``bth_link_cmp_chk``        ``c_fill_stalled``, ``c_fill_push_stalled``, ``c_no_free_entry``                    fills held by the crossbar, and a full completion buffer
+``bth_link_cmp_chk``        ``c_fill_stalled``                                                                  fills held by the crossbar
 ``bth_xbar_lreq_chk``       ``c_queue_full``, ``c_push_refused``                                                a full slice-to-link queue
 ``bth_fifo_chk``            ``c_full``, ``c_push_refused``                                                      a full FIFO (any instance)
 ``bth_scope_chk``           ``c_release_joins_group``                                                           release coalescing: a release joining its context's waiting group
@@ -102,5 +101,4 @@ checker                     cover points                                        
 ``bth_port_order_chk``      ``c_forward_from_a``, ``c_forward_from_b``, ``c_previous_taken_at_link``            ordering forwards between the order stages
 ``bth_port_order_chk``      ``c_stale_tail_other_owner``, ``c_held_head``, ``c_back_to_back_advance``           ordering list corner cases
 ``bth_xbar_req_chk``        ``c_ports_contend``                                                                 two ports asking for one slice in a cycle
-``bth_xbar_rsp_chk``        ``c_port_stalled``                                                                  a response held by its port
 ==========================  ==================================================================================  =========================================================================

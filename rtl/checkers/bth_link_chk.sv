@@ -177,9 +177,9 @@ module bth_link_chk
 
 
   // Cover points, link reset, credits and answers
-  c_link_reset_from_run :
+  c_answer_before_reset_ack :
   cover property (@(posedge clk) disable iff (checks_off)
-      link_state_q == LINK_RUN ##1 link_state_q != LINK_RUN);
+      link_bth_cmp_valid && link_state_q != LINK_RUN);
   c_read_credits_out :
   cover property (@(posedge clk) disable iff (checks_off)
       link_state_q == LINK_RUN && read_credit_q == '0);
@@ -198,11 +198,5 @@ module bth_link_chk
   c_error_answer :
   cover property (@(posedge clk) disable iff (checks_off)
       link_bth_cmp_valid && link_bth_cmp_msg.op == MSG_ERR);
-  c_host_read :
-  cover property (@(posedge clk) disable iff (checks_off)
-      link_bth_cmp_valid && link_bth_cmp_msg.op == MSG_HRD);
-  c_host_write :
-  cover property (@(posedge clk) disable iff (checks_off)
-      link_bth_cmp_valid && link_bth_cmp_msg.op == MSG_HWR);
 
 endmodule

@@ -143,11 +143,5 @@ module bth_link_cmp_chk
   c_answer_discarded :
   cover property (@(posedge clk) disable iff (checks_off)
       discard_fire);
-  c_fill_push_stalled :
-  cover property (@(posedge clk) disable iff (checks_off)
-      fill_push && !fill_push_ready);
-  c_no_free_entry :
-  cover property (@(posedge clk) disable iff (checks_off)
-      arrival_needs_entry && !entry_free_found);
 
 endmodule

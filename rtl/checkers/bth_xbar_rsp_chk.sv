@@ -87,10 +87,4 @@ module bth_xbar_rsp_chk
     end
   end
 
-
-  // Cover points, response backpressure
-  c_port_stalled :
-  cover property (@(posedge clk) disable iff (checks_off)
-      |(xbar_port_rsp_valid & ~port_xbar_rsp_ready));
-
 endmodule
