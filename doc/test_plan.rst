@@ -35,7 +35,7 @@ Link reset                            ``link_large_reset_1``, ``link_large_no_re
 Host-access master                    ``top_host_``, ``top_host_read_ids_all_used``
 Registers and commands                ``top_ctrl_``, ``top_regs_command_release``
 Errors and interrupt                  ``top_ctrl_errors``, ``top_ctrl_interrupt``, ``top_regs_error_capture``, ``top_ctrl_error_same_cycle_large``
-Where requests meet                   ``top_random_hot``, ``top_atomics_races``, ``top_ctrl_queues_full``, ``top_set_all_ways_pinned``, ``slice_mshr_full``, ``slice_retry_order``
+Where requests meet                   ``top_random_hot``, ``top_atomics_races``, ``top_ctrl_queues_full``, ``top_set_pin_limit``, ``slice_mshr_full``, ``slice_retry_order``
 Reset under traffic                   ``top_random_reset``, ``top_reset_during_flush``, ``top_r6_reset_with_answers_pending``, ``top_ctrl_reset``, ``top_host_reset``, ``scope_large_reset_midway``
 Limits and performance                ``top_perf_hit_latency``, ``top_perf_empty_release``, ``top_perf_release_busy``, ``top_perf_read_miss``, ``top_perf_host_throughput``, ``slice_hit_perf``
 RAM wrappers, FIFOs, synchronizer     ``common_units``
@@ -65,7 +65,7 @@ checker                     cover points                                        
 ``bth_slice_mshr_chk``      ``c_all_busy``                                                                      every MSHR of a slice live
 ``bth_slice_mshr_chk``      ``c_secondary_merge``, ``c_waiters_full``                                           a secondary miss merged into a live MSHR, and an MSHR with every waiter
 ``bth_slice_mshr_chk``      ``c_system_miss``                                                                   a system-scope read outstanding
-``bth_slice_tag_chk``       ``c_all_ways_pinned``                                                               a lookup whose set has every way pinned by an MSHR
+``bth_slice_tag_chk``       ``c_set_at_pin_limit``                                                               a lookup in a set with all but one way pinned by fills, the limit
 ``bth_slice_tag_arb_chk``   ``c_scrub_forced_over_port``, ``c_urgent_scrub_over_port``                          the scrub taking its slot, or going ahead while urgent, over a port request
 ``bth_slice_tag_arb_chk``   ``c_port_share_over_flush``                                                         the port share granted while a flush waits
 ``bth_slice_tag_arb_chk``   ``c_retry_queue_full``, ``c_no_free_mshr``                                          a full retry queue, and a request with no free MSHR

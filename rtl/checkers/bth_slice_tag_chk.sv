@@ -113,8 +113,9 @@ module bth_slice_tag_chk
 
 
   // Cover points, pinned sets
-  c_all_ways_pinned :
-  cover property (@(posedge clk) disable iff (checks_off) s2_valid && &pinned);
+  c_set_at_pin_limit :
+  cover property (@(posedge clk) disable iff (checks_off)
+      s2_valid && $countones(pinned) == PINNED_MAX);
 
 endmodule
 
