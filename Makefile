@@ -8,7 +8,7 @@ JOBS ?= $(shell nproc)
 .DEFAULT_GOAL := ci
 .PHONY: ci lint test coverage elab synth pnr model mutants mutants-ci clean
 
-ci: lint test elab mutants-ci
+ci: lint coverage elab mutants-ci
 
 # File lists
 # A build list holds the design as it is synthesized. Lint and simulation add
