@@ -6,9 +6,9 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test elab formal synth pnr model mutants mutants-ci clean
+.PHONY: ci lint test coverage elab formal synth pnr model mutants mutants-ci clean
 
-ci: lint test elab formal mutants-ci
+ci: lint coverage elab formal mutants-ci
 
 # File lists
 # A build list holds the design as it is synthesized. Lint and simulation add

@@ -111,6 +111,12 @@ module bth_slice_tag_chk
   )))
   else $error("set %0d: lookup left compare before an atomic result was written", set);
 
+
+  // Cover points, pinned sets
+  c_set_at_pin_limit :
+  cover property (@(posedge clk) disable iff (checks_off)
+      s2_valid && $countones(pinned) == PINNED_MAX);
+
 endmodule
 
 bind bth_slice_tag_pipe bth_slice_tag_chk u_bth_slice_tag_chk (
