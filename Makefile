@@ -114,8 +114,12 @@ mutants:
 # Mutation runs of the units whose own tests pass
 MUTANT_CI_UNITS := dv/mutants/ci_units
 
+# Within ci, the tests named by the rows have just run on this tree with
+# coverage counting, so their results serve as the unchanged baseline
+ci: MUTANT_BASELINE := --baseline-from $(BUILD_DIR)/coverage
+
 mutants-ci:
-	@./$(MUTANT_RUNNER) --jobs $(JOBS) --units-file $(MUTANT_CI_UNITS)
+	@./$(MUTANT_RUNNER) --jobs $(JOBS) --units-file $(MUTANT_CI_UNITS) $(MUTANT_BASELINE)
 
 clean:
 	rm -rf $(BUILD_DIR)
