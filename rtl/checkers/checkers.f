@@ -17,6 +17,7 @@ rtl/checkers/bth_slice_tag_chk.sv
 rtl/checkers/bth_slice_mshr_chk.sv
 rtl/checkers/bth_slice_data_chk.sv
 rtl/checkers/bth_slice_atomic_chk.sv
+rtl/checkers/bth_slice_retry_chk.sv
 rtl/checkers/bth_slice_io_chk.sv
 rtl/checkers/bth_port_chk.sv
 rtl/checkers/bth_port_slots_chk.sv

@@ -80,17 +80,15 @@ module bth_slice
   way_t                                 probe_way;
   logic                                 retry_push_valid;
   retry_entry_t                         retry_push;
-  logic                                 retry_fifo_push_valid;
-  retry_entry_t                         retry_fifo_push;
-  logic                                 retry_fifo_push_ready;
+  retry_wait_t                          retry_push_wait;
+  logic                                 retry_push_room;
   logic                                 retry_pop_valid;
   retry_entry_t                         retry_pop_data;
+  retry_wait_t                          retry_pop_wait;
   logic                                 retry_pop_ready;
   logic                                 retry_rotate;
   logic                                 retry_push_maybe;
   logic            [ RETRY_COUNT_W-1:0] retry_count;
-  logic                                 retry_full;
-  logic                                 retry_empty;
 
   // MSHRs
   set_t                                 lookup_set_s2;
@@ -135,9 +133,8 @@ module bth_slice
   mshr_id_t                             release_index;
   gen_t                                 release_gen;
   logic                                 release_failed;
-  logic                                 release_probe_failed;
-  logic            [    MSHR_SEQ_W-1:0] release_probe_seq;
-  logic            [    MSHR_SEQ_W-1:0] seq_s3;
+  logic                                 mshr_busy_s3;
+  logic                                 mshr_failed_s3;
   logic                                 mshr_live;
   gen_t                                 mshr_oldest_gen;
 
@@ -150,8 +147,6 @@ module bth_slice
   logic                                 commit_tag_yield_s3;
   logic                                 commit_bank_busy_s3;
   logic                                 commit_live_s3;
-  logic                                 release_probe_busy;
-  mshr_id_t                             release_probe_index;
   logic                                 commit_final_s3;
   tag_write_t                           commit_intended_write_s3;
   tag_write_t                           commit_tag_write_s3;
@@ -251,16 +246,13 @@ module bth_slice
       .inv_issue_ready     (inv_issue_ready),
       .retry_pop_valid     (retry_pop_valid),
       .retry_pop_data      (retry_pop_data),
+      .retry_pop_wait      (retry_pop_wait),
       .retry_pop_ready     (retry_pop_ready),
       .retry_rotate        (retry_rotate),
       .retry_push_busy     (retry_push_maybe),
-      .retry_push_room     (retry_fifo_push_ready),
+      .retry_push_room     (retry_push_room),
       .retry_count         (retry_count),
       .mshr_free_found     (mshr_free_found),
-      .release_probe_index (release_probe_index),
-      .release_probe_busy  (release_probe_busy),
-      .release_probe_failed(release_probe_failed),
-      .release_probe_seq   (release_probe_seq),
       .arb_pipe_valid      (arb_pipe_valid),
       .arb_pipe_op         (arb_pipe_op),
       .pipe_arb_ready      (pipe_arb_ready),
@@ -316,29 +308,24 @@ module bth_slice
   // read-enable path.
   assign retry_push_maybe = commit_valid_s3 && !commit_phase_s3
       && (commit_cmd_s3.retry || commit_cmd_s3.partial_check || commit_cmd_s3.mshr_append);
-  assign retry_fifo_push_valid = retry_push_valid || retry_rotate;
-  assign retry_fifo_push = retry_push_valid ? retry_push : retry_pop_data;
 
-  bth_fifo #(
-      .WIDTH        ($bits(retry_entry_t)),
-      .DEPTH        (RETRY_DEPTH),
-      .FLOP_MAX_BITS(0)
-  ) u_retry_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(retry_fifo_push_valid),
-      .push_ready(retry_fifo_push_ready),
-      .push_data (retry_fifo_push),
-      .pop_valid (retry_pop_valid),
-      .pop_ready (retry_pop_ready),
-      .pop_data  (retry_pop_data),
-      .count     (retry_count),
-      .full      (retry_full),
-      .empty     (retry_empty)
+  bth_slice_retry u_retry (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_valid    (retry_push_valid),
+      .push_entry    (retry_push),
+      .push_wait     (retry_push_wait),
+      .pop_valid     (retry_pop_valid),
+      .pop_entry     (retry_pop_data),
+      .pop_wait      (retry_pop_wait),
+      .pop_ready     (retry_pop_ready),
+      .rotate        (retry_rotate),
+      .push_room     (retry_push_room),
+      .count         (retry_count),
+      .release_valid (release_valid),
+      .release_index (release_index),
+      .release_failed(release_failed)
   );
-
-  logic unused_retry_flags;
-  assign unused_retry_flags = ^{retry_full, retry_empty};
 
   // Tag pipeline
   bth_slice_tag_pipe u_pipe (
@@ -428,7 +415,8 @@ module bth_slice
       .count_index_s3           (count_index_s3),
       .count_s3                 (count_s3),
       .commit_live_s3           (commit_live_s3),
-      .seq_s3                   (seq_s3),
+      .mshr_busy_s3             (mshr_busy_s3),
+      .mshr_failed_s3           (mshr_failed_s3),
       .commit_alloc_s3          (commit_alloc_s3),
       .commit_alloc_waiter_s3   (commit_alloc_waiter_s3),
       .commit_alloc_device_s3   (commit_alloc_device_s3),
@@ -445,6 +433,7 @@ module bth_slice
       .snoop_gather_mask        (snoop_gather_mask),
       .retry_push_valid         (retry_push_valid),
       .retry_push               (retry_push),
+      .retry_push_wait          (retry_push_wait),
       .revisit_push_valid       (revisit_push_valid),
       .revisit_push             (revisit_push),
       .revisit_push_mshr        (revisit_push_mshr),
@@ -580,11 +569,8 @@ module bth_slice
       .probe_valid           (probe_valid),
       .probe_set             (probe_set),
       .probe_way             (probe_way),
-      .release_probe_index   (release_probe_index),
-      .release_probe_busy    (release_probe_busy),
-      .release_probe_failed  (release_probe_failed),
-      .release_probe_seq     (release_probe_seq),
-      .seq_s3                (seq_s3),
+      .busy_s3               (mshr_busy_s3),
+      .failed_s3             (mshr_failed_s3),
       .stat_live             (mshr_live),
       .stat_oldest_gen       (mshr_oldest_gen)
   );

@@ -35,7 +35,8 @@ module bth_slice_data_commit
     output mshr_id_t                             count_index_s3,
     input  logic            [WAITER_COUNT_W-1:0] count_s3,
     input  logic                                 commit_live_s3,
-    input  logic            [    MSHR_SEQ_W-1:0] seq_s3,
+    input  logic                                 mshr_busy_s3,
+    input  logic                                 mshr_failed_s3,
     output logic                                 commit_alloc_s3,
     output logic                                 commit_alloc_waiter_s3,
     output logic                                 commit_alloc_device_s3,
@@ -53,6 +54,7 @@ module bth_slice_data_commit
     // Queues
     output logic                                 retry_push_valid,
     output retry_entry_t                         retry_push,
+    output retry_wait_t                          retry_push_wait,
     output logic                                 revisit_push_valid,
     output inv_check_t                           revisit_push,
     output mshr_id_t                             revisit_push_mshr,
@@ -269,9 +271,13 @@ module bth_slice_data_commit
     retry_push.requester = op.requester;
     retry_push.force_fetch = op.force_fetch || partial_retry;
     retry_push.wait_mshr = cmd.retry_wait_mshr;
-    retry_push.wait_release = cmd.retry_wait_release || cmd.mshr_append;
-    retry_push.release_index = cmd.mshr;
-    retry_push.release_seq = seq_s3;
+
+    // The MSHR may already be gone, released by the fill the entry waits for
+    retry_push_wait = '0;
+    retry_push_wait.wait_release = cmd.retry_wait_release || cmd.mshr_append;
+    retry_push_wait.release_index = cmd.mshr;
+    retry_push_wait.released = !mshr_busy_s3;
+    retry_push_wait.failed = mshr_failed_s3;
   end
 
   assign revisit_push_valid = first_step && cmd.revisit;

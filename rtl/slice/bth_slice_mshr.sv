@@ -60,11 +60,9 @@ module bth_slice_mshr
     output logic                           probe_valid,
     output set_t                           probe_set,
     output way_t                           probe_way,
-    input  mshr_id_t                       release_probe_index,
-    output logic                           release_probe_busy,
-    output logic                           release_probe_failed,
-    input  logic      [    MSHR_SEQ_W-1:0] release_probe_seq,
-    output logic      [    MSHR_SEQ_W-1:0] seq_s3,
+    // Retry push
+    output logic                           busy_s3,
+    output logic                           failed_s3,
     // Status
     output logic                           stat_live,
     output gen_t                           stat_oldest_gen
@@ -77,7 +75,6 @@ module bth_slice_mshr
   logic [MSHRS-1:0]                     sys_q;
   logic [MSHRS-1:0]                     filled_q;
   logic [MSHRS-1:0]                     failed_q;
-  logic [MSHRS-1:0][    MSHR_SEQ_W-1:0] seq_q;
   set_t [MSHRS-1:0]                     set_q;
   way_t [MSHRS-1:0]                     way_q;
   logic [MSHRS-1:0][WAITER_COUNT_W-1:0] count_q;
@@ -170,24 +167,18 @@ module bth_slice_mshr
   assign probe_valid = valid_q[probe_index] && framed_q[probe_index];
   assign probe_set = set_q[probe_index];
   assign probe_way = way_q[probe_index];
-  assign release_probe_busy = valid_q[release_probe_index];
-  assign release_probe_failed = failed_q[release_probe_index]
-      && seq_q[release_probe_index] == release_probe_seq;
-  assign seq_s3 = seq_q[count_index_s3];
+  // A retry entry is pushed after the compare stage saw its MSHR live. No
+  // allocation can take that MSHR in between, so a released MSHR here was
+  // released by the fill the entry waits for, and failed_q holds its status.
+  assign busy_s3 = valid_q[count_index_s3];
+  assign failed_s3 = failed_q[count_index_s3];
 
-  // Fill status of each released MSHR, for the atomics that replay after it
+  // Fill status of each released MSHR
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       failed_q <= '0;
-      seq_q    <= '0;
-    end else begin
-      if (alloc_valid) begin
-        failed_q[alloc_index] <= 1'b0;
-        seq_q[alloc_index]    <= seq_q[alloc_index] + MSHR_SEQ_W'(1);
-      end
-      if (release_valid) begin
-        failed_q[release_index] <= release_failed;
-      end
+    end else if (release_valid) begin
+      failed_q[release_index] <= release_failed;
     end
   end
 

@@ -22,11 +22,11 @@ package bth_slice_pkg;
   localparam int unsigned STAGE_SLOTS = 8;
   localparam int unsigned STAGE_SLOT_W = 3;
 
+  // The pipeline holds at most RETRY_DEPTH entries in the retry queue, which
+  // has one slot more so that a waiting head can always go to the back.
   localparam int unsigned RETRY_DEPTH = 16;
-
-  // Allocation count of each MSHR, modulo four, so that a replay can tell
-  // the fill it waited for from a later use of the same MSHR
-  localparam int unsigned MSHR_SEQ_W = 2;
+  localparam int unsigned RETRY_SLOTS = RETRY_DEPTH + 1;
+  localparam int unsigned RETRY_SLOT_W = 5;
   localparam int unsigned RETRY_COUNT_W = 5;
 
   localparam int unsigned REVISIT_DEPTH = 4;
@@ -95,19 +95,26 @@ package bth_slice_pkg;
   } mshr_row_t;
 
   typedef struct packed {
-    logic                  sys;
-    logic                  atomic;
-    atom_args_t            atom;
-    ctx_t                  ctx;
-    line_addr_t            line_addr;
-    byte_mask_t            mask;
-    requester_t            requester;
-    logic                  force_fetch;
-    logic                  wait_mshr;
-    logic                  wait_release;
-    mshr_id_t              release_index;
-    logic [MSHR_SEQ_W-1:0] release_seq;
+    logic       sys;
+    logic       atomic;
+    atom_args_t atom;
+    ctx_t       ctx;
+    line_addr_t line_addr;
+    byte_mask_t mask;
+    requester_t requester;
+    logic       force_fetch;
+    logic       wait_mshr;
   } retry_entry_t;
+
+  // The MSHR release a retry entry waits for, kept in flops beside the
+  // entry. Every release is matched against it, and the entry keeps whether
+  // that fill failed.
+  typedef struct packed {
+    logic     wait_release;
+    mshr_id_t release_index;
+    logic     released;
+    logic     failed;
+  } retry_wait_t;
 
   // Range-walk check of one line, or of one way of a set
   typedef struct packed {

@@ -32,16 +32,13 @@ module bth_slice_tag_arb
     // Retry queue head
     input  logic                                retry_pop_valid,
     input  retry_entry_t                        retry_pop_data,
+    input  retry_wait_t                         retry_pop_wait,
     output logic                                retry_pop_ready,
     output logic                                retry_rotate,
     input  logic                                retry_push_busy,
     input  logic                                retry_push_room,
     input  logic            [RETRY_COUNT_W-1:0] retry_count,
     input  logic                                mshr_free_found,
-    output mshr_id_t                            release_probe_index,
-    input  logic                                release_probe_busy,
-    input  logic                                release_probe_failed,
-    output logic            [   MSHR_SEQ_W-1:0] release_probe_seq,
     // Pipeline
     output logic                                arb_pipe_valid,
     output slice_op_t                           arb_pipe_op,
@@ -185,10 +182,8 @@ module bth_slice_tag_arb
   assign port_request = port_present && (!port_is_load || retry_room);
   // A retry waits at the head for a free MSHR, or for the release of the
   // MSHR it ran into
-  assign release_probe_index = retry_pop_data.release_index;
-  assign release_probe_seq = retry_pop_data.release_seq;
   assign retry_request = retry_pop_valid && (!retry_pop_data.wait_mshr || mshr_free_found)
-      && (!retry_pop_data.wait_release || !release_probe_busy);
+      && (!retry_pop_wait.wait_release || retry_pop_wait.released);
 
   // Slot shares
   assign scrub_due = scope_slice_ctl.scrub_due || scope_slice_ctl.scrub_urgent;
@@ -244,7 +239,8 @@ module bth_slice_tag_arb
   assign inv_issue_ready = grant_inv;
   // A head that must wait goes to the back of the queue, so that it never
   // holds up a retry whose MSHR is already free. It takes the push port only
-  // when the commit stage leaves it unused.
+  // when the commit stage leaves it unused, and the queue's spare slot gives
+  // it room also when every entry waits.
   assign retry_rotate = retry_pop_valid && !retry_request && !retry_push_busy && retry_push_room;
   assign retry_pop_ready = grant_retry || retry_rotate;
 
@@ -311,8 +307,8 @@ module bth_slice_tag_arb
       retry_op.kind = retry_pop_data.sys ? OP_SYS_LOAD : OP_LOAD;
     end
     retry_op.atom = retry_pop_data.atom;
-    retry_op.fill_failed = retry_pop_data.atomic && retry_pop_data.wait_release
-        && release_probe_failed;
+    retry_op.fill_failed = retry_pop_data.atomic && retry_pop_wait.wait_release
+        && retry_pop_wait.failed;
     retry_op.ctx = retry_pop_data.ctx;
     retry_op.line_addr = retry_pop_data.line_addr;
     retry_op.mask = retry_pop_data.mask;
@@ -361,7 +357,8 @@ module bth_slice_tag_arb
   end
 
   logic unused_fields;
-  assign unused_fields = ^{scope_slice_ctl.pass_start, scope_slice_ctl.pass_ctx,
+  assign unused_fields = ^{retry_pop_wait.release_index,
+                           scope_slice_ctl.pass_start, scope_slice_ctl.pass_ctx,
                            scope_slice_ctl.pass_all, scope_slice_ctl.epoch,
                            scope_slice_ctl.epoch_shared, scope_slice_ctl.gen_bump};
 

@@ -48,6 +48,8 @@ module bth_slice_tag_lookup
   tag_entry_t                   alloc_store_entry;
   tag_entry_t                   store_entry;
   tag_entry_t                   inv_entry;
+  s3_cmd_t                      base_cmd;
+  s3_cmd_t                      fetch_cmd;
   line_addr_t                   inv_way_line;
   logic                         inv_target;
   way_t                         inv_way;
@@ -134,13 +136,56 @@ module bth_slice_tag_lookup
   assign unused_entry_fields = ^{victim_entry.gen, victim_entry.full_valid, inv_entry.gen,
                                  inv_entry.full_valid, inv_entry.valid};
 
+  // Fields every command starts from
+  always_comb begin
+    base_cmd = '0;
+    base_cmd.op = op_s2;
+    base_cmd.status = RSP_OK;
+    base_cmd.tag_write.set = set;
+    base_cmd.tag_write.plru = plru;
+  end
+
+  // Fetch of a load or device atomic. On a hit it fetches into the frame and
+  // the dirty bytes become the keep mask. Otherwise it takes a victim, which
+  // is written back first if dirty.
+  always_comb begin
+    fetch_cmd = base_cmd;
+    fetch_cmd.mshr_alloc = 1'b1;
+    fetch_cmd.mshr_framed = 1'b1;
+    fetch_cmd.mshr = mshr_free_index;
+    fetch_cmd.read_request = 1'b1;
+    fetch_cmd.stamp_gen = 1'b1;
+    fetch_cmd.tag_write.enable = 1'b1;
+    fetch_cmd.tag_write.plru_enable = 1'b1;
+    if (hit) begin
+      fetch_cmd.way = hit_way;
+      fetch_cmd.data_read = hit_entry.dirty;
+      fetch_cmd.keep_from_mask = hit_entry.dirty;
+      fetch_cmd.tag_write.way_enable = way_bit(hit_way);
+      fetch_cmd.tag_write.entry = fetch_entry;
+      fetch_cmd.tag_write.field_mask = FIELD_FETCH;
+      fetch_cmd.tag_write.plru = plru_touch(plru, hit_way);
+    end else begin
+      fetch_cmd.way = victim_way;
+      fetch_cmd.data_read = victim_dirty;
+      fetch_cmd.writeback = victim_dirty;
+      fetch_cmd.writeback_line = line_from_tag(victim_entry.tag, set);
+      fetch_cmd.poison = victim_entry.poison;
+      fetch_cmd.acct_shared = victim_entry.shared;
+      fetch_cmd.acct_ctx = victim_entry.owner;
+      fetch_cmd.old_dirty = victim_dirty;
+      fetch_cmd.old_owner = victim_entry.owner;
+      fetch_cmd.old_shared = victim_entry.shared;
+      fetch_cmd.tag_write.way_enable = way_bit(victim_way);
+      fetch_cmd.tag_write.entry = alloc_load_entry;
+      fetch_cmd.tag_write.field_mask = FIELD_ALL;
+      fetch_cmd.tag_write.plru = plru_touch(plru, victim_way);
+    end
+  end
+
   // Decision
   always_comb begin
-    cmd_s2 = '0;
-    cmd_s2.op = op_s2;
-    cmd_s2.status = RSP_OK;
-    cmd_s2.tag_write.set = set;
-    cmd_s2.tag_write.plru = plru;
+    cmd_s2 = base_cmd;
 
     case (op_s2.kind)
       OP_LOAD: begin
@@ -180,47 +225,9 @@ module bth_slice_tag_lookup
         end else if (!mshr_free_found || !pin_room) begin
           cmd_s2.retry = 1'b1;
           cmd_s2.retry_wait_mshr = !mshr_free_found;
-        end else if (hit) begin
-          // Fetch into the frame; the dirty bytes become the keep mask
-          cmd_s2.way = hit_way;
-          cmd_s2.data_read = hit_entry.dirty;
-          cmd_s2.keep_from_mask = hit_entry.dirty;
-          cmd_s2.mshr_alloc = 1'b1;
-          cmd_s2.alloc_waiter = 1'b1;
-          cmd_s2.mshr_framed = 1'b1;
-          cmd_s2.mshr = mshr_free_index;
-          cmd_s2.read_request = 1'b1;
-          cmd_s2.stamp_gen = 1'b1;
-          cmd_s2.tag_write.enable = 1'b1;
-          cmd_s2.tag_write.way_enable = way_bit(hit_way);
-          cmd_s2.tag_write.entry = fetch_entry;
-          cmd_s2.tag_write.field_mask = FIELD_FETCH;
-          cmd_s2.tag_write.plru_enable = 1'b1;
-          cmd_s2.tag_write.plru = plru_touch(plru, hit_way);
         end else begin
-          // Allocate a victim, writing it back first if dirty
-          cmd_s2.way = victim_way;
-          cmd_s2.data_read = victim_dirty;
-          cmd_s2.writeback = victim_dirty;
-          cmd_s2.writeback_line = line_from_tag(victim_entry.tag, set);
-          cmd_s2.poison = victim_entry.poison;
-          cmd_s2.acct_shared = victim_entry.shared;
-          cmd_s2.acct_ctx = victim_entry.owner;
-          cmd_s2.old_dirty = victim_dirty;
-          cmd_s2.old_owner = victim_entry.owner;
-          cmd_s2.old_shared = victim_entry.shared;
-          cmd_s2.mshr_alloc = 1'b1;
+          cmd_s2 = fetch_cmd;
           cmd_s2.alloc_waiter = 1'b1;
-          cmd_s2.mshr_framed = 1'b1;
-          cmd_s2.mshr = mshr_free_index;
-          cmd_s2.read_request = 1'b1;
-          cmd_s2.stamp_gen = 1'b1;
-          cmd_s2.tag_write.enable = 1'b1;
-          cmd_s2.tag_write.way_enable = way_bit(victim_way);
-          cmd_s2.tag_write.entry = alloc_load_entry;
-          cmd_s2.tag_write.field_mask = FIELD_ALL;
-          cmd_s2.tag_write.plru_enable = 1'b1;
-          cmd_s2.tag_write.plru = plru_touch(plru, victim_way);
         end
       end
 
@@ -366,47 +373,11 @@ module bth_slice_tag_lookup
         end else if (!mshr_free_found || !pin_room) begin
           cmd_s2.retry = 1'b1;
           cmd_s2.retry_wait_mshr = !mshr_free_found;
-        end else if (hit) begin
-          cmd_s2.way = hit_way;
-          cmd_s2.data_read = hit_entry.dirty;
-          cmd_s2.keep_from_mask = hit_entry.dirty;
-          cmd_s2.mshr_alloc = 1'b1;
-          cmd_s2.mshr_framed = 1'b1;
-          cmd_s2.mshr = mshr_free_index;
-          cmd_s2.read_request = 1'b1;
-          cmd_s2.stamp_gen = 1'b1;
-          cmd_s2.retry = 1'b1;
-          cmd_s2.retry_wait_release = 1'b1;
-          cmd_s2.tag_write.enable = 1'b1;
-          cmd_s2.tag_write.way_enable = way_bit(hit_way);
-          cmd_s2.tag_write.entry = fetch_entry;
-          cmd_s2.tag_write.field_mask = FIELD_FETCH;
-          cmd_s2.tag_write.plru_enable = 1'b1;
-          cmd_s2.tag_write.plru = plru_touch(plru, hit_way);
         end else begin
-          cmd_s2.way = victim_way;
-          cmd_s2.data_read = victim_dirty;
-          cmd_s2.writeback = victim_dirty;
-          cmd_s2.writeback_line = line_from_tag(victim_entry.tag, set);
-          cmd_s2.poison = victim_entry.poison;
-          cmd_s2.acct_shared = victim_entry.shared;
-          cmd_s2.acct_ctx = victim_entry.owner;
-          cmd_s2.old_dirty = victim_dirty;
-          cmd_s2.old_owner = victim_entry.owner;
-          cmd_s2.old_shared = victim_entry.shared;
-          cmd_s2.mshr_alloc = 1'b1;
-          cmd_s2.mshr_framed = 1'b1;
-          cmd_s2.mshr = mshr_free_index;
-          cmd_s2.read_request = 1'b1;
-          cmd_s2.stamp_gen = 1'b1;
+          // No waiting list: it replays once its own fill releases the MSHR
+          cmd_s2 = fetch_cmd;
           cmd_s2.retry = 1'b1;
           cmd_s2.retry_wait_release = 1'b1;
-          cmd_s2.tag_write.enable = 1'b1;
-          cmd_s2.tag_write.way_enable = way_bit(victim_way);
-          cmd_s2.tag_write.entry = alloc_load_entry;
-          cmd_s2.tag_write.field_mask = FIELD_ALL;
-          cmd_s2.tag_write.plru_enable = 1'b1;
-          cmd_s2.tag_write.plru = plru_touch(plru, victim_way);
         end
       end
 

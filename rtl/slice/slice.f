@@ -9,6 +9,7 @@ rtl/slice/bth_slice_data_commit.sv
 rtl/slice/bth_slice_atomic.sv
 rtl/slice/bth_slice_mshr.sv
 rtl/slice/bth_slice_mshr_fill.sv
+rtl/slice/bth_slice_retry.sv
 rtl/slice/bth_slice_scan.sv
 rtl/slice/bth_slice_scan_count.sv
 rtl/slice/bth_slice_scan_group.sv

@@ -1,0 +1,129 @@
+// Retry queue of one slice. The entries sit in a RAM FIFO, and a flop ring
+// beside it holds the MSHR release each entry waits for, in the same order.
+// Every release is matched against the whole ring, so an entry learns of the
+// release of its own fill, and whether that fill failed, however long it
+// waits. The queue has one slot more than the pipeline ever fills, so a
+// waiting head can always go to the back, also with every entry waiting.
+module bth_slice_retry
+  import bth_pkg::*;
+  import bth_slice_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    // Commit stage
+    input  logic                             push_valid,
+    input  retry_entry_t                     push_entry,
+    input  retry_wait_t                      push_wait,
+    // Head
+    output logic                             pop_valid,
+    output retry_entry_t                     pop_entry,
+    output retry_wait_t                      pop_wait,
+    input  logic                             pop_ready,
+    input  logic                             rotate,
+    output logic                             push_room,
+    output logic         [RETRY_COUNT_W-1:0] count,
+    // MSHR releases
+    input  logic                             release_valid,
+    input  mshr_id_t                         release_index,
+    input  logic                             release_failed
+);
+
+  retry_wait_t  [ RETRY_SLOTS-1:0] wait_q;
+  logic         [RETRY_SLOT_W-1:0] head_q;
+  logic         [RETRY_SLOT_W-1:0] tail_q;
+
+  logic                            fifo_push_valid;
+  retry_entry_t                    fifo_push_entry;
+  logic                            push_fire;
+  logic                            pop_fire;
+  retry_wait_t                     wait_in;
+  logic                            fifo_full;
+  logic                            fifo_empty;
+
+  function automatic logic [RETRY_SLOT_W-1:0] next_slot(logic [RETRY_SLOT_W-1:0] slot);
+    return (slot == RETRY_SLOT_W'(RETRY_SLOTS - 1)) ? '0 : slot + RETRY_SLOT_W'(1);
+  endfunction
+
+  // An entry waiting on the MSHR released this cycle takes its fill status
+  function automatic retry_wait_t heard(retry_wait_t entry, logic valid, mshr_id_t index,
+                                        logic failed);
+    retry_wait_t result;
+    result = entry;
+    if (valid && entry.wait_release && !entry.released && entry.release_index == index) begin
+      result.released = 1'b1;
+      result.failed   = failed;
+    end
+    return result;
+  endfunction
+
+  // A rotating head is pushed back with its wait state
+  assign fifo_push_valid = push_valid || rotate;
+  assign fifo_push_entry = push_valid ? push_entry : pop_entry;
+  assign wait_in = heard(
+      push_valid ? push_wait : pop_wait, release_valid, release_index, release_failed
+  );
+
+  bth_fifo #(
+      .WIDTH        ($bits(retry_entry_t)),
+      .DEPTH        (RETRY_SLOTS),
+      .FLOP_MAX_BITS(0)
+  ) u_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fifo_push_valid),
+      .push_ready(push_room),
+      .push_data (fifo_push_entry),
+      .pop_valid (pop_valid),
+      .pop_ready (pop_ready),
+      .pop_data  (pop_entry),
+      .count     (count),
+      .full      (fifo_full),
+      .empty     (fifo_empty)
+  );
+
+  logic unused_fifo_flags;
+  assign unused_fifo_flags = ^{fifo_full, fifo_empty};
+
+  assign push_fire = fifo_push_valid && push_room;
+  assign pop_fire = pop_valid && pop_ready;
+
+  // Wait ring, in step with the FIFO
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      if (push_fire) begin
+        tail_q <= next_slot(tail_q);
+      end
+      if (pop_fire) begin
+        head_q <= next_slot(head_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else begin
+      for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
+        if (push_fire && tail_q == RETRY_SLOT_W'(slot)) begin
+          wait_q[slot] <= wait_in;
+        end else if (release_valid) begin
+          wait_q[slot] <= heard(wait_q[slot], release_valid, release_index, release_failed);
+        end
+      end
+    end
+  end
+
+  // The ring is not a power of two long, so the head is picked by compare
+  always_comb begin
+    pop_wait = '0;
+    for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
+      if (head_q == RETRY_SLOT_W'(slot)) begin
+        pop_wait = wait_q[slot];
+      end
+    end
+  end
+
+endmodule
