@@ -81,6 +81,10 @@ A miss, or a read whose bytes are not all valid, allocates an MSHR and writes th
 
 A lookup that must wait for an MSHR goes to the retry queue and replays from there. A retry at the head that still has to wait (for any free MSHR, or for the release of the MSHR it ran into) moves to the back of the queue in a cycle when the commit stage cannot push, so it never holds up a retry whose MSHR is already free. The slice test retry_order shows it: loads whose fill returns after 100 cycles finish while retries of a line held for 3,000 cycles are still waiting ahead of them.
 
+The queue (``bth_slice_retry``) keeps its entries in a RAM FIFO of 17 rows, one more than the 16 entries that the admission rule lets the pipeline hold, so the head can move to the back even when all 16 entries wait. The slice test retry_full fills the queue with waiting atomics and system-scope operations and releases their fetches from the back of the queue, and every operation must finish within 300 cycles of its release.
+
+A waiting entry learns of its release by broadcast. Beside the FIFO, a ring of 17 small flop entries holds, for each entry, the MSHR it waits for, whether that MSHR has been released, and whether its fill failed. Every release from the fill engine is compared against the whole ring, so an entry sees the end of its own fill even when other misses take the same MSHR again before the entry reaches the head. An entry that is pushed after its MSHR was already released takes the outcome from the MSHR table, which keeps in one flop per MSHR whether the last fill failed. That is exact, because no allocation can take the MSHR between the compare stage that saw it live and the push.
+
 Ordering inside the pipeline
 ----------------------------
 
@@ -99,7 +103,7 @@ Atomics
 
 A device-scope atomic looks up like a store. On a current, full-valid frame, or a dirty frame whose operand bytes turn out to be dirty, the commit stage reads the old line, returns it as the response, sets the dirty state and marks the summary as a store does, and hands the old 64-bit word to the atomic ALU (``bth_slice_atomic``). The next cycle, the ALU stage computes the new value and reads the frame again, and the cycle after, the write stage merges the value into that line and writes data and dirty mask. We keep the 64-bit add and compares out of the commit stage, which has little slack, and we carry only the old word through the ALU, not the line. Every lookup of the same set waits in compare while an atomic of that set is in the commit, ALU or write stage, so a load, store, atomic, flush or victim writeback behind it sees the result. Atomics to other sets flow at one lookup per cycle. The ALU stage gives way only to the fill engine's result step and to the write of the atomic ahead of it, and every other user of the bank gives way to the ALU and write stages, so a read is always followed by its write.
 
-An atomic on a miss, a stale line or a line whose operand bytes are not valid fetches like a load, with an MSHR that has no waiter, and goes to the retry queue to wait for that MSHR's release. Its operands travel in the operation and the retry entry, so it never holds a staging slot. The replay then finds the line full-valid and current. An atomic never joins a waiting list, because the fill engine has no ALU. Each MSHR keeps, in flops, whether its last fill failed and a count of its allocations modulo four, which the retry entry records. A replay that finds the MSHR it waited for released after a failed fill, with the count unchanged, answers SLVERR. If other misses have taken that MSHR in between, the atomic fetches again, unless exactly a multiple of four allocations went by and the last of them failed, where it answers SLVERR without cause.
+An atomic on a miss, a stale line or a line whose operand bytes are not valid fetches like a load, with an MSHR that has no waiter, and goes to the retry queue to wait for that MSHR's release. Its operands travel in the operation and the retry entry, so it never holds a staging slot. The replay then finds the line full-valid and current. An atomic never joins a waiting list, because the fill engine has no ALU. Its retry entry records whether the fill it waited for failed (a link error, poison or timeout), as described for the retry queue above. The replay answers SLVERR exactly when that fill failed. Otherwise it looks up again, and fetches again if the line has gone in the meantime. This holds also when the atomic waited for another operation's fetch of the line. The slice test atomic_refetch runs an atomic while its MSHR is taken again by 4, 8, 12 and 16 other misses, the last of them failing, and atomics whose own fetch fails.
 
 A system-scope atomic is one lookup. It writes back the line's dirty bytes, charged to their owner or to the shared counter like an eviction, invalidates the frame, allocates a system MSHR and then sends the far atomic. The writeback carries the atomic's op, which tells the link to watch that write. If the write is answered with anything but ACK, times out or expires unsent, the link discards the far atomic and answers it as a timeout, so the home socket never applies an atomic to a line whose dirty bytes were lost. The DATA answer returns through the fill engine as the response.
 

@@ -127,7 +127,7 @@ A second review, again by a reader who had no part in the design and saw only th
      - A system-scope atomic meets a pending fill of its line, the home serves the read before the ATOM, and the fill installs the old word, which a later device load returns.
      - high
      - A system-scope atomic to a pending frame waits in the retry queue until the fill releases its MSHR, then writes back, drops and sends.
-     - no directed test yet
+     - slice_sys_atomic_pending
    * - T3
      - A read answered with ERR or timeout leaves its frame full-valid with old data, and the next load hits it.
      - high

@@ -12,7 +12,8 @@ SLICE_TB_SOURCES := rtl/common/bth_pkg.sv -f rtl/common/common.f -f $(MODEL_LIST
   -f rtl/slice/slice.f $(SLICE_TB_CHECKERS)
 
 SLICE_TB_DIRECTED := init load_store evict system release acquire gen_wrap range_walk \
-  fill_errors atomics hit_perf clean_status mshr_full mshr_status retry_order
+  fill_errors atomics hit_perf clean_status mshr_full mshr_status retry_order atomic_refetch \
+  retry_full sys_atomic_pending
 
 # slice_tb_test PREFIX, OWNER, NAME: one directed test on the build of OWNER
 define slice_tb_test

@@ -190,6 +190,11 @@ int Env::atomic(Line line, int atom_op, int ctx, Scope scope) {
   return send(req);
 }
 
+void Env::release_fill(int mshr, uint64_t delay) {
+  for (PendingFill& f : fills_)
+    if (f.fill.mshr == mshr && f.due == kNever) f.due = t + delay;
+}
+
 bool Env::wait_tag(int tag, uint64_t max_cycles) {
   return wait_for([this, tag] { return finished(tag); }, max_cycles, text("request %d", tag));
 }
@@ -529,6 +534,7 @@ void Env::sample() {
           f.fill.status = kCmplPoison;
         else if (roll < knobs.fill_link_err + knobs.fill_poison + knobs.fill_timeout)
           f.fill.status = kCmplTimeout;
+        if (on_read) on_read(lreq, f);
         if (f.fill.status != kCmplOk && f.fill.status != kCmplPoison)
           for (auto& byte : f.fill.data.b) byte = uint8_t(rng());
         fills_.push_back(f);

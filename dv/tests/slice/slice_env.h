@@ -120,6 +120,10 @@ class Env {
   size_t peak_reads = 0;              // reads taken and not yet filled
   uint64_t mshr_live_low_system = 0;  // cycles with only system-load reads outstanding and mshr_live low
   std::function<void()> on_cycle;    // test hook, called in the drive phase
+  // Test hook on every read or far atomic the home takes, which may change
+  // its answer's status and due cycle (kNever holds it until release_fill)
+  std::function<void(const Lreq&, PendingFill&)> on_read;
+  void release_fill(int mshr, uint64_t delay = 0);
   bool present_early = false;        // offer requests before init_done
   std::vector<std::pair<uint64_t, Lreq>> write_log;  // link writes as taken
   std::vector<std::pair<uint64_t, Lreq>> lreq_log;   // every link request as taken

@@ -347,12 +347,13 @@ void Model::check_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
   std::string what = fmt("device atomic op %d ctx %d on line %s byte %d (accepted cycle %llu)", req.atom_op, req.ctx,
                          hex_line(req.line).c_str(), offset, (unsigned long long)o.t_acc);
   if (rsp.status != kRspOk) {
-    if (rsp.status == kRspSlverr && ls.taint_t < t) {
+    if (rsp.status == kRspSlverr && atomic_may_fail(ls, o.t_acc, t)) {
       for (auto& e : ls.error_fills)
         if (e.t > o.t_acc && e.t <= t) e.answered = true;
       return;
     }
-    report_.error(t, what + fmt(": status %d, and no fill of the line was answered with an error", rsp.status));
+    report_.error(t, what + fmt(": status %d, and no fill it may have waited for was answered with an error",
+                                rsp.status));
     return;
   }
 
@@ -421,6 +422,22 @@ void Model::check_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
   rebuild_gpu(ls);
 }
 
+// A device atomic is refused on a line marked poisoned, or when the fill it
+// waited for was answered with an error. That fill is one answered while the
+// atomic was outstanding, or one answered before it with no good fill of the
+// line in between, whose MSHR the atomic may still have found live.
+bool Model::atomic_may_fail(const LineState& ls, uint64_t t_acc, uint64_t t) const {
+  if (ls.poison_t < t) return true;
+  for (const ErrorFill& e : ls.error_fills) {
+    if (e.t > t) continue;
+    if (e.t > t_acc) return true;
+    bool superseded = false;
+    for (uint64_t f : ls.ok_fill_times) superseded |= f > e.t && f <= t_acc;
+    if (!superseded) return true;
+  }
+  return false;
+}
+
 // A system-scope atomic returns exactly the old value the home had when it
 // performed the far atomic. Its result then stands for the GPU's bytes, as
 // a store that the home already holds.
@@ -436,12 +453,21 @@ void Model::check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
     }
   std::string what = fmt("system atomic op %d ctx %d on line %s byte %d (accepted cycle %llu)", req.atom_op, req.ctx,
                          hex_line(req.line).c_str(), offset, (unsigned long long)o.t_acc);
+  // Far atomics of one place may be answered in any order, so the answer is
+  // paired with the one whose operands and old value it shows, and only
+  // failing that with the oldest one of its place
+  const uint64_t operand = value_at(req.data, offset, count);
+  const uint64_t swap = req.atom_op == 10 ? value_at(req.data, offset + count, count) : 0;
+  const uint64_t seen = value_at(rsp.data, offset, count);
   auto performed = ls.far_atomics.end();
   for (auto it = ls.far_atomics.begin(); it != ls.far_atomics.end(); ++it)
-    if (it->offset == offset && it->bytes == count && it->t > o.t_acc) {
+    if (it->offset == offset && it->bytes == count && it->t > o.t_acc && it->op == req.atom_op &&
+        it->operand == operand && it->swap == swap && (rsp.status != kRspOk || it->old_value == seen)) {
       performed = it;
       break;
     }
+  for (auto it = ls.far_atomics.begin(); it != ls.far_atomics.end() && performed == ls.far_atomics.end(); ++it)
+    if (it->offset == offset && it->bytes == count && it->t > o.t_acc) performed = it;
   const bool refused = rsp.status == kRspSlverr && performed != ls.far_atomics.end() && performed->failed;
 
   // A dirty line marked poisoned refuses it: nothing is sent and the dirty bytes stay
@@ -458,7 +484,6 @@ void Model::check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
     report_.error(t, what + ": answered OK with no far atomic of that place sent to the link");
     return;
   }
-  const uint64_t seen = value_at(rsp.data, offset, count);
   if (!refused && seen != performed->old_value)
     report_.error(t, what + fmt(": old value %#llx, the home held %#llx", (unsigned long long)seen,
                                 (unsigned long long)performed->old_value));
@@ -470,8 +495,18 @@ void Model::check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
   if (write != ls.write_cuts.end() && write->first > o.t_acc) cut = std::min(cut, write->second);
   size_t position = 0;
   while (position < ls.stores.size() && ls.stores[position].t_acc < cut) ++position;
+  // Far atomics of one line land in the order the home performed them,
+  // which need not be the order they were accepted in
+  for (size_t i = 0; i < position; ++i)
+    if (ls.stores[i].far && ls.stores[i].t_home > performed->t) {
+      position = i;
+      break;
+    }
+  for (size_t i = position; i < ls.stores.size(); ++i)
+    if (ls.stores[i].far && ls.stores[i].t_home < performed->t) position = i + 1;
   StoreRec st;
   st.t_acc = cut;
+  st.t_home = performed->t;
   st.t_rspv = t;
   st.scope = kSys;
   st.ctx = req.ctx;
@@ -479,8 +514,6 @@ void Model::check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
   st.far = true;
   st.atomic = true;
   st.wt_matched = true;
-  const uint64_t operand = value_at(req.data, offset, count);
-  const uint64_t swap = req.atom_op == 10 ? value_at(req.data, offset + count, count) : 0;
   put_value(st.data, offset, count, atomic_result(req.atom_op, performed->old_value, operand, swap, count));
   ls.far_atomics.erase(performed);
   insert_store(req.line, position, st, t);
@@ -580,6 +613,9 @@ Bytes Model::lreq_accepted(uint64_t t, const Lreq& lreq) {
     FarAtomic performed;
     performed.offset = offset;
     performed.bytes = count;
+    performed.op = lreq.atom_op;
+    performed.operand = operand;
+    performed.swap = lreq.atom_op == 10 ? swap : 0;
     performed.old_value = old_value;
     performed.t = t;
     performed.mshr = lreq.mshr;
@@ -611,7 +647,10 @@ Line Model::fill_accepted(uint64_t t, int mshr, int status) {
   }
   ls.fill_times.push_back(t);
   if (mshr_device_[mshr]) --device_reads_;
-  if (status == kCmplOk) return l;
+  if (status == kCmplOk) {
+    ls.ok_fill_times.push_back(t);
+    return l;
+  }
   // A device atomic fetches again after a link error or timeout, so a fill
   // that only atomics waited for owes no load an SLVERR
   bool load_waiting = false;
@@ -1061,6 +1100,7 @@ void Model::reset(uint64_t t) {
     ls.taint_t = kNever;
     ls.floor_from = kNever;
     ls.fill_times.clear();
+    ls.ok_fill_times.clear();
     ls.far_atomics.clear();
     ls.atomic_spans.clear();
     ls.write_cuts.clear();

@@ -39,6 +39,7 @@ struct StoreRec {
   uint64_t t_wt = kNever;
   Acct wt_acct;  // expected accounting of its write-through, once applied
   bool far = false;     // the result of a far atomic, which has no write-through
+  uint64_t t_home = 0;  // when the home performed that far atomic
   bool atomic = false;  // placed by its old value, so its order against other contexts' stores is a guess
   Mask clean = 0;    // bytes of an atomic's result already written home
   Mask maybe = 0;    // bytes of an atomic whose result equals its old value, written home or not
@@ -62,6 +63,9 @@ struct AtomicSpan {
 struct FarAtomic {
   int offset = 0;
   int bytes = 0;
+  int op = 0;
+  uint64_t operand = 0;
+  uint64_t swap = 0;
   uint64_t old_value = 0;
   uint64_t t = 0;
   int mshr = 0;
@@ -108,6 +112,7 @@ struct LineState {
   uint64_t poison_t = kNever;
   uint64_t taint_t = kNever;
   std::vector<uint64_t> fill_times;
+  std::vector<uint64_t> ok_fill_times;
   // Reads seen on the link
   int reads = 0;
   // Far atomics performed at home, and the last write of the line seen on the link
@@ -243,6 +248,7 @@ class Model {
   bool home_legal(LineState& ls, int byte, uint8_t value, uint64_t from, uint64_t to) const;
   void check_load(uint64_t t, const Outstanding& o, const Rsp& rsp);
   void check_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp);
+  bool atomic_may_fail(const LineState& ls, uint64_t t_acc, uint64_t t) const;
   void check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp);
   GpuImage image_before(const LineState& ls, size_t count) const;
   void rebuild_gpu(LineState& ls) const;

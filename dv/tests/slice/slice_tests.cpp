@@ -1009,6 +1009,219 @@ void test_retry_order(Env& env, const Args&) {
 }
 
 // ---------------------------------------------------------------------------
+// A device atomic waiting for a fetch while its MSHR is taken again by other
+// misses, the last of them failing, or while its own fetch fails
+// ---------------------------------------------------------------------------
+bool in_list(const std::vector<Line>& lines, Line l) { return std::find(lines.begin(), lines.end(), l) != lines.end(); }
+
+void test_atomic_refetch(Env& env, const Args&) {
+  if (!env.wait_init()) return;
+  env.knobs.fill_latency_min = 30;
+  env.knobs.fill_latency_max = 30;
+  struct Round {
+    int fail_at;      // allocation of the atomic's MSHR after its own that fails, 0 for none
+    bool own_fails;   // the fetch the atomic waits for fails
+    bool behind_load; // the atomic finds a load's fetch pending and waits for that one
+  };
+  const Round rounds[] = {{4, false, false}, {8, false, false}, {12, false, false}, {16, false, false},
+                          {4, false, true},  {0, true, false},  {0, true, true}};
+  int index = 0;
+  for (const Round& round : rounds) {
+    const Line x = pool_line(100 + index, 0);
+    std::vector<Line> held;
+    for (int i = 0; i < 8; ++i) held.push_back(pool_line(140 + i, 1 + index));
+    std::vector<int> held_mshrs;
+    int mshr = -1;
+    int later = 0;
+    bool fail_sent = false;
+    env.on_read = [&](const Lreq& lreq, PendingFill& fill) {
+      if (in_list(held, lreq.line)) {
+        fill.due = kNever;
+        held_mshrs.push_back(lreq.mshr);
+      } else if (lreq.line == x && mshr < 0) {
+        mshr = lreq.mshr;
+        fill.due = env.t + 80;
+        if (round.own_fails) fill.fill.status = kCmplLinkErr;
+      } else if (lreq.mshr == mshr && later < 16) {
+        ++later;
+        if (later == round.fail_at) {
+          fill.fill.status = kCmplLinkErr;
+          fail_sent = true;
+        }
+      }
+    };
+
+    // Atomics with held fetches keep the retry queue rotating around the one under test
+    std::vector<int> blockers;
+    for (Line l : held) blockers.push_back(send_atomic(env, l, 1, 8, 8, 3, 0, 1));
+    env.wait_for([&] { return held_mshrs.size() == held.size(); }, 2000, "fetches of the held lines");
+
+    int first_load = -1;
+    if (round.behind_load) first_load = env.load(x, kFull, 2);
+    const int atomic = send_atomic(env, x, 1, 8, 0, 0x1111, 0, 3);
+
+    // Misses to other sets take the atomic's MSHR again each time it frees
+    std::vector<int> stream;
+    for (int i = 0; i < 700; ++i)
+      stream.push_back(env.load(pool_line(200 + i % 64, 20 + 12 * index + i / 64), kFull, i % 4));
+    wait_all(env, {atomic}, 20000);
+    if (round.own_fails) {
+      expect_status(env, atomic, kRspSlverr, text("round %d: atomic whose own fetch failed", index));
+    } else {
+      expect_status(env, atomic, kRspOk,
+                    text("round %d: atomic whose fetch was good, with allocation %d of its MSHR after it failing",
+                         index, round.fail_at));
+    }
+    if (first_load >= 0) wait_all(env, {first_load});
+    wait_all(env, stream, 40000);
+    env.expect(mshr >= 0 && later >= std::max(round.fail_at, 4),
+               text("round %d: the atomic's MSHR was taken %d more times, expected at least %d", index, later,
+                    std::max(round.fail_at, 4)));
+    env.expect(round.fail_at == 0 || fail_sent, text("round %d: no later fetch of the MSHR was failed", index));
+
+    for (int m : held_mshrs) env.release_fill(m);
+    wait_all(env, blockers, 4000);
+    env.on_read = nullptr;
+    env.drain(20000);
+    ++index;
+  }
+}
+
+// ---------------------------------------------------------------------------
+// A full retry queue of waiting entries: atomics and system-scope operations
+// to lines with pending fetches. Fetches are released from the back of the
+// queue, and each waiting entry must then finish within a bound.
+// ---------------------------------------------------------------------------
+void test_retry_full(Env& env, const Args&) {
+  if (!env.wait_init()) return;
+  constexpr uint64_t kBound = 300;
+  std::vector<Line> held;                 // lines whose fetches are held now
+  std::vector<std::pair<int, Line>> reads;  // held fetches in the order the home took them
+  env.on_read = [&](const Lreq& lreq, PendingFill& fill) {
+    if (!in_list(held, lreq.line)) return;
+    fill.due = kNever;
+    reads.push_back({lreq.mshr, lreq.line});
+  };
+
+  // Device loads whose fetches the system-scope operations find pending
+  struct Waiter {
+    int tag;
+    Line line;
+  };
+  std::vector<Waiter> waiters;
+  std::vector<Line> pending;
+  for (int i = 0; i < 4; ++i) {
+    pending.push_back(pool_line(160 + i, 0));
+    held.push_back(pending.back());
+    waiters.push_back({env.load(pending.back(), kFull, 1), pending.back()});
+  }
+  env.wait_for([&] { return reads.size() == pending.size(); }, 2000, "fetches of the pending lines");
+
+  // Twenty waiting operations: sixteen fill the queue, the rest wait at the port
+  for (int i = 0; i < 16; ++i) {
+    Line l = pool_line(170 + i, 0);
+    held.push_back(l);
+    waiters.push_back({send_atomic(env, l, 1, 8, 8 * (i % 8), uint64_t(i + 1), 0, i % 4), l});
+    if (i % 4 == 3) {
+      Line p = pending[size_t(i / 4)];
+      if (i / 4 % 2 == 0)
+        waiters.push_back({env.load(p, kFull, 2, kSys), p});
+      else
+        waiters.push_back({send_atomic(env, p, 7, 4, 4, 0xF0F0, 0, 2, kSys), p});
+    }
+  }
+  env.run(2000);
+  int done_early = 0;
+  for (const Waiter& w : waiters) done_early += env.finished(w.tag);
+  env.expect(done_early == 0, text("%d operations finished with their fetches still held", done_early));
+
+  // Release the newest held fetch, and every operation of its line must
+  // finish within the bound, wherever it sits in the queue
+  size_t released = 0;
+  while (released < reads.size() && !env.report.too_many()) {
+    size_t pick = reads.size();
+    for (size_t i = 0; i < reads.size(); ++i)
+      if (in_list(held, reads[i].second)) pick = i;
+    if (pick == reads.size()) break;
+    const Line l = reads[pick].second;
+    held.erase(std::find(held.begin(), held.end(), l));
+    env.release_fill(reads[pick].first);
+    ++released;
+    std::vector<int> due;
+    for (const Waiter& w : waiters)
+      if (w.line == l) due.push_back(w.tag);
+    wait_all(env, due, kBound);
+    env.run(20);
+  }
+  figure("held fetches released one at a time", text("%zu", released));
+  std::vector<int> all;
+  for (const Waiter& w : waiters) all.push_back(w.tag);
+  wait_all(env, all, 4000);
+  env.on_read = nullptr;
+  env.drain(20000);
+}
+
+// ---------------------------------------------------------------------------
+// Review case T2: a system-scope atomic meets a pending fetch of its line.
+// The home serves the read before the far atomic, and a later device load
+// must return the atomic's result, not the word the fetch brought.
+// ---------------------------------------------------------------------------
+void test_sys_atomic_pending(Env& env, const Args&) {
+  if (!env.wait_init()) return;
+  for (int round = 0; round < 2; ++round) {
+    const Line y = pool_line(120 + round, 0);
+    const int offset = 16;
+    int mshr = -1;
+    env.on_read = [&](const Lreq& lreq, PendingFill& fill) {
+      if (lreq.line == y && mshr < 0) {
+        mshr = lreq.mshr;
+        fill.due = kNever;
+      }
+    };
+    size_t before = env.lreq_log.size();
+    int fetch = env.load(y, kFull, 1);
+    env.wait_for([&] { return mshr >= 0; }, 2000, "fetch of the line");
+    // In the second round a store joins the pending fetch, so the line is dirty
+    Bytes stored;
+    for (auto& byte : stored.b) byte = uint8_t(env.rng());
+    int store = -1;
+    if (round == 1) store = send_store(env, y, range_mask(40, 8), stored, 3);
+    const uint64_t operand = 0x0102030405060708ull + uint64_t(round);
+    int far = send_atomic(env, y, 1, 8, offset, operand, 0, 2, kSys);
+    env.run(300);
+    env.expect(!env.finished(far), text("round %d: system atomic finished while the fetch of its line was held", round));
+    env.expect(lreq_index(env, y, kLreqAtomic, before) < 0,
+               text("round %d: far atomic sent while the fetch of its line was held", round));
+
+    env.release_fill(mshr);
+    wait_all(env, {fetch, far});
+    if (store >= 0) wait_all(env, {store});
+    env.on_read = nullptr;
+    const int read_at = lreq_index(env, y, kLreqRead, before);
+    const int atom_at = lreq_index(env, y, kLreqAtomic, before);
+    env.expect(read_at >= 0 && atom_at > read_at, text("round %d: far atomic not after the read of its line", round));
+    expect_status(env, far, kRspOk, text("round %d: system atomic behind a pending fetch", round));
+
+    // The later load misses and sees the result the home holds
+    const int reads = reads_of(env, y);
+    int later = env.load(y, kFull, 1);
+    wait_all(env, {later});
+    const uint64_t old_value = bytes_value(env.result(far).data, offset, 8);
+    const uint64_t seen = bytes_value(env.result(later).data, offset, 8);
+    const uint64_t home = bytes_value(env.model.line(y).home.back().data, offset, 8);
+    env.expect(seen == home && home == old_value + operand,
+               text("round %d: load after the far atomic saw %#llx, the home holds %#llx, old value %#llx plus %#llx",
+                    round, (unsigned long long)seen, (unsigned long long)home, (unsigned long long)old_value,
+                    (unsigned long long)operand));
+    env.expect(reads_of(env, y) == reads + 1, text("round %d: load after the far atomic did not fetch the line", round));
+    if (round == 1)
+      env.expect(bytes_value(env.result(later).data, 40, 8) == bytes_value(stored, 40, 8),
+                 "load after the far atomic lost the store that joined the pending fetch");
+    env.drain(20000);
+  }
+}
+
+// ---------------------------------------------------------------------------
 // Every MSHR busy
 // ---------------------------------------------------------------------------
 void test_mshr_full(Env& env, const Args&) {
@@ -1291,7 +1504,8 @@ const TestEntry kTests[] = {
     {"gen_wrap", test_gen_wrap},   {"range_walk", test_range_walk}, {"fill_errors", test_fill_errors},
     {"atomics", test_atomics},     {"hit_perf", test_hit_perf},     {"clean_status", test_clean_status},
     {"mshr_full", test_mshr_full}, {"mshr_status", test_mshr_status}, {"random", test_random},
-    {"retry_order", test_retry_order},
+    {"retry_order", test_retry_order},     {"atomic_refetch", test_atomic_refetch},
+    {"retry_full", test_retry_full},       {"sys_atomic_pending", test_sys_atomic_pending},
 };
 
 }  // namespace

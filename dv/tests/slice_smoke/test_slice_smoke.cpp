@@ -786,6 +786,9 @@ void test_random(Bench& bench, int requests) {
   bench.drain(200000);
   bench.set_scrub_due(false);
   bench.set_backpressure(0);
+  // Writes of answered requests may still wait for the link, and must not
+  // count as the pass's writes
+  bench.run(100);
   bench.release_pass(0xFF);
   bench.end_pass();
   bench.check_home_matches_view("after the random phase");
