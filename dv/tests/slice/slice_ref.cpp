@@ -973,7 +973,7 @@ void Model::match_dirty_write(uint64_t t, const Inc& inc, const WriteObs& w, Lin
   if (!guessed && !acct_matches(inc.acct, expected))
     report_.error(t, where + ": charged " + inc.acct.str() + ", expected " + expected.str() +
                          fmt(" (owner %d%s)", s.owner, s.shared ? " shared" : ""));
-  if (inc.from_pass && pass_.active && !pass_.all && !s.shared && !((pass_.ctx >> s.owner) & 1))
+  if (!guessed && inc.from_pass && pass_.active && !pass_.all && !s.shared && !((pass_.ctx >> s.owner) & 1))
     report_.error(t, where + fmt(": line owned by ctx %d and not shared, outside the pass contexts 0x%04x", s.owner,
                                  pass_.ctx));
   if (inc.from_pass)
@@ -1035,6 +1035,11 @@ void Model::check_stat(uint64_t t, const Stat& stat) {
       if (span.t_acc < t && span.t_done >= t && (span.scope == kSys || span.ctx != s.owner)) other_pending = true;
     // So may one whose bytes a write may or may not have taken home
     if (s.optional && (s.optional_ctx & ~(1u << s.owner))) other_pending = true;
+    // An atomic is placed among the stores by its old value, and a later
+    // store that covers its bytes hides whether it made the line shared, so
+    // the owner is a guess while one sits among the line's recent stores
+    for (size_t i = ls.settled > 16 ? ls.settled - 16 : 0; i < ls.settled && i < ls.stores.size(); ++i)
+      if (ls.stores[i].atomic && ls.stores[i].ctx != s.owner) other_pending = true;
     bool own_clean = (stat.ctx_clean >> s.owner) & 1;
     bool bad = s.shared ? stat.shared_clean : other_pending ? (own_clean && stat.shared_clean) : own_clean;
     if (bad) {
