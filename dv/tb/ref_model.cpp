@@ -209,8 +209,15 @@ Cycle Model::acquire_window_start(Cycle ar_time) const {
 bool Model::read_error_allowed(uint64_t line, Cycle accepted, Cycle answered) const {
   // A read that waits in its link for a credit, a tracker or the same-line
   // rule may expire unsent. Its age starts when it reaches the link, which is
-  // no earlier than its acceptance, so only a read outstanding for T or more.
+  // no earlier than its acceptance, so only a read outstanding for T or more,
+  // or one that joined the fill of such a read
   if (answered >= accepted + timeout_floor(accepted, answered)) return true;
+  auto reads = line_reads_.find(line);
+  if (reads != line_reads_.end())
+    for (const LineRead& read : reads->second)
+      if (read.accepted <= accepted && (read.done == kNever || read.done + 2 >= accepted) &&
+          answered >= read.accepted + timeout_floor(read.accepted, answered))
+        return true;
   auto found = read_faults_.find(line);
   if (found != read_faults_.end()) {
     for (size_t index : found->second) {
@@ -277,7 +284,23 @@ bool Model::far_atomic_error_allowed(uint64_t line, Cycle accepted, Cycle answer
 
 // GPU port events
 void Model::txn_accepted(AxiTxn& txn) {
-  if (!txn.write) return;
+  if (!txn.write) {
+    uint64_t previous = ~uint64_t{0};
+    for (int beat = 0; beat <= txn.ax.len; ++beat) {
+      const uint64_t line = beat_lanes(txn.ax, beat).addr >> 6;
+      if (line == previous) continue;
+      previous = line;
+      std::vector<LineRead>& reads = line_reads_[line];
+      if (reads.size() > 64)
+        reads.erase(std::remove_if(reads.begin(), reads.end(),
+                                   [&](const LineRead& read) {
+                                     return read.done != kNever && read.done + 2 * timeout_max() < env_.now;
+                                   }),
+                    reads.end());
+      reads.push_back({txn.serial, env_.now, kNever});
+    }
+    return;
+  }
   if (static_response(txn) != kRespOkay) return;
   if (txn.is_atomic()) {
     const int bytes = atomic_operand_bytes(txn.ax, txn.atom_op());
@@ -336,6 +359,13 @@ void Model::txn_accepted(AxiTxn& txn) {
 
 void Model::read_beat(AxiTxn& txn, int beat) {
   const ReadBeat& rbeat = txn.beats[beat];
+  if (beat == txn.ax.len)
+    for (int each = 0; each <= txn.ax.len; ++each) {
+      auto reads = line_reads_.find(beat_lanes(txn.ax, each).addr >> 6);
+      if (reads == line_reads_.end()) continue;
+      for (LineRead& read : reads->second)
+        if (read.serial == txn.serial) read.done = env_.now;
+    }
   const BeatLanes lanes = beat_lanes(txn.ax, beat);
   const uint64_t base = lanes.addr & ~uint64_t{kBeatBytes - 1};
   if ((base >> 6) == debug_line)
@@ -387,6 +417,10 @@ void Model::read_beat(AxiTxn& txn, int beat) {
           rewritten = true;
       if (!rewritten) use_home = true;
     }
+    // A write of the byte may have expired unsent in a link held up by lost or
+    // late answers, before the cache gave the byte up, and the release that
+    // reports it may still be to come
+    if (!use_home && unsent_writes_possible(home_link(line), rbeat.time)) use_home = true;
     if (use_home) home_values(*rec, line, offset, window_start, rbeat.time, allowed);
     ++figures.bytes_checked;
     const uint8_t seen = rbeat.data[lane];
@@ -622,6 +656,15 @@ void Model::sop_completed(SopTxn& op) {
         rec.degraded[offset] = std::max(rec.degraded[offset], blocked);
         continue;
       }
+      // So do writes queued behind other requests of a link held up that way,
+      // and the release that drains them reports a timeout, this one or an
+      // earlier one
+      if (unsent_writes_possible(link, env_.now) &&
+          (cmpl.status == kStatusTimeout || failure_reported_after(store->accepted))) {
+        ++figures.excused_bytes;
+        rec.degraded[offset] = std::max(rec.degraded[offset], store->accepted);
+        continue;
+      }
       std::string text;
       for (int value : allowed) {
         char item[8];
@@ -702,11 +745,12 @@ Cycle Model::blocked_since(uint64_t line, Cycle after) const {
   return kNever;
 }
 
-// A write that expired in the link was counted by its pass but never sent
-bool Model::unsent_writes_possible() const {
+// A write that expired in the link was counted by its pass but never sent.
+// Trackers held by lost or late answers can hold up a link's queue for T.
+bool Model::unsent_writes_possible(int link, Cycle before) const {
   for (const Fault& fault : faults_)
     if (fault.op == kMsgWr && (fault.kind == FaultKind::kLost || fault.kind == FaultKind::kLate) &&
-        fault.arrived > reset_time_)
+        fault.arrived > reset_time_ && fault.arrived < before && (link < 0 || fault.link == link))
       return true;
   return false;
 }

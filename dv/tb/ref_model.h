@@ -148,7 +148,7 @@ class Model {
   bool line_poisoned(uint64_t line, Cycle answered) const;
   bool status_allowed(int status, Cycle after, Cycle before) const;
   bool failure_reported_after(Cycle time) const;
-  bool unsent_writes_possible() const;
+  bool unsent_writes_possible(int link = -1, Cycle before = kNever) const;
   Cycle blocked_since(uint64_t line, Cycle after) const;
   void check_fault_reports(const SopTxn& op);
   void prune(LineRec& rec);
@@ -199,6 +199,14 @@ class Model {
     bool used;
   };
   std::vector<AtomSeen> atoms_;
+
+  // Loads of each line, for the timeout of a fill that later loads of the line joined
+  struct LineRead {
+    uint64_t serial;
+    Cycle accepted;
+    Cycle done;
+  };
+  std::unordered_map<uint64_t, std::vector<LineRead>> line_reads_;
 };
 
 }  // namespace tb

@@ -1,4 +1,5 @@
 // Directed tests of the later review cases (T2 to T18) that no other test covers
+#include <algorithm>
 #include <map>
 #include <set>
 
@@ -237,9 +238,13 @@ TOP_TEST(top_t6_answer_near_timeout, 100000) {
 
 // T5: TIMEOUT at its smallest value and a silent home. Every slice feeds
 // link 0 at one read per cycle, and each read must be refused within the
-// expiry bound of 1.25 T + 16 cycles from its entry into the link. The test
-// sees entry and expiry only through the ports, so it allows the 12 cycles of
-// bridge overhead per miss that the design review gives (R12) on top.
+// expiry bound of 1.25 T + 16 cycles from its entry into the link's queue.
+// Entry is not seen at the ports, so the test bounds it from above: a read
+// that went out entered no later than its RD reached the home, and one that
+// never went out no later than if the link had taken the reads one per cycle
+// in the order they were accepted, the most that its intake rule allows. On
+// top it allows the 12 cycles of bridge overhead per miss that the design
+// review gives (R12) for the way back to the port.
 TOP_TEST(top_t5_mass_expiry_one_link, 100000) {
   env.start();
   constexpr Cycle kOverhead = 12;
@@ -265,27 +270,34 @@ TOP_TEST(top_t5_mass_expiry_one_link, 100000) {
   }
   env.wait_all(loads, 20000);
 
+  std::vector<TxnPtr> by_accept = loads;
+  std::sort(by_accept.begin(), by_accept.end(),
+            [](const TxnPtr& one, const TxnPtr& other) { return one->accepted < other->accepted; });
+  Cycle paced = 0;
   Cycle oldest[2] = {};
   int late[2] = {};
   int count[2] = {};
-  for (const TxnPtr& load : loads) {
+  for (const TxnPtr& load : by_accept) {
     if (!load->done || load->beats.empty()) continue;
+    paced = std::max(paced + 1, load->accepted);
     if (load->beats[0].resp != kRespSlverr)
       env.error("T5: a load of a silent home answered %d, expected SLVERR", load->beats[0].resp);
     auto found = sent.find(load->ax.addr / kLineBytes);
     const int on_wire = found != sent.end() ? 1 : 0;
-    const Cycle age = load->beats[0].time - load->accepted;
+    const Cycle entry = on_wire ? found->second : paced;
+    const Cycle age = load->beats[0].time - entry;
     ++count[on_wire];
     oldest[on_wire] = std::max(oldest[on_wire], age);
     if (age > bound + kOverhead && late[0] + late[1] < 4)
-      env.error("T5: a load accepted at %" PRIu64 " (RD %s) was refused %" PRIu64
-                " cycles later, the bound is %" PRIu64 " plus %" PRIu64 " cycles of overhead",
-                load->accepted, on_wire ? "sent" : "never sent", age, bound, kOverhead);
+      env.error("T5: a load accepted at %" PRIu64 " (%s at %" PRIu64 ") was refused at %" PRIu64
+                ", %" PRIu64 " cycles later, the bound is %" PRIu64 " plus %" PRIu64 " cycles of overhead",
+                load->accepted, on_wire ? "RD at home" : "never sent, paced entry", entry, load->beats[0].time, age,
+                bound, kOverhead);
     if (age > bound + kOverhead) ++late[on_wire];
   }
-  env.note("T5: %d loads sent and lost, the slowest refused %" PRIu64 " cycles after acceptance, %d past %" PRIu64,
+  env.note("T5: %d loads sent and lost, the slowest refused %" PRIu64 " cycles after its RD reached home, %d past %" PRIu64,
            count[1], oldest[1], late[1], bound + kOverhead);
-  env.note("T5: %d loads never sent, the slowest refused %" PRIu64 " cycles after acceptance, %d past %" PRIu64,
+  env.note("T5: %d loads never sent, the slowest refused %" PRIu64 " cycles after its paced entry, %d past %" PRIu64,
            count[0], oldest[0], late[0], bound + kOverhead);
 
   // Every read tracker of the link stays held by the lost reads, so the
