@@ -127,7 +127,7 @@ A second review, again by a reader who had no part in the design and saw only th
      - A system-scope atomic meets a pending fill of its line, the home serves the read before the ATOM, and the fill installs the old word, which a later device load returns.
      - high
      - A system-scope atomic to a pending frame waits in the retry queue until the fill releases its MSHR, then writes back, drops and sends.
-     - slice_sys_atomic_pending
+     - slice_sys_atomic_pending, top_t2_sys_atomic_pending_fill
    * - T3
      - A read answered with ERR or timeout leaves its frame full-valid with old data, and the next load hits it.
      - high
@@ -142,12 +142,12 @@ A second review, again by a reader who had no part in the design and saw only th
      - Large build at TIMEOUT 64 with a silent home: two slice queues feed one link at two requests per cycle, timeout answers leave at one per cycle, and the last read is answered at an age of 128 against the 96-cycle bound.
      - medium
      - Each link takes the fill-answered and write-answered requests into its queues at most T/8 - 4 ahead of one per cycle, discards one unsent request of each class per cycle, oldest first, and a late answer to a tracker already answered no longer holds up its timeout engine.
-     - link_large_one_link_expiry_1, link_large_one_link_expiry_mixed_1, link_large_mass_expiry_short_1 and _2
+     - link_large_one_link_expiry_1, link_large_one_link_expiry_mixed_1, link_large_mass_expiry_short_1 and _2. At the top level, top_t5_mass_expiry_one_link fails on both builds: the refusals reach the GPU port later than the test's allowance of 12 cycles of the bridge's own after expiry, and it is listed
    * - T6
      - An answer that reached the completion buffer inside T waits behind other fills, and the timeout fill overtakes it, so a request answered in time is reported as timed out.
      - medium
      - None needed. The case does not arise in the RTL: a completion looks up and frees its tracker one cycle after it arrives, a tracker expires no earlier than T + 1 cycles after entry, and the timeout engine waits in any cycle in which a completion of its class reads the table. A freed tracker is never answered by the engine, so its fill keeps its own status however long it waits. The interface specification now states the rule.
-     - link_large_answer_at_timeout_1 and _2, which time answers from three cycles before T to two after while fills back up; the link bench fails any timeout for a request whose answer arrived before T
+     - link_large_answer_at_timeout_1 and _2, which time answers from three cycles before T to two after while fills back up; the link bench fails any timeout for a request whose answer arrived before T, top_t6_answer_near_timeout
    * - T7
      - A host request in flight across a reset of the bridge alone is answered under the next handshake, and the stale HWR_ACK matches a reused host tag.
      - high
@@ -167,21 +167,21 @@ A second review, again by a reader who had no part in the design and saw only th
      - A device-scope release fence completes at once with status ok, yet it is the first release of its context after a shared-line failure, which it must report and clear.
      - medium
      - Only system-scope releases report and clear the failure. A device-scope operation completes at once and never enters the release path, and the interface specification now says so.
-     - top_scope_device_ops checks that device-scope operations complete at once with status ok. No test combines one with a shared-line failure.
+     - top_scope_device_ops, and top_t10_device_release_owed_failure, which runs device-scope operations and an ACQ after a shared-line failure and then a system-scope release that reports it
    * - T11
      - Two merged releases of one context complete together, and the rule does not say which of them reports a shared-line failure owed to the context.
      - low
      - Every release merged into the pass gets the pass's status and lines, so each reports the failure, as the interface specification now states.
-     - no directed test yet
+     - top_t11_merged_releases_shared_failure
    * - T12
      - With the completion queue full, a command release waits to post, and a later shader fence of the same context waits behind it on software reading CMPL_DATA.
      - medium
      - A command leaves the command queue only with a completion-queue entry reserved for it, so a finished command never waits in the release queue to post and shader fences never wait on software. The interface specification now states it, and the control unit's checker asserts that a command completion never waits.
-     - top_ctrl_queues_full and top_ctrl_random_commands run with the reservation. No test yet fills the completion queue and then sends a shader fence.
+     - top_ctrl_queues_full, which fills the completion queue, checks that the next command does not run, and completes a shader fence of its context meanwhile
    * - T13
      - Two error reports arise in one cycle on one link, and their order in ERR_INFO is not stated.
      - low
-     - The interface specification now gives the order: an error answer, a report held from the cycle before, a write tracker's timeout, a read tracker's timeout, an unsent request's expiry.
+     - The interface specification now gives the order: an error answer, a report held from the cycle before, a write tracker's timeout, a read tracker's timeout, the expiry of an unsent read or far atomic, and the expiry of an unsent write.
      - top_ctrl_error_same_cycle covers reports of two links in one cycle. No test yet has two reports of one link in one cycle.
    * - T14
      - A device atomic to a line marked poisoned is not listed in the Responses table.
@@ -192,7 +192,7 @@ A second review, again by a reader who had no part in the design and saw only th
      - A doorbell during the init walk changes the free-entries field of STATUS, which the specification gives as a fixed value until init is done.
      - low
      - The interface specification now says that the command queue fields of STATUS count commands rung during the init walk.
-     - no directed test yet
+     - top_t15_status_during_init
    * - T16
      - A request that arrives just after TIMEOUT is lowered may wait for a tick of the old period.
      - low
@@ -202,9 +202,9 @@ A second review, again by a reader who had no part in the design and saw only th
      - A load after a write that failed or timed out returns home bytes, which the load rule does not allow for.
      - low
      - The interface specification now says that a byte whose write failed or timed out may be read back as the home socket holds it.
-     - no directed test yet
+     - top_t17_load_after_failed_write
    * - T18
      - Where a compare-swap's old value sits on R and in the DATA answer is not stated.
      - low
      - The interface specification now places a compare-swap's old value at the compare value's lanes on R and at atom_offset in DATA, with the upper half undefined.
-     - no directed test yet
+     - top_t18_compare_swap_lanes
