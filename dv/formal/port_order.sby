@@ -9,19 +9,21 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
+cover: vcd off
 depth 10
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang bth_pkg.sv bth_port_pkg.sv bth_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_port_order.sv formal_port_order.sv --top formal_port_order
+read_slang bth_pkg.sv bth_port_pkg.sv bth_ffs.sv bth_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_port_order.sv formal_port_order.sv --top formal_port_order
 prep -top formal_port_order
 setundef -anyseq
 
 [files]
 ../../rtl/common/bth_pkg.sv
 ../../rtl/port/bth_port_pkg.sv
+../../rtl/common/bth_ffs.sv
 ../../rtl/common/bth_ram_1r1w.sv
 ../../rtl/common/macro_models/fakeregfile_128x64.sv
 ../../rtl/common/macro_models/fakeregfile_64x64.sv
