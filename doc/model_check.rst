@@ -404,12 +404,14 @@ What is proved
      - unbounded, k-induction (``smtbmc yices``)
    * - ``bth_port_order``
      - 128 slots and 256 IDs, with issues to slots 0 to 3 and IDs 0 and 1
-     - A head is live and the oldest live slot of its ID. Only live slots are offered or are live tails. A successor is live, has the ID of the slot taken before it, and is not yet a head. The oldest slot of an ID is a head within 2 cycles, and a held head is offered within 2 cycles once a younger slot of its ID follows it or its hold is clear.
+     - Every taken line, head, waiting successor and successor read from the link RAM is the oldest live slot of its ID, and a successor has the ID of the slot taken before it. A successor is never a head, and an issued slot is in no list. Only live slots are listed or offered, and only live slots are live tails, except a successor taken in the previous cycle. The pick is an answered head. An oldest slot that is not listed is in the link pipeline, is the successor being read, or is a slot whose link was undone. It is listed within 2 cycles, and a held one is shown within 2 cycles once a younger slot of its ID follows it or its hold is clear.
      - bounded, 10 steps from reset (``smtbmc bitwuzla``), with a cover run
+
+The order table's harness takes at most one slot a cycle, the pick or the successor only while it is offered, and a head by name only while it is offered and is not the pick, because the engine names the head whose answer arrives in that cycle. A slot is issued again no sooner than two cycles after its take, since it is released from the read or retire stage and then reserved, and an answered live slot stays answered. A successor waiting in its register counts as a listed and shown slot, as in the bound checker. The bound of 2 cycles is what the link pipeline gives. A slot is live in the model from the cycle after its issue and is linked or made a head two cycles later, when it leaves stage B. A link undone by a successor take in the same cycle makes the slot a head one cycle after it becomes the oldest, and a waiting successor that is passed over goes back to the heads in the next cycle. A held head loses its live-tail flag when the younger slot leaves stage B, two cycles after that slot is live.
 
 The arbiter's bound counts accepted grants, because a consumer that never accepts keeps the grant where it is. The FIFO and queue latencies are tighter than the older checker rules, which allowed two cycles.
 
-The times below were measured with ``make formal JOBS=2`` on the shared 8-core machine while other builds ran (load average about 12). With the jobs in parallel the target takes about as long as the order table's bounded proof.
+The times below were measured with ``make formal JOBS=2`` on the shared 8-core machine while other builds ran (load average about 9). With the jobs in parallel the target takes little more than the order table's bounded proof.
 
 .. list-table::
    :header-rows: 1
@@ -417,22 +419,22 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
    * - Job
      - Seconds
    * - ``fifo_flop``, ``fifo_ram``
-     - 4, 6
+     - 4, 5
    * - ``ram_queue_flop``, ``ram_queue_macro``
-     - 9, 10
+     - 8, 8
    * - ``rr_arb_four``, ``rr_arb_five``
      - under 1 each
    * - ``link_track``
-     - 14
+     - 12
    * - ``port_order_bmc``, ``port_order_cover``
-     - 39, 9
+     - 55, 16
    * - whole target
-     - 58
+     - 71
 
 What is not proved
 ------------------
 
-- The order table's slot and ID counts are package constants, so it cannot be built small. Its harness issues to four slots and two IDs, but the table's three RAMs keep their full depth with arbitrary contents, and neither ``abc pdr`` nor BMC beyond about ten steps finished within the CI budget. The proof is therefore bounded. A cover run of the same harness (``port_order_cover``) shows what fits in the ten steps: a successor taken after its predecessor (step 7), and a taken slot issued again behind a live slot of its ID (step 5). Longer histories, such as a list of three slots or a slot reused twice, may not fit and are left to simulation. The same properties run at full size in the port's unit tests and in every top-level test.
+- The order table's slot and ID counts are package constants, so it cannot be built small. Its harness issues to four slots and two IDs, but the table's three RAMs keep their full depth with arbitrary contents, and ``abc pdr`` did not finish. The proof is therefore bounded at ten steps, because a run at eleven steps (the job with its depth raised, run by hand) took 143 seconds on the loaded machine, and ``abc bmc3`` needed over eight minutes for nine steps. A slot lost after a late case would break the 2-cycle bound only after the tenth step, so the harness also checks directly that an oldest slot which is not listed is on its way to a list. A cover run of the same harness (``port_order_cover``) shows what fits in the ten steps: a successor taken at once (step 6) and after waiting in its register (step 7), a waiting successor sent back to the heads (step 8), a link undone by a successor take in the same cycle (step 7), and a taken slot issued again behind a live slot of its ID (step 6). Longer histories, such as a list of three slots or a slot reused twice, may not fit and are left to simulation. The bound checker runs the same properties at full size in the port's unit tests and in every top-level test, except the no-loss check, which reads the link pipeline and is proved only. The checker also allows any slot taken in the previous cycle to remain a live tail, while the proof allows it only for a taken successor.
 - The link trackers are proved at their full count, because the count is a package constant, and only for allocation and release. Their ages, timeout engines and tables are not proved.
 - The FIFOs and queues are proved at 2 bits of data and the depths above. A wider word adds no behaviour, because the data is only stored and moved, but a depth that is not tried (a RAM body split over several macro rows, for example) is covered by simulation only.
 - The crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above. A harness of the response crossbar at two slices and two ports did not close, neither with ``abc pdr`` in five minutes nor by k-induction, and was left out.

@@ -1,7 +1,9 @@
 # bth_port_order with issues to four slots and two IDs. The table keeps its
 # full slot and ID space, and no unbounded engine closed on it, so this is a
 # bounded proof of ten steps, the reset and nine cycles after it. The cover
-# task shows that a taken successor and a reissued slot fit in those steps.
+# task shows that the successor cases and a reissued slot fit in those steps.
+# Its traces are kept as witness files only, because a VCD of the full RAMs
+# took about 30 seconds a trace.
 [tasks]
 bmc
 cover
