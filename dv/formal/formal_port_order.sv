@@ -36,9 +36,9 @@ module formal_port_order
 
   // Model: live slots, their IDs and holds, and issue order between them
   logic [     SLOTS-1:0] live_q;
-  logic [  AXI_ID_W-1:0] id_q             [USED_SLOTS];
+  logic [  AXI_ID_W-1:0] id_q              [USED_SLOTS];
   logic [USED_SLOTS-1:0] hold_q;
-  logic [USED_SLOTS-1:0] older_q          [USED_SLOTS];
+  logic [USED_SLOTS-1:0] older_q           [USED_SLOTS];
   logic [USED_SLOTS-1:0] first_of_id;
   logic [USED_SLOTS-1:0] has_younger;
   logic [  AXI_ID_W-1:0] taken_id_q;
