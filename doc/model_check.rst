@@ -411,7 +411,7 @@ The order table's harness takes at most one slot a cycle, the pick or the succes
 
 The arbiter's bound counts accepted grants, because a consumer that never accepts keeps the grant where it is. The FIFO and queue latencies are tighter than the older checker rules, which allowed two cycles.
 
-The times below were measured with ``make formal JOBS=2`` on the shared 8-core machine while other builds ran (load average about 9). With the jobs in parallel the target takes little more than the order table's bounded proof.
+The times below were measured with ``make formal JOBS=2`` on the shared 8-core machine while other builds ran (load average 7 to 9), in two runs where the order table's jobs differed. With the jobs in parallel the target takes little more than the order table's bounded proof.
 
 .. list-table::
    :header-rows: 1
@@ -427,9 +427,9 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
    * - ``link_track``
      - 12
    * - ``port_order_bmc``, ``port_order_cover``
-     - 55, 16
+     - 55 to 72, 16 to 20
    * - whole target
-     - 71
+     - 71 to 91
 
 What is not proved
 ------------------
