@@ -29,6 +29,7 @@ TEST_TIMEOUT ?= 600
 RESERVED_TEST_NAMES := lint elab synth coverage $(SIM_RESERVED_NAMES)
 
 TESTS :=
+EARLY_BUILDS :=
 include $(TEST_REGISTRATIONS)
 
 TEST_OUT := $(SIM_BUILD_DIR)$(if $(COVERAGE),/coverage)
@@ -91,7 +92,9 @@ test:
 	-@$(MAKE) -s --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(TEST_JOBS) test-runs
 	@sh dv/tally.sh $(KNOWN_FAILING) $(foreach test,$(TESTS),$(test)=$(TEST_OUT)/$(test))
 
-test-runs: $(TESTS:%=$(TEST_OUT)/%/result)
+# Builds named in EARLY_BUILDS are started first, because the tests that share
+# them wait on the longest compiles of the run
+test-runs: $(EARLY_BUILDS:%=$(TEST_OUT)/%/sim) $(TESTS:%=$(TEST_OUT)/%/result)
 
 # Coverage
 # Every test is built with coverage counting in build/coverage/ and run once,

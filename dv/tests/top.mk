@@ -15,6 +15,7 @@ top_smoke.flags := $(TOP_FLAGS) -CFLAGS -DBTH_TB_SMALL
 top_smoke.args := +test=top_smoke
 
 TESTS += top_smoke_large
+EARLY_BUILDS += top_smoke_large top_smoke
 top_smoke_large.top := bth_top
 top_smoke_large.sources := $(SIM_SOURCES.large)
 top_smoke_large.harness := $(TOP_HARNESS)
