@@ -6,9 +6,9 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test elab formal synth pnr model mutants mutants-ci clean
+.PHONY: ci lint test coverage elab formal synth pnr model mutants mutants-ci clean
 
-ci: lint test elab formal mutants-ci
+ci: lint coverage elab formal mutants-ci
 
 # File lists
 # A build list holds the design as it is synthesized. Lint and simulation add
@@ -114,8 +114,12 @@ mutants:
 # Mutation runs of the units whose own tests pass
 MUTANT_CI_UNITS := dv/mutants/ci_units
 
+# Within ci, the tests named by the rows have just run on this tree with
+# coverage counting, so their results serve as the unchanged baseline
+ci: MUTANT_BASELINE := --baseline-from $(BUILD_DIR)/coverage
+
 mutants-ci:
-	@./$(MUTANT_RUNNER) --jobs $(JOBS) --units-file $(MUTANT_CI_UNITS)
+	@./$(MUTANT_RUNNER) --jobs $(JOBS) --units-file $(MUTANT_CI_UNITS) $(MUTANT_BASELINE)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -119,4 +119,10 @@ module bth_fifo_chk #(
       pop_valid |-> pop_data == model_q[model_read_q])
   else $error("FIFO head out of order");
 
+  // Cover points, every FIFO together
+  c_full :
+  cover property (@(posedge clk) disable iff (checks_off) full);
+  c_push_refused :
+  cover property (@(posedge clk) disable iff (checks_off) push_valid && !push_ready);
+
 endmodule

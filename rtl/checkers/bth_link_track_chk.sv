@@ -143,4 +143,14 @@ module bth_link_track_chk
       read_free_q == ~read_busy_q && write_free_q == ~write_busy_q)
   else $error("tracker free bitmap disagrees with the trackers handed out");
 
+  // Cover points, trackers
+  c_read_trackers_all_busy :
+  cover property (@(posedge clk) disable iff (checks_off) read_free_q == '0);
+  c_write_trackers_all_busy :
+  cover property (@(posedge clk) disable iff (checks_off) write_free_q == '0);
+  c_read_expired :
+  cover property (@(posedge clk) disable iff (checks_off) |read_expired);
+  c_write_expired :
+  cover property (@(posedge clk) disable iff (checks_off) |write_expired);
+
 endmodule
