@@ -361,29 +361,50 @@ void Model::check_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
   Mask racing = 0;
   for (const AtomicSpan& span : ls.atomic_spans)
     if (span.t_acc < t && span.t_done == kNever) racing |= span.mask;
-  auto matches = [&](const GpuImage& image) {
+  auto matches = [&](const GpuImage& image, Mask open) {
     for (int i = offset; i < offset + count; ++i) {
-      if (bit(racing, i)) continue;
+      if (bit(open, i)) continue;
       const uint8_t seen = rsp.data.b[i];
       if (bit(image.mask, i) ? seen != image.data.b[i] : !home_legal(ls, i, seen, o.window, t)) return false;
     }
     return true;
   };
   // The last point that matches, so that an atomic that ran behind another
-  // one accepted before it lands after that one
+  // one accepted before it lands after that one. We prefer a point that
+  // matches on every byte, because a racing byte matches anywhere and would
+  // let the atomic pass a later store that its old value rules out.
   GpuImage image = image_before(ls, o.store_index);
   size_t position = o.store_index;
+  size_t loose_position = o.store_index;
   size_t next = o.store_index;
   bool found = false;
+  bool loose_found = false;
   for (;;) {
-    if (matches(image)) {
+    if (matches(image, 0)) {
       found = true;
       position = next;
+    }
+    if (matches(image, racing)) {
+      loose_found = true;
+      loose_position = next;
     }
     if (next >= ls.stores.size() || ls.stores[next].t_acc >= t) break;
     image.add(ls.stores[next]);
     ++next;
   }
+  if (!found && loose_found) {
+    found = true;
+    position = loose_position;
+  }
+  // Stores on other bytes that had not answered by the atomic's response
+  // leave the match as it is, so the atomic goes ahead of them. Placed
+  // behind one, it would make every write that carries its result also
+  // carry that store, and a system store would hold it behind its
+  // write-through.
+  const uint64_t answered = o.t_rspv == kNever ? t : o.t_rspv;
+  while (found && position > o.store_index && !(ls.stores[position - 1].mask & mask) &&
+         ls.stores[position - 1].t_rspv > answered)
+    --position;
   if (!found) {
     const GpuImage before = image_before(ls, o.store_index);
     for (int i = offset; i < offset + count; ++i) {
