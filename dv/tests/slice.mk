@@ -53,7 +53,8 @@ $(foreach name,$(filter-out init,$(SLICE_TB_DIRECTED)),$(eval $(call slice_tb_te
 
 # Random traffic on fixed seeds, with backpressure, errors and resets
 TESTS += slice_random_seed1 slice_random_seed2 slice_random_seed3 slice1_random_seed4 slice_small_random_seed5
-TESTS += slice_random_hot_seed6 slice_random_hot_seed13 slice_random_hot_seed14 slice_random_hot_seed23
+TESTS += slice_random_hot_seed6 slice_random_hot_seed13 slice_random_hot_seed14 slice_random_hot_seed23 \
+  slice_random_hot_seed25
 slice_random_seed1.build := slice_init
 slice_random_seed1.args := +test=random +seed=1 +cycles=200000 +resets=3
 slice_random_seed2.build := slice_init
@@ -67,10 +68,12 @@ slice_small_random_seed5.args := +test=random +seed=5 +cycles=150000 +resets=2
 # Three sets of twelve lines: evictions and same-line races on every access
 slice_random_hot_seed6.build := slice_init
 slice_random_hot_seed6.args := +test=random +seed=6 +cycles=150000 +resets=2 +sets=3 +tags=12
-# Device atomics racing system stores and other atomics of their line
+# Device and system atomics racing stores and writebacks of their line
 slice_random_hot_seed13.build := slice_init
 slice_random_hot_seed13.args := +test=random +seed=13 +cycles=150000 +resets=2 +sets=3 +tags=12
 slice_random_hot_seed14.build := slice_init
 slice_random_hot_seed14.args := +test=random +seed=14 +cycles=150000 +resets=2 +sets=3 +tags=12
 slice_random_hot_seed23.build := slice_init
 slice_random_hot_seed23.args := +test=random +seed=23 +cycles=150000 +resets=2 +sets=3 +tags=12
+slice_random_hot_seed25.build := slice_init
+slice_random_hot_seed25.args := +test=random +seed=25 +cycles=150000 +resets=2 +sets=3 +tags=12

@@ -937,12 +937,19 @@ void Model::match_dirty_write(uint64_t t, const Inc& inc, const WriteObs& w, Lin
   // Stores that answered by now must be in; stores accepted before now may be
   size_t k_min = ls.settled;
   size_t k_max = ls.settled;
-  for (size_t i = ls.settled; i < ls.stores.size() && ls.stores[i].t_acc < t; ++i) {
+  // A device atomic that answered by now counts as accepted, also one that
+  // joined the order at the end in this cycle
+  for (size_t i = ls.settled; i < ls.stores.size() && (ls.stores[i].t_acc < t || (ls.stores[i].atomic &&
+                                                         ls.stores[i].scope == kDev && ls.stores[i].t_rspv <= t));
+       ++i) {
     k_max = i + 1;
     if (ls.stores[i].t_rspv <= t) k_min = i + 1;
   }
-  // An atomic outstanding at the write may already have put its result in
-  const Mask open = ls.atomics_between(t, t + 1);
+  // A device atomic outstanding at the write may already have put its
+  // result in. A system atomic never does, because its result is made at home.
+  Mask open = 0;
+  for (const AtomicSpan& span : ls.atomic_spans)
+    if (span.scope == kDev && span.t_acc < t + 1 && span.t_done > t) open |= span.mask;
   for (AtomicSpan& span : ls.atomic_spans)
     if (span.t_acc <= t && span.t_done > t) {
       span.written |= lreq.mask & span.mask;
