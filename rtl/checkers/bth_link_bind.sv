@@ -52,7 +52,9 @@ bind bth_link_issue bth_link_issue_chk #(
     .issue_cmp_write_discard_valid(issue_cmp_write_discard_valid),
     .cmp_issue_write_discard_ready(cmp_issue_write_discard_ready),
     .discard_fill_pick        (discard_fill_pick),
-    .discard_write_pick       (discard_write_pick)
+    .discard_write_pick       (discard_write_pick),
+    .stamp_q                  (stamp_q),
+    .stamp_expired_q          (stamp_expired_q)
 );
 
 bind bth_link_track bth_link_track_chk u_bth_link_track_chk (

@@ -32,7 +32,9 @@ module bth_link_issue_chk
     input logic                             issue_cmp_write_discard_valid,
     input logic                             cmp_issue_write_discard_ready,
     input logic            [NUM_SLICES-1:0] discard_fill_pick,
-    input logic            [NUM_SLICES-1:0] discard_write_pick
+    input logic            [NUM_SLICES-1:0] discard_write_pick,
+    input stamp_t                           stamp_q,
+    input logic            [2**STAMP_W-1:0] stamp_expired_q
 );
 
   logic checks_off;
@@ -166,6 +168,20 @@ module bth_link_issue_chk
     );
   end
 
+
+  // Expiry map of the tick count
+  function automatic logic [2**STAMP_W-1:0] expired_stamps(stamp_t now);
+    logic [2**STAMP_W-1:0] expired;
+    for (int stamp = 0; stamp < 2 ** STAMP_W; stamp++) begin
+      expired[stamp] = stamp_age(now, stamp_t'(stamp)) == AGE_EXPIRED;
+    end
+    return expired;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (checks_off) stamp_expired_q == expired_stamps(
+      stamp_q
+  ))
+  else $error("expiry map %h disagrees with tick count %0d", stamp_expired_q, stamp_q);
 
   // Cover points, the same-line rule
   c_aside_sent :

@@ -141,17 +141,33 @@ module bth_link_issue
   link_msg_t                   wr_msg_q;
   link_msg_t                   wr_msg_next;
 
-  // Tick count
-  stamp_t                      stamp_q;
+  // Tick count, and which stamps it has left expired
+  localparam int STAMPS = 2 ** STAMP_W;
+
+  stamp_t              stamp_q;
+  logic   [STAMPS-1:0] stamp_expired_q;
+
+  function automatic logic [STAMPS-1:0] expired_stamps(stamp_t now);
+    logic [STAMPS-1:0] expired;
+    for (int stamp = 0; stamp < STAMPS; stamp++) begin
+      expired[stamp] = stamp_age(now, stamp_t'(stamp)) == AGE_EXPIRED;
+    end
+    return expired;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Heads and aside slots
   // ---------------------------------------------------------------------------
+  // The expiry of a new head is looked up by its stamp rather than computed
+  // from it, to keep the stamp arithmetic off the queue pop. A tick moves
+  // every stamp one step older, so the map rotates by one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stamp_q <= '0;
+      stamp_q         <= '0;
+      stamp_expired_q <= expired_stamps('0);
     end else if (track_issue_tick) begin
-      stamp_q <= stamp_q + stamp_t'(1);
+      stamp_q         <= stamp_q + stamp_t'(1);
+      stamp_expired_q <= {stamp_expired_q[STAMPS-2:0], stamp_expired_q[STAMPS-1]};
     end
   end
 
@@ -163,6 +179,7 @@ module bth_link_issue
     logic                           head_seen_q;
     age_t                           head_age_q;
     age_t                           head_age;
+    logic                           head_late;
     logic                           head_match_tracker;
     logic                           head_match_aside;
     logic                           aside_valid_q;
@@ -192,6 +209,8 @@ module bth_link_issue
 
     assign head_age = head_seen_q ? head_age_q : stamp_age(stamp_q, xbar_link_lreq_stamp[slice]);
     assign head_age_next[slice] = age_advance(head_age, track_issue_tick);
+    assign head_late = head_seen_q ? head_age_q == AGE_EXPIRED
+        : stamp_expired_q[xbar_link_lreq_stamp[slice]];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -217,7 +236,7 @@ module bth_link_issue
     // Same-line check
     assign head_match_tracker = track_issue_head_match[slice] != '0;
     assign head_match_aside = aside_valid_q && line_hash(aside_q.line_addr) == head_hash;
-    assign head_expired[slice] = head_valid[slice] && (head_age == AGE_EXPIRED || head_fenced);
+    assign head_expired[slice] = head_valid[slice] && (head_late || head_fenced);
     assign head_blocked[slice] = head_match_tracker || head_match_aside;
     assign head_send_ok[slice] = head_valid[slice] && !head_expired[slice] && !head_blocked[slice];
 
