@@ -313,6 +313,9 @@ void Model::txn_accepted(AxiTxn& txn) {
     store->line = txn.ax.addr >> 6;
     store->mask = ((bytes >= 64) ? ~uint64_t{0} : ((uint64_t{1} << bytes) - 1)) << (txn.ax.addr & 63);
     store->accepted = env_.now;
+    const int lane = static_cast<int>(txn.ax.addr % kBeatBytes);
+    store->atom_operand = lanes_value(txn.wdata.data() + lane, bytes);
+    store->atom_swap = txn.atom_op() == kAtomCas ? lanes_value(txn.wdata.data() + lane + bytes, bytes) : 0;
     LineRec& rec = line_rec(store->line);
     rec.cpu_mask &= ~store->mask;
     rec.stores.push_back(store);
@@ -907,17 +910,23 @@ void Model::atom_applied(int link, const LinkMsg& msg, uint64_t old_value) {
   seen.used = false;
   atoms_.push_back(seen);
 
-  // The atomic this ATOM performs, the oldest of its place and width whose
-  // ATOM has not arrived yet
+  // The atomic this ATOM performs: one of its place and width whose ATOM has
+  // not arrived yet, with the ATOM's operands, or else the oldest such one.
+  // Atomics of one place from different IDs may be performed in any order.
   LineRec& rec = line_rec(msg.line_addr);
   const uint64_t operand_mask = (msg.atom_wide ? 0xFFull : 0xFull) << msg.atom_offset;
   StoreRec* atomic = nullptr;
+  StoreRec* oldest = nullptr;
   for (const StorePtr& store : rec.stores)
     if (store->atomic && store->scope == kScopeSystem && !store->value_known && !store->atom_seen &&
         store->ctx == msg.ctx && store->mask == operand_mask) {
-      atomic = store.get();
-      break;
+      if (!oldest) oldest = store.get();
+      if (store->atom_operand == seen.operand && store->atom_swap == seen.swap) {
+        atomic = store.get();
+        break;
+      }
     }
+  if (!atomic) atomic = oldest;
   if (!atomic) {
     env_.error("link %d: ATOM for line %#" PRIx64 " offset %d ctx %d with no system-scope atomic waiting for it", link,
                msg.line_addr, msg.atom_offset, msg.ctx);

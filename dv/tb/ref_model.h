@@ -33,6 +33,8 @@ struct StoreRec {
   Cycle done = kNever;
   bool failed = false;
   bool atom_seen = false;  // a system-scope atomic whose ATOM reached its home
+  uint64_t atom_operand = 0;  // a system-scope atomic's operand and swap value, to pair it with its ATOM
+  uint64_t atom_swap = 0;
 };
 using StorePtr = std::shared_ptr<StoreRec>;
 
