@@ -168,11 +168,11 @@ MSHR release                                    1      1.1
 
 The second limit is the uneven feed of the two slices together with the MSHR life. Per slice and cycle, the arbitration stage grants 0.77 to 0.79 port loads and 0.06 to 0.09 retries, the compare stage waits 0.04 to 0.05 cycles for a bank that a fill engine write holds, and about 0.1 cycles are idle. The MSHRs are full in 6% to 10% of the cycles, and 4 to 9 of them are free on average, because a freed MSHR waits 7.5 cycles on average for its next miss. While one slice is full its loads go round the retry queue, its crossbar queues fill, and every port ends up waiting on that slice while the other slice runs short. Both slices alternate in this way, so neither stays at 128 busy MSHRs. Each cycle of MSHR life is worth about half a point on the weaker link: with the fill bypass described below, answering after 141 cycles instead of 144 raised it from 77.1% to 78.5% in the probes build. At today's supply, 80% therefore needs an MSHR life of about 150 cycles under load, about 7 cycles less than now, which would leave 4 of the 11 cycles of our own. The cycles of our own are the commit stage and its link request register (2), the slice-to-link queue and the link's head check (2), the link's send register (1), the completion buffer's write, tracker lookup and answer stages (4), the fill crossbar's slice register (1) and the fill engine's issue step (1).
 
-Four changes were measured. The bypass of the fill crossbar's slice register, which takes a fill from the link to the engine in 0.7 cycles instead of 1.7, is now in the design and is described below. It first made top_random_atomics_seed2 and top_random_link_errors_large fail, and both pass with it since the reference model pairs an ATOM with a far atomic of its width whose ATOM has not arrived yet. The other three are not in the design. Letting the compare stage go on without its bank read when a fill takes the bank for another set removed the bank waits but turned the freed slots into retries, for 0.3 points more; it also makes slice_random_seed1 meet the modulo-four case of the device-scope atomics above. A 64-entry retry queue and granting the crossbar queues of blocked ports first gained nothing.
+Four changes were measured and none is in the design. Bypassing the fill crossbar's slice register when it is empty and its slice is ready takes a fill from the link to the engine in 0.7 cycles instead of 1.7 and was worth about 0.4 points, but with it top_random_link_errors_seed2 reported a release with link-error status that no failed write explains, so it was taken out until that is understood. Letting the compare stage go on without its bank read when a fill takes the bank for another set removed the bank waits but turned the freed slots into retries, for 0.3 points more. A 64-entry retry queue and granting the crossbar queues of blocked ports first gained nothing.
 
 The figures of this section come from probes that print occupancy and life per 1,000 cycles and the step timeline, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``. Those before a change come from the same probes on the design before it.
 
-Two bypasses then took two cycles off every fill. A completion is looked up one cycle after it arrives and answered the cycle after that. A fill whose answer finds the link's fill queue and timeout-answer queue empty and the output stage free or leaving is now loaded into the stage in its answer cycle, and its buffer row is read in that cycle. The fill crossbar hands a fill straight to a slice whose output register is empty and which is ready, so the register holds only a fill that its slice did not take. Measured on the design before the slice's later changes, the large build went from 76.6% to 77.3% with a new ID per load and from 77.1% to 77.9% with random IDs, and the small build from 81.4% to 83.1% and from 82.1% to 83.3%. With the slice's later changes the large build reaches 77.2% and 77.9%, and the small build 82.8% and 83.2% (``make build/top_perf_read_miss_large/result`` and its variants). The lookup stage is the next cycle to take. Reading the tracker table in the arrival cycle from the wire's tag would answer a completion one cycle earlier, but the lookup then also releases the tracker and holds back the timeout engines from an input port, so it was left for a change of the tracker unit.
+A bypass in the link then took a cycle off every fill. A completion is looked up one cycle after it arrives and answered the cycle after that. A fill whose answer finds the link's fill queue and timeout-answer queue empty and the output stage free or leaving is now loaded into the stage in its answer cycle, and its buffer row is read in that cycle. With it the large build reaches 77.1% with a new ID per load and 77.5% with random IDs, and the small build 82.1% and 82.6% (``make build/top_perf_read_miss_large/result`` and its variants). The lookup stage is the next cycle to take. Reading the tracker table in the arrival cycle from the wire's tag would answer a completion one cycle earlier, but the lookup then also releases the tracker and holds back the timeout engines from an input port, so it was left for a change of the tracker unit.
 
 Budgets
 =======
