@@ -141,8 +141,8 @@ A second review, again by a reader who had no part in the design and saw only th
    * - T5
      - Large build at TIMEOUT 64 with a silent home: two slice queues feed one link at two requests per cycle, timeout answers leave at one per cycle, and the last read is answered at an age of 128 against the 96-cycle bound.
      - medium
-     - Each link takes the fill-answered and write-answered requests into its queues at most T/8 - 4 ahead of one per cycle, discards one unsent request of each class per cycle, oldest first, and a late answer to a tracker already answered no longer holds up its timeout engine.
-     - link_large_one_link_expiry_1, link_large_one_link_expiry_mixed_1, link_large_mass_expiry_short_1 and _2. At the top level, top_t5_mass_expiry_one_link fails on both builds: the refusals reach the GPU port later than the test's allowance of 12 cycles of the bridge's own after expiry, and it is listed
+     - Each link takes the fill-answered and write-answered requests into its queues at most T/8 - 4 ahead of one per cycle, discards one unsent request of each class per cycle, oldest first, and a late answer to a tracker already answered no longer holds up its timeout engine. The slice's fill engine answers a failed fill's first waiter in the cycle of its tag write and bank step, so the refusals leave the slice at one per cycle, as good fills do.
+     - link_large_one_link_expiry_1, link_large_one_link_expiry_mixed_1, link_large_mass_expiry_short_1 and _2, and top_t5_mass_expiry_one_link on both builds. The link tests leave 14 and 18 cycles of the bound to spare over two links, and 21 and 7 when both slices feed one link with reads only and with mixed requests. At the top level the slowest refusal reaches the GPU port 78 cycles after its RD on the small build, and 73 cycles after its RD (94 after its paced entry for a read never sent) on the large one, within the test's 96 cycles plus 12 of the bridge's own.
    * - T6
      - An answer that reached the completion buffer inside T waits behind other fills, and the timeout fill overtakes it, so a request answered in time is reported as timed out.
      - medium

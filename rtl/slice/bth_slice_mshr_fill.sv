@@ -89,7 +89,7 @@ module bth_slice_mshr_fill
   line_addr_t                           issue_line_q;
   gen_t                                 issue_gen_q;
   logic                                 issue_data_done_q;
-  logic                                 issue_tag_done_q;
+  logic                                 issue_tag_due_q;
 
   // Result step
   logic                                 result_valid_q;
@@ -131,7 +131,7 @@ module bth_slice_mshr_fill
   logic                                 act_data_rsp;
   logic                                 act_serve_read;
   logic                                 act_serve_error;
-  logic                                 tag_first;
+  logic                                 tag_clear;
   logic                                 act_tag;
   tag_write_t                           tag_body;
   logic                                 data_done;
@@ -219,12 +219,14 @@ module bth_slice_mshr_fill
   assign result_free_next = !result_valid_q || result_complete;
   assign direct_rsp_ok = rsp_free && !result_valid_q;
 
-  // Issue step: the tag write of a poisoned or failed fill first, then the
-  // data operation, then one waiter per cycle. A failed fill takes the bank
-  // without using it, so that it is ordered against lookups of the frame like
-  // a data write.
-  assign tag_first = issue_valid_q && !issue_sys_q && !issue_data_done_q && !status_ok
-      && !issue_tag_done_q;
+  // Issue step: the data operation, with the tag write of a poisoned or
+  // failed fill in the same cycle or before it, then one waiter per cycle. A
+  // failed fill takes the bank without using it, so that it is ordered against
+  // lookups of the frame like a data write, and it answers its first waiter in
+  // that cycle, so a stream of refusals leaves at one per cycle. The tag write
+  // is due from a flop of its own, because it steers the tag port.
+  assign act_tag = issue_tag_due_q && fill_tag_grant;
+  assign tag_clear = !issue_tag_due_q || fill_tag_grant;
 
   always_comb begin
     fill_bank_want = 1'b0;
@@ -240,7 +242,7 @@ module bth_slice_mshr_fill
       tag_body.field_mask = FIELD_FULL_VALID;
     end
 
-    if (issue_valid_q && !issue_data_done_q && !tag_first) begin
+    if (issue_valid_q && !issue_data_done_q && tag_clear) begin
       if (!issue_sys_q && (status_ok || status_poison)) begin
         fill_bank_want   = result_free_next;
         fill_bank_access = 1'b1;
@@ -257,7 +259,7 @@ module bth_slice_mshr_fill
     end
   end
 
-  assign fill_tag_request = tag_first;
+  assign fill_tag_request = issue_tag_due_q;
   assign fill_bank = set_bank(issue_set_q);
   assign fill_bank_row = frame_row(issue_set_q, issue_way_q);
   assign fill_bank_write_data = issue_data_q;
@@ -269,23 +271,21 @@ module bth_slice_mshr_fill
     act_data_rsp = 1'b0;
     act_serve_read = 1'b0;
     act_serve_error = 1'b0;
-    act_tag = 1'b0;
 
-    if (tag_first) begin
-      act_tag = fill_tag_grant;
-    end else if (issue_valid_q && !issue_data_done_q) begin
+    if (issue_valid_q && !issue_data_done_q && tag_clear) begin
       if (!issue_sys_q && (status_ok || status_poison)) begin
         act_data_direct = keep_zero && fill_bank_grant;
         act_data_read = !keep_zero && fill_bank_grant;
         act_data_rsp = act_data_direct && direct_rsp_ok && data_todo[0];
       end else if (!issue_sys_q) begin
-        act_data_error = fill_bank_grant;
+        act_data_error  = fill_bank_grant;
+        act_serve_error = fill_bank_grant && serve_found && direct_rsp_ok;
       end else if (status_ok && issue_framed_q) begin
         act_data_read = fill_bank_grant;
       end else begin
         act_data_rsp = direct_rsp_ok;
       end
-    end else if (issue_valid_q && serve_found) begin
+    end else if (issue_valid_q && issue_data_done_q && serve_found) begin
       act_serve_read  = status_ok && fill_bank_grant;
       act_serve_error = !status_ok && direct_rsp_ok;
     end
@@ -304,7 +304,7 @@ module bth_slice_mshr_fill
 
   always_comb begin
     fill_tag_write = tag_body;
-    fill_tag_write.enable = tag_first;
+    fill_tag_write.enable = issue_tag_due_q;
   end
 
   assign data_done = issue_data_done_q || act_data_direct || act_data_read || act_data_error
@@ -387,7 +387,7 @@ module bth_slice_mshr_fill
       issue_count_q     <= '0;
       issue_todo_q      <= '0;
       issue_data_done_q <= 1'b0;
-      issue_tag_done_q  <= 1'b0;
+      issue_tag_due_q   <= 1'b0;
     end else if (accept) begin
       issue_valid_q     <= 1'b1;
       issue_first_q     <= 1'b1;
@@ -400,13 +400,13 @@ module bth_slice_mshr_fill
       issue_count_q     <= fill_count;
       issue_todo_q      <= WAITERS'((1 << fill_count) - 1) | (append_accept ? append_bits : '0);
       issue_data_done_q <= 1'b0;
-      issue_tag_done_q  <= 1'b0;
+      issue_tag_due_q   <= !fill_sys && xbar_slice_fill.status != CMPL_OK;
     end else if (issue_valid_q) begin
       issue_valid_q     <= !finish;
       issue_first_q     <= 1'b0;
       issue_todo_q      <= todo & ~served;
       issue_data_done_q <= data_done;
-      issue_tag_done_q  <= issue_tag_done_q || act_tag;
+      issue_tag_due_q   <= issue_tag_due_q && !act_tag;
     end
   end
 
