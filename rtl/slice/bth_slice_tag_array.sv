@@ -2,7 +2,8 @@
 // macro written through the bit mask. It builds the compare stage's view of
 // its set: the row read in the previous cycle, patched with the write that
 // collided with that read, the write of the commit stage and the fill
-// engine's write of this cycle. A held compare stage keeps the view in flops.
+// engine's write of this cycle. A held compare stage keeps the view in flops,
+// with the write that reaches the RAM in the cycle it is held.
 module bth_slice_tag_array
   import bth_pkg::*;
   import bth_slice_pkg::*;
@@ -17,6 +18,7 @@ module bth_slice_tag_array
     input  logic       view_capture_s2,
     input  set_t       view_set_s2,
     input  tag_write_t commit_write_s3,
+    input  tag_write_t commit_port_write_s3,
     input  tag_write_t fill_write,
     output tag_row_t   tag_view_s2,
     // The one write port
@@ -72,9 +74,16 @@ module bth_slice_tag_array
       tag_view_s2 = tag_row_apply(tag_view_s2, commit_write_s3);
     end
 
+    // The fill engine and the commit stage never write in one cycle, and each
+    // is matched to the set on its own, so the port's select stays off this
+    // path. Writes of the init walk are left out, because no lookup runs
+    // before the walk ends.
     view_captured = view_base;
-    if (tag_write.enable && tag_write.set == view_set_s2) begin
-      view_captured = tag_row_apply(view_captured, tag_write);
+    if (fill_write.enable && fill_write.set == view_set_s2) begin
+      view_captured = tag_row_apply(view_captured, fill_write);
+    end
+    if (commit_port_write_s3.enable && commit_port_write_s3.set == view_set_s2) begin
+      view_captured = tag_row_apply(view_captured, commit_port_write_s3);
     end
   end
 

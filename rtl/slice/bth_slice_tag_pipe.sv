@@ -352,17 +352,18 @@ module bth_slice_tag_pipe
   end
 
   bth_slice_tag_array u_tag_array (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .tag_read_enable_s1(s1_valid_q),
-      .tag_read_set_s1   (line_set(s1_op_q.line_addr)),
-      .view_first_s2     (s2_first_q),
-      .view_capture_s2   (s2_valid_q && !s2_advance),
-      .view_set_s2       (s2_set),
-      .commit_write_s3   (commit_intended_write_s3),
-      .fill_write        (fill_write_granted),
-      .tag_view_s2       (tag_view_s2),
-      .tag_write         (tag_port_write)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tag_read_enable_s1  (s1_valid_q),
+      .tag_read_set_s1     (line_set(s1_op_q.line_addr)),
+      .view_first_s2       (s2_first_q),
+      .view_capture_s2     (s2_valid_q && !s2_advance),
+      .view_set_s2         (s2_set),
+      .commit_write_s3     (commit_intended_write_s3),
+      .commit_port_write_s3(commit_tag_write_s3),
+      .fill_write          (fill_write_granted),
+      .tag_view_s2         (tag_view_s2),
+      .tag_write           (tag_port_write)
   );
 
   // Compare
