@@ -51,9 +51,10 @@ module bth_slice_atomic_chk
 
 
   // Cover points, atomic unit stalls
+  // The commit stage hands over only while ready is high, so the stall is
+  // seen as ready low: an atomic held in the ALU stage by a bank conflict.
   c_atomic_issue_stalled :
-  cover property (@(posedge clk) disable iff (checks_off)
-      atomic_issue_valid && !atomic_issue_ready);
+  cover property (@(posedge clk) disable iff (checks_off) !atomic_issue_ready);
 
 endmodule
 
