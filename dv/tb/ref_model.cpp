@@ -108,7 +108,7 @@ void Model::bridge_reset(Cycle time) {
   }
   for (int ctx = 0; ctx < 16; ++ctx) {
     watermark_[ctx] = time;
-    last_release_accept_[ctx] = time;
+    last_release_[ctx] = {time, time, 0, false, false};
     ctx_stores_[ctx].clear();
   }
   must_report_.clear();
@@ -560,17 +560,25 @@ void Model::sop_accepted(SopTxn& op) {
               op.op.tag);
   if (!op.is_release()) return;
   ReleaseSnap& snap = op.snap;
+  // A release that may have joined a queued release of the same kind reports
+  // that group's status, so its window opens where the group's does
   snap.previous_accept = kNever;
   for (int ctx = 0; ctx < kContexts; ++ctx) {
     if (!op.op.all && ctx != op.op.ctx) continue;
+    const LastRelease& last = last_release_[ctx];
+    Cycle from = last.accepted;
+    if (last.open && last.all == op.op.all) from = std::min(from, last.from);
+    snap.previous_accept = std::min(snap.previous_accept, from);
+  }
+  if (snap.previous_accept == kNever) snap.previous_accept = reset_time_;
+  for (int ctx = 0; ctx < kContexts; ++ctx) {
+    if (!op.op.all && ctx != op.op.ctx) continue;
     snap.contexts.push_back(ctx);
-    snap.previous_accept = std::min(snap.previous_accept, last_release_accept_[ctx]);
-    last_release_accept_[ctx] = env_.now;
+    last_release_[ctx] = {env_.now, snap.previous_accept, op.serial, op.op.all, true};
     for (const StorePtr& store : ctx_stores_[ctx])
       if (!store->failed && store->done >= watermark_[ctx] && store->done < env_.now)
         snap.obligations.push_back(store);
   }
-  if (snap.previous_accept == kNever) snap.previous_accept = reset_time_;
   // The order of the two sources is not judged, because a record's pop time
   // says nothing of when it was posted
   if (!op.op.all && !op.command) open_release_order_[op.op.ctx].push_back({op.serial, op.op.op});
@@ -596,6 +604,8 @@ void Model::sop_completed(SopTxn& op) {
   }
   ++figures.releases_checked;
   const ReleaseSnap& snap = op.snap;
+  for (LastRelease& last : last_release_)
+    if (last.serial == op.serial) last.open = false;
   const char* name = op.op.op == kSopRelAcq ? "REL_ACQ" : "release";
 
   // Order within a context: a release never completes ahead of an earlier

@@ -164,7 +164,16 @@ class Model {
   // Per-context release history
   Cycle watermark_[16] = {};
   std::vector<StorePtr> ctx_stores_[16];  // completed stores of each context, not yet discharged
-  Cycle last_release_accept_[16] = {};
+  // Last release of each context: acceptance, start of its status window,
+  // and whether it is still open to releases that join it
+  struct LastRelease {
+    Cycle accepted;
+    Cycle from;
+    uint64_t serial;
+    bool all;
+    bool open;
+  };
+  LastRelease last_release_[16] = {};
   struct Reported {
     Cycle completed;
     int status;
