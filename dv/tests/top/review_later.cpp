@@ -590,4 +590,63 @@ TOP_TEST(top_t18_compare_swap_lanes, 200000) {
   full_flush(env);
 }
 
+// T19: a context-ALL release that joins a queued one carries the group's
+// status, even for a write that failed before the second one was accepted.
+// Context 2's write-through fails first. Both ALL releases then queue behind
+// a slow pass of context 5, so the second joins the first.
+TOP_TEST(top_t19_merged_all_releases_earlier_failure, 300000) {
+  env.start();
+  constexpr int kDelay = 600;
+  const uint64_t failing = lines_of(kRegion + 0x20000, 1, 0)[0];
+  const std::vector<uint64_t> slow_lines = lines_of(kRegion + 0x21000, 16, 0);
+  const std::set<uint64_t> slow(slow_lines.begin(), slow_lines.end());
+  Cycle failed = kNever;
+  for (auto& agent : env.home) {
+    agent->plan_hook = [&](const LinkMsg& msg, AnswerPlan& plan) {
+      if (msg.op != kMsgWr) return;
+      if (slow.count(msg.line_addr)) plan.extra_delay = kDelay;
+      if (msg.line_addr == failing && failed == kNever) {
+        plan.kind = AnswerPlan::kErr;
+        plan.apply = false;
+      }
+    };
+    agent->answer_hook = [&](const LinkMsg& msg) {
+      if (msg.line_addr == failing && msg.op == kMsgErr && failed == kNever) failed = env.now;
+    };
+  }
+
+  // The failure, answered well before either ALL release
+  env.wait(env.store(0, failing * kLineBytes, pattern(8, 1), 2, kScopeSystem));
+  env.run_until([&] { return failed != kNever; }, 2000, "ERR of context 2's write-through");
+  std::vector<TxnPtr> stores;
+  for (size_t index = 0; index < slow_lines.size(); ++index)
+    stores.push_back(env.store(static_cast<int>(index) % kPorts, slow_lines[index] * kLineBytes,
+                               pattern(64, static_cast<int>(index)), 5));
+  env.wait_all(stores);
+  env.run(100);
+
+  SopPtr own = env.release(5);
+  env.run(20);
+  SopPtr first = env.release(0, true);
+  SopPtr second = env.release(0, true);
+  expect_status(env, own, kStatusOk, "release of context 5, whose writes all succeed");
+  expect_status(env, first, kStatusLinkErr, "first ALL release, which drains context 2's failed write");
+  expect_status(env, second, kStatusLinkErr, "ALL release that joined the first");
+  if (failed == kNever) {
+    env.error("T19: the write-through was never answered ERR, so the case was not exercised");
+  } else if (own->done && first->done && second->done) {
+    env.note("T19: ERR at %" PRIu64 ", ALL releases accepted at %" PRIu64 " and %" PRIu64
+             ", context 5 done at %" PRIu64 ", lines %d and %d",
+             failed, first->accepted, second->accepted, own->completed, first->cmpl.lines, second->cmpl.lines);
+    if (second->accepted >= own->completed || second->accepted <= failed + 16)
+      env.error("T19: the second ALL release was not accepted while the first queued, so the case was not exercised");
+    if (first->cmpl.lines != second->cmpl.lines)
+      env.error("T19: joined ALL releases report %d and %d lines, expected the pass's count in both",
+                first->cmpl.lines, second->cmpl.lines);
+  }
+  expect_status(env, env.release(2), kStatusOk, "next release of context 2, after the ALL releases reported it");
+  clear_hooks(env);
+  full_flush(env);
+}
+
 }  // namespace tb
