@@ -38,7 +38,8 @@ module bth_xbar_fill_chk
     else $error("slice %0d got a fill for another slice", slice);
 
     // Every fill a link hands over leaves toward its slice unchanged, and in
-    // order among the fills of one link for this slice
+    // order among the fills of one link for this slice. A fill can pass
+    // straight through in the cycle it is handed over.
     link_slice_rsp_t sent_q[NUM_LINKS][$];
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -47,6 +48,12 @@ module bth_xbar_fill_chk
           sent_q[link].delete();
         end
       end else begin
+        for (int link = 0; link < NUM_LINKS; link++) begin
+          if (link_xbar_fill_valid[link] && xbar_link_fill_ready[link]
+              && (NUM_SLICES == 1 || int'(link_xbar_fill[link].slice) == slice)) begin
+            sent_q[link].push_back(link_xbar_fill[link]);
+          end
+        end
         if (xbar_slice_fill_valid[slice] && slice_xbar_fill_ready[slice]) begin
           automatic bit found = 1'b0;
           for (int link = 0; link < NUM_LINKS; link++) begin
@@ -58,12 +65,6 @@ module bth_xbar_fill_chk
           a_taken_fill_passes :
           assert (found)
           else $error("slice %0d got a fill that no link handed over next", slice);
-        end
-        for (int link = 0; link < NUM_LINKS; link++) begin
-          if (link_xbar_fill_valid[link] && xbar_link_fill_ready[link]
-              && (NUM_SLICES == 1 || int'(link_xbar_fill[link].slice) == slice)) begin
-            sent_q[link].push_back(link_xbar_fill[link]);
-          end
         end
       end
     end

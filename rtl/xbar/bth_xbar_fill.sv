@@ -1,8 +1,9 @@
-// Link-to-slice crossbar for fills. Each slice takes one fill per cycle into
-// its output register. A link whose fill loses its slice to the other link
-// parks it in a register of its own and goes on with its next fill, so one
-// busy slice does not hold up the link's fills for the other slice. A parked
-// fill goes before new fills to its slice.
+// Link-to-slice crossbar for fills. Each slice takes one fill per cycle,
+// straight from the links when its output register is empty and the slice is
+// ready, and through the register otherwise. A link whose fill loses its
+// slice to the other link parks it in a register of its own and goes on with
+// its next fill, so one busy slice does not hold up the link's fills for the
+// other slice. A parked fill goes before new fills to its slice.
 module bth_xbar_fill
   import bth_pkg::*;
 #(
@@ -48,6 +49,8 @@ module bth_xbar_fill
     logic            [NUM_LINKS-1:0] head_request;
     logic                            take;
     logic                            use_park;
+    logic                            offered;
+    logic                            direct;
     logic                            out_valid_q;
     link_slice_rsp_t                 out_q;
     link_slice_rsp_t                 chosen;
@@ -103,22 +106,27 @@ module bth_xbar_fill
       assign head_taken[link][slice] = take && !use_park && head_grant[slice][link];
     end
 
+    // Register bypass. A fill offered straight from the links and not taken
+    // is loaded into the register, so the slice sees it unchanged next cycle.
+    assign offered = use_park || head_request != '0;
+    assign direct = active_q && !out_valid_q && offered && slice_xbar_fill_ready[slice];
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         out_valid_q <= 1'b0;
       end else if (take) begin
-        out_valid_q <= use_park || head_request != '0;
+        out_valid_q <= offered && !direct;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (take && (use_park || head_request != '0)) begin
+      if (take && offered && !direct) begin
         out_q <= chosen;
       end
     end
 
-    assign xbar_slice_fill_valid[slice] = out_valid_q;
-    assign xbar_slice_fill[slice] = out_q;
+    assign xbar_slice_fill_valid[slice] = out_valid_q || (active_q && offered);
+    assign xbar_slice_fill[slice] = out_valid_q ? out_q : chosen;
   end
 
   // ---------------------------------------------------------------------------
