@@ -150,29 +150,29 @@ The request crossbar then held the large build back. The MSHRs of a slice are fu
 
 With the queues, the MSHRs of the large build ran 122 to 125 full at a 158-cycle life, and the weaker link reached 76.3% with a new ID per load. A second entry per queue was tried and gave 77.3% for twice the flip-flops, so it was not kept. Each slice serves both links, so the weaker link gets its share of the total (2,966 of the 6,000 misses in the measured run), and 80% on that link needs about 162% of a line per cycle in total, which is 0.81 allocations per cycle in each slice.
 
-To find the second limit we traced misses step by step. The table gives the cycles from the step before, for the first miss of the run, when the bridge is still nearly empty, and as the average over all 6,000 misses under full load. An MSHR lives from the cycle after its allocation to the cycle after its release, so the quiet miss holds its MSHR for 155 cycles, 144 of them in the home agent, and 11 are our own.
+To find the second limit we traced misses step by step. The table gives the cycles from the step before, for the first miss of the run, when the bridge is still nearly empty, and as the average over all 6,000 misses under full load, on today's design with the two fill bypasses described below. An MSHR lives from the cycle after its allocation to the cycle after its release, so the quiet miss holds its MSHR for 153 cycles, 144 of them in the home agent, and 9 are our own.
 
 ==============================================  =====  ===========
 step                                            quiet  under load
 ==============================================  =====  ===========
-request crossbar to arbitration grant           0      0.8 to 1.1
+request crossbar to arbitration grant           0      0.8 to 0.9
 MSHR allocation (tag read, compare)             2      2.1
 push into the slice-to-link queue               2      2.0
-link takes the queue head                       2      2.3 to 2.6
+link takes the queue head                       2      2.6 to 2.9
 read sent                                       1      1.0
 answer received (home agent)                    144    144.0
-fill leaves the link                            4      4.7 to 4.9
-fill taken by the fill engine                   1      1.7
+fill leaves the link                            3      3.3
+fill taken by the fill engine                   0      0.8
 MSHR release                                    1      1.1
 ==============================================  =====  ===========
 
-The second limit is the uneven feed of the two slices together with the MSHR life. Per slice and cycle, the arbitration stage grants 0.77 to 0.79 port loads and 0.06 to 0.09 retries, the compare stage waits 0.04 to 0.05 cycles for a bank that a fill engine write holds, and about 0.1 cycles are idle. The MSHRs are full in 6% to 10% of the cycles, and 4 to 9 of them are free on average, because a freed MSHR waits 7.5 cycles on average for its next miss. While one slice is full its loads go round the retry queue, its crossbar queues fill, and every port ends up waiting on that slice while the other slice runs short. Both slices alternate in this way, so neither stays at 128 busy MSHRs. Each cycle of MSHR life is worth about half a point on the weaker link: with the fill bypass described below, answering after 141 cycles instead of 144 raised it from 77.1% to 78.5% in the probes build. At today's supply, 80% therefore needs an MSHR life of about 150 cycles under load, about 7 cycles less than now, which would leave 4 of the 11 cycles of our own. The cycles of our own are the commit stage and its link request register (2), the slice-to-link queue and the link's head check (2), the link's send register (1), the completion buffer's write, tracker lookup and answer stages (4), the fill crossbar's slice register (1) and the fill engine's issue step (1).
+The second limit is the uneven feed of the two slices together with the MSHR life. Per slice and cycle, the arbitration stage grants 0.77 to 0.79 port loads and 0.06 to 0.09 retries, the compare stage waits 0.04 to 0.05 cycles for a bank that a fill engine write holds, and about 0.1 cycles are idle. The MSHRs are full in 6% to 10% of the cycles, and 4 to 9 of them are free on average, because a freed MSHR waits 7.5 cycles on average for its next miss. While one slice is full its loads go round the retry queue, its crossbar queues fill, and every port ends up waiting on that slice while the other slice runs short. Both slices alternate in this way, so neither stays at 128 busy MSHRs. Each cycle of MSHR life is worth about half a point on the weaker link: with the fill bypass described below, answering after 141 cycles instead of 144 raised it from 77.1% to 78.5% in the probes build. At today's supply, 80% therefore needs an MSHR life of about 150 cycles under load, about 5 cycles less than the 155 measured now, which would leave 4 of the 9 cycles of our own. The cycles of our own are the commit stage and its link request register (2), the slice-to-link queue and the link's head check (2), the link's send register (1), the completion buffer's write, tracker lookup and answer stages (3) and the fill engine's issue step (1).
 
-Four changes were measured and none is in the design. Bypassing the fill crossbar's slice register when it is empty and its slice is ready takes a fill from the link to the engine in 0.7 cycles instead of 1.7 and was worth about 0.4 points, but with it top_random_link_errors_seed2 reported a release with link-error status that no failed write explains, so it was taken out until that is understood. Letting the compare stage go on without its bank read when a fill takes the bank for another set removed the bank waits but turned the freed slots into retries, for 0.3 points more. A 64-entry retry queue and granting the crossbar queues of blocked ports first gained nothing.
+Four changes were measured. The bypass of the fill crossbar's slice register is in the design and is described below. When it first went in, top_random_link_errors_seed2 failed on a release of all contexts whose link-error status no failed write since the previous release seemed to explain. The bypass had only moved the timing, so that this release was accepted while an earlier release of all contexts still queued behind a context's pass, and it joined that release. Joined releases carry the status of their group, which here was a failed write of a shared line, answered some 370 cycles before the first of them was accepted and still owed to the contexts that had not released since. The fault was in the reference model, which looked for the failure only from the acceptance of the release that the second one joined. A release accepted while the previous release of its kind is still open now has its status judged from where that release's window opens, and top_t19_merged_all_releases_earlier_failure builds the case on purpose. The other three are not in the design. Letting the compare stage go on without its bank read when a fill takes the bank for another set removed the bank waits but turned the freed slots into retries, for 0.3 points more. A 64-entry retry queue and granting the crossbar queues of blocked ports first gained nothing.
 
 The figures of this section come from probes that print occupancy and life per 1,000 cycles and the step timeline, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``. Those before a change come from the same probes on the design before it.
 
-A bypass in the link then took a cycle off every fill. A completion is looked up one cycle after it arrives and answered the cycle after that. A fill whose answer finds the link's fill queue and timeout-answer queue empty and the output stage free or leaving is now loaded into the stage in its answer cycle, and its buffer row is read in that cycle. With it the large build reaches 77.1% with a new ID per load and 77.5% with random IDs, and the small build 82.1% and 82.6% (``make build/top_perf_read_miss_large/result`` and its variants). The lookup stage is the next cycle to take. Reading the tracker table in the arrival cycle from the wire's tag would answer a completion one cycle earlier, but the lookup then also releases the tracker and holds back the timeout engines from an input port, so it was left for a change of the tracker unit.
+Two bypasses then took two cycles off every fill. A completion is looked up one cycle after it arrives and answered the cycle after that. A fill whose answer finds the link's fill queue and timeout-answer queue empty and the output stage free or leaving is now loaded into the stage in its answer cycle, and its buffer row is read in that cycle. The fill crossbar then hands a fill straight to a slice whose output register is empty and which is ready, so the register holds only a fill that its slice did not take, and the fill engine gets the fill 0.8 cycles after it leaves the link instead of 1.7. The slice's ready only enables the register and its valid flop, and that flop selects what the slice sees, so ready never reaches the fill's path into the slice. With both bypasses the large build reaches 77.2% with a new ID per load and 77.9% with random IDs, and the small build 82.8% and 83.2% (``make build/top_perf_read_miss_large/result`` and its variants). The crossbar's bypass is worth 0.1 and 0.4 points of that on the large build, which reaches 77.1% and 77.5% without it. The lookup stage is the next cycle to take. Reading the tracker table in the arrival cycle from the wire's tag would answer a completion one cycle earlier, but the lookup then also releases the tracker and holds back the timeout engines from an input port, so it was left for a change of the tracker unit.
 
 Budgets
 =======
