@@ -109,7 +109,7 @@ module bth_xbar_fill
     // Register bypass. A fill offered straight from the links and not taken
     // is loaded into the register, so the slice sees it unchanged next cycle.
     assign offered = use_park || head_request != '0;
-    assign direct = active_q && !out_valid_q && offered && slice_xbar_fill_ready[slice];
+    assign direct  = active_q && !out_valid_q && offered && slice_xbar_fill_ready[slice];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
