@@ -172,7 +172,7 @@ Four changes were measured. The bypass of the fill crossbar's slice register is 
 
 The figures of this section come from probes that print occupancy and life per 1,000 cycles and the step timeline, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``. Those before a change come from the same probes on the design before it.
 
-Two bypasses then took two cycles off every fill. A completion is looked up one cycle after it arrives and answered the cycle after that. A fill whose answer finds the link's fill queue and timeout-answer queue empty and the output stage free or leaving is now loaded into the stage in its answer cycle, and its buffer row is read in that cycle. The fill crossbar then hands a fill straight to a slice whose output register is empty and which is ready, so the register holds only a fill that its slice did not take, and the fill engine gets the fill 0.8 cycles after it leaves the link instead of 1.7. The slice's ready only enables the register and its valid flop, and that flop selects what the slice sees, so ready never reaches the fill's path into the slice. With both bypasses the large build reaches 77.2% with a new ID per load and 77.9% with random IDs, and the small build 82.8% and 83.2% (``make build/top_perf_read_miss_large/result`` and its variants). The crossbar's bypass is worth 0.1 and 0.4 points of that on the large build, which reaches 77.1% and 77.5% without it. The lookup stage is the next cycle to take. Reading the tracker table in the arrival cycle from the wire's tag would answer a completion one cycle earlier, but the lookup then also releases the tracker and holds back the timeout engines from an input port, so it was left for a change of the tracker unit.
+Two bypasses then took two cycles off every fill. A completion is looked up one cycle after it arrives and answered the cycle after that. A fill whose answer finds the link's fill queue and timeout-answer queue empty and the output stage free or leaving is now loaded into the stage in its answer cycle, and its buffer row is read in that cycle. The fill crossbar then hands a fill straight to a slice whose output register is empty and which is ready, so a fill waits in the register only when its slice did not take it, and the fill engine gets the fill 0.8 cycles after it leaves the link instead of 1.7. The slice's ready only enables the register and its valid flop, and that flop selects what the slice sees, so ready never reaches the fill's path into the slice. With both bypasses the large build reaches 77.2% with a new ID per load and 77.9% with random IDs, and the small build 82.8% and 83.2% (``make build/top_perf_read_miss_large/result`` and its variants). The crossbar's bypass is worth 0.1 and 0.4 points of that on the large build, which reaches 77.1% and 77.5% without it. The lookup stage is the next cycle to take. Reading the tracker table in the arrival cycle from the wire's tag would answer a completion one cycle earlier, but the lookup then also releases the tracker and holds back the timeout engines from an input port, so it was left for a change of the tracker unit.
 
 Budgets
 =======

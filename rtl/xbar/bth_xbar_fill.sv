@@ -108,6 +108,8 @@ module bth_xbar_fill
 
     // Register bypass. A fill offered straight from the links and not taken
     // is loaded into the register, so the slice sees it unchanged next cycle.
+    // The register also loads a fill that passes straight, so that the
+    // bypass decision stays off its wide enable.
     assign offered = use_park || head_request != '0;
     assign direct  = active_q && !out_valid_q && offered && slice_xbar_fill_ready[slice];
 
@@ -120,7 +122,7 @@ module bth_xbar_fill
     end
 
     always_ff @(posedge clk) begin
-      if (take && offered && !direct) begin
+      if (take && offered) begin
         out_q <= chosen;
       end
     end
