@@ -54,7 +54,7 @@ $(foreach name,$(filter-out init,$(SLICE_TB_DIRECTED)),$(eval $(call slice_tb_te
 # Random traffic on fixed seeds, with backpressure, errors and resets
 TESTS += slice_random_seed1 slice_random_seed2 slice_random_seed3 slice1_random_seed4 slice_small_random_seed5
 TESTS += slice_random_hot_seed6 slice_random_hot_seed13 slice_random_hot_seed14 slice_random_hot_seed23 \
-  slice_random_hot_seed25
+  slice_random_hot_seed25 slice_random_hot_seed26 slice_random_hot_seed45
 slice_random_seed1.build := slice_init
 slice_random_seed1.args := +test=random +seed=1 +cycles=200000 +resets=3
 slice_random_seed2.build := slice_init
@@ -77,3 +77,11 @@ slice_random_hot_seed23.build := slice_init
 slice_random_hot_seed23.args := +test=random +seed=23 +cycles=150000 +resets=2 +sets=3 +tags=12
 slice_random_hot_seed25.build := slice_init
 slice_random_hot_seed25.args := +test=random +seed=25 +cycles=150000 +resets=2 +sets=3 +tags=12
+# A far atomic's drop is at the writeback ahead of it, not at a write-through
+# of an earlier system store
+slice_random_hot_seed26.build := slice_init
+slice_random_hot_seed26.args := +test=random +seed=26 +cycles=150000 +resets=2 +sets=3 +tags=12
+# A device atomic that answered just before a system atomic's writeback,
+# which carried its result
+slice_random_hot_seed45.build := slice_init
+slice_random_hot_seed45.args := +test=random +seed=45 +cycles=150000 +resets=2 +sets=3 +tags=12

@@ -22,7 +22,23 @@ std::string text(const char* format, ...) {
 }
 
 bool same_packed(const Packed& a, const Packed& b) { return a.w == b.w; }
+
+const char* kOpNames[] = {"load", "store", "atomic"};
+const char* kLreqNames[] = {"read", "write", "far atomic"};
 }  // namespace
+
+// Line trace
+void Env::trace(const std::string& what) const {
+  std::printf("trace [cycle %llu] %s\n", (unsigned long long)t, what.c_str());
+}
+
+void Env::trace_req(const char* event, const Req& req) const {
+  if (!traced(req.line)) return;
+  std::string what = text("line %s %s %s %s ctx %d port %d slot %d mask %s", hex_line(req.line).c_str(), event, req.scope == kSys ? "system" : "device",
+                          kOpNames[req.op], req.ctx, req.port, req.slot, hex_mask(req.mask).c_str());
+  if (req.op == kAtomic) what += text(" op %d offset %d wide %d", req.atom_op, req.atom_offset, req.atom_wide);
+  trace(what);
+}
 
 Env::Env(VerilatedContext* context_in, uint64_t seed)
     : context(context_in), top(new Vbth_slice(context_in)), model(report, seed), rng(seed) {
@@ -80,6 +96,7 @@ bool Env::wait_for(const std::function<bool()>& done, uint64_t max_cycles, const
 }
 
 void Env::reset_dut(int low_cycles) {
+  if (trace_line != kNever) trace("reset");
   in_reset = true;
   reset_left_ = low_cycles;
   reset_faults_reported_ = reset_output_faults;
@@ -321,7 +338,11 @@ void Env::drive() {
   if (fill_presenting_) to_port(top->xbar_slice_fill, fill_current_.fill.pack());
 
   // CPU writes to bytes the GPU has not written
-  if (!cpu_lines.empty() && chance(knobs.cpu_write)) model.cpu_write(t, cpu_lines[draw(cpu_lines.size())], 8, rng);
+  if (!cpu_lines.empty() && chance(knobs.cpu_write)) {
+    Line l = cpu_lines[draw(cpu_lines.size())];
+    model.cpu_write(t, l, 8, rng);
+    if (traced(l)) trace("CPU write of the home line " + hex_line(l));
+  }
 
   // Engine broadcast
   ctl_.pass_start = false;
@@ -336,6 +357,7 @@ void Env::drive() {
     pass_running_ = true;
     pass_ctx_ = pass_request_ctx_;
     pass_all_ = pass_request_all_;
+    if (trace_line != kNever) trace(text("pass start ctx 0x%04x all %d", pass_ctx_, pass_all_));
   }
   if (init_seen_ && knobs.epoch_flip && chance(knobs.epoch_flip)) {
     int counter = int(draw(kNumCtx + 1));
@@ -460,6 +482,7 @@ void Env::sample() {
   bool req_ready = top->slice_xbar_req_ready;
   if (req_ready && !init) report.error(t, "slice_xbar_req_ready high before init_done");
   if (presenting_ && req_ready) {
+    trace_req("accepted", current_);
     model.req_accepted(t, current_);
     done_[current_.tag].t_acc = t;
     accept_times.push_back(t);
@@ -475,6 +498,9 @@ void Env::sample() {
     if (rsp_held_ && !same_packed(p, rsp_last_)) report.error(t, "slice_xbar_rsp changed while stalled");
     Rsp rsp = Rsp::unpack(p);
     auto tag = tag_of_.find(rsp.requester());
+    if (tag != tag_of_.end() && traced(done_[tag->second].req.line) && (!rsp_held_ || rsp_ready_))
+      trace(text("line %s response %s port %d slot %d status %d", hex_line(done_[tag->second].req.line).c_str(), rsp_ready_ ? "taken" : "valid", rsp.port,
+                 rsp.slot, rsp.status));
     if (!rsp_held_) {
       model.rsp_first_valid(t, rsp.requester());
       if (tag != tag_of_.end()) done_[tag->second].t_rspv = t;
@@ -508,6 +534,10 @@ void Env::sample() {
     Packed p = from_port(top->slice_xbar_lreq);
     if (lreq_held_ && !same_packed(p, lreq_last_)) report.error(t, "slice_xbar_lreq changed while stalled");
     Lreq lreq = Lreq::unpack(p);
+    if (traced(lreq.line) && (!lreq_held_ || lreq_ready_))
+      trace(text("line %s link %s %s mask %s mshr %d acct %s atom_op %d", hex_line(lreq.line).c_str(), kLreqNames[lreq.kind % 3],
+                 lreq_ready_ ? "taken" : "shown", hex_mask(lreq.mask).c_str(), lreq.mshr, lreq.acct.str().c_str(),
+                 lreq.atom_op));
     if (!lreq_held_) {
       model.lreq_shown(t, lreq);
       if (lreq.kind == kLreqRead && lreq.slice != kSliceId)
@@ -552,7 +582,9 @@ void Env::sample() {
   // Fills
   if (fill_presenting_) {
     if (top->slice_xbar_fill_ready) {
-      model.fill_accepted(t, fill_current_.fill.mshr, fill_current_.fill.status);
+      Line filled = model.fill_accepted(t, fill_current_.fill.mshr, fill_current_.fill.status);
+      if (traced(filled))
+        trace(text("line %s fill mshr %d status %d", hex_line(filled).c_str(), fill_current_.fill.mshr, fill_current_.fill.status));
       fill_presenting_ = false;
     } else {
       ++fills_stalled;
@@ -581,6 +613,9 @@ void Env::sample() {
     Inc inc = Inc::unpack(top->slice_scope_inc);
     rec.has_inc = true;
     rec.inc = inc;
+    if (trace_line != kNever)
+      trace(text("increment %s%s%s", inc.acct.str().c_str(), inc.from_pass ? " from pass" : "",
+                 inc.from_inv ? " from range walk" : ""));
     inc_log.push_back({t, inc});
     int counter = inc.acct.shared ? 16 : inc.acct.ctx;
     if (!inc.acct.shared && inc.acct.ctx >= kNumCtx) report.error(t, text("increment names ctx %d", inc.acct.ctx));
@@ -607,6 +642,7 @@ void Env::sample() {
   rec.pass_all = ctl_.pass_all;
   if (top->slice_scope_pass_done) {
     rec.pass_done = true;
+    if (trace_line != kNever) trace("pass done");
     if (!pass_running_ || ctl_.pass_start) {
       report.error(t, "slice_scope_pass_done with no pass running");
     } else {

@@ -128,6 +128,10 @@ class Env {
   std::vector<std::pair<uint64_t, Lreq>> write_log;  // link writes as taken
   std::vector<std::pair<uint64_t, Lreq>> lreq_log;   // every link request as taken
   std::vector<std::pair<uint64_t, Inc>> inc_log;
+  // Every event of this line is printed (+trace_line=, or all for every line)
+  static constexpr Line kAllLines = kNever - 1;
+  Line trace_line = kNever;
+  bool traced(Line l) const { return trace_line == kAllLines || (trace_line != kNever && l == trace_line); }
 
  private:
   void drive();
@@ -135,6 +139,8 @@ class Env {
   void sample_reset();
   void present_next();
   void cpu_burst();
+  void trace(const std::string& what) const;
+  void trace_req(const char* event, const Req& req) const;
   uint64_t draw(uint64_t range) { return range ? rng() % range : 0; }
   bool chance(int per_mille) { return int(rng() % 1000) < per_mille; }
 

@@ -183,6 +183,7 @@ void Model::req_accepted(uint64_t t, const Req& req) {
   if (req.op == kStore) {
     StoreRec st;
     st.t_acc = t;
+    st.t_req = t;
     st.scope = req.scope;
     st.ctx = req.ctx;
     st.mask = req.mask;
@@ -424,6 +425,7 @@ void Model::check_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
   const uint64_t swap = req.atom_op == 10 ? value_at(req.data, offset + count, count) : 0;
   StoreRec st;
   st.t_acc = position < ls.stores.size() ? std::min(ls.stores[position].t_acc, t) : t;
+  st.t_req = o.t_acc;
   st.t_rspv = o.t_rspv == kNever ? t : o.t_rspv;
   st.scope = kDev;
   st.ctx = req.ctx;
@@ -472,6 +474,7 @@ void Model::check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
       span.t_done = t;
       break;
     }
+  far_claimed_.erase(req.requester());
   std::string what = fmt("system atomic op %d ctx %d on line %s byte %d (accepted cycle %llu)", req.atom_op, req.ctx,
                          hex_line(req.line).c_str(), offset, (unsigned long long)o.t_acc);
   // Far atomics of one place may be answered in any order, so the answer is
@@ -508,12 +511,24 @@ void Model::check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
   if (!refused && seen != performed->old_value)
     report_.error(t, what + fmt(": old value %#llx, the home held %#llx", (unsigned long long)seen,
                                 (unsigned long long)performed->old_value));
-  // Stores accepted once the line had left the cache stay dirty over the
-  // result. A store that overlaps the atomic and missed the writeback ahead of
-  // it was performed after the drop, so it also lands behind the result.
-  uint64_t cut = performed->dropped;
-  auto write = ls.write_cuts.find(performed->dropped);
-  if (write != ls.write_cuts.end() && write->first > o.t_acc) cut = std::min(cut, write->second);
+  // Stores performed once the line had left the cache stay dirty over the
+  // result. With a writeback ahead of the far atomic, those are the stores it
+  // did not carry. With none, the line was clean at the atomic's lookup. The
+  // atomic may have waited there behind a fill, so the requests that came
+  // before the drop are those accepted ahead of it, those that a write of the
+  // line took home before the far atomic left, and system stores whose
+  // write-through left before it.
+  uint64_t cut = performed->accepted;
+  if (performed->writeback) {
+    auto write = ls.write_cuts.find(performed->writeback);
+    cut = write != ls.write_cuts.end() ? write->second : performed->writeback;
+  } else {
+    for (auto it = ls.write_cuts.upper_bound(performed->accepted);
+         it != ls.write_cuts.end() && it->first < performed->shown; ++it)
+      cut = std::max(cut, it->second);
+    for (const StoreRec& st : ls.stores)
+      if (st.scope == kSys && !st.far && st.t_acc >= cut && st.t_wt < performed->shown) cut = st.t_acc + 1;
+  }
   size_t position = 0;
   while (position < ls.stores.size() && ls.stores[position].t_acc < cut) ++position;
   // Far atomics of one line land in the order the home performed them,
@@ -527,6 +542,7 @@ void Model::check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
     if (ls.stores[i].far && ls.stores[i].t_home < performed->t) position = i + 1;
   StoreRec st;
   st.t_acc = cut;
+  st.t_req = o.t_acc;
   st.t_home = performed->t;
   st.t_rspv = t;
   st.scope = kSys;
@@ -566,25 +582,46 @@ void Model::lreq_shown(uint64_t t, const Lreq& lreq) {
     if (mshr_line_.count(lreq.mshr))
       report_.error(t, fmt("far atomic of line %s uses MSHR %d, whose request of line %s has no answer yet",
                            hex_line(lreq.line).c_str(), lreq.mshr, hex_line(mshr_line_[lreq.mshr]).c_str()));
+    // Its system atomic: the oldest one of the line with no far atomic yet,
+    // preferring one of the same op and place
+    const int offset = int(lreq.raw.get(lreq_f::kAtomOffset, 6));
+    int claim = -1;
     uint64_t accepted = kNever;
-    for (const auto& [id, o] : out_)
-      if (o.req.line == lreq.line && o.req.op == kAtomic && o.req.scope == kSys && o.t_acc < t)
-        accepted = std::min(accepted, o.t_acc);
-    if (accepted == kNever) {
+    for (int pass = 0; pass < 2 && claim < 0; ++pass)
+      for (const auto& [id, o] : out_)
+        if (o.req.line == lreq.line && o.req.op == kAtomic && o.req.scope == kSys && o.t_acc < t &&
+            !far_claimed_.count(id) && o.t_acc < accepted &&
+            (pass == 1 || (o.req.atom_op == lreq.atom_op && o.req.atom_offset == offset))) {
+          accepted = o.t_acc;
+          claim = id;
+        }
+    if (claim < 0) {
       report_.error(t, fmt("far atomic of line %s with no system-scope atomic of that line outstanding",
                            hex_line(lreq.line).c_str()));
       return;
     }
+    far_claimed_.insert(claim);
     // The line's dirty bytes go home first: a device store accepted before
-    // the atomic and not yet written back leaves a write ahead of the far atomic
+    // the atomic and not yet written back leaves a write ahead of the far
+    // atomic. A device atomic may run after a later request, so it counts
+    // only once it has answered, and from its acceptance on.
     LineState& ls = line(lreq.line);
     uint64_t newest_store = 0;
-    for (const StoreRec& st : ls.stores)
-      if (st.scope == kDev && st.t_acc < accepted) newest_store = std::max(newest_store, st.t_acc + 1);
+    for (const StoreRec& st : ls.stores) {
+      if (st.scope != kDev) continue;
+      if (st.atomic ? st.t_rspv < accepted : st.t_acc < accepted)
+        newest_store = std::max(newest_store, (st.atomic ? st.t_req : st.t_acc) + 1);
+    }
     if (newest_store && ls.last_write_t < newest_store)
       report_.error(t, fmt("far atomic of line %s left with no write of the line since its store of cycle %llu",
                            hex_line(lreq.line).c_str(), (unsigned long long)(newest_store - 1)));
-    ls.far_dropped = std::max(accepted, ls.last_write_t);
+    // The line is dropped at the writeback marked as ahead of it, or at the
+    // atomic's lookup when the line was clean
+    const uint64_t previous = ls.far_shown.shown;
+    ls.far_shown = FarAtomic();
+    ls.far_shown.accepted = accepted;
+    ls.far_shown.shown = t;
+    if (ls.last_writeback_t >= accepted && ls.last_writeback_t > previous) ls.far_shown.writeback = ls.last_writeback_t;
     return;
   }
   if (lreq.kind != kLreqWrite) {
@@ -592,6 +629,7 @@ void Model::lreq_shown(uint64_t t, const Lreq& lreq) {
     return;
   }
   line(lreq.line).last_write_t = t;
+  if (lreq.atom_op) line(lreq.line).last_writeback_t = t;
   writes_.push_back({t, lreq});
   int index = int(writes_.size() - 1);
   if (!inc_queue_.empty()) {
@@ -631,7 +669,7 @@ Bytes Model::lreq_accepted(uint64_t t, const Lreq& lreq) {
     HomeVersion v{t, before};
     put_value(v.data, offset, count, atomic_result(lreq.atom_op, old_value, operand, swap, count));
     ls.home.push_back(v);
-    FarAtomic performed;
+    FarAtomic performed = ls.far_shown;
     performed.offset = offset;
     performed.bytes = count;
     performed.op = lreq.atom_op;
@@ -640,7 +678,6 @@ Bytes Model::lreq_accepted(uint64_t t, const Lreq& lreq) {
     performed.old_value = old_value;
     performed.t = t;
     performed.mshr = lreq.mshr;
-    performed.dropped = ls.far_dropped;
     ls.far_atomics.push_back(performed);
     return before;
   }
@@ -892,7 +929,7 @@ bool Model::match_write_through(uint64_t t, const Inc& inc, const WriteObs& w, L
       if (!acct_matches(inc.acct, st.wt_acct))
         report_.error(t, where + ": charged " + inc.acct.str() + ", expected " + st.wt_acct.str());
       st.wt_matched = true;
-      st.t_wt = t;
+      st.t_wt = w.t;
       ls.awaiting_wt.pop_front();
       ++fig.write_throughs;
       written(t, lreq.line, lreq.mask, false, false);
@@ -921,7 +958,7 @@ bool Model::match_write_through(uint64_t t, const Inc& inc, const WriteObs& w, L
                          " (" + state + ")");
   }
   st.wt_matched = true;
-  st.t_wt = t;
+  st.t_wt = w.t;
   settle(lreq.line, j, t);
   ++fig.write_throughs;
   written(t, lreq.line, lreq.mask, false, false);
@@ -1135,10 +1172,14 @@ void Model::reset(uint64_t t) {
     ls.fill_times.clear();
     ls.ok_fill_times.clear();
     ls.far_atomics.clear();
+    ls.far_shown = FarAtomic();
+    ls.last_write_t = 0;
+    ls.last_writeback_t = 0;
     ls.atomic_spans.clear();
     ls.write_cuts.clear();
   }
   mshr_atomic_.clear();
+  far_claimed_.clear();
   out_.clear();
   settle_queue_.clear();
   dirty_lines_.clear();

@@ -29,14 +29,15 @@ class Report {
 };
 
 struct StoreRec {
-  uint64_t t_acc = 0;
+  uint64_t t_acc = 0;   // its place in the line's order
+  uint64_t t_req = 0;   // when the request was accepted, which for an atomic comes before its place
   uint64_t t_rspv = kNever;  // response first valid
   Scope scope = kDev;
   int ctx = 0;
   Mask mask = 0;
   Bytes data;
   bool wt_matched = false;
-  uint64_t t_wt = kNever;
+  uint64_t t_wt = kNever;  // its write-through showed on the link
   Acct wt_acct;  // expected accounting of its write-through, once applied
   bool far = false;     // the result of a far atomic, which has no write-through
   uint64_t t_home = 0;  // when the home performed that far atomic
@@ -70,7 +71,9 @@ struct FarAtomic {
   uint64_t t = 0;
   int mshr = 0;
   bool failed = false;  // answered with an error, though the testbench's home performed it
-  uint64_t dropped = 0;  // the line left the cache, so later stores come after the far atomic
+  uint64_t accepted = 0;   // its system-scope atomic
+  uint64_t shown = 0;      // on the link
+  uint64_t writeback = 0;  // the write of dirty bytes ahead of it, 0 for a clean line
 };
 
 // Dirty state of a line as the slice must hold it
@@ -118,7 +121,8 @@ struct LineState {
   // Far atomics performed at home, and the last write of the line seen on the link
   std::deque<FarAtomic> far_atomics;
   uint64_t last_write_t = 0;
-  uint64_t far_dropped = 0;  // of the far atomic shown and not yet taken
+  uint64_t last_writeback_t = 0;  // the last write marked as ahead of a far atomic
+  FarAtomic far_shown;            // shown and not yet taken
   // Dirty writebacks by the cycle they showed, with the acceptance of the
   // first store they did not carry
   std::map<uint64_t, uint64_t> write_cuts;
@@ -291,6 +295,7 @@ class Model {
   std::unordered_map<int, Line> mshr_line_;
   std::unordered_map<int, bool> mshr_device_;  // a device load or atomic was waiting when the read showed
   std::set<int> mshr_atomic_;                  // MSHRs whose far atomic has no answer yet
+  std::set<int> far_claimed_;                  // system atomics whose far atomic has shown
   size_t device_reads_ = 0;
 };
 

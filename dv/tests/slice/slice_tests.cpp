@@ -21,6 +21,7 @@ struct Args {
   int resets = 0;
   int sets = 24;  // random test pool: sets and lines per set
   int tags = 11;
+  Line trace_line = kNever;
 };
 
 std::string text(const char* format, ...) __attribute__((format(printf, 1, 2)));
@@ -1524,6 +1525,8 @@ int main(int argc, char** argv) {
     if (arg.rfind("+resets=", 0) == 0) args.resets = std::atoi(arg.c_str() + 8);
     if (arg.rfind("+sets=", 0) == 0) args.sets = std::atoi(arg.c_str() + 6);
     if (arg.rfind("+tags=", 0) == 0) args.tags = std::atoi(arg.c_str() + 6);
+    if (arg == "+trace_line=all") args.trace_line = Env::kAllLines;
+    else if (arg.rfind("+trace_line=", 0) == 0) args.trace_line = std::strtoull(arg.c_str() + 12, nullptr, 0);
   }
   const TestEntry* entry = nullptr;
   for (const auto& candidate : kTests)
@@ -1536,6 +1539,7 @@ int main(int argc, char** argv) {
               kSliceId, kNumSlices, kNumCtx);
 
   Env env(context.get(), args.seed);
+  env.trace_line = args.trace_line;
   env.reset_dut(6);
   entry->run(env, args);
   if (!env.report.too_many()) {
