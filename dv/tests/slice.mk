@@ -54,7 +54,8 @@ $(foreach name,$(filter-out init,$(SLICE_TB_DIRECTED)),$(eval $(call slice_tb_te
 # Random traffic on fixed seeds, with backpressure, errors and resets
 TESTS += slice_random_seed1 slice_random_seed2 slice_random_seed3 slice1_random_seed4 slice_small_random_seed5
 TESTS += slice_random_hot_seed6 slice_random_hot_seed13 slice_random_hot_seed14 slice_random_hot_seed23 \
-  slice_random_hot_seed25 slice_random_hot_seed26 slice_random_hot_seed45
+  slice_random_hot_seed25 slice_random_hot_seed26 slice_random_hot_seed45 slice_random_hot_seed99 \
+  slice_random_hot_seed136
 slice_random_seed1.build := slice_init
 slice_random_seed1.args := +test=random +seed=1 +cycles=200000 +resets=3
 slice_random_seed2.build := slice_init
@@ -85,3 +86,11 @@ slice_random_hot_seed26.args := +test=random +seed=26 +cycles=150000 +resets=2 +
 # which carried its result
 slice_random_hot_seed45.build := slice_init
 slice_random_hot_seed45.args := +test=random +seed=45 +cycles=150000 +resets=2 +sets=3 +tags=12
+# A store accepted just after the pass read its group, and the same pass
+# flushes the line a second time
+slice_random_hot_seed99.build := slice_init
+slice_random_hot_seed99.args := +test=random +seed=99 +cycles=150000 +resets=2 +sets=3 +tags=12
+# Two system atomics of one line with the same op and place and different
+# widths, whose far atomics leave in the other order
+slice_random_hot_seed136.build := slice_init
+slice_random_hot_seed136.args := +test=random +seed=136 +cycles=150000 +resets=2 +sets=3 +tags=12

@@ -583,15 +583,16 @@ void Model::lreq_shown(uint64_t t, const Lreq& lreq) {
       report_.error(t, fmt("far atomic of line %s uses MSHR %d, whose request of line %s has no answer yet",
                            hex_line(lreq.line).c_str(), lreq.mshr, hex_line(mshr_line_[lreq.mshr]).c_str()));
     // Its system atomic: the oldest one of the line with no far atomic yet,
-    // preferring one of the same op and place
+    // preferring one of the same op, width and place
     const int offset = int(lreq.raw.get(lreq_f::kAtomOffset, 6));
+    const int wide = int(lreq.raw.get(lreq_f::kAtomWide, 1));
     int claim = -1;
     uint64_t accepted = kNever;
-    for (int pass = 0; pass < 2 && claim < 0; ++pass)
+    for (int pass = 0; pass < 3 && claim < 0; ++pass)
       for (const auto& [id, o] : out_)
         if (o.req.line == lreq.line && o.req.op == kAtomic && o.req.scope == kSys && o.t_acc < t &&
-            !far_claimed_.count(id) && o.t_acc < accepted &&
-            (pass == 1 || (o.req.atom_op == lreq.atom_op && o.req.atom_offset == offset))) {
+            (pass == 2 || !far_claimed_.count(id)) && o.t_acc < accepted &&
+            (pass > 0 || (o.req.atom_op == lreq.atom_op && o.req.atom_offset == offset && o.req.atom_wide == wide))) {
           accepted = o.t_acc;
           claim = id;
         }

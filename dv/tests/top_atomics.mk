@@ -1,0 +1,5 @@
+# Latency of system-scope atomics, on both builds
+TOP_ATOMIC_LATENCY_TESTS := top_atomic_latency_chains top_atomic_latency_other_lines
+
+$(foreach test,$(TOP_ATOMIC_LATENCY_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test))))
+$(foreach test,$(TOP_ATOMIC_LATENCY_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))
