@@ -1,6 +1,4 @@
 // Latency of system-scope atomics against what the same-line rule explains
-#include <algorithm>
-
 #include "helpers.h"
 
 namespace tb {
@@ -14,8 +12,9 @@ namespace {
 // the far atomics of one line leave one round trip apart, and a dirty line
 // adds its writeback ahead of them. Nothing else in the interface makes a
 // far atomic wait: each one takes its own write tracker (128 per link), and
-// the home returns a write credit for every message it takes. So the j-th
-// request of a line (j = 1 for the first) is answered within j round trips.
+// the testbench's home returns the credit of every message as it takes it.
+// So the j-th request of a line (j = 1 for the first) is answered within j
+// round trips.
 //
 // A round trip is the home's 144 cycles from arrival to answer plus the
 // bridge's own turnaround before the line's next request leaves. For a read
