@@ -1,9 +1,19 @@
-// Tag-pipeline arbitration: cover points of the scrub and the port share
+// Tag-pipeline arbitration: the skid and the retry's patience, and cover
+// points of the scrub and the port share
 module bth_slice_tag_arb_chk
   import bth_slice_pkg::*;
-(
+#(
+    parameter int unsigned RETRY_PATIENCE = 3
+) (
     input logic clk,
     input logic rst_n,
+    input logic [1:0] skid_count,
+    input logic accept,
+    input logic grant_port,
+    input logic grant_retry,
+    input logic retry_request,
+    input logic retry_yield,
+    input logic [1:0] retry_passed,
     input logic scrub_urgent,
     input logic xbar_slice_req_valid,
     input logic scan_tag_flush_valid,
@@ -18,6 +28,29 @@ module bth_slice_tag_arb_chk
   logic checks_off;
 
   assign checks_off = !rst_n;
+
+  a_skid_bound :
+  assert property (@(posedge clk) disable iff (checks_off) skid_count <= 2'd2)
+  else $error("arbitration skid holds %0d requests", skid_count);
+
+  a_no_accept_when_full :
+  assert property (@(posedge clk) disable iff (checks_off) skid_count == 2'd2 |-> !accept)
+  else $error("arbitration accepts a request with both skid entries taken");
+
+  // A retry waiting for an MSHR is passed over at most RETRY_PATIENCE times
+  // in a row
+  a_retry_patience :
+  assert property (@(posedge clk) disable iff (checks_off)
+      retry_request && retry_passed == 2'(RETRY_PATIENCE) |-> !retry_yield)
+  else $error("retry passed over more than %0d times", RETRY_PATIENCE);
+
+  c_retry_yields :
+  cover property (@(posedge clk) disable iff (checks_off) retry_yield && grant_port);
+  c_retry_after_patience :
+  cover property (@(posedge clk) disable iff (checks_off)
+      grant_retry && retry_passed == 2'(RETRY_PATIENCE));
+  c_skid_full :
+  cover property (@(posedge clk) disable iff (checks_off) skid_count == 2'd2);
 
   // Cover points, the scrub and the port share
   c_scrub_forced_over_port :
@@ -36,9 +69,18 @@ module bth_slice_tag_arb_chk
 
 endmodule
 
-bind bth_slice_tag_arb bth_slice_tag_arb_chk u_bth_slice_tag_arb_chk (
+bind bth_slice_tag_arb bth_slice_tag_arb_chk #(
+    .RETRY_PATIENCE(RETRY_PATIENCE)
+) u_bth_slice_tag_arb_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .skid_count          (skid_count_q),
+    .accept              (accept),
+    .grant_port          (grant_port),
+    .grant_retry         (grant_retry),
+    .retry_request       (retry_request),
+    .retry_yield         (retry_yield),
+    .retry_passed        (retry_passed_q),
     .scrub_urgent        (scope_slice_ctl.scrub_urgent),
     .xbar_slice_req_valid(xbar_slice_req_valid),
     .scan_tag_flush_valid(scan_tag_flush_valid),

@@ -30,6 +30,14 @@ module bth_xbar_req_chk
 
   // Requests are matched to their port by the requester field
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_requester
+    // A queue keeps only the header of a load behind its first entry
+    a_load_without_data :
+    assert property (@(posedge clk) disable iff (checks_off)
+        port_xbar_req_valid[port] && port_xbar_req[port].op == REQ_LOAD
+        |-> port_xbar_req[port].data == '0 && port_xbar_req[port].atom_op == ATOM_NONE
+            && !port_xbar_req[port].atom_wide && port_xbar_req[port].atom_offset == '0)
+    else $error("port %0d sends a load with data or atomic fields", port);
+
     a_requester_is_port :
     assert property (@(posedge clk) disable iff (checks_off)
         port_xbar_req_valid[port] |-> port_xbar_req[port].requester.port == PORT_W'(port))
@@ -95,17 +103,24 @@ module bth_xbar_req_chk
       end
     end
 
-    // One queue entry per port and one output register, so a slice never has
-    // more in flight, and its output is idle only when nothing is in flight
+    // Two queue entries per port and one output register, so a slice never
+    // has more in flight, and its output is idle only when nothing is in flight
     a_no_loss :
     assert property (@(posedge clk) disable iff (checks_off)
-        in_flight <= NUM_PORTS + 1 && (in_flight != 0) == xbar_slice_req_valid[slice])
+        in_flight <= 2 * NUM_PORTS + 1 && (in_flight != 0) == xbar_slice_req_valid[slice])
     else $error("slice %0d output does not match the requests in flight", slice);
 
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_depth
-      a_one_parked :
-      assert property (@(posedge clk) disable iff (checks_off) flight_q[port].size() <= 2)
-      else $error("port %0d has more than two requests in flight toward slice %0d", port, slice);
+      a_two_parked :
+      assert property (@(posedge clk) disable iff (checks_off) flight_q[port].size() <= 3)
+      else $error("port %0d has more than three requests in flight toward slice %0d", port, slice);
+
+      // Behind the first parked request of a port only loads wait
+      a_second_is_load :
+      assert property (@(posedge clk) disable iff (checks_off)
+          flight_q[port].size() == 3 |-> flight_q[port][2].op == REQ_LOAD)
+      else
+        $error("port %0d parks a second request other than a load toward slice %0d", port, slice);
     end
   end
 

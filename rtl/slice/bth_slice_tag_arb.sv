@@ -53,6 +53,7 @@ module bth_slice_tag_arb
   localparam int unsigned STAGE_COUNT_W = STAGE_SLOT_W + 1;
   localparam int unsigned SCRUB_PERIOD = 16;
   localparam int unsigned PORT_SHARE = 4;
+  localparam int unsigned RETRY_PATIENCE = 3;
 
   typedef enum logic [1:0] {
     SIDE_PORT  = 2'd0,
@@ -60,13 +61,15 @@ module bth_slice_tag_arb
     SIDE_INV   = 2'd2
   } side_e;
 
-  logic                            skid_valid_q;
+  logic        [              1:0] skid_count_q;
   slice_op_t                       skid_op_q;
+  slice_op_t                       skid_next_q;
   stage_slot_t                     stage_write_slot_q;
   logic        [STAGE_COUNT_W-1:0] stage_count_q;
   set_t                            scrub_set_q;
   logic        [              3:0] scrub_slots_q;
   logic        [              1:0] port_wait_q;
+  logic        [              1:0] retry_passed_q;
   gen_t                            scrub_pass_gen_q;
   gen_t                            scrub_wrap_gen_q;
   logic                            stat_scrub_wrap_q;
@@ -82,6 +85,8 @@ module bth_slice_tag_arb
   logic                            retry_room;
   logic                            port_request;
   logic                            retry_request;
+  logic                            retry_for_mshr;
+  logic                            retry_yield;
   logic                            scrub_due;
   logic                            scrub_force;
   logic        [              3:0] scrub_last;
@@ -144,8 +149,10 @@ module bth_slice_tag_arb
     end
   end
 
-  // Acceptance: a registered ready, with one skid entry behind it
-  assign slice_xbar_req_ready = init_done && !skid_valid_q
+  // Acceptance: a registered ready, with two skid entries behind it. The
+  // second keeps the crossbar moving while a retry or a bank wait holds the
+  // first.
+  assign slice_xbar_req_ready = init_done && skid_count_q != 2'd2
       && (stage_count_q < STAGE_COUNT_W'(STAGE_SLOTS));
   assign accept = xbar_slice_req_valid && slice_xbar_req_ready;
   assign accept_stage = accept && (xbar_slice_req.op == REQ_STORE);
@@ -169,8 +176,8 @@ module bth_slice_tag_arb
     end
   end
 
-  assign port_present = skid_valid_q || accept;
-  assign port_op = skid_valid_q ? skid_op_q : incoming_op;
+  assign port_present = skid_count_q != '0 || accept;
+  assign port_op = (skid_count_q != '0) ? skid_op_q : incoming_op;
   assign port_is_load = port_op.kind == OP_LOAD || port_op.kind == OP_SYS_LOAD
       || port_op.kind == OP_ATOMIC || port_op.kind == OP_SYS_ATOMIC;
 
@@ -191,10 +198,18 @@ module bth_slice_tag_arb
   assign scrub_force = scrub_due && scrub_slots_q == scrub_last;
   assign port_force = port_wait_q == 2'(PORT_SHARE - 1);
 
+  // A retry that waited for a free MSHR yields to a port request, which
+  // takes the freed MSHR just as well if it misses. Granting the retry
+  // instead parks the port request in the skid and stops the crossbar for a
+  // cycle. After RETRY_PATIENCE such cycles in a row the retry goes first,
+  // so a stream of port hits cannot hold it forever.
+  assign retry_for_mshr = retry_pop_data.wait_mshr;
+  assign retry_yield = retry_for_mshr && port_request && retry_passed_q != 2'(RETRY_PATIENCE);
+
   always_comb begin
     side_request = '0;
     side_request[SIDE_PORT] = port_request;
-    side_request[SIDE_RETRY] = retry_request;
+    side_request[SIDE_RETRY] = retry_request && !retry_yield;
     side_request[SIDE_INV] = inv_issue_valid && !port_force;
   end
 
@@ -244,29 +259,40 @@ module bth_slice_tag_arb
   assign retry_rotate = retry_pop_valid && !retry_request && !retry_push_busy && retry_push_room;
   assign retry_pop_ready = grant_retry || retry_rotate;
 
-  // Skid entry
+  // Skid entries
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      skid_valid_q <= 1'b0;
+      skid_count_q <= '0;
     end else if (accept && !grant_port) begin
-      skid_valid_q <= 1'b1;
-    end else if (grant_port) begin
-      skid_valid_q <= 1'b0;
+      skid_count_q <= skid_count_q + 2'd1;
+    end else if (!accept && grant_port) begin
+      skid_count_q <= skid_count_q - 2'd1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (accept && !grant_port) begin
+    if (grant_port) begin
+      skid_op_q <= (skid_count_q == 2'd2) ? skid_next_q : incoming_op;
+    end else if (accept && skid_count_q == '0) begin
       skid_op_q <= incoming_op;
+    end
+    if (accept && skid_count_q == 2'd1 && !grant_port) begin
+      skid_next_q <= incoming_op;
     end
   end
 
   // Share counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scrub_slots_q <= '0;
-      port_wait_q   <= '0;
+      scrub_slots_q  <= '0;
+      port_wait_q    <= '0;
+      retry_passed_q <= '0;
     end else begin
+      if (!retry_request || grant_retry) begin
+        retry_passed_q <= '0;
+      end else if (retry_yield && grant_port) begin
+        retry_passed_q <= retry_passed_q + 2'd1;
+      end
       if (!scrub_due || grant_scrub) begin
         scrub_slots_q <= '0;
       end else if (grant_any && scrub_slots_q != scrub_last) begin

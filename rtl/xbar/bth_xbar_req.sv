@@ -1,10 +1,12 @@
-// Port-to-slice request crossbar. Every port has a one-entry queue toward
-// each slice, so a request to a slice whose MSHRs are full waits there while
-// the port goes on sending to the other slices. A port is taken whenever its
-// queue toward the addressed slice was empty at the start of the cycle, which
-// keeps slice ready out of port ready. Each slice has a round-robin arbiter
-// over the queue heads, where a request into an empty queue may win in the
-// cycle it arrives, and one output register.
+// Port-to-slice request crossbar. Every port has a queue toward each slice,
+// so a request to a slice that is slow to take it waits there while the port
+// goes on sending to the other slices. A queue holds one request of any kind
+// and, behind it, one load. A load carries no data, so the second entry keeps
+// its header only. A port is taken whenever its queue toward the addressed
+// slice has room for the request at the start of the cycle, which keeps slice
+// ready out of port ready. Each slice has a round-robin arbiter over the
+// queue heads, where a request into an empty queue may win in the cycle it
+// arrives, and one output register.
 module bth_xbar_req
   import bth_pkg::*;
 #(
@@ -24,7 +26,30 @@ module bth_xbar_req
     input  logic            [NUM_SLICES-1:0]                 slice_xbar_req_ready
 );
 
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] queue_valid_q;
+  // Fields of a load
+  typedef struct packed {
+    scope_e     scope;
+    ctx_t       ctx;
+    line_addr_t line_addr;
+    byte_mask_t mask;
+    requester_t requester;
+  } load_header_t;
+
+  function automatic port_slice_req_t load_request(load_header_t header);
+    port_slice_req_t request;
+    request = '0;
+    request.op = REQ_LOAD;
+    request.scope = header.scope;
+    request.ctx = header.ctx;
+    request.line_addr = header.line_addr;
+    request.mask = header.mask;
+    request.atom_op = ATOM_NONE;
+    request.requester = header.requester;
+    return request;
+  endfunction
+
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] head_valid_q;
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] tail_valid_q;
   logic [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_request;
   logic [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_grant;
   logic [NUM_SLICES-1:0]                slice_load;
@@ -36,7 +61,8 @@ module bth_xbar_req
       port_take[port] = 1'b0;
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         if (port_xbar_req_slice[port] == SLICE_ID_W'(slice)) begin
-          port_take[port] = port_xbar_req_valid[port] && !queue_valid_q[slice][port];
+          port_take[port] = port_xbar_req_valid[port] && !tail_valid_q[slice][port]
+              && (!head_valid_q[slice][port] || port_xbar_req[port].op == REQ_LOAD);
         end
       end
     end
@@ -52,29 +78,59 @@ module bth_xbar_req
     port_slice_req_t [NUM_PORTS-1:0] candidate;
 
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_queue
-      assign arriving[port] = port_take[port] && port_xbar_req_slice[port] == SLICE_ID_W'(slice);
-      assign slice_request[slice][port] = queue_valid_q[slice][port] || arriving[port];
+      port_slice_req_t head_q;
+      load_header_t    tail_q;
+      load_header_t    arriving_header;
+      logic            leave;
+      logic            promote;
+      logic            head_write;
 
-      // An arriving request is parked only if it does not leave at once
+      assign arriving[port] = port_take[port] && port_xbar_req_slice[port] == SLICE_ID_W'(slice);
+      assign slice_request[slice][port] = head_valid_q[slice][port] || arriving[port];
+      assign arriving_header = '{
+              scope: port_xbar_req[port].scope,
+              ctx: port_xbar_req[port].ctx,
+              line_addr: port_xbar_req[port].line_addr,
+              mask: port_xbar_req[port].mask,
+              requester: port_xbar_req[port].requester
+          };
+      assign leave = slice_load[slice] && slice_grant[slice][port];
+
+      // The tail moves up when the head leaves. An arriving request is parked
+      // only if it does not leave at once, at the head if that is free.
+      assign promote = leave && tail_valid_q[slice][port];
+      assign head_write = arriving[port] && (head_valid_q[slice][port] ? leave : !leave);
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          queue_valid_q[slice][port] <= 1'b0;
-        end else if (slice_request[slice][port]) begin
-          queue_valid_q[slice][port] <= !(slice_load[slice] && slice_grant[slice][port]);
+          head_valid_q[slice][port] <= 1'b0;
+          tail_valid_q[slice][port] <= 1'b0;
+        end else begin
+          if (slice_request[slice][port]) begin
+            head_valid_q[slice][port] <= !leave || tail_valid_q[slice][port]
+                || (arriving[port] && head_valid_q[slice][port]);
+          end
+          if (promote || arriving[port]) begin
+            tail_valid_q[slice][port] <= head_valid_q[slice][port] && arriving[port]
+                && (!leave || tail_valid_q[slice][port]);
+          end
         end
       end
 
-      // One register per queue. The queues are written and read independently
-      // in the same cycle, so they stay in flops rather than share a macro.
-      port_slice_req_t parked_q;
-
+      // The queues are written and read independently in the same cycle, so
+      // they stay in flops rather than share a macro
       always_ff @(posedge clk) begin
-        if (arriving[port]) begin
-          parked_q <= port_xbar_req[port];
+        if (promote) begin
+          head_q <= load_request(tail_q);
+        end else if (head_write) begin
+          head_q <= port_xbar_req[port];
+        end
+        if (arriving[port] && head_valid_q[slice][port]) begin
+          tail_q <= arriving_header;
         end
       end
 
-      assign candidate[port] = queue_valid_q[slice][port] ? parked_q : port_xbar_req[port];
+      assign candidate[port] = head_valid_q[slice][port] ? head_q : port_xbar_req[port];
     end
 
     bth_rr_arb #(

@@ -28,6 +28,9 @@ constexpr int kRspBits = 523;  // slice_port_rsp_t
 constexpr int kRspPortLsb = 521;  // requester.port, the top bits of the response
 constexpr int kReqPortLsb = 7;  // requester.port, above the 7-bit slot at the bottom of the request
 constexpr int kReqSliceBits = 1;
+constexpr int kReqOpLsb = 644;  // op, the top two bits of the request
+constexpr int kReqLoadClearLsb = 9;  // atom_offset, atom_wide, atom_op and data, above requester
+constexpr int kReqLoadClearBits = 523;
 
 using Bits = std::vector<uint32_t>;
 
@@ -124,6 +127,11 @@ int main(int argc, char** argv) {
         // A port names itself in requester.port
         source.payload[kReqPortLsb / 32] &= ~(3u << (kReqPortLsb % 32));
         source.payload[kReqPortLsb / 32] |= static_cast<uint32_t>(port) << (kReqPortLsb % 32);
+        // A load carries no data or atomic fields
+        if (((source.payload[kReqOpLsb / 32] >> (kReqOpLsb % 32)) & 3u) == 0) {
+          for (int bit = kReqLoadClearLsb; bit < kReqLoadClearLsb + kReqLoadClearBits; ++bit)
+            source.payload[bit / 32] &= ~(1u << (bit % 32));
+        }
         source.destination = static_cast<int>(random() % kSlices);
       }
       if (source.valid) {

@@ -595,7 +595,7 @@ bind bth_slice probe_free u_probe_free (
     .valid        (u_mshr.valid_q),
     .offer        (xbar_slice_req_valid),
     .offer_taken  (slice_xbar_req_ready),
-    .skid         (u_arb.skid_valid_q),
+    .skid         (u_arb.skid_count_q != 0),
     .s1_load      (u_pipe.s1_valid_q),
     .s2_load      (u_pipe.s2_valid_q),
     .retry_waiting(retry_pop_valid),
@@ -648,4 +648,76 @@ bind bth_slice probe_pipe u_probe_pipe (
     .s2_hold     (u_pipe.s2_hold),
     .s2_bank_ok  (u_pipe.s2_bank_ok),
     .retry_push  (retry_push_valid)
+);
+
+// Allocation slots of a slice: what the compare stage does while an MSHR is
+// free, the loads that find none, and why the arbitration grants no load
+module probe_alloc (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      free_found,
+    input logic                      grant_retry,
+    input logic                      grant_any,
+    input logic                      arb_ready,
+    input logic                      port_present,
+    input logic                      port_request,
+    input logic                      retry_request,
+    input logic                      retry_valid,
+    input bth_slice_pkg::retry_wait_t retry_wait,
+    input logic                      s1_advance,
+    input logic                      s2_valid,
+    input logic                      s2_advance,
+    input logic                      alloc,
+    input logic                      s2_retry,
+    input logic                      s2_wait_mshr
+);
+  logic from_retry_s1;
+  logic from_retry_s2;
+  logic [11:0][31:0] value;
+
+  always @(posedge clk) begin
+    if (arb_ready) from_retry_s1 <= grant_retry;
+    if (s1_advance) from_retry_s2 <= from_retry_s1;
+  end
+
+  assign value[0]  = free_found;
+  assign value[1]  = free_found && alloc;
+  assign value[2]  = free_found && !s2_valid;
+  assign value[3]  = free_found && s2_valid && !s2_advance;
+  assign value[4]  = free_found && s2_advance && !alloc;
+  assign value[5]  = !free_found && s2_advance && s2_retry && s2_wait_mshr && !from_retry_s2;
+  assign value[6]  = !free_found && s2_advance && s2_retry && s2_wait_mshr && from_retry_s2;
+  assign value[7]  = free_found && arb_ready && !grant_any;
+  assign value[8]  = free_found && arb_ready && !grant_any && port_present && !port_request;
+  assign value[9]  = retry_request && !grant_retry;
+  assign value[10] = retry_valid && retry_wait.wait_release && retry_wait.released && !grant_retry;
+  assign value[11] = free_found && arb_ready && !grant_any && !port_present && retry_valid;
+  probe_window #(12) u_window (
+      .clk,
+      .rst_n,
+      .value,
+      .label({"alloc: free, free+alloc, free+s2 empty, free+s2 held, free+s2 no alloc, ",
+              "full port->retry, full retry->retry, free+arb idle, free+idle port held by room, ",
+              "retry ready not granted, released head waits, free+idle retry not ready"})
+  );
+endmodule
+
+bind bth_slice probe_alloc u_probe_alloc (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .free_found   (mshr_free_found),
+    .grant_retry  (u_arb.grant_retry),
+    .grant_any    (u_arb.grant_any),
+    .arb_ready    (pipe_arb_ready),
+    .port_present (u_arb.port_present),
+    .port_request (u_arb.port_request),
+    .retry_request(u_arb.retry_request),
+    .retry_valid  (retry_pop_valid),
+    .retry_wait   (retry_pop_wait),
+    .s1_advance   (u_pipe.s1_advance),
+    .s2_valid     (u_pipe.s2_valid_q),
+    .s2_advance   (u_pipe.s2_advance),
+    .alloc        (mshr_alloc_valid),
+    .s2_retry     (u_pipe.cmd_s2.retry),
+    .s2_wait_mshr (u_pipe.cmd_s2.retry_wait_mshr)
 );
