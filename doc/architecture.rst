@@ -146,9 +146,9 @@ Beyond the ports, the read-miss rate is set by MSHR life: 128 MSHRs per slice at
 
 Each crossbar now parks a fill or response that loses in a register of its link or slice and sends it first next time, so the link or slice can hand over its next one. The fill crossbar gained one register per link, and the response crossbar keeps two registers per slice in place of one per port. The large build now shows 3 to 4 completion rows in use, 146-cycle tracker life and 157-cycle MSHR life, as the small build does.
 
-The request crossbar then held the large build back. The MSHRs of a slice are full now and then, and a port whose next line went to that slice waited at the crossbar with its lines for the other slice behind it, so the other slice was fed by fewer ports. The MSHRs ran 119 to 121 of 128 full on average, against 126 in the small build. Every port now has a one-entry queue toward each slice, and a line for a full slice waits there while the port goes on with the other slice. A port is taken whenever its queue toward the addressed slice was empty at the start of the cycle, so slice ready never reaches port ready. A line into an empty queue can still win the slice's arbitration in the cycle it arrives, which keeps the hit at 8 cycles. Queues reorder lines of one port to different slices, and this is allowed because lines of one address always meet in one slice and the port's response slots restore ID order. The queues cost 5,176 flip-flops in the large build (eight of 647 bits) and 1,294 in the small one. Each stays in flops because the queues are written and read independently in the same cycle. This takes the crossbars of the large build to 10,620 flip-flops against their budget of 6,000, within the 90,000 of the whole build (``make synth``).
+The request crossbar then held the large build back. The MSHRs of a slice are full now and then, and a port whose next line went to that slice waited at the crossbar with its lines for the other slice behind it, so the other slice was fed by fewer ports. The MSHRs ran 119 to 121 of 128 full on average, against 126 in the small build. Every port now has a queue toward each slice, and a line for a busy slice waits there while the port goes on with the other slice. A queue holds one request of any kind and, behind it, one load. A load carries no data or atomic fields (the port sends them as zeros), so the second entry keeps only the load's scope, context, line address, mask and requester, and the full request is rebuilt when it moves up. A port is taken whenever its queue toward the addressed slice had room for the request at the start of the cycle, so slice ready never reaches port ready. A store or atomic needs an empty queue. A line into an empty queue can still win the slice's arbitration in the cycle it arrives, which keeps the hit at 8 cycles. Queues reorder lines of one port to different slices, and this is allowed because lines of one address always meet in one slice and the port's response slots restore ID order. Each queue stays in flops because it is written and read independently in the same cycle. The first entries cost 5,176 flip-flops in the large build (eight of 647 bits) and 1,294 in the small one, and the load entries about 1,000 more in the large build. This takes the crossbars of the large build well over their budget of 6,000 flip-flops, within the 90,000 of the whole build (``make synth``).
 
-With the queues, the MSHRs of the large build ran 122 to 125 full at a 158-cycle life, and the weaker link reached 76.3% with a new ID per load. A second entry per queue was tried and gave 77.3% for twice the flip-flops, so it was not kept. Each slice serves both links, so the weaker link gets its share of the total (2,966 of the 6,000 misses in the measured run), and 80% on that link needs about 162% of a line per cycle in total, which is 0.81 allocations per cycle in each slice.
+With one-entry queues, the MSHRs of the large build ran 122 to 125 full at a 158-cycle life, and the weaker link reached 76.3% with a new ID per load. A second full entry per queue gave 77.3% for twice the flip-flops, so it was not kept, and the load entry described above came later. Each slice serves both links, so the weaker link gets its share of the total (2,966 of the 6,000 misses in the measured run), and 80% on that link needs about 162% of a line per cycle in total, which is 0.81 allocations per cycle in each slice.
 
 To find the second limit we traced misses step by step. The table gives the cycles from the step before, for the first miss of the run, when the bridge is still nearly empty, and as the average over all 6,000 misses under full load. An MSHR lives from the cycle after its allocation to the cycle after its release, so the quiet miss holds its MSHR for 155 cycles, 144 of them in the home agent, and 11 are our own.
 
@@ -166,13 +166,17 @@ fill taken by the fill engine                   1      1.7
 MSHR release                                    1      1.1
 ==============================================  =====  ===========
 
-The second limit is the uneven feed of the two slices together with the MSHR life. Per slice and cycle, the arbitration stage grants 0.77 to 0.79 port loads and 0.06 to 0.09 retries, the compare stage waits 0.04 to 0.05 cycles for a bank that a fill engine write holds, and about 0.1 cycles are idle. The MSHRs are full in 6% to 10% of the cycles, and 4 to 9 of them are free on average, because a freed MSHR waits 7.5 cycles on average for its next miss. While one slice is full its loads go round the retry queue, its crossbar queues fill, and every port ends up waiting on that slice while the other slice runs short. Both slices alternate in this way, so neither stays at 128 busy MSHRs. Each cycle of MSHR life is worth about half a point on the weaker link: with the fill bypass described below, answering after 141 cycles instead of 144 raised it from 77.1% to 78.5% in the probes build. At today's supply, 80% therefore needs an MSHR life of about 150 cycles under load, about 7 cycles less than now, which would leave 4 of the 11 cycles of our own. The cycles of our own are the commit stage and its link request register (2), the slice-to-link queue and the link's head check (2), the link's send register (1), the completion buffer's write, tracker lookup and answer stages (4), the fill crossbar's slice register (1) and the fill engine's issue step (1).
+The second limit was the feed of the two slices together with the MSHR life. Per slice and cycle, the arbitration stage granted 0.77 to 0.79 port loads and 0.06 to 0.09 retries, the compare stage waited 0.04 to 0.05 cycles for a bank that a fill engine write held, and about 0.1 cycles were idle. The MSHRs were full in 6% to 10% of the cycles, and 4 to 9 of them were free on average, because a freed MSHR waited 7.5 cycles on average for its next miss. We first put this down to a full slice starving the other one, but the slot counts further down show that this explains only a small part of the idle cycles. Each cycle of MSHR life is worth about half a point on the weaker link: with the fill bypass described below, answering after 141 cycles instead of 144 raised it from 77.1% to 78.5% in the probes build. At today's supply, 80% therefore needs an MSHR life of about 150 cycles under load, about 7 cycles less than now, which would leave 4 of the 11 cycles of our own. The cycles of our own are the commit stage and its link request register (2), the slice-to-link queue and the link's head check (2), the link's send register (1), the completion buffer's write, tracker lookup and answer stages (4), the fill crossbar's slice register (1) and the fill engine's issue step (1).
 
 Four changes were measured and none is in the design. Bypassing the fill crossbar's slice register when it is empty and its slice is ready takes a fill from the link to the engine in 0.7 cycles instead of 1.7 and was worth about 0.4 points, but with it top_random_link_errors_seed2 reported a release with link-error status that no failed write explains, so it was taken out until that is understood. Letting the compare stage go on without its bank read when a fill takes the bank for another set removed the bank waits but turned the freed slots into retries, for 0.3 points more. A 64-entry retry queue and granting the crossbar queues of blocked ports first gained nothing.
 
 The figures of this section come from probes that print occupancy and life per 1,000 cycles and the step timeline, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``. Those before a change come from the same probes on the design before it.
 
 A bypass in the link then took a cycle off every fill. A completion is looked up one cycle after it arrives and answered the cycle after that. A fill whose answer finds the link's fill queue and timeout-answer queue empty and the output stage free or leaving is now loaded into the stage in its answer cycle, and its buffer row is read in that cycle. With it the large build reaches 77.1% with a new ID per load and 77.5% with random IDs, and the small build 82.1% and 82.6% (``make build/top_perf_read_miss_large/result`` and its variants). The lookup stage is the next cycle to take. Reading the tracker table in the arrival cycle from the wire's tag would answer a completion one cycle earlier, but the lookup then also releases the tracker and holds back the timeout engines from an input port, so it was left for a change of the tracker unit.
+
+To see where a freed MSHR waits, the probes count what the compare stage does in every cycle in which its slice has a free MSHR. With the link bypass, the compare stage allocated in 0.77 to 0.79 of the cycles, waited for a bank in 0.03 to 0.05 and was empty in 0.07 to 0.12, because the arbitration had found neither a port request nor a retry two cycles before. In only about one in seven of the cycles in which the arbitration idled with a free MSHR was the other slice full, and in about one in ten all four ports were waiting at the crossbar. Retries that found no free MSHR once more took under 0.02 slots per cycle, and no retry waited at the head after its release. The empty slots came from the crossbar and the arbitration. A one-entry queue holds a port whenever its next line goes to a slice that has not yet taken the one before, and the single skid entry closed the slice to the crossbar for a cycle whenever a retry or a bank wait kept the port request from its grant.
+
+Three changes now feed the slices. The crossbar queues take a load behind their first entry, as described above. The arbitration has a second skid entry, so the crossbar can hand over the next request while the first one waits. A retry that waits for a free MSHR yields to a port request, which takes the freed MSHR just as well if it misses, and it goes first once it has been passed over three times in a row, so port hits cannot hold it back for long. Retries for a release and the other retries keep their round-robin turn. Together the changes take the weaker link from 77.1% to 79.1% with a new ID per load and from 77.5% to 78.9% with random IDs, and the small build from 82.1% to 82.6% and from 82.6% to 82.5% (``make build/top_perf_read_miss_large/result`` and its variants). Alone, the yielding retry gave 77.4%, with the second skid entry 77.8%, and the load entries with the yielding retry but one skid entry 77.7%. In the probes build the MSHRs of the large build now run 124 to 127 of 128 busy and are full in 7% to 15% of the cycles, a freed MSHR waits 3.4 cycles for its next miss, and the MSHR life stays at 156 to 157 cycles. Lines now wait longer in front of the MSHRs, 6.3 cycles from the crossbar to the slice and 4.9 from there to their last grant, because more of them are held ready for the next freed MSHR. The tag pipeline is nearly always busy. Per slice and cycle it grants 0.79 to 0.81 port loads and 0.07 to 0.13 retries and waits 0.04 to 0.05 cycles for a bank. The retries are loads that met a full slice, and each costs a second pass, so the bank waits and these second passes are the next slots to win. At this occupancy, 80% on the weaker link needs an MSHR life of about 154 cycles under load, two cycles less than now. The load entries add about 1,000 flip-flops to the request crossbar (7,452 against 6,476 in the synthesis of the unit alone, ``make pnr-synth PNR_UNIT=bth_xbar_req``), and the second skid entry about 270 to each slice.
 
 Budgets
 =======
