@@ -121,6 +121,9 @@ module bth_xbar_req_chk
           flight_q[port].size() == 3 |-> flight_q[port][2].op == REQ_LOAD)
       else
         $error("port %0d parks a second request other than a load toward slice %0d", port, slice);
+
+      c_load_parked_second :
+      cover property (@(posedge clk) disable iff (checks_off) flight_q[port].size() == 3);
     end
   end
 
