@@ -79,7 +79,7 @@ A lookup takes four cycles from arbitration to data: arbitrate, read tags, compa
 
 A miss, or a read whose bytes are not all valid, allocates an MSHR and writes the frame into the tag at once, full-valid and stamped with the current generation, so a miss costs one tag write. A flop CAM of the set and way of every live MSHR lets a lookup see a pending frame in the same cycle. A pending frame is never a victim and nothing invalidates it. The fill is merged under the MSHR's keep mask, which starts as the line's dirty mask and gathers every byte stored while the fetch is outstanding, so a fill never overwrites a newer store.
 
-A lookup that must wait for an MSHR goes to the retry queue and replays from there. A retry at the head that still has to wait (for any free MSHR, or for the release of the MSHR it ran into) moves to the back of the queue in a cycle when the commit stage cannot push, so it never holds up a retry whose MSHR is already free. The slice test retry_order shows it: loads whose fill returns after 100 cycles finish while retries of a line held for 3,000 cycles are still waiting ahead of them.
+A lookup that must wait for an MSHR goes to the retry queue and replays from there. A retry at the head that still has to wait (for any free MSHR, or for the release of the MSHR it ran into) moves to the back of the queue in a cycle when the commit stage cannot push, so it never holds up a retry whose MSHR is already free. A retry that waits for any free MSHR lets a port request go first, at most three times in a row, as described under Read misses. The slice test retry_order shows it: loads whose fill returns after 100 cycles finish while retries of a line held for 3,000 cycles are still waiting ahead of them.
 
 The queue (``bth_slice_retry``) keeps its entries in a RAM FIFO of 17 rows, one more than the 16 entries that the admission rule lets the pipeline hold, so the head can move to the back even when all 16 entries wait. The slice test retry_full fills the queue with waiting atomics and system-scope operations and releases their fetches from the back of the queue, and every operation must finish within 300 cycles of its release.
 

@@ -69,6 +69,7 @@ checker                     cover points                                        
 ``bth_slice_tag_arb_chk``   ``c_scrub_forced_over_port``, ``c_urgent_scrub_over_port``                          the scrub taking its slot, or going ahead while urgent, over a port request
 ``bth_slice_tag_arb_chk``   ``c_port_share_over_flush``                                                         the port share granted while a flush waits
 ``bth_slice_tag_arb_chk``   ``c_retry_queue_full``, ``c_no_free_mshr``                                          a full retry queue, and a request with no free MSHR
+``bth_slice_tag_arb_chk``   ``c_retry_yields``, ``c_retry_after_patience``, ``c_skid_full``                     a retry for an MSHR passed over by a port request, granted after its patience, and both skid entries taken
 ``bth_slice_atomic_chk``    ``c_atomic_issue_stalled``                                                          an atomic held at the atomic unit
 ``bth_slice_scan_chk``      ``c_pass_all``, ``c_flush_stalled``                                                 a pass over every context, and a flush held by the tag pipeline
 ``bth_link_chk``            ``c_answer_before_reset_ack``                                                       an answer arriving before the link-reset handshake ends
@@ -101,4 +102,5 @@ checker                     cover points                                        
 ``bth_port_order_chk``      ``c_forward_from_a``, ``c_forward_from_b``, ``c_previous_taken_at_link``            ordering forwards between the order stages
 ``bth_port_order_chk``      ``c_stale_tail_other_owner``, ``c_held_head``, ``c_back_to_back_advance``           ordering list corner cases
 ``bth_xbar_req_chk``        ``c_ports_contend``                                                                 two ports asking for one slice in a cycle
+``bth_xbar_req_chk``        ``c_load_parked_second``                                                            a load parked behind a port's first queue entry toward a slice
 ==========================  ==================================================================================  =========================================================================
