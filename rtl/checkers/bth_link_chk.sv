@@ -46,21 +46,19 @@ module bth_link_chk
 
   a_reset_message :
   assert property (@(posedge clk) disable iff (checks_off)
-      link_state_q == LINK_SEND_RST |=> bth_link_rd_valid && bth_link_rd_msg.op == MSG_LRST
+      link_state_q == LINK_SEND_RST |-> bth_link_rd_valid && bth_link_rd_msg.op == MSG_LRST
       && bth_link_rd_msg.data[7:0] == 8'(CMP_DEPTH))
   else $error("link %0d: link reset message missing or with a wrong grant", LINK_ID);
 
   a_reset_sent_once :
   assert property (@(posedge clk) disable iff (checks_off)
-      bth_link_rd_valid && bth_link_rd_msg.op == MSG_LRST |-> $past(
-      link_state_q
-  ) == LINK_SEND_RST)
+      bth_link_rd_valid && bth_link_rd_msg.op == MSG_LRST |-> link_state_q == LINK_SEND_RST)
   else $error("link %0d: link reset message outside its handshake", LINK_ID);
 
   a_no_request_before_ack :
-  assert property (@(posedge clk) disable iff (checks_off) $past(
-      link_state_q
-  ) != LINK_RUN |-> !bth_link_wr_valid && !(bth_link_rd_valid && bth_link_rd_msg.op != MSG_LRST))
+  assert property (@(posedge clk) disable iff (checks_off)
+      link_state_q != LINK_RUN |-> !bth_link_wr_valid
+      && !(bth_link_rd_valid && bth_link_rd_msg.op != MSG_LRST))
   else $error("link %0d: request sent before the reset acknowledgement", LINK_ID);
 
   // The acknowledgement taken names the latest link reset sent

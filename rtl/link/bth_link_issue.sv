@@ -103,16 +103,17 @@ module bth_link_issue
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Discard choice
+  stamp_t          [NUM_SLICES-1:0] head_elapsed;
+  stamp_t          [NUM_SLICES-1:0] aside_elapsed;
   logic            [NUM_SLICES-1:0] fill_candidate;
   logic            [NUM_SLICES-1:0] fill_candidate_aside;
-  stamp_t                           fill_elapsed          [NUM_SLICES];
+  stamp_t          [NUM_SLICES-1:0] fill_elapsed;
   logic            [NUM_SLICES-1:0] write_candidate;
   logic            [NUM_SLICES-1:0] write_candidate_aside;
-  stamp_t                           write_elapsed         [NUM_SLICES];
+  logic            [NUM_SLICES-1:0] write_eligible;
+  stamp_t          [NUM_SLICES-1:0] write_elapsed;
   logic            [NUM_SLICES-1:0] discard_fill_pick;
   logic            [NUM_SLICES-1:0] discard_write_pick;
-  stamp_t                           fill_oldest;
-  stamp_t                           write_oldest;
 
   // A discard answers from the requester fields alone
   /* verilator lint_off UNUSEDSIGNAL */
@@ -128,18 +129,6 @@ module bth_link_issue
     return info;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Wire registers
-  logic                        rd_valid_q;
-  link_op_e                    rd_op_q;
-  logic       [LINK_TAG_W-1:0] rd_tag_q;
-  line_addr_t                  rd_line_addr_q;
-  ctx_t                        rd_ctx_q;
-  logic       [          15:0] rd_grants_q;
-  logic       [           7:0] rd_seq_q;
-  logic                        wr_valid_q;
-  link_msg_t                   wr_msg_q;
-  link_msg_t                   wr_msg_next;
 
   // Tick count, and which stamps it has left expired
   localparam int STAMPS = 2 ** STAMP_W;
@@ -207,7 +196,9 @@ module bth_link_issue
       end
     end
 
-    assign head_age = head_seen_q ? head_age_q : stamp_age(stamp_q, xbar_link_lreq_stamp[slice]);
+    assign head_elapsed[slice] = stamp_q - xbar_link_lreq_stamp[slice];
+    assign aside_elapsed[slice] = stamp_q - aside_stamp_q;
+    assign head_age = head_seen_q ? head_age_q : elapsed_age(head_elapsed[slice]);
     assign head_age_next[slice] = age_advance(head_age, track_issue_tick);
     assign head_late = head_seen_q ? head_age_q == AGE_EXPIRED
         : stamp_expired_q[xbar_link_lreq_stamp[slice]];
@@ -347,13 +338,13 @@ module bth_link_issue
     assign head_fill = head.kind != LREQ_WRITE;
     assign fill_candidate_aside[slice] = aside_expired[slice] && aside_fill;
     assign fill_candidate[slice] = fill_candidate_aside[slice] || (head_expired[slice] && head_fill);
-    assign fill_elapsed[slice] = stamp_q - (fill_candidate_aside[slice] ? aside_stamp_q
-        : xbar_link_lreq_stamp[slice]);
+    assign fill_elapsed[slice] = fill_candidate_aside[slice] ? aside_elapsed[slice]
+        : head_elapsed[slice];
     assign write_candidate_aside[slice] = aside_expired[slice] && !aside_fill;
     assign write_candidate[slice] = write_candidate_aside[slice]
         || (head_expired[slice] && !head_fill);
-    assign write_elapsed[slice] = stamp_q - (write_candidate_aside[slice] ? aside_stamp_q
-        : xbar_link_lreq_stamp[slice]);
+    assign write_elapsed[slice] = write_candidate_aside[slice] ? aside_elapsed[slice]
+        : head_elapsed[slice];
 
     assign head_discarded[slice] = (discard_fill_pick[slice] && !fill_candidate_aside[slice]
         && cmp_issue_discard_ready) || (discard_write_pick[slice] && !write_candidate_aside[slice]
@@ -462,34 +453,27 @@ module bth_link_issue
   // expire together drain in entry order. The write slot skips the slice the
   // fill slot took, so that a slice gives up one request per cycle and its
   // far-atomic fence sees one departure.
-  always_comb begin
-    discard_fill_pick       = '0;
-    issue_cmp_discard_valid = 1'b0;
-    fill_oldest             = '0;
+  function automatic logic [NUM_SLICES-1:0] oldest_pick(logic [NUM_SLICES-1:0] candidate,
+                                                        stamp_t [NUM_SLICES-1:0] elapsed);
+    logic   [NUM_SLICES-1:0] pick;
+    stamp_t                  oldest;
+    pick   = '0;
+    oldest = '0;
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
-      if (fill_candidate[slice] && (!issue_cmp_discard_valid || fill_elapsed[slice] > fill_oldest)) begin
-        discard_fill_pick = '0;
-        discard_fill_pick[slice] = 1'b1;
-        issue_cmp_discard_valid = 1'b1;
-        fill_oldest = fill_elapsed[slice];
+      if (candidate[slice] && (pick == '0 || elapsed[slice] > oldest)) begin
+        pick        = '0;
+        pick[slice] = 1'b1;
+        oldest      = elapsed[slice];
       end
     end
-  end
+    return pick;
+  endfunction
 
-  always_comb begin
-    discard_write_pick            = '0;
-    issue_cmp_write_discard_valid = 1'b0;
-    write_oldest                  = '0;
-    for (int slice = 0; slice < NUM_SLICES; slice++) begin
-      if (write_candidate[slice] && !discard_fill_pick[slice]
-          && (!issue_cmp_write_discard_valid || write_elapsed[slice] > write_oldest)) begin
-        discard_write_pick = '0;
-        discard_write_pick[slice] = 1'b1;
-        issue_cmp_write_discard_valid = 1'b1;
-        write_oldest = write_elapsed[slice];
-      end
-    end
-  end
+  assign discard_fill_pick = oldest_pick(fill_candidate, fill_elapsed);
+  assign issue_cmp_discard_valid = fill_candidate != '0;
+  assign write_eligible = write_candidate & ~discard_fill_pick;
+  assign discard_write_pick = oldest_pick(write_eligible, write_elapsed);
+  assign issue_cmp_write_discard_valid = write_eligible != '0;
 
   always_comb begin
     issue_cmp_discard       = '0;
@@ -511,82 +495,48 @@ module bth_link_issue
   end
 
   // ---------------------------------------------------------------------------
-  // Wire registers
+  // Wire
   // ---------------------------------------------------------------------------
-  // The rd channel carries only the fields a read or a link reset uses
-  assign issue_reset_sent = link_reset_due;
+  // A request goes on the wire in the cycle its head check passes, with no
+  // send register, which takes a cycle off every miss. Both channels are
+  // driven from flops through the check and the grant, and from no input of
+  // the bridge. The rd channel carries only the fields a read or a link reset
+  // uses.
+  assign issue_reset_sent  = link_reset_due;
+  assign bth_link_rd_valid = read_go || link_reset_due;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_valid_q <= 1'b0;
-    end else begin
-      rd_valid_q <= read_go || link_reset_due;
-    end
-  end
-
-  always_ff @(posedge clk) begin
+  always_comb begin
+    bth_link_rd_msg = '0;
     if (link_reset_due) begin
-      rd_op_q        <= MSG_LRST;
-      rd_tag_q       <= '0;
-      rd_line_addr_q <= '0;
-      rd_ctx_q       <= '0;
-      rd_grants_q    <= link_reset_grants;
-      rd_seq_q       <= link_reset_seq;
-    end else if (read_go) begin
-      rd_op_q        <= MSG_RD;
-      rd_tag_q       <= {1'b0, track_issue_read_index};
-      rd_line_addr_q <= read_chosen.line_addr;
-      rd_ctx_q       <= read_chosen.ctx;
-      rd_grants_q    <= '0;
-      rd_seq_q       <= '0;
+      bth_link_rd_msg.op          = MSG_LRST;
+      bth_link_rd_msg.data[15:0]  = link_reset_grants;
+      bth_link_rd_msg.data[31:24] = link_reset_seq;
+    end else begin
+      bth_link_rd_msg.op        = MSG_RD;
+      bth_link_rd_msg.tag       = {1'b0, track_issue_read_index};
+      bth_link_rd_msg.line_addr = read_chosen.line_addr;
+      bth_link_rd_msg.ctx       = read_chosen.ctx;
     end
   end
 
-  assign bth_link_rd_valid = rd_valid_q;
+  assign bth_link_wr_valid = write_go;
 
   always_comb begin
-    bth_link_rd_msg             = '0;
-    bth_link_rd_msg.op          = rd_op_q;
-    bth_link_rd_msg.tag         = rd_tag_q;
-    bth_link_rd_msg.line_addr   = rd_line_addr_q;
-    bth_link_rd_msg.ctx         = rd_ctx_q;
-    bth_link_rd_msg.data[15:0]  = rd_grants_q;
-    bth_link_rd_msg.data[31:24] = rd_seq_q;
-  end
-
-  always_comb begin
-    wr_msg_next           = '0;
-    wr_msg_next.tag       = {1'b1, track_issue_write_index};
-    wr_msg_next.line_addr = write_chosen.line_addr;
-    wr_msg_next.mask      = write_chosen.mask;
-    wr_msg_next.data      = write_chosen.data;
-    wr_msg_next.ctx       = write_chosen.ctx;
+    bth_link_wr_msg           = '0;
+    bth_link_wr_msg.tag       = {1'b1, track_issue_write_index};
+    bth_link_wr_msg.line_addr = write_chosen.line_addr;
+    bth_link_wr_msg.mask      = write_chosen.mask;
+    bth_link_wr_msg.data      = write_chosen.data;
+    bth_link_wr_msg.ctx       = write_chosen.ctx;
     if (write_chosen.kind == LREQ_ATOMIC) begin
-      wr_msg_next.op          = MSG_ATOM;
-      wr_msg_next.atom_op     = write_chosen.atom_op;
-      wr_msg_next.atom_wide   = write_chosen.atom_wide;
-      wr_msg_next.atom_offset = write_chosen.atom_offset;
+      bth_link_wr_msg.op          = MSG_ATOM;
+      bth_link_wr_msg.atom_op     = write_chosen.atom_op;
+      bth_link_wr_msg.atom_wide   = write_chosen.atom_wide;
+      bth_link_wr_msg.atom_offset = write_chosen.atom_offset;
     end else begin
-      wr_msg_next.op     = MSG_WR;
-      wr_msg_next.poison = write_chosen.poison;
+      bth_link_wr_msg.op     = MSG_WR;
+      bth_link_wr_msg.poison = write_chosen.poison;
     end
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_valid_q <= 1'b0;
-    end else begin
-      wr_valid_q <= write_go;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (write_go) begin
-      wr_msg_q <= wr_msg_next;
-    end
-  end
-
-  assign bth_link_wr_valid = wr_valid_q;
-  assign bth_link_wr_msg   = wr_msg_q;
 
 endmodule

@@ -29,10 +29,12 @@ package bth_link_pkg;
   localparam int unsigned STAMP_W = 6;
   typedef logic [STAMP_W-1:0] stamp_t;
 
-  function automatic age_t stamp_age(stamp_t now, stamp_t stamp);
-    stamp_t elapsed;
-    elapsed = now - stamp;
+  function automatic age_t elapsed_age(stamp_t elapsed);
     return (elapsed >= stamp_t'(AGE_EXPIRED)) ? AGE_EXPIRED : age_t'(elapsed);
+  endfunction
+
+  function automatic age_t stamp_age(stamp_t now, stamp_t stamp);
+    return elapsed_age(now - stamp);
   endfunction
 
   // Smallest timeout the link honours, in cycles

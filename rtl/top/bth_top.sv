@@ -361,8 +361,7 @@ module bth_top
   // ---------------------------------------------------------------------------
   bth_xbar_lreq #(
       .NUM_SLICES(NUM_SLICES),
-      .NUM_LINKS (NUM_LINKS),
-      .STAMP_W   (bth_link_pkg::STAMP_W)
+      .NUM_LINKS (NUM_LINKS)
   ) u_xbar_lreq (
       .clk                  (clk),
       .rst_n                (rst_sync_n),

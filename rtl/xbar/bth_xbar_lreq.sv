@@ -6,11 +6,11 @@
 // is used up.
 module bth_xbar_lreq
   import bth_pkg::*;
+  import bth_link_pkg::stamp_t;
 #(
     parameter int NUM_SLICES  = BUILD_SLICES,
     parameter int NUM_LINKS   = BUILD_LINKS,
-    parameter int QUEUE_DEPTH = 32,
-    parameter int STAMP_W     = 6
+    parameter int QUEUE_DEPTH = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,15 +23,15 @@ module bth_xbar_lreq
 
     // Links, one queue head per slice. Each entry keeps the link's tick
     // count from its push, so that the link ages it from there.
-    output logic                          xbar_link_lreq_valid[NUM_LINKS][NUM_SLICES],
-    output slice_link_req_t               xbar_link_lreq      [NUM_LINKS][NUM_SLICES],
-    output logic            [STAMP_W-1:0] xbar_link_lreq_stamp[NUM_LINKS][NUM_SLICES],
-    input  logic                          link_xbar_lreq_ready[NUM_LINKS][NUM_SLICES],
-    input  logic            [STAMP_W-1:0] link_xbar_lreq_stamp[NUM_LINKS]
+    output logic            xbar_link_lreq_valid[NUM_LINKS][NUM_SLICES],
+    output slice_link_req_t xbar_link_lreq      [NUM_LINKS][NUM_SLICES],
+    output stamp_t          xbar_link_lreq_stamp[NUM_LINKS][NUM_SLICES],
+    input  logic            link_xbar_lreq_ready[NUM_LINKS][NUM_SLICES],
+    input  stamp_t          link_xbar_lreq_stamp[NUM_LINKS]
 );
 
   localparam int REQ_W = $bits(slice_link_req_t);
-  localparam int ENTRY_W = STAMP_W + REQ_W;
+  localparam int ENTRY_W = $bits(stamp_t) + REQ_W;
   localparam int INTAKE_W = 9;
   localparam int CLASSES = 2;
   localparam int CLASS_FILL = 0;

@@ -177,8 +177,7 @@ module tb_link
   bth_xbar_lreq #(
       .NUM_SLICES (NUM_SLICES),
       .NUM_LINKS  (NUM_LINKS),
-      .QUEUE_DEPTH(QUEUE_DEPTH),
-      .STAMP_W    (STAMP_W)
+      .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_xbar_lreq (
       .clk                  (clk),
       .rst_n                (rst_n),

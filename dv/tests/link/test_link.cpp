@@ -770,9 +770,13 @@ void Bench::drive() {
         }
         in_flight += home.recent_acks.size();
         home.recent_acks.push_back(int64_t(g_cycle));
+        // A head that leaves in this cycle is the write on the wire
         uint64_t waiting = 0;
-        for (const auto& queue : books_[link].queues) {
-          for (const Request* queued : queue) {
+        for (int slice = 0; slice < kSlices; ++slice) {
+          const auto& queue = books_[link].queues[slice];
+          size_t first = get_bits(dut.head_ready, link * kSlices + slice, 1) ? 1 : 0;
+          for (size_t index = first; index < queue.size(); ++index) {
+            const Request* queued = queue[index];
             waiting += queued->kind != kRead && queued->push_cycle + 2 <= int64_t(g_cycle);
           }
         }
@@ -1254,14 +1258,19 @@ void Bench::check_ack(int link, int acct, int status) {
   auto& list = books_[link].writes_by_acct[acct];
   Request* chosen = nullptr;
   if (status == kTimeout) {
-    for (Request* request : list) {
-      if (request->entry_cycle < 0) continue;
-      if (int64_t(g_cycle) - request->entry_cycle < int64_t(cfg_.timeout)) continue;
-      if (request->home_answer_cycle >= 0
-          && request->home_answer_cycle < request->entry_cycle + int64_t(cfg_.timeout)) {
-        continue;
+    // Writes the home has not answered go first, because a late home answer
+    // may still reach the link before its write expires and be answered ok
+    for (int pass = 0; pass < 2 && !chosen; ++pass) {
+      for (Request* request : list) {
+        if (request->entry_cycle < 0) continue;
+        if (int64_t(g_cycle) - request->entry_cycle < int64_t(cfg_.timeout)) continue;
+        if (request->home_answer_cycle >= 0
+            && request->home_answer_cycle < request->entry_cycle + int64_t(cfg_.timeout)) {
+          continue;
+        }
+        if (pass == 0 && request->home_answer_cycle >= 0) continue;
+        if (!chosen || request->entry_cycle < chosen->entry_cycle) chosen = request;
       }
-      if (!chosen || request->entry_cycle < chosen->entry_cycle) chosen = request;
     }
     if (!chosen) {
       fail("link %d: timeout answer for counter %d with no write that can have expired", link, acct);
