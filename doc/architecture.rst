@@ -127,7 +127,9 @@ An acquire bumps the generation in every slice in the same cycle. A background s
 Link
 ====
 
-Each link has 128 read and 128 write trackers with tag-only tables in 1R1W macros and free bitmaps in flops. Requests from a slice reach the link through one in-order queue per slice and link pair, and the same-line check runs at the head of each queue against a 20-bit hash per write tracker. A blocked request waits aside so that other lines can pass.
+Each link has 128 read and 128 write trackers with tag-only tables in 1R1W macros and free bitmaps in flops. Requests from a slice reach the link through one in-order queue per slice and link pair, and the same-line check runs at the head of each queue against a 20-bit hash per write tracker. A blocked request waits aside so that other lines can pass. A request that passes the check goes onto the rd or wr channel in that same cycle, with its tracker and credit, and there is no send register. A read that finds its channel free therefore leaves on the wire in the cycle after its push. The channels are driven through the head check and the round-robin grant from flops only, and the path has the whole cycle less the port's output budget.
+
+Host requests wait in a 32-entry buffer per link. The inbound unit takes a request from a link only while its skid register for that kind is empty, and the request goes on to the AW/W stage or the read intake in the same cycle if that stage is free or leaving, or waits in the skid. So the ready toward the link comes from flops, and no AXI ready or answer of the host-access master reaches the link's buffer, while a master that never stalls still takes one read and one write per cycle.
 
 Every request is aged from its push into its slice-to-link queue, so a request stuck behind a lost answer, or queued behind write trackers held by late answers, still times out. Ages count ticks of a sixteenth of T. The link keeps a 6-bit tick count, each queue entry stores the count from its push, and the link takes a new head's age from the difference and holds it in a register from then on. The difference cannot wrap through its 64 ticks in practice, because an entry is younger than the head in front of it, and an expired head leaves through its discard slot within a few cycles. A far atomic behind a writeback that waited far past T in its queue is therefore discarded with its writeback, as the interface specification requires.
 

@@ -9,43 +9,48 @@ module bth_inbound_chk
     parameter int RING_W      = 6,
     parameter int READ_IDS    = 64
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       active_q,
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         active_q,
     // Master
-    input logic [       MEM_ID_W-1:0] bth_gmem_awid,
-    input logic [         ADDR_W-1:0] bth_gmem_awaddr,
-    input logic                       bth_gmem_awvalid,
-    input logic                       gmem_bth_awready,
-    input logic [     MEM_DATA_W-1:0] bth_gmem_wdata,
-    input logic [     MEM_STRB_W-1:0] bth_gmem_wstrb,
-    input logic                       bth_gmem_wvalid,
-    input logic                       gmem_bth_wready,
-    input logic [       MEM_ID_W-1:0] bth_gmem_arid,
-    input logic [         ADDR_W-1:0] bth_gmem_araddr,
-    input logic                       bth_gmem_arvalid,
-    input logic                       gmem_bth_arready,
-    input logic                       bth_gmem_bready,
-    input logic                       bth_gmem_rready,
+    input logic       [   MEM_ID_W-1:0] bth_gmem_awid,
+    input logic       [     ADDR_W-1:0] bth_gmem_awaddr,
+    input logic                         bth_gmem_awvalid,
+    input logic                         gmem_bth_awready,
+    input logic       [ MEM_DATA_W-1:0] bth_gmem_wdata,
+    input logic       [ MEM_STRB_W-1:0] bth_gmem_wstrb,
+    input logic                         bth_gmem_wvalid,
+    input logic                         gmem_bth_wready,
+    input logic       [   MEM_ID_W-1:0] bth_gmem_arid,
+    input logic       [     ADDR_W-1:0] bth_gmem_araddr,
+    input logic                         bth_gmem_arvalid,
+    input logic                         gmem_bth_arready,
+    input logic                         bth_gmem_bready,
+    input logic                         bth_gmem_rready,
     // State
-    input logic [        COUNT_W-1:0] outstanding_q,
-    input logic [    OUTSTANDING-1:0] ring_live_q,
-    input line_hash_t                 ring_hash_q      [OUTSTANDING],
-    input logic [         RING_W-1:0] ring_head_q,
-    input logic [         RING_W-1:0] ring_tail_q,
-    input logic [    OUTSTANDING-1:0] ring_retire,
-    input logic [        COUNT_W-1:0] aw_pending_q,
-    input logic [       READ_IDS-1:1] read_id_free_q,
-    input logic                       write_take,
-    input logic                       read_take,
-    input logic                       intake_valid_q,
-    input logic                       intake_parks,
-    input logic [     WAIT_SLOTS-1:0] wait_valid_q,
-    input logic [     WAIT_SLOTS-1:0] wait_free_pick,
-    input logic [     WAIT_SLOTS-1:0] wait_pick,
-    input logic [    OUTSTANDING-1:0] wait_blocker_q   [WAIT_SLOTS],
-    input logic                       ar_issue,
-    input line_addr_t                 ar_line
+    input logic       [    COUNT_W-1:0] outstanding_q,
+    input logic       [OUTSTANDING-1:0] ring_live_q,
+    input line_hash_t                   ring_hash_q      [OUTSTANDING],
+    input logic       [     RING_W-1:0] ring_head_q,
+    input logic       [     RING_W-1:0] ring_tail_q,
+    input logic       [OUTSTANDING-1:0] ring_retire,
+    input logic       [    COUNT_W-1:0] aw_pending_q,
+    input logic       [   READ_IDS-1:1] read_id_free_q,
+    input logic                         write_take,
+    input logic                         read_take,
+    input logic                         write_skid_load,
+    input logic                         write_stage_load,
+    input logic                         read_skid_valid_q,
+    input logic                         read_skid_load,
+    input logic                         intake_load,
+    input logic                         intake_valid_q,
+    input logic                         intake_parks,
+    input logic       [ WAIT_SLOTS-1:0] wait_valid_q,
+    input logic       [ WAIT_SLOTS-1:0] wait_free_pick,
+    input logic       [ WAIT_SLOTS-1:0] wait_pick,
+    input logic       [OUTSTANDING-1:0] wait_blocker_q   [ WAIT_SLOTS],
+    input logic                         ar_issue,
+    input line_addr_t                   ar_line
 );
 
   logic checks_off;
@@ -104,14 +109,27 @@ module bth_inbound_chk
   else $error("inbound: %0d transactions outstanding", outstanding_q);
 
   a_outstanding_books :
-  assert property (@(posedge clk) disable iff (checks_off)
-      32'(outstanding_q) == $countones(ring_live_q) + $countones(~read_id_free_q))
-  else $error("inbound: outstanding count %0d disagrees with %0d writes and %0d reads",
-              outstanding_q, $countones(ring_live_q), $countones(~read_id_free_q));
+  assert property (@(posedge clk) disable iff (checks_off) 32'(outstanding_q) == $countones(
+      ring_live_q
+  ) + $countones(
+      ~read_id_free_q
+  ))
+  else
+    $error(
+        "inbound: outstanding count %0d disagrees with %0d writes and %0d reads",
+        outstanding_q,
+        $countones(
+            ring_live_q
+        ),
+        $countones(
+            ~read_id_free_q
+        )
+    );
 
   a_aw_within_ring :
-  assert property (@(posedge clk) disable iff (checks_off)
-      32'(aw_pending_q) <= $countones(ring_live_q))
+  assert property (@(posedge clk) disable iff (checks_off) 32'(aw_pending_q) <= $countones(
+      ring_live_q
+  ))
   else $error("inbound: more writes on the master than in the ring");
 
   // ---------------------------------------------------------------------------
@@ -126,8 +144,9 @@ module bth_inbound_chk
       : {1'b0, ring_distance};
 
   a_ring_contiguous :
-  assert property (@(posedge clk) disable iff (checks_off)
-      32'(ring_span) == $countones(ring_live_q))
+  assert property (@(posedge clk) disable iff (checks_off) 32'(ring_span) == $countones(
+      ring_live_q
+  ))
   else $error("inbound: live ring entries are not contiguous from the head");
 
   a_retire_head :
@@ -145,9 +164,10 @@ module bth_inbound_chk
   // Cycle stamps of ring entries and of reads, kept here only: a read may
   // not reach AR while a write to its line taken before it has no B.
   logic [31:0] now_q;
-  logic [31:0] ring_stamp_q [OUTSTANDING];
+  logic [31:0] ring_stamp_q      [OUTSTANDING];
+  logic [31:0] read_skid_stamp_q;
   logic [31:0] intake_stamp_q;
-  logic [31:0] wait_stamp_q [WAIT_SLOTS];
+  logic [31:0] wait_stamp_q      [ WAIT_SLOTS];
   logic [31:0] issue_stamp;
   logic        raw_violation;
 
@@ -163,8 +183,11 @@ module bth_inbound_chk
     if (write_take) begin
       ring_stamp_q[ring_tail_q] <= now_q;
     end
-    if (read_take) begin
-      intake_stamp_q <= now_q;
+    if (read_skid_load) begin
+      read_skid_stamp_q <= now_q;
+    end
+    if (intake_load) begin
+      intake_stamp_q <= read_skid_valid_q ? read_skid_stamp_q : now_q;
     end
     for (int slot = 0; slot < WAIT_SLOTS; slot++) begin
       if (intake_parks && wait_free_pick[slot]) begin
@@ -182,8 +205,9 @@ module bth_inbound_chk
     end
     raw_violation = 1'b0;
     for (int slot = 0; slot < OUTSTANDING; slot++) begin
-      if (ring_live_q[slot] && !ring_retire[slot] && ring_hash_q[slot] == line_hash(ar_line)
-          && ring_stamp_q[slot] < issue_stamp) begin
+      if (ring_live_q[slot] && !ring_retire[slot] && ring_hash_q[slot] == line_hash(
+              ar_line
+          ) && ring_stamp_q[slot] < issue_stamp) begin
         raw_violation = 1'b1;
       end
     end
@@ -192,6 +216,17 @@ module bth_inbound_chk
   a_read_after_write :
   assert property (@(posedge clk) disable iff (checks_off) ar_issue |-> !raw_violation)
   else $error("inbound: read of line %011h sent before the B of an earlier write to it", ar_line);
+
+  // A request taken from a link lands in its skid or goes straight on
+  a_write_lands :
+  assert property (@(posedge clk) disable iff (checks_off)
+      write_take |-> write_stage_load || write_skid_load)
+  else $error("inbound: write taken from a link without a place");
+
+  a_read_lands :
+  assert property (@(posedge clk) disable iff (checks_off)
+      read_take |-> intake_load || read_skid_load)
+  else $error("inbound: read taken from a link without a place");
 
   a_park_only_when_intake :
   assert property (@(posedge clk) disable iff (checks_off) intake_parks |-> intake_valid_q)
@@ -231,16 +266,16 @@ module bth_inbound_chk
 
   // Cover points, outstanding host accesses
   c_outstanding_full :
-  cover property (@(posedge clk) disable iff (checks_off)
-      outstanding_q == COUNT_W'(OUTSTANDING));
+  cover property (@(posedge clk) disable iff (checks_off) outstanding_q == COUNT_W'(OUTSTANDING));
   c_read_ids_exhausted :
-  cover property (@(posedge clk) disable iff (checks_off)
-      active_q && read_id_free_q == '0);
+  cover property (@(posedge clk) disable iff (checks_off) active_q && read_id_free_q == '0);
   c_request_parks :
-  cover property (@(posedge clk) disable iff (checks_off)
-      intake_parks);
+  cover property (@(posedge clk) disable iff (checks_off) intake_parks);
   c_wait_slots_full :
-  cover property (@(posedge clk) disable iff (checks_off)
-      &wait_valid_q);
+  cover property (@(posedge clk) disable iff (checks_off) &wait_valid_q);
+  c_write_skid :
+  cover property (@(posedge clk) disable iff (checks_off) write_skid_load);
+  c_read_skid :
+  cover property (@(posedge clk) disable iff (checks_off) read_skid_load);
 
 endmodule

@@ -59,12 +59,12 @@ module bth_inbound
     output logic [            3:0] bth_gmem_arqos,
     output logic                   bth_gmem_arvalid,
     input  logic                   gmem_bth_arready,
-    input  logic [  MEM_ID_W-1:0] gmem_bth_rid,
+    input  logic [   MEM_ID_W-1:0] gmem_bth_rid,
     input  logic [ MEM_DATA_W-1:0] gmem_bth_rdata,
-    input  logic [AXI_RESP_W-1:0] gmem_bth_rresp,
-    input  logic                  gmem_bth_rlast,
-    input  logic                  gmem_bth_rvalid,
-    output logic                  bth_gmem_rready,
+    input  logic [ AXI_RESP_W-1:0] gmem_bth_rresp,
+    input  logic                   gmem_bth_rlast,
+    input  logic                   gmem_bth_rvalid,
+    output logic                   bth_gmem_rready,
 
     // Control
     output logic      inb_ctrl_err_valid,
@@ -92,95 +92,110 @@ module bth_inbound
     line_addr_t line_addr;
   } host_read_t;
 
-  logic                                  active_q;
+  typedef struct packed {
+    line_addr_t line_addr;
+    byte_mask_t mask;
+    line_data_t data;
+  } host_write_t;
+
+  logic                          active_q;
 
   // Link heads
-  logic            [     NUM_LINKS-1:0]  head_read;
-  logic            [     NUM_LINKS-1:0]  head_write;
-  logic            [     NUM_LINKS-1:0]  head_other;
-  logic            [     NUM_LINKS-1:0]  read_grant;
-  logic            [     NUM_LINKS-1:0]  write_grant;
-  logic                                  read_take;
-  logic                                  write_take;
+  logic        [  NUM_LINKS-1:0] head_read;
+  logic        [  NUM_LINKS-1:0] head_write;
+  logic        [  NUM_LINKS-1:0] head_other;
+  logic        [  NUM_LINKS-1:0] read_grant;
+  logic        [  NUM_LINKS-1:0] write_grant;
+  logic                          read_take;
+  logic                          write_take;
   // A read leaves its data and mask behind, and both drop the opcode
   /* verilator lint_off UNUSEDSIGNAL */
-  link_msg_t                             read_head;
-  link_msg_t                             write_head;
+  link_msg_t                     read_head;
+  link_msg_t                     write_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [ LINK_ID_W-1:0]      read_head_link;
-  logic            [ LINK_ID_W-1:0]      write_head_link;
+  logic        [  LINK_ID_W-1:0] read_head_link;
+  logic        [  LINK_ID_W-1:0] write_head_link;
 
   // Outstanding count
-  logic            [   COUNT_W-1:0]      outstanding_q;
+  logic        [    COUNT_W-1:0] outstanding_q;
 
   // Write ring
-  logic            [OUTSTANDING-1:0]     ring_live_q;
-  line_hash_t                            ring_hash_q      [OUTSTANDING];
-  logic            [    RING_W-1:0]      ring_tail_q;
-  logic            [    RING_W-1:0]      ring_head_q;
-  logic            [    RING_W-1:0]      ring_head_next;
-  host_ref_t                             write_ref;
-  logic            [OUTSTANDING-1:0]     ring_retire;
-  host_ref_t                             ring_head_ref;
-  logic            [   COUNT_W-1:0]      aw_pending_q;
+  logic        [OUTSTANDING-1:0] ring_live_q;
+  line_hash_t                    ring_hash_q          [OUTSTANDING];
+  logic        [     RING_W-1:0] ring_tail_q;
+  logic        [     RING_W-1:0] ring_head_q;
+  logic        [     RING_W-1:0] ring_head_next;
+  host_ref_t                     write_ref;
+  logic        [OUTSTANDING-1:0] ring_retire;
+  host_ref_t                     ring_head_ref;
+  logic        [    COUNT_W-1:0] aw_pending_q;
 
-  // Write stage, AW and W
-  logic                                  write_stage_valid_q;
-  logic                                  aw_sent_q;
-  logic                                  w_sent_q;
-  line_addr_t                            write_stage_line_q;
-  byte_mask_t                            write_stage_mask_q;
-  line_data_t                            write_stage_data_q;
-  logic                                  aw_fire;
-  logic                                  aw_done;
-  logic                                  w_done;
-  logic                                  write_stage_free;
+  // Write skid and write stage, AW and W
+  host_write_t                   write_taken;
+  logic                          write_skid_valid_q;
+  host_write_t                   write_skid_q;
+  logic                          write_skid_load;
+  logic                          write_stage_valid_q;
+  logic                          aw_sent_q;
+  logic                          w_sent_q;
+  host_write_t                   write_stage_q;
+  logic                          aw_fire;
+  logic                          aw_done;
+  logic                          w_done;
+  logic                          write_stage_free;
+  logic                          write_stage_load;
 
-  // Read intake and wait slots
-  logic                                  intake_valid_q;
-  host_read_t                            intake_q;
-  logic            [OUTSTANDING-1:0]     intake_match;
-  logic                                  intake_blocked;
-  logic                                  intake_leaving;
-  logic                                  intake_parks;
-  logic            [    WAIT_SLOTS-1:0]  wait_valid_q;
-  host_read_t                            wait_q           [WAIT_SLOTS];
-  logic            [OUTSTANDING-1:0]     wait_blocker_q   [WAIT_SLOTS];
-  logic            [    WAIT_SLOTS-1:0]  wait_ready;
-  logic            [    WAIT_SLOTS-1:0]  wait_pick;
-  logic            [    WAIT_SLOTS-1:0]  wait_free_pick;
-  logic            [    WAIT_SLOTS-1:0]  wait_issue;
+  // Read skid, intake and wait slots
+  host_read_t                    read_taken;
+  logic                          read_skid_valid_q;
+  host_read_t                    read_skid_q;
+  logic                          read_skid_load;
+  logic                          intake_valid_q;
+  host_read_t                    intake_q;
+  logic                          intake_open;
+  logic                          intake_load;
+  logic        [OUTSTANDING-1:0] intake_match;
+  logic                          intake_blocked;
+  logic                          intake_leaving;
+  logic                          intake_parks;
+  logic        [ WAIT_SLOTS-1:0] wait_valid_q;
+  host_read_t                    wait_q               [ WAIT_SLOTS];
+  logic        [OUTSTANDING-1:0] wait_blocker_q       [ WAIT_SLOTS];
+  logic        [ WAIT_SLOTS-1:0] wait_ready;
+  logic        [ WAIT_SLOTS-1:0] wait_pick;
+  logic        [ WAIT_SLOTS-1:0] wait_free_pick;
+  logic        [ WAIT_SLOTS-1:0] wait_issue;
 
   // AR stage and read IDs
-  logic                                  ar_valid_q;
-  logic            [  MEM_ID_W-1:0]      ar_id_q;
-  line_addr_t                            ar_line_q;
-  logic                                  ar_free;
-  logic                                  ar_issue;
-  host_read_t                            ar_chosen;
-  logic            [  READ_IDS-1:1]      read_id_free_q;
-  logic            [  MEM_ID_W-1:0]      read_id;
-  logic                                  read_id_found;
-  logic            [  READ_IDS-1:0]      read_id_live;
+  logic                          ar_valid_q;
+  logic        [   MEM_ID_W-1:0] ar_id_q;
+  line_addr_t                    ar_line_q;
+  logic                          ar_free;
+  logic                          ar_issue;
+  host_read_t                    ar_chosen;
+  logic        [   READ_IDS-1:1] read_id_free_q;
+  logic        [   MEM_ID_W-1:0] read_id;
+  logic                          read_id_found;
+  logic        [   READ_IDS-1:0] read_id_live;
 
   // Answers
-  logic                                  r_accept;
-  logic                                  r_stray;
-  logic                                  b_accept;
-  logic                                  b_stray;
-  logic                                  read_answer_valid_q;
-  logic            [  MEM_ID_W-1:0]      read_answer_id_q;
-  logic            [AXI_RESP_W-1:0]      read_answer_resp_q;
-  line_data_t                            read_answer_data_q;
-  host_ref_t                             read_answer_ref;
-  logic                                  read_answer_leave;
-  logic                                  write_answer_valid_q;
-  host_ref_t                             write_answer_ref_q;
-  logic            [AXI_RESP_W-1:0]      write_answer_resp_q;
-  logic                                  write_answer_leave;
-  logic            [     NUM_LINKS-1:0]  answer_pick_write;
-  logic            [     NUM_LINKS-1:0]  prefer_write_q;
-  logic                                  err_extra_q;
+  logic                          r_accept;
+  logic                          r_stray;
+  logic                          b_accept;
+  logic                          b_stray;
+  logic                          read_answer_valid_q;
+  logic        [   MEM_ID_W-1:0] read_answer_id_q;
+  logic        [ AXI_RESP_W-1:0] read_answer_resp_q;
+  line_data_t                    read_answer_data_q;
+  host_ref_t                     read_answer_ref;
+  logic                          read_answer_leave;
+  logic                          write_answer_valid_q;
+  host_ref_t                     write_answer_ref_q;
+  logic        [ AXI_RESP_W-1:0] write_answer_resp_q;
+  logic                          write_answer_leave;
+  logic        [  NUM_LINKS-1:0] answer_pick_write;
+  logic        [  NUM_LINKS-1:0] prefer_write_q;
+  logic                          err_extra_q;
 
   // ---------------------------------------------------------------------------
   // Start-up
@@ -251,22 +266,49 @@ module bth_inbound
   // ---------------------------------------------------------------------------
   // Writes
   // ---------------------------------------------------------------------------
-  // A write enters the ring and the AW/W stage in the same cycle. The stage
-  // reloads in the cycle both of its halves are taken.
+  // A write enters the ring when it is taken from its link, and goes on to
+  // the AW/W stage in that cycle if the stage is free or finishing, or to the
+  // skid register otherwise. We take a write only while the skid is empty, so
+  // AWREADY and WREADY never reach the link's hreq ready.
+  assign write_taken = '{
+          line_addr: write_head.line_addr,
+          mask: write_head.mask,
+          data: write_head.data
+      };
+  assign write_take = head_write != '0 && !write_skid_valid_q
+      && outstanding_q < COUNT_W'(OUTSTANDING);
+
   assign aw_fire = bth_gmem_awvalid && gmem_bth_awready;
   assign aw_done = aw_sent_q || gmem_bth_awready;
   assign w_done = w_sent_q || gmem_bth_wready;
   assign write_stage_free = !write_stage_valid_q || (aw_done && w_done);
-  assign write_take = head_write != '0 && write_stage_free
-      && outstanding_q < COUNT_W'(OUTSTANDING);
+  assign write_stage_load = write_stage_free && (write_skid_valid_q || write_take);
+  assign write_skid_load = write_take && !write_stage_free;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_skid_valid_q <= 1'b0;
+    end else if (write_skid_load) begin
+      write_skid_valid_q <= 1'b1;
+    end else if (write_stage_free) begin
+      write_skid_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_skid_load) begin
+      write_skid_q <= write_taken;
+    end
+  end
+
+  // The stage reloads in the cycle both of its halves are taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_stage_valid_q <= 1'b0;
       aw_sent_q           <= 1'b0;
       w_sent_q            <= 1'b0;
     end else if (write_stage_free) begin
-      write_stage_valid_q <= write_take;
+      write_stage_valid_q <= write_stage_load;
       aw_sent_q           <= 1'b0;
       w_sent_q            <= 1'b0;
     end else begin
@@ -276,15 +318,13 @@ module bth_inbound
   end
 
   always_ff @(posedge clk) begin
-    if (write_take) begin
-      write_stage_line_q <= write_head.line_addr;
-      write_stage_mask_q <= write_head.mask;
-      write_stage_data_q <= write_head.data;
+    if (write_stage_load) begin
+      write_stage_q <= write_skid_valid_q ? write_skid_q : write_taken;
     end
   end
 
   assign bth_gmem_awid = '0;
-  assign bth_gmem_awaddr = {write_stage_line_q, LINE_OFFSET_W'(0)};
+  assign bth_gmem_awaddr = {write_stage_q.line_addr, LINE_OFFSET_W'(0)};
   assign bth_gmem_awlen = '0;
   assign bth_gmem_awsize = LINE_SIZE;
   assign bth_gmem_awburst = AXI_BURST_INCR;
@@ -293,8 +333,8 @@ module bth_inbound
   assign bth_gmem_awprot = '0;
   assign bth_gmem_awqos = '0;
   assign bth_gmem_awvalid = write_stage_valid_q && !aw_sent_q;
-  assign bth_gmem_wdata = write_stage_data_q;
-  assign bth_gmem_wstrb = write_stage_mask_q;
+  assign bth_gmem_wdata = write_stage_q.data;
+  assign bth_gmem_wstrb = write_stage_q.mask;
   assign bth_gmem_wlast = 1'b1;
   assign bth_gmem_wvalid = write_stage_valid_q && !w_sent_q;
 
@@ -372,31 +412,55 @@ module bth_inbound
   // ---------------------------------------------------------------------------
   // Read intake
   // ---------------------------------------------------------------------------
-  // A read taken from a link is compared with every live ring hash in the
-  // next cycle. Unblocked, it goes to the AR stage; blocked, it parks in a
-  // wait slot with the ring entries it matched.
+  // A read in the intake register is compared with every live ring hash.
+  // Unblocked, it goes to the AR stage; blocked, it parks in a wait slot with
+  // the ring entries it matched. As on the write side, a read is taken from
+  // its link only while the skid register in front of the intake is empty.
+  // A read that waits in the skid is compared later, against writes that may
+  // have arrived after it, which only holds it longer.
   for (genvar slot = 0; slot < OUTSTANDING; slot++) begin : g_compare
-    assign intake_match[slot] = ring_live_q[slot]
-        && ring_hash_q[slot] == line_hash(intake_q.line_addr) && !ring_retire[slot];
+    assign intake_match[slot] = ring_live_q[slot] && ring_hash_q[slot] == line_hash(
+        intake_q.line_addr
+    ) && !ring_retire[slot];
   end
 
   assign intake_blocked = intake_match != '0;
-  assign read_take = head_read != '0 && (!intake_valid_q || intake_leaving);
+  assign read_taken = '{
+          requester: '{link: read_head_link, tag: read_head.tag},
+          line_addr: read_head.line_addr
+      };
+  assign read_take = head_read != '0 && !read_skid_valid_q;
+  assign intake_open = !intake_valid_q || intake_leaving;
+  assign intake_load = intake_open && (read_skid_valid_q || read_take);
+  assign read_skid_load = read_take && !intake_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      intake_valid_q <= 1'b0;
-    end else if (!intake_valid_q || intake_leaving) begin
-      intake_valid_q <= read_take;
+      read_skid_valid_q <= 1'b0;
+    end else if (read_skid_load) begin
+      read_skid_valid_q <= 1'b1;
+    end else if (intake_open) begin
+      read_skid_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_take) begin
-      intake_q <= '{
-          requester: '{link: read_head_link, tag: read_head.tag},
-          line_addr: read_head.line_addr
-      };
+    if (read_skid_load) begin
+      read_skid_q <= read_taken;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_valid_q <= 1'b0;
+    end else if (intake_open) begin
+      intake_valid_q <= intake_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (intake_load) begin
+      intake_q <= read_skid_valid_q ? read_skid_q : read_taken;
     end
   end
 
