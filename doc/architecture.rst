@@ -129,7 +129,7 @@ Link
 
 Each link has 128 read and 128 write trackers with tag-only tables in 1R1W macros and free bitmaps in flops. Requests from a slice reach the link through one in-order queue per slice and link pair, and the same-line check runs at the head of each queue against a 20-bit hash per write tracker. A blocked request waits aside so that other lines can pass. A request that passes the check goes onto the rd or wr channel in that same cycle, with its tracker and credit, and there is no send register. A read that finds its channel free therefore leaves on the wire in the cycle after its push. The channels are driven through the head check and the round-robin grant from flops only, and the path has the whole cycle less the port's output budget.
 
-Host requests wait in a 32-entry buffer per link. The inbound unit takes a request from a link only while its skid register for that kind is empty, and the request goes on to the AW/W stage or the read intake in the same cycle if that stage is free or leaving, or waits in the skid. So the ready toward the link comes from flops, and no AXI ready or answer of the host-access master reaches the link's buffer, while a master that never stalls still takes one read and one write per cycle.
+Host requests wait in a 32-entry buffer per link. The inbound unit takes a request from a link only while its skid register for that kind is empty, and the request goes on to the AW/W stage or the read intake in the same cycle if that stage is free or leaving, or waits in the skid. So the ready toward the link comes from flops, and no AXI ready or answer of the host-access master reaches the link's buffer, while a master that never stalls still takes one read and one write per cycle (``make build/top_perf_host_throughput_large/result`` measures 1.0 of each). A read that waited in its skid is compared with the write ring only when it reaches the intake, so it may also wait for a write that arrived after it, which the interface specification allows. The skids cost 670 flip-flops, 3,591 in the unit against 2,921 before (``make pnr-synth PNR_UNIT=bth_inbound PNR_BUILD=small``).
 
 Every request is aged from its push into its slice-to-link queue, so a request stuck behind a lost answer, or queued behind write trackers held by late answers, still times out. Ages count ticks of a sixteenth of T. The link keeps a 6-bit tick count, each queue entry stores the count from its push, and the link takes a new head's age from the difference and holds it in a register from then on. The difference cannot wrap through its 64 ticks in practice, because an entry is younger than the head in front of it, and an expired head leaves through its discard slot within a few cycles. A far atomic behind a writeback that waited far past T in its queue is therefore discarded with its writeback, as the interface specification requires.
 
@@ -175,6 +175,8 @@ Four changes were measured and none is in the design. Bypassing the fill crossba
 The figures of this section come from probes that print occupancy and life per 1,000 cycles and the step timeline, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``. Those before a change come from the same probes on the design before it.
 
 A bypass in the link then took a cycle off every fill. A completion is looked up one cycle after it arrives and answered the cycle after that. A fill whose answer finds the link's fill queue and timeout-answer queue empty and the output stage free or leaving is now loaded into the stage in its answer cycle, and its buffer row is read in that cycle. With it the large build reaches 77.1% with a new ID per load and 77.5% with random IDs, and the small build 82.1% and 82.6% (``make build/top_perf_read_miss_large/result`` and its variants). The lookup stage is the next cycle to take. Reading the tracker table in the arrival cycle from the wire's tag would answer a completion one cycle earlier, but the lookup then also releases the tracker and holds back the timeout engines from an input port, so it was left for a change of the tracker unit.
+
+The quiet trace's second cycle between the push and the link's take turned out to be no wait in the link. The first misses of both slices went to link 0 in the same cycle, and the traced one lost the rd channel to the other. A head that has its channel to itself is taken in the cycle after its push, so under load that step is one cycle plus the wait for the channel. The link's send register was taken out instead, and a read now leaves on the wire in the cycle its head passes the check (see Link). From the push to the wire a read takes 1 cycle in a quiet system and 2.8 under load, against 2 and 3.7 before (3 in the quiet trace, with its collision), and read trackers live 145 cycles instead of 146. The MSHRs gain less than that cycle, because the queue wait under load grew from 2.7 to 2.8 cycles and the fill's way out of the link from 3.5 to 3.8, and they live 154 to 157 cycles. The weaker link stays at 77.1% with a new ID per load, four IDs per port and one ID per port, and reaches 78.0% with random IDs, against 77.5% (``make build/top_perf_read_miss_large/result`` and its variants).
 
 Budgets
 =======
