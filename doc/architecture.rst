@@ -127,7 +127,9 @@ An acquire bumps the generation in every slice in the same cycle. A background s
 Link
 ====
 
-Each link has 128 read and 128 write trackers with tag-only tables in 1R1W macros and free bitmaps in flops. Requests from a slice reach the link through one in-order queue per slice and link pair, and the same-line check runs at the head of each queue against a 20-bit hash per write tracker. A blocked request waits aside so that other lines can pass.
+Each link has 128 read and 128 write trackers with tag-only tables in 1R1W macros and free bitmaps in flops. Requests from a slice reach the link through one in-order queue per slice and link pair, and the same-line check runs at the head of each queue against a 20-bit hash per write tracker. A blocked request waits aside so that other lines can pass. A request that passes the check goes onto the rd or wr channel in that same cycle, with its tracker and credit, and there is no send register. A read that finds its channel free therefore leaves on the wire in the cycle after its push. The channels are driven through the head check and the round-robin grant from flops only, and the path has the whole cycle less the port's output budget.
+
+Host requests wait in a 32-entry buffer per link. The inbound unit takes a request from a link only while its skid register for that kind is empty, and the request goes on to the AW/W stage or the read intake in the same cycle if that stage is free or leaving, or waits in the skid. So the ready toward the link comes from flops, and no AXI ready or answer of the host-access master reaches the link's buffer, while a master that never stalls still takes one read and one write per cycle (``make build/top_perf_host_throughput_large/result`` measures 1.0 of each). A read that waited in its skid is compared with the write ring only when it reaches the intake, so it may also wait for a write that arrived after it, which the interface specification allows. The skids cost 670 flip-flops, 3,591 in the unit against 2,921 before (``make pnr-synth PNR_UNIT=bth_inbound PNR_BUILD=small``).
 
 Every request is aged from its push into its slice-to-link queue, so a request stuck behind a lost answer, or queued behind write trackers held by late answers, still times out. Ages count ticks of a sixteenth of T. The link keeps a 6-bit tick count, each queue entry stores the count from its push, and the link takes a new head's age from the difference and holds it in a register from then on. The difference cannot wrap through its 64 ticks in practice, because an entry is younger than the head in front of it, and an expired head leaves through its discard slot within a few cycles. A far atomic behind a writeback that waited far past T in its queue is therefore discarded with its writeback, as the interface specification requires.
 
@@ -177,6 +179,8 @@ Two bypasses then took two cycles off every fill. A completion is looked up one 
 To see where a freed MSHR waits, the probes count what the compare stage does in every cycle in which its slice has a free MSHR. With the link bypass, the compare stage allocated in 0.77 to 0.79 of the cycles, waited for a bank in 0.03 to 0.05 and was empty in 0.07 to 0.12, because the arbitration had found neither a port request nor a retry two cycles before. In only about one in seven of the cycles in which the arbitration idled with a free MSHR was the other slice full, and in about one in ten all four ports were waiting at the crossbar. Retries that found no free MSHR once more took under 0.02 slots per cycle, and no retry waited at the head after its release. The empty slots came from the crossbar and the arbitration. A one-entry queue holds a port whenever its next line goes to a slice that has not yet taken the one before, and the single skid entry closed the slice to the crossbar for a cycle whenever a retry or a bank wait kept the port request from its grant.
 
 Three changes now feed the slices. The crossbar queues take a load behind their first entry, as described above. The arbitration has a second skid entry, so the crossbar can hand over the next request while the first one waits. A retry that waits for a free MSHR yields to a port request, which takes the freed MSHR just as well if it misses, and it goes first once it has been passed over three times in a row, so port hits cannot hold it back for long. Retries for a release and the other retries keep their round-robin turn. Together the changes take the weaker link from 77.1% to 79.1% with a new ID per load and from 77.5% to 78.9% with random IDs, and the small build from 82.1% to 82.6% and from 82.6% to 82.5% (``make build/top_perf_read_miss_large/result`` and its variants). Alone, the yielding retry gave 77.4%, with the second skid entry 77.8%, and the load entries with the yielding retry but one skid entry 77.7%. In the probes build the MSHRs of the large build now run 124 to 127 of 128 busy and are full in 7% to 15% of the cycles, a freed MSHR waits 3.4 cycles for its next miss, and the MSHR life stays at 156 to 157 cycles. Lines now wait longer in front of the MSHRs, 6.3 cycles from the crossbar to the slice and 4.9 from there to their last grant, because more of them are held ready for the next freed MSHR. The tag pipeline is nearly always busy. Per slice and cycle it grants 0.79 to 0.81 port loads and 0.07 to 0.13 retries and waits 0.04 to 0.05 cycles for a bank. The retries are loads that met a full slice, and each costs a second pass, so the bank waits and these second passes are the next slots to win. At this occupancy, 80% on the weaker link needs an MSHR life of about 154 cycles under load, two cycles less than now. The load entries add about 1,000 flip-flops to the request crossbar (7,452 against 6,476 in the synthesis of the unit alone, ``make pnr-synth PNR_UNIT=bth_xbar_req``), and the second skid entry about 270 to each slice.
+
+The quiet trace's second cycle between the push and the link's take turned out to be no wait in the link. The first misses of both slices went to link 0 in the same cycle, and the traced one lost the rd channel to the other. A head that has its channel to itself is taken in the cycle after its push, so under load that step is one cycle plus the wait for the channel. The link's send register was taken out instead, and a read now leaves on the wire in the cycle its head passes the check (see Link). From the push to the wire a read takes 1 cycle in a quiet system and 2.8 under load, against 2 and 3.7 before (3 in the quiet trace, with its collision), and read trackers live 145 cycles instead of 146. The MSHRs gain less than that cycle, because the queue wait under load grew from 2.7 to 2.8 cycles and the fill's way out of the link from 3.5 to 3.8, and they live 154 to 157 cycles. The weaker link stays at 77.1% with a new ID per load, four IDs per port and one ID per port, and reaches 78.0% with random IDs, against 77.5% (``make build/top_perf_read_miss_large/result`` and its variants).
 
 Budgets
 =======
