@@ -14,6 +14,10 @@ module bth_slice_io_chk
     input logic            slice_xbar_lreq_valid,
     input slice_link_req_t slice_xbar_lreq,
     input logic            xbar_slice_lreq_ready,
+    input logic            commit_valid_s3,
+    input logic            commit_phase_s3,
+    input logic            commit_link_s3,
+    input logic            commit_through_s3,
     input logic            xbar_slice_fill_valid,
     input link_slice_rsp_t xbar_slice_fill,
     input logic            slice_xbar_fill_ready,
@@ -66,6 +70,18 @@ module bth_slice_io_chk
   assert property (@(posedge clk) disable iff (checks_off)
       !init_done |-> !slice_xbar_req_ready && !slice_scope_inv_ready)
   else $error("request taken before the init walk finished");
+
+  // The commit stage offers a link request only in the cycle the queue takes
+  // it, so the queue's backpressure shows as a commit stage that waits
+  logic commit_lreq_wait;
+
+  assign commit_lreq_wait = commit_valid_s3 && !xbar_slice_lreq_ready
+      && (commit_phase_s3 || commit_link_s3 || commit_through_s3);
+
+  a_lreq_only_when_ready :
+  assert property (@(posedge clk) disable iff (checks_off)
+      slice_xbar_lreq_valid |-> xbar_slice_lreq_ready)
+  else $error("link request offered while the slice-to-link queue was not ready");
 
   // Handshakes
   bth_handshake_chk #(
@@ -238,8 +254,7 @@ module bth_slice_io_chk
   cover property (@(posedge clk) disable iff (checks_off)
       slice_xbar_rsp_valid && !xbar_slice_rsp_ready);
   c_link_request_stalled :
-  cover property (@(posedge clk) disable iff (checks_off)
-      slice_xbar_lreq_valid && !xbar_slice_lreq_ready);
+  cover property (@(posedge clk) disable iff (checks_off) commit_lreq_wait);
   c_range_walk_by_set :
   cover property (@(posedge clk) disable iff (checks_off)
       scope_slice_inv_valid && slice_scope_inv_ready && scope_slice_inv.by_set);
@@ -258,6 +273,10 @@ bind bth_slice bth_slice_io_chk u_bth_slice_io_chk (
     .slice_xbar_lreq_valid    (slice_xbar_lreq_valid),
     .slice_xbar_lreq          (slice_xbar_lreq),
     .xbar_slice_lreq_ready    (xbar_slice_lreq_ready),
+    .commit_valid_s3          (commit_valid_s3),
+    .commit_phase_s3          (commit_phase_s3),
+    .commit_link_s3           (commit_cmd_s3.writeback || commit_cmd_s3.read_request),
+    .commit_through_s3        (commit_cmd_s3.write_through),
     .xbar_slice_fill_valid    (xbar_slice_fill_valid),
     .xbar_slice_fill          (xbar_slice_fill),
     .slice_xbar_fill_ready    (slice_xbar_fill_ready),

@@ -2,8 +2,9 @@
 // stage it merges stores (the device-scope atomic ALU joins this merge), and
 // in one step writes the tag, data, mask and MSHR payload, sends the link
 // request, the response and the counter increment, and tells the scan. A load
-// miss with a dirty victim takes a second step for its link read. A step
-// waits only for the link request and response registers.
+// miss with a dirty victim takes a second step for its link read. The link
+// request goes straight into the slice-to-link queue in the cycle of its step,
+// so a step waits for room in that queue and in the response register.
 module bth_slice_data_commit
   import bth_pkg::*;
   import bth_slice_pkg::*;
@@ -95,7 +96,6 @@ module bth_slice_data_commit
   logic            two_step;
   logic            need_lreq;
   logic            need_rsp;
-  logic            lreq_free;
   logic            rsp_free;
   logic            step;
   logic            data_ready;
@@ -107,16 +107,10 @@ module bth_slice_data_commit
   logic            new_shared;
   logic            upd_changed;
 
-  logic            lreq_valid_q;
-  slice_link_req_t lreq_q;
-  logic            lreq_load;
   slice_link_req_t lreq_value;
   logic            rsp_valid_q;
   slice_port_rsp_t rsp_q;
   logic            rsp_load;
-  logic            inc_valid_q;
-  acct_inc_t       inc_q;
-  logic            inc_load;
   acct_inc_t       inc_value;
   logic            flush_done_q;
 
@@ -133,14 +127,13 @@ module bth_slice_data_commit
   assign two_step = cmd.writeback && cmd.read_request;
   assign need_lreq = commit_phase_s3 || cmd.writeback || cmd.read_request || cmd.write_through;
   assign need_rsp = !commit_phase_s3 && (cmd.respond || cmd.partial_check);
-  assign lreq_free = !lreq_valid_q || xbar_slice_lreq_ready;
   assign rsp_free = !rsp_valid_q || commit_rsp_taken;
   // A step needs the bank data read in the previous cycle, and gives the tag
   // port to a fill engine write
   assign data_ready = commit_phase_s3 || !cmd.data_read || commit_data_valid_s3;
   assign tag_yield = commit_tag_yield_s3 && !commit_phase_s3 && cmd.tag_write.enable;
   assign step = commit_valid_s3 && data_ready && !tag_yield
-      && !(commit_bank_busy_s3 && !commit_phase_s3 && cmd.data_write) && (!need_lreq || lreq_free)
+      && !(commit_bank_busy_s3 && !commit_phase_s3 && cmd.data_write) && (!need_lreq || xbar_slice_lreq_ready)
       && (!need_rsp || rsp_free) && (!cmd.atomic_perform || atomic_issue_ready);
   assign first_step = step && !commit_phase_s3;
   assign commit_step_s3 = step;
@@ -332,52 +325,31 @@ module bth_slice_data_commit
     end
   end
 
-  assign lreq_load = step && need_lreq;
+  // The queue registers its input, so the request needs no register of its
+  // own here. Valid is raised only with the queue ready, which is taken from
+  // the request's address and the queue's counts, never from valid.
+  assign slice_xbar_lreq_valid = step && need_lreq;
+  assign slice_xbar_lreq = lreq_value;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lreq_valid_q <= 1'b0;
-    end else if (lreq_load) begin
-      lreq_valid_q <= 1'b1;
-    end else if (xbar_slice_lreq_ready) begin
-      lreq_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (lreq_load) begin
-      lreq_q <= lreq_value;
-    end
-  end
-
-  assign slice_xbar_lreq_valid = lreq_valid_q;
-  assign slice_xbar_lreq = lreq_q;
-
-  // Counter increment in the cycle the dirty state is cleared
-  assign inc_load = first_step && (cmd.writeback || cmd.write_through);
-
+  // Counter increment with the write, in the cycle the dirty state is
+  // cleared. The scope engine registers it.
   always_comb begin
     inc_value.acct = lreq_value.acct;
     inc_value.from_pass = cmd.from_pass;
     inc_value.from_inv = cmd.from_inv;
   end
 
+  assign slice_scope_inc_valid = first_step && (cmd.writeback || cmd.write_through);
+  assign slice_scope_inc = inc_value;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inc_valid_q  <= 1'b0;
-      inc_q        <= '0;
       flush_done_q <= 1'b0;
     end else begin
-      inc_valid_q  <= inc_load;
       flush_done_q <= first_step && cmd.flush_done;
-      if (inc_load) begin
-        inc_q <= inc_value;
-      end
     end
   end
 
-  assign slice_scope_inc_valid = inc_valid_q;
-  assign slice_scope_inc = inc_q;
   assign tag_scan_flush_done_valid = flush_done_q;
 
   // Response
