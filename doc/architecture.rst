@@ -174,7 +174,7 @@ The figures of this section come from probes that print occupancy and life per 1
 
 A bypass in the link then took a cycle off every fill. A completion is looked up one cycle after it arrives and answered the cycle after that. A fill whose answer finds the link's fill queue and timeout-answer queue empty and the output stage free or leaving is now loaded into the stage in its answer cycle, and its buffer row is read in that cycle. With it the large build reaches 77.1% with a new ID per load and 77.5% with random IDs, and the small build 82.1% and 82.6% (``make build/top_perf_read_miss_large/result`` and its variants). The lookup stage is the next cycle to take. Reading the tracker table in the arrival cycle from the wire's tag would answer a completion one cycle earlier, but the lookup then also releases the tracker and holds back the timeout engines from an input port, so it was left for a change of the tracker unit.
 
-The commit stage then gave up its link request register. The slice-to-link queue already registers its input, in its head register or its RAM, so the commit stage now pushes a request in the cycle of its step and waits for the queue's ready instead of a free register. The counter increment leaves in the same cycle, so no write reaches the queue ahead of its increment. The requests keep the commit stage's order, so a dirty victim's writeback still enters the queue one step ahead of its frame's fetch, a far atomic still follows the write of its line, and the keep mask is written in the step that issues the fetch. A quiet miss now reaches the queue one cycle after its allocation and holds its MSHR for 153 cycles instead of 154. Under load the push takes 1.0 cycles instead of 2.0, but the link takes the new head 2.5 to 3.1 cycles after the push instead of 2.4 to 2.7, so the MSHR life falls only from 155.9 to 155.5 cycles. The weaker link of the large build reaches 77.4% with a new ID per load (77.1% before), 77.5% with random IDs (77.5%) and 77.4% with four IDs or one ID per port (77.1%), and the small build reaches 82.8% (82.1%), with ``make build/top_perf_read_miss_large/result`` and its variants. The synthesis of the slice alone (``make pnr-synth PNR_UNIT=bth_slice``) still meets the clock by its layout estimate, with 659 flip-flops fewer per slice.
+The commit stage then gave up its link request register. The slice-to-link queue already registers its input, in its head register or its RAM, so the commit stage now pushes a request in the cycle of its step and waits for the queue's ready instead of a free register. The counter increment leaves in the same cycle, so no write reaches the queue ahead of its increment. The requests keep the commit stage's order, so a dirty victim's writeback still enters the queue one step ahead of its frame's fetch, a far atomic still follows the write of its line, and the keep mask is written in the step that issues the fetch. A quiet miss now reaches the queue one cycle after its allocation and holds its MSHR for 153 cycles instead of 154. Under load the push takes 1.0 cycles instead of 2.0, but the link takes the new head 2.5 to 3.1 cycles after the push instead of 2.4 to 2.7, so the MSHR life falls only from 155.9 to 155.5 cycles. That wait is for the link's read channel, which sends one read per cycle. In the quiet trace the first misses of both slices reach the queues of one link in the same cycle, and the traced miss is sent second. Under load the wait grows with the channel's use, which the read-miss target puts near 80% of cycles. The weaker link of the large build reaches 77.4% with a new ID per load (77.1% before), 77.5% with random IDs (77.5%) and 77.4% with four IDs or one ID per port (77.1%), and the small build reaches 82.8% (82.1%), with ``make build/top_perf_read_miss_large/result`` and its variants. The synthesis of the slice alone (``make pnr-synth PNR_UNIT=bth_slice``) still meets the clock by its layout estimate, with 659 flip-flops fewer per slice.
 
 Reading the tags from the arbitration stage's pick, before the pipeline takes it, would take one more cycle off the allocation and off every hit, but not off the MSHR life, which starts at the allocation. In the slice's synthesis its plain timing report then had the commit step's path through the arbitration to the scan's frame register as the worst path, at -432 ps against -387 ps for the worst path before, and the tag read address came at the end of the range walk's revisit check. It is not in the design.
 
