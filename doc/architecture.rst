@@ -182,6 +182,10 @@ Three changes now feed the slices. The crossbar queues take a load behind their 
 
 The quiet trace's second cycle between the push and the link's take turned out to be no wait in the link. The first misses of both slices went to link 0 in the same cycle, and the traced one lost the rd channel to the other. A head that has its channel to itself is taken in the cycle after its push, so under load that step is one cycle plus the wait for the channel. The link's send register was taken out instead, and a read now leaves on the wire in the cycle its head passes the check (see Link). From the push to the wire a read takes 1 cycle in a quiet system and 2.8 under load, against 2 and 3.7 before (3 in the quiet trace, with its collision), and read trackers live 145 cycles instead of 146. The MSHRs gain less than that cycle, because the queue wait under load grew from 2.7 to 2.8 cycles and the fill's way out of the link from 3.5 to 3.8, and they live 154 to 157 cycles. The weaker link stays at 77.1% with a new ID per load, four IDs per port and one ID per port, and reaches 78.0% with random IDs, against 77.5% (``make build/top_perf_read_miss_large/result`` and its variants).
 
+The commit stage then gave up its link request register. The slice-to-link queue already registers its input, in its head register or its RAM, so the commit stage now pushes a request in the cycle of its step and waits for the queue's ready instead of a free register. The counter increment leaves in the same cycle, so no write reaches the queue ahead of its increment. The requests keep the commit stage's order, so a dirty victim's writeback still enters the queue one step ahead of its frame's fetch, a far atomic still follows the write of its line, and the keep mask is written in the step that issues the fetch. A quiet miss now reaches the queue one cycle after its allocation and holds its MSHR for 153 cycles instead of 154. Under load the push takes 1.0 cycles instead of 2.0, but the link takes the new head 2.5 to 3.1 cycles after the push instead of 2.4 to 2.7, so the MSHR life falls only from 155.9 to 155.5 cycles. That wait is for the link's read channel, which sends one read per cycle. In the quiet trace the first misses of both slices reach the queues of one link in the same cycle, and the traced miss is sent second. Under load the wait grows with the channel's use, which the read-miss target puts near 80% of cycles. The weaker link of the large build reaches 77.4% with a new ID per load (77.1% before), 77.5% with random IDs (77.5%) and 77.4% with four IDs or one ID per port (77.1%), and the small build reaches 82.8% (82.1%), with ``make build/top_perf_read_miss_large/result`` and its variants. The synthesis of the slice alone (``make pnr-synth PNR_UNIT=bth_slice``) still meets the clock by its layout estimate, with 659 flip-flops fewer per slice.
+
+Reading the tags from the arbitration stage's pick, before the pipeline takes it, would take one more cycle off the allocation and off every hit, but not off the MSHR life, which starts at the allocation. In the slice's synthesis its plain timing report then had the commit step's path through the arbitration to the scan's frame register as the worst path, at -432 ps against -387 ps for the worst path before, and the tag read address came at the end of the range walk's revisit check. It is not in the design.
+
 Budgets
 =======
 
