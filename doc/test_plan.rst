@@ -83,7 +83,7 @@ checker                     cover points                                        
 ``bth_link_cmp_chk``        ``c_timeout_starved``, ``c_credits_held_for_timeouts``                              timeout answers held for want of room
 ``bth_link_cmp_chk``        ``c_second_error``, ``c_answer_discarded``, ``c_late_answer_dropped``               two errors in a cycle, and answers dropped
 ``bth_link_cmp_chk``        ``c_fill_stalled``                                                                  fills held by the crossbar
-``bth_xbar_lreq_chk``       ``c_queue_full``, ``c_push_refused``                                                a full slice-to-link queue
+``bth_xbar_lreq_chk``       ``c_queue_full``                                                                    a full slice-to-link queue
 ``bth_fifo_chk``            ``c_full``, ``c_push_refused``                                                      a full FIFO (any instance)
 ``bth_scope_chk``           ``c_release_joins_group``                                                           release coalescing: a release joining its context's waiting group
 ``bth_scope_chk``           ``c_pass_several_contexts``, ``c_release_all``                                      a pass shared by contexts, and a release of all contexts

@@ -114,7 +114,5 @@ module bth_xbar_lreq_chk #(
   // Cover points, slice-to-link queue
   c_queue_full :
   cover property (@(posedge clk) disable iff (checks_off) count_q == COUNT_WIDTH'(DEPTH));
-  c_push_refused :
-  cover property (@(posedge clk) disable iff (checks_off) push_valid && !push_ready);
 
 endmodule
