@@ -4,7 +4,9 @@
 // frames that belong to the pass are kept as a frame mask, and the masks are
 // drained one flush operation per cycle. Three row slots (the row being
 // drained and a two-entry queue) cover the one-cycle read, so groups follow
-// each other without a bubble when the tag pipeline takes every flush.
+// each other without a bubble when the tag pipeline takes every flush. The
+// operations leave through a two-entry buffer, so the tag pipeline's ready,
+// which arrives late in the cycle, never steers the row slots.
 module bth_slice_scan_issue
   import bth_pkg::*;
 #(
@@ -41,6 +43,8 @@ module bth_slice_scan_issue
   localparam int unsigned QUEUE_DEPTH = ROW_SLOTS - 1;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned SLOT_COUNT_W = $clog2(ROW_SLOTS + 2);
+  localparam int unsigned FLUSH_DEPTH = 2;
+  localparam int unsigned FLUSH_COUNT_W = $clog2(FLUSH_DEPTH + 1);
 
   typedef struct packed {
     logic shared;
@@ -51,6 +55,11 @@ module bth_slice_scan_issue
     group_t                      group;
     logic [FRAMES_PER_GROUP-1:0] frames;
   } row_t;
+
+  typedef struct packed {
+    set_t set;
+    way_t way;
+  } flush_frame_t;
 
   // Pass registers
   logic                                pass_active_q;
@@ -90,10 +99,20 @@ module bth_slice_scan_issue
   logic                                current_found_p2;
   logic         [FRAMES_PER_GROUP-1:0] current_rest_p2;
   logic                                current_last_p2;
-  logic                                flush_fire_p2;
+  logic                                issue_fire_p2;
+  flush_frame_t                        issue_frame_p2;
   logic                                current_free_p2;
   logic                                current_load_queue_p2;
   logic                                current_load_row_p2;
+
+  // Flush buffer
+  logic                                buffer_push_ready;
+  logic                                buffer_valid;
+  flush_frame_t                        buffer_head;
+  logic         [   FLUSH_COUNT_W-1:0] buffer_count;
+  logic                                buffer_full;
+  logic                                buffer_empty;
+  logic                                flush_fire;
 
   // Completion
   logic         [   OUTSTANDING_W-1:0] outstanding_q;
@@ -126,7 +145,7 @@ module bth_slice_scan_issue
     end else if (scope_scan_pass_start) begin
       pass_groups_q <= scan_issue_start_groups;
     end else if (read_launch_p0) begin
-      pass_groups_q <= pass_groups_q & (pass_groups_q - GROUPS'(1));
+      pass_groups_q <= pass_groups_q & ~(GROUPS'(1) << pick_group_p0);
     end
   end
 
@@ -207,10 +226,12 @@ module bth_slice_scan_issue
       .found (current_found_p2)
   );
 
-  assign current_rest_p2 = current_frames_q & (current_frames_q - FRAMES_PER_GROUP'(1));
+  // The picked frame is cleared through its decoded index, which is shallower
+  // than the borrow chain of a 64-bit decrement
+  assign current_rest_p2 = current_frames_q & ~(FRAMES_PER_GROUP'(1) << current_frame_p2);
   assign current_last_p2 = current_rest_p2 == '0;
-  assign flush_fire_p2 = current_valid_q && tag_scan_flush_ready;
-  assign current_free_p2 = !current_valid_q || (flush_fire_p2 && current_last_p2);
+  assign issue_fire_p2 = current_valid_q && buffer_push_ready;
+  assign current_free_p2 = !current_valid_q || (issue_fire_p2 && current_last_p2);
 
   // The queue head goes first; a new row skips the queue only when it is empty
   assign current_load_queue_p2 = current_free_p2 && queue_pop_valid;
@@ -236,26 +257,52 @@ module bth_slice_scan_issue
     end else if (current_load_row_p2) begin
       current_group_q  <= row_entry_p1.group;
       current_frames_q <= row_entry_p1.frames;
-    end else if (flush_fire_p2) begin
+    end else if (issue_fire_p2) begin
       current_frames_q <= current_rest_p2;
     end
   end
 
-  // Flush operation
-  assign scan_tag_flush_valid = current_valid_q;
-  assign scan_tag_flush = '{
+  // Flush buffer. The issue stage sees only the room the buffer had at the
+  // start of the cycle, and one entry in flow still passes one operation per
+  // cycle.
+  assign issue_frame_p2 = '{
           set: {current_group_q, current_frame_p2[FRAME_IN_GROUP_W-1:WAY_W]},
-          way: current_frame_p2[WAY_W-1:0],
+          way: current_frame_p2[WAY_W-1:0]
+      };
+
+  bth_fifo #(
+      .WIDTH($bits(flush_frame_t)),
+      .DEPTH(FLUSH_DEPTH)
+  ) u_flush_buffer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(current_valid_q),
+      .push_ready(buffer_push_ready),
+      .push_data (issue_frame_p2),
+      .pop_valid (buffer_valid),
+      .pop_ready (tag_scan_flush_ready),
+      .pop_data  (buffer_head),
+      .count     (buffer_count),
+      .full      (buffer_full),
+      .empty     (buffer_empty)
+  );
+
+  // Flush operation
+  assign scan_tag_flush_valid = buffer_valid;
+  assign scan_tag_flush = '{
+          set: buffer_head.set,
+          way: buffer_head.way,
           pass_ctx: pass_ctx_q,
           pass_all: pass_all_q
       };
+  assign flush_fire = buffer_valid && tag_scan_flush_ready;
 
   // Flush operations still in the tag pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding_q <= '0;
-    end else if (flush_fire_p2 != tag_scan_flush_done_valid) begin
-      outstanding_q <= flush_fire_p2 ? outstanding_q + OUTSTANDING_W'(1)
+    end else if (flush_fire != tag_scan_flush_done_valid) begin
+      outstanding_q <= flush_fire ? outstanding_q + OUTSTANDING_W'(1)
           : outstanding_q - OUTSTANDING_W'(1);
     end
   end
@@ -264,7 +311,7 @@ module bth_slice_scan_issue
 
   // Pass end
   assign scan_drained = (pass_groups_q == '0) && !row_valid_q && !current_valid_q && queue_empty
-      && (outstanding_q == '0);
+      && buffer_empty && (outstanding_q == '0);
   assign pass_finish = pass_active_q && scan_drained;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -279,6 +326,7 @@ module bth_slice_scan_issue
 
   // Queue status used only by the checkers
   logic unused_queue_status;
-  assign unused_queue_status = queue_push_ready ^ queue_full ^ current_found_p2;
+  assign unused_queue_status = ^{queue_push_ready, queue_full, current_found_p2, buffer_count,
+                                 buffer_full};
 
 endmodule
