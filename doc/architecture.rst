@@ -112,7 +112,7 @@ Release
 
 A release pass starts in every slice together. In its first cycle each slice loads a 64-bit pass vector, which is the snapshot of the release: the OR of the summaries of the pass's contexts and the shared-row vector. The shared-row vector marks the groups that may hold a dirty shared frame, and every pass takes it because every release writes back shared lines. A release of all contexts (``pass_all``) loads the dirty-row vector instead, the groups that may hold any dirty frame. In the same cycle the summaries of the pass's contexts are cleared, keeping only a mark that arrives in that cycle, so the live summaries start again from the stores that follow. One vector per slice is all the snapshot costs. A copy of each context's summary would take another 1,024 flops in the large build, and the scan only ever needs their OR.
 
-The scan then picks the lowest group left in the pass vector with a find-first, so a clean group costs no cycle, reads the leaf and owner rows, keeps the frames that are dirty and owned by a context of the pass or shared, and feeds one flush operation per cycle into the tag pipeline while it prefetches the next group. The flush checks the tag again, because the line may have changed since the row was read, then reads data and mask, clears the dirty state and sends one masked write. In the same cycle it sends a counter increment to the scope engine.
+The scan then picks the lowest group left in the pass vector with a find-first, so a clean group costs no cycle, reads the leaf and owner rows, keeps the frames that are dirty and owned by a context of the pass or shared, and feeds one flush operation per cycle into the tag pipeline while it prefetches the next group. The operations pass through a two-entry buffer, and the scan moves on whenever the buffer had room at the start of the cycle, so the tag pipeline's ready, which is known late in the cycle, drives only the buffer. The buffer costs one cycle per pass. The flush checks the tag again, because the line may have changed since the row was read, then reads data and mask, clears the dirty state and sends one masked write. In the same cycle it sends a counter increment to the scope engine.
 
 We take the snapshot when the pass starts, not when the release is accepted. A store marks its summary in the cycle it dirties the frame, before its response leaves the slice, so every store whose response returned before acceptance is in the snapshot, even when the release waited behind another pass. Stores that land between acceptance and pass start are written back early, which the interface allows. A store during the pass marks the live summary. If its group is still ahead of the scan, the row read sees the frame and this pass writes it as well. If the scan has passed the group (a line rewritten behind the scan pointer), the frame waits for the next release of its context, whose snapshot holds the bit.
 
@@ -140,7 +140,7 @@ A port keeps every line it has issued in a response slot until the line's respon
 
 A head that is answered is offered in one of two ways. The order table picks one answered head round robin over the 128 slots and holds it in a register, so the search never sits on the take path, and a hit is never held behind another ID's miss. The pick stays valid until it is taken, because an answered head leaves the heads only when it is taken. The walker also gets the successor of the slot it took one cycle earlier, read from the link RAM, and may take it in that very cycle if it is answered. Lines of one ID thus leave on consecutive cycles (the port unit test's back-to-back rounds measure it). A successor that is not taken at once waits in a register, which keeps a two-beat line followed by the next one of its ID. The pick goes first, so the successor, which arrives late in the cycle, never decides whether the pick is taken. A waiting successor that the pick passes over, or that a newer successor follows, moves to the heads, where the pick finds it in turn. The successor is never a head, and its live-tail flag is cleared one cycle after its take, which keeps the late take off the 128 flags. A slot linked behind it in the cycle of the take becomes a head instead. A head whose answer arrives while the R path is idle bypasses the buffer, which keeps the hit at 8 cycles. On the write side, a line taken in the cycle its predecessor retires reads its worst-response carry before that predecessor writes it, so the carry is forwarded.
 
-The AR and AW queues of a port decode each burst and check its page against the host window as the burst enters, and they keep their head in a register, so the burst splitters start from flops. The window may change only while no GPU request is outstanding, which makes the early check safe.
+The AR and AW queues of a port decode each burst and check its page against the host window as the burst enters. The AR queue goes one step further and keeps in each entry the line visit that the entry presents next, with its byte mask, its slice and the R record. The first visit is worked out as the burst enters and each later one from the head in the cycle the head's line leaves, so a read line request leaves the port from flops, one line per cycle, and the hit still takes its one cycle of port decode and hash. The AW side hashes its gathered line into the line buffer. The window may change only while no GPU request is outstanding, which makes the early check safe.
 
 Beyond the ports, the read-miss rate is set by MSHR life: 128 MSHRs per slice at 80% of a line per cycle per link leave at most 160 cycles per miss. In the two-link build the fills of both links meet at each slice, and each slice answers four ports. With one register per slice in the fill crossbar and one per port in the response crossbar, a fill that lost its slice to the other link's fill held its link's completion buffer, and a response that lost its port held the slice's fill engine, which takes one fill at a time. Before the change the completion buffers of the large build ran 10 to 14 rows full of 16, against 4 in the small build. Buffered completions hold their credits, so read trackers lived 155 to 174 cycles against 146, and MSHRs 183 to 190 cycles against 156.
 

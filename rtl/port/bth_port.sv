@@ -74,6 +74,7 @@ module bth_port
   logic                                 rd_line_valid;
   logic        [     AXI_ID_W-1:0]      rd_line_id;
   line_addr_t                           rd_line_addr;
+  logic        [   SLICE_ID_W-1:0]      rd_line_slice;
   byte_mask_t                           rd_line_mask;
   ctx_t                                 rd_line_ctx;
   scope_e                               rd_line_scope;
@@ -84,6 +85,7 @@ module bth_port
   logic                                 wr_line_valid;
   logic        [     AXI_ID_W-1:0]      wr_line_id;
   line_addr_t                           wr_line_addr;
+  logic        [   SLICE_ID_W-1:0]      wr_line_slice;
   byte_mask_t                           wr_line_mask;
   line_data_t                           wr_line_data;
   ctx_t                                 wr_line_ctx;
@@ -165,6 +167,7 @@ module bth_port
       .rd_port_line_valid(rd_line_valid),
       .rd_port_line_id   (rd_line_id),
       .rd_port_line_addr (rd_line_addr),
+      .rd_port_line_slice(rd_line_slice),
       .rd_port_line_mask (rd_line_mask),
       .rd_port_line_ctx  (rd_line_ctx),
       .rd_port_line_scope(rd_line_scope),
@@ -190,6 +193,7 @@ module bth_port
       .wr_port_line_valid      (wr_line_valid),
       .wr_port_line_id         (wr_line_id),
       .wr_port_line_addr       (wr_line_addr),
+      .wr_port_line_slice      (wr_line_slice),
       .wr_port_line_mask       (wr_line_mask),
       .wr_port_line_data       (wr_line_data),
       .wr_port_line_ctx        (wr_line_ctx),
@@ -274,7 +278,8 @@ module bth_port
     end
   end
 
-  assign port_xbar_req_slice = line_slice(port_xbar_req.line_addr);
+  // The splitters hash their lines a cycle ahead
+  assign port_xbar_req_slice = choose_write ? wr_line_slice : rd_line_slice;
 
   // ---------------------------------------------------------------------------
   // Slots and responses

@@ -56,15 +56,6 @@ package bth_port_pkg;
     logic                half;
   } atom_job_t;
 
-  // One line visit of a burst
-  typedef struct packed {
-    logic [BEATS_W-1:0]      beats;
-    logic [LINE_OFFSET_W:0]  low;           // first byte of the mask
-    logic [LINE_OFFSET_W:0]  high;          // one past the last byte
-    logic [BURST_ADDR_W-1:0] next_address;
-    logic                    last;
-  } visit_t;
-
   function automatic logic [LINE_OFFSET_W:0] size_bytes(logic [AXI_SIZE_W-1:0] size);
     return (LINE_OFFSET_W + 1)'(1) << size;
   endfunction
@@ -72,11 +63,11 @@ package bth_port_pkg;
   // Bytes [low, high) of a line as a byte mask
   function automatic byte_mask_t range_mask(logic [LINE_OFFSET_W:0] low,
                                             logic [LINE_OFFSET_W:0] high);
-    byte_mask_t below_high;
-    byte_mask_t below_low;
-    below_high = (high[LINE_OFFSET_W]) ? '1 : (MASK_W'(1) << high[LINE_OFFSET_W-1:0]) - MASK_W'(1);
-    below_low  = (low[LINE_OFFSET_W]) ? '1 : (MASK_W'(1) << low[LINE_OFFSET_W-1:0]) - MASK_W'(1);
-    return below_high & ~below_low;
+    byte_mask_t mask;
+    for (int i = 0; i < MASK_W; i++) begin
+      mask[i] = (LINE_OFFSET_W + 1)'(i) >= low && (LINE_OFFSET_W + 1)'(i) < high;
+    end
+    return mask;
   endfunction
 
   // Decode of an address channel. Sizes above the bus, WRAP lengths other
@@ -88,7 +79,7 @@ package bth_port_pkg;
     burst_info_t                    info;
     logic        [BURST_ADDR_W-1:0] size_mask;
     logic        [BURST_ADDR_W-1:0] aligned;
-    logic        [BURST_ADDR_W+1:0] incr_end;
+    logic        [BURST_ADDR_W+1:0] incr_last;
     logic        [             2:0] len_log;
     logic                           legal_axi;
     logic                           legal_user;
@@ -109,7 +100,7 @@ package bth_port_pkg;
       default: len_log = 3'd0;
     endcase
     info.wrap_log = WRAP_LOG_W'(len_log) + WRAP_LOG_W'(size);
-    incr_end = (BURST_ADDR_W + 2)'(aligned) + ((BURST_ADDR_W + 2)'(info.beats) << size);
+    incr_last = (BURST_ADDR_W + 2)'(address | size_mask) + ((BURST_ADDR_W + 2)'(len) << size);
 
     // AXI rules
     legal_axi = size <= AXI_SIZE_W'(MAX_SIZE) && burst != 2'b11;
@@ -117,7 +108,7 @@ package bth_port_pkg;
       legal_axi = legal_axi && len_log != 3'd0 && aligned == address;
     end
     if (burst == AXI_BURST_INCR) begin
-      legal_axi = legal_axi && incr_end <= (BURST_ADDR_W + 2)'(1 << BURST_ADDR_W);
+      legal_axi = legal_axi && incr_last < (BURST_ADDR_W + 2)'(1 << BURST_ADDR_W);
     end
 
     // AxUSER
@@ -145,58 +136,6 @@ package bth_port_pkg;
     info.atomic = atomic;
     info.atom_wide = compare_swap ? size == 3'd4 : size == 3'd3;
     return info;
-  endfunction
-
-  // Next line visit from the current beat address and the beats left. The
-  // visit ends at the burst end if that falls inside the line, and at the
-  // line end otherwise, so the mask needs one add and no beat count.
-  function automatic visit_t burst_visit(logic [BURST_ADDR_W-1:0] address,
-                                         logic [BEATS_W-1:0] remaining, logic [AXI_SIZE_W-1:0] size,
-                                         logic [AXI_BURST_W-1:0] burst, logic single,
-                                         logic small_wrap, logic [WRAP_LOG_W-1:0] wrap_log);
-    visit_t                    visit;
-    logic   [ LINE_OFFSET_W:0] bytes;
-    logic   [ LINE_OFFSET_W:0] aligned;
-    logic   [ LINE_OFFSET_W:0] room;
-    logic   [ LINE_OFFSET_W:0] container;
-    logic   [BURST_ADDR_W+1:0] burst_end;
-    logic   [BURST_ADDR_W-1:0] wrap_mask;
-    logic   [BURST_ADDR_W-1:0] next_line;
-
-    bytes = size_bytes(size);
-    aligned = {1'b0, address[LINE_OFFSET_W-1:0]} & ~(bytes - (LINE_OFFSET_W + 1)'(1));
-    room = ((LINE_OFFSET_W + 1)'(LINE_BYTES) - aligned) >> size;
-    burst_end = (BURST_ADDR_W + 2)'(aligned) + ((BURST_ADDR_W + 2)'(remaining) << size);
-    wrap_mask = (BURST_ADDR_W'(1) << wrap_log) - BURST_ADDR_W'(1);
-    container = (LINE_OFFSET_W + 1)'(1) << wrap_log;
-    next_line = {
-      address[BURST_ADDR_W-1:LINE_OFFSET_W] + (BURST_ADDR_W - LINE_OFFSET_W)'(1), LINE_OFFSET_W'(0)
-    };
-
-    visit.low = {1'b0, address[LINE_OFFSET_W-1:0]};
-    if (single) begin
-      visit.beats = BEATS_W'(1);
-      visit.high = aligned + bytes;
-      visit.next_address = address;
-      visit.last = remaining == BEATS_W'(1);
-    end else if (small_wrap) begin
-      visit.beats = remaining;
-      visit.low = {1'b0, address[LINE_OFFSET_W-1:0] & ~wrap_mask[LINE_OFFSET_W-1:0]};
-      visit.high = visit.low + container;
-      visit.next_address = address;
-      visit.last = 1'b1;
-    end else begin
-      visit.last  = burst_end <= (BURST_ADDR_W + 2)'(LINE_BYTES);
-      visit.beats = visit.last ? remaining : BEATS_W'(room);
-      visit.high  = visit.last ? burst_end[LINE_OFFSET_W:0] : (LINE_OFFSET_W + 1)'(LINE_BYTES);
-      // Only a visit that ends at the line end has a next address
-      if (burst == AXI_BURST_WRAP) begin
-        visit.next_address = (address & ~wrap_mask) | (next_line & wrap_mask);
-      end else begin
-        visit.next_address = next_line;
-      end
-    end
-    return visit;
   endfunction
 
   // Address of the next beat inside a line visit. The carry out of the line

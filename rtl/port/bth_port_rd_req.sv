@@ -1,57 +1,174 @@
-// Read burst splitter. AR requests are decoded as they enter a queue two deep,
-// and the head is cut into line visits, one per cycle, each presented with its
-// byte mask and the record that the R channel needs later. A burst that fails the decode, or a
-// line outside the host window, is presented for local completion instead.
+// Read burst splitter. AR requests enter a queue two deep, and each entry
+// already holds the line visit that it presents next: its line, byte mask and
+// slice, the record that the R channel needs later, and where the visit after
+// it starts. The visit is worked out on the way into the queue, and again from
+// the head when the head's line leaves, so a line request always leaves from
+// flops at one line per cycle. A burst that fails the decode, or a line
+// outside the host window, is presented for local completion instead.
 module bth_port_rd_req
   import bth_pkg::*;
   import bth_port_pkg::*;
 #(
     parameter int unsigned NUM_CTX = BUILD_CTX
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       init_done,
-    input  cfg_t                       cfg,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         init_done,
+    input  cfg_t                         cfg,
     // AR channel
-    input  logic                       gpu_bth_arvalid,
-    output logic                       bth_gpu_arready,
-    input  axi_addr_t                  gpu_bth_ar,
+    input  logic                         gpu_bth_arvalid,
+    output logic                         bth_gpu_arready,
+    input  axi_addr_t                    gpu_bth_ar,
     // Line visit
-    output logic                       rd_port_line_valid,
-    output logic        [AXI_ID_W-1:0] rd_port_line_id,
-    output line_addr_t                 rd_port_line_addr,
-    output byte_mask_t                 rd_port_line_mask,
-    output ctx_t                       rd_port_line_ctx,
-    output scope_e                     rd_port_line_scope,
-    output slot_state_e                rd_port_line_state,
-    output rd_visit_t                  rd_port_line_visit,
-    input  logic                       port_rd_line_fire
+    output logic                         rd_port_line_valid,
+    output logic        [  AXI_ID_W-1:0] rd_port_line_id,
+    output line_addr_t                   rd_port_line_addr,
+    output logic        [SLICE_ID_W-1:0] rd_port_line_slice,
+    output byte_mask_t                   rd_port_line_mask,
+    output ctx_t                         rd_port_line_ctx,
+    output scope_e                       rd_port_line_scope,
+    output slot_state_e                  rd_port_line_state,
+    output rd_visit_t                    rd_port_line_visit,
+    input  logic                         port_rd_line_fire
 );
 
-  localparam int unsigned QUEUE_W = $bits(axi_addr_t) + $bits(burst_info_t) + 1;
+  localparam int unsigned PAGE_LINE_W = BURST_ADDR_W - LINE_OFFSET_W;
 
-  logic                           queue_push_ready;
-  logic                           queue_valid;
-  logic                           queue_pop;
-  axi_addr_t                      queue_head;
+  // Burst fields that stay with every visit
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]          id;
+    logic [ADDR_W-1:BURST_ADDR_W] page;
+    ctx_t                         ctx;
+    scope_e                       scope;
+    logic [AXI_SIZE_W-1:0]        size;
+    logic [AXI_BURST_W-1:0]       burst;
+    logic                         single;
+    logic                         small_wrap;
+    logic [WRAP_LOG_W-1:0]        wrap_log;
+    slot_state_e                  state;
+  } burst_t;
 
-  burst_info_t                    head_info;
-  burst_info_t                    push_info;
-  logic                           push_in_host;
-  logic                           head_in_host;
-  logic                           split_first_q;
-  logic        [BURST_ADDR_W-1:0] split_address_q;
-  logic        [     BEATS_W-1:0] split_remaining_q;
-  logic        [BURST_ADDR_W-1:0] visit_address;
-  logic        [     BEATS_W-1:0] visit_remaining;
-  visit_t                         visit;
+  // One queue entry: a burst and the visit it presents next
+  typedef struct packed {
+    burst_t                  burst;
+    logic [PAGE_LINE_W-1:0]  line;
+    logic [SLICE_ID_W-1:0]   slice;
+    byte_mask_t              mask;
+    rd_visit_t               record;
+    logic [BURST_ADDR_W-1:0] next_address;
+    logic [BEATS_W-1:0]      next_beats_minus_one;
+  } entry_t;
 
-  // AR queue
-  assign bth_gpu_arready = queue_push_ready && init_done;
+  logic        push_fire;
+  burst_info_t push_info;
+  logic        push_in_host;
+  burst_t      push_burst;
+  entry_t      push_entry;
 
-  // The burst is decoded, and its page checked against the host window, on
-  // its way into the queue, to keep both off the path from the queue head to
-  // the line request
+  logic        head_valid_q;
+  entry_t      head_q;
+  logic        spare_valid_q;
+  entry_t      spare_q;
+  entry_t      head_next_entry;
+  logic        head_done;
+  logic        head_free;
+
+  // Bytes first to last of a line
+  function automatic byte_mask_t byte_span(logic [LINE_OFFSET_W-1:0] first,
+                                           logic [LINE_OFFSET_W-1:0] last);
+    byte_mask_t mask;
+    for (int i = 0; i < MASK_W; i++) begin
+      mask[i] = LINE_OFFSET_W'(i) >= first && LINE_OFFSET_W'(i) <= last;
+    end
+    return mask;
+  endfunction
+
+  // Visit of a burst from a beat address, with the beats left from there less
+  // one. A visit ends at the burst end if that falls inside the line, and at
+  // the line end otherwise. The counts are kept less one so that no
+  // increment stands in front of the test, and the byte of the last beat is
+  // worked out in line bytes, which is exact when the burst ends in the line.
+  function automatic entry_t visit_entry(burst_t burst, logic [BURST_ADDR_W-1:0] address,
+                                         logic [BEATS_W-1:0] beats_minus_one);
+    entry_t                     entry;
+    logic   [LINE_OFFSET_W-1:0] offset;
+    logic   [LINE_OFFSET_W-1:0] size_mask;
+    logic   [LINE_OFFSET_W-1:0] room_minus_one;
+    logic   [LINE_OFFSET_W-1:0] end_byte;
+    logic   [LINE_OFFSET_W-1:0] first;
+    logic   [LINE_OFFSET_W-1:0] last_byte;
+    logic   [ BURST_ADDR_W-1:0] wrap_mask;
+    logic   [ BURST_ADDR_W-1:0] next_line;
+    logic   [ BURST_ADDR_W-1:0] next_address;
+    logic   [ LINE_BEATS_W-1:0] visit_beats_minus_one;
+    logic                       ends_here;
+    logic                       last;
+
+    offset = address[LINE_OFFSET_W-1:0];
+    for (int i = 0; i < LINE_OFFSET_W; i++) begin
+      size_mask[i] = i < int'(burst.size);
+    end
+    room_minus_one = ~offset >> burst.size;
+    ends_here = beats_minus_one <= BEATS_W'(room_minus_one);
+    end_byte = (offset | size_mask) + (LINE_OFFSET_W'(beats_minus_one) << burst.size);
+    wrap_mask = (BURST_ADDR_W'(1) << burst.wrap_log) - BURST_ADDR_W'(1);
+    next_line = {
+      address[BURST_ADDR_W-1:LINE_OFFSET_W] + (BURST_ADDR_W - LINE_OFFSET_W)'(1), LINE_OFFSET_W'(0)
+    };
+
+    // Beats and the next address
+    if (burst.single) begin
+      visit_beats_minus_one = '0;
+      last = beats_minus_one == '0;
+      next_address = address;
+    end else if (burst.small_wrap) begin
+      visit_beats_minus_one = LINE_BEATS_W'(beats_minus_one);
+      last = 1'b1;
+      next_address = address;
+    end else begin
+      visit_beats_minus_one = ends_here ? LINE_BEATS_W'(beats_minus_one) : room_minus_one;
+      last = ends_here;
+      if (burst.burst == AXI_BURST_WRAP) begin
+        next_address = (address & ~wrap_mask) | (next_line & wrap_mask);
+      end else begin
+        next_address = next_line;
+      end
+    end
+
+    // Byte mask. A burst that failed the decode is completed in the port, so
+    // its mask is never used, and the mask does not wait for the decode.
+    first = offset;
+    if (burst.burst == AXI_BURST_FIXED) begin
+      last_byte = offset | size_mask;
+    end else if (burst.small_wrap) begin
+      first = offset & ~wrap_mask[LINE_OFFSET_W-1:0];
+      last_byte = offset | wrap_mask[LINE_OFFSET_W-1:0];
+    end else begin
+      last_byte = ends_here ? end_byte : '1;
+    end
+
+    entry.burst = burst;
+    entry.line = address[BURST_ADDR_W-1:LINE_OFFSET_W];
+    entry.slice = line_slice({burst.page, address[BURST_ADDR_W-1:LINE_OFFSET_W]});
+    entry.mask = byte_span(first, last_byte);
+    entry.record = '{
+        offset: offset,
+        beats_minus_one: visit_beats_minus_one,
+        size: burst.size,
+        wrap_log: burst.small_wrap ? burst.wrap_log[2:0] : 3'(LINE_OFFSET_W),
+        last: last
+    };
+    entry.next_address = next_address;
+    // Beats left after a visit that does not end the burst, less one
+    entry.next_beats_minus_one = burst.single ? beats_minus_one - BEATS_W'(1)
+        : beats_minus_one + ~BEATS_W'(room_minus_one);
+    return entry;
+  endfunction
+
+  // AR decode
+  assign bth_gpu_arready = !spare_valid_q && init_done;
+  assign push_fire = gpu_bth_arvalid && bth_gpu_arready;
+
   assign push_info = burst_decode(
       gpu_bth_ar.addr[BURST_ADDR_W-1:0],
       gpu_bth_ar.len,
@@ -68,80 +185,82 @@ module bth_port_rd_req
       cfg, {gpu_bth_ar.addr[ADDR_W-1:BURST_ADDR_W], (BURST_ADDR_W - LINE_OFFSET_W)'(0)}
   );
 
-  bth_port_queue #(
-      .WIDTH(QUEUE_W)
-  ) u_ar_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(gpu_bth_arvalid && init_done),
-      .push_ready(queue_push_ready),
-      .push_data ({gpu_bth_ar, push_info, push_in_host}),
-      .pop_valid (queue_valid),
-      .pop_ready (queue_pop),
-      .pop_data  ({queue_head, head_info, head_in_host})
-  );
-
-  // Split of the head
-  assign visit_address = split_first_q ? queue_head.addr[BURST_ADDR_W-1:0] : split_address_q;
-  assign visit_remaining = split_first_q ? head_info.beats : split_remaining_q;
-  assign visit = burst_visit(
-      visit_address,
-      visit_remaining,
-      queue_head.size,
-      queue_head.burst,
-      head_info.single,
-      head_info.small_wrap,
-      head_info.wrap_log
-  );
-  assign queue_pop = port_rd_line_fire && visit.last;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      split_first_q <= 1'b1;
-    end else if (port_rd_line_fire) begin
-      split_first_q <= visit.last;
+  always_comb begin
+    push_burst.id = gpu_bth_ar.id;
+    push_burst.page = gpu_bth_ar.addr[ADDR_W-1:BURST_ADDR_W];
+    push_burst.ctx = gpu_bth_ar.user.ctx;
+    push_burst.scope = gpu_bth_ar.user.scope;
+    push_burst.size = gpu_bth_ar.size;
+    push_burst.burst = gpu_bth_ar.burst;
+    push_burst.single = push_info.single;
+    push_burst.small_wrap = push_info.small_wrap;
+    push_burst.wrap_log = push_info.wrap_log;
+    if (push_info.slverr) begin
+      push_burst.state = SLOT_SLVERR;
+    end else if (!push_in_host) begin
+      push_burst.state = SLOT_DECERR;
+    end else begin
+      push_burst.state = SLOT_PENDING;
     end
   end
 
+  assign push_entry = visit_entry(
+      push_burst, gpu_bth_ar.addr[BURST_ADDR_W-1:0], BEATS_W'(gpu_bth_ar.len)
+  );
+
+  // Next visit of the head
+  assign head_next_entry = visit_entry(
+      head_q.burst, head_q.next_address, head_q.next_beats_minus_one
+  );
+  assign head_done = port_rd_line_fire && head_q.record.last;
+  assign head_free = !head_valid_q || head_done;
+
+  // Head
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      split_address_q   <= '0;
-      split_remaining_q <= '0;
+      head_valid_q <= 1'b0;
+    end else if (head_free) begin
+      head_valid_q <= spare_valid_q || push_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_free && spare_valid_q) begin
+      head_q <= spare_q;
+    end else if (head_free && push_fire) begin
+      head_q <= push_entry;
     end else if (port_rd_line_fire) begin
-      split_address_q   <= visit.next_address;
-      split_remaining_q <= visit_remaining - visit.beats;
+      head_q <= head_next_entry;
+    end
+  end
+
+  // Spare, filled only while the head stays
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_valid_q <= 1'b0;
+    end else if (head_free || push_fire) begin
+      spare_valid_q <= !head_free && push_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_fire && !head_free) begin
+      spare_q <= push_entry;
     end
   end
 
   // Line visit
-  assign rd_port_line_valid = queue_valid;
-  assign rd_port_line_id = queue_head.id;
-  assign rd_port_line_addr = {
-    queue_head.addr[ADDR_W-1:BURST_ADDR_W], visit_address[BURST_ADDR_W-1:LINE_OFFSET_W]
-  };
-  assign rd_port_line_mask = range_mask(visit.low, visit.high);
-  assign rd_port_line_ctx = queue_head.user.ctx;
-  assign rd_port_line_scope = queue_head.user.scope;
-  assign rd_port_line_visit = visit_record(
-      visit_address[LINE_OFFSET_W-1:0],
-      visit.beats,
-      visit.last,
-      queue_head.size,
-      head_info.small_wrap,
-      head_info.wrap_log[2:0]
-  );
+  assign rd_port_line_valid = head_valid_q;
+  assign rd_port_line_id = head_q.burst.id;
+  assign rd_port_line_addr = {head_q.burst.page, head_q.line};
+  assign rd_port_line_slice = head_q.slice;
+  assign rd_port_line_mask = head_q.mask;
+  assign rd_port_line_ctx = head_q.burst.ctx;
+  assign rd_port_line_scope = head_q.burst.scope;
+  assign rd_port_line_state = head_q.burst.state;
+  assign rd_port_line_visit = head_q.record;
 
-  always_comb begin
-    if (head_info.slverr) begin
-      rd_port_line_state = SLOT_SLVERR;
-    end else if (!head_in_host) begin
-      rd_port_line_state = SLOT_DECERR;
-    end else begin
-      rd_port_line_state = SLOT_PENDING;
-    end
-  end
-
-  logic unused_queue;
-  assign unused_queue = ^{head_info.atomic, head_info.atom_wide, queue_head.len};
+  logic unused_decode;
+  assign unused_decode = ^{push_info.atomic, push_info.atom_wide, push_info.beats};
 
 endmodule

@@ -26,6 +26,7 @@ module bth_port_wr_req
     output logic                            wr_port_line_valid,
     output logic        [     AXI_ID_W-1:0] wr_port_line_id,
     output line_addr_t                      wr_port_line_addr,
+    output logic        [   SLICE_ID_W-1:0] wr_port_line_slice,
     output byte_mask_t                      wr_port_line_mask,
     output line_data_t                      wr_port_line_data,
     output ctx_t                            wr_port_line_ctx,
@@ -45,6 +46,7 @@ module bth_port_wr_req
   typedef struct packed {
     logic [AXI_ID_W-1:0]      id;
     line_addr_t               line_addr;
+    logic [SLICE_ID_W-1:0]    slice;
     ctx_t                     ctx;
     scope_e                   scope;
     slot_state_e              state;
@@ -195,6 +197,7 @@ module bth_port_wr_req
     merge_info.line_addr = {
       queue_head.addr[ADDR_W-1:BURST_ADDR_W], beat_address[BURST_ADDR_W-1:LINE_OFFSET_W]
     };
+    merge_info.slice = line_slice(merge_info.line_addr);
     merge_info.ctx = queue_head.user.ctx;
     merge_info.scope = queue_head.user.scope;
     merge_info.last = beat_last;
@@ -251,6 +254,7 @@ module bth_port_wr_req
   assign wr_port_line_valid = buffer_full_q;
   assign wr_port_line_id = buffer_info_q.id;
   assign wr_port_line_addr = buffer_info_q.line_addr;
+  assign wr_port_line_slice = buffer_info_q.slice;
   assign wr_port_line_mask = buffer_mask_q;
   assign wr_port_line_data = buffer_data_q;
   assign wr_port_line_ctx = buffer_info_q.ctx;
