@@ -124,3 +124,19 @@ bind bth_port_queue bth_handshake_chk #(
     .ready  (pop_ready),
     .payload(pop_data)
 );
+
+// The read splitter holds its line visit until the port takes it. The width
+// is a sum of type widths, which the formatter would break up.
+// verilog_format: off
+bind bth_port_rd_req bth_handshake_chk #(
+    .WIDTH(AXI_ID_W + $bits(line_addr_t) + SLICE_ID_W + MASK_W + $bits(ctx_t) + $bits(scope_e)
+        + $bits(slot_state_e) + $bits(rd_visit_t))
+) u_line_handshake_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (rd_port_line_valid),
+    .ready  (port_rd_line_fire),
+    .payload({rd_port_line_id, rd_port_line_addr, rd_port_line_slice, rd_port_line_mask,
+              rd_port_line_ctx, rd_port_line_scope, rd_port_line_state, rd_port_line_visit})
+);
+// verilog_format: on

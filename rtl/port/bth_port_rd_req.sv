@@ -70,6 +70,9 @@ module bth_port_rd_req
   logic        spare_valid_q;
   entry_t      spare_q;
   entry_t      head_next_entry;
+  entry_t      head_refill;
+  entry_t      head_after_fire;
+  entry_t      head_after_hold;
   logic        head_done;
   logic        head_free;
 
@@ -224,14 +227,13 @@ module bth_port_rd_req
     end
   end
 
+  // The line fire comes late from the crossbar, so it makes the last choice
+  assign head_refill = spare_valid_q ? spare_q : push_entry;
+  assign head_after_fire = head_q.record.last ? head_refill : head_next_entry;
+  assign head_after_hold = head_valid_q ? head_q : head_refill;
+
   always_ff @(posedge clk) begin
-    if (head_free && spare_valid_q) begin
-      head_q <= spare_q;
-    end else if (head_free && push_fire) begin
-      head_q <= push_entry;
-    end else if (port_rd_line_fire) begin
-      head_q <= head_next_entry;
-    end
+    head_q <= port_rd_line_fire ? head_after_fire : head_after_hold;
   end
 
   // Spare, filled only while the head stays
@@ -243,8 +245,10 @@ module bth_port_rd_req
     end
   end
 
+  // Written on every push behind a valid head, and left unused when the head
+  // frees in the same cycle, which keeps the line fire off this enable
   always_ff @(posedge clk) begin
-    if (push_fire && !head_free) begin
+    if (push_fire && head_valid_q) begin
       spare_q <= push_entry;
     end
   end
