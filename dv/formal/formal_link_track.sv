@@ -14,28 +14,35 @@ module formal_link_track
     input read_entry_t                   read_entry,
     input write_entry_t                  write_entry,
     input line_hash_t                    head_hash,
-    input logic                          lookup_valid,
-    input logic         [LINK_TAG_W-1:0] lookup_tag,
+    input logic                          fetch_valid,
+    input logic         [LINK_TAG_W-1:0] fetch_tag,
+    input logic                          fetch_looked_up,
     input logic                          lookup_ack,
     input logic                          timeout_ready
 );
 
-  logic                       started_q = 1'b0;
-  logic                       checks_on;
-  logic                       read_free;
-  logic       [TRACKER_W-1:0] read_index;
-  logic                       write_free;
-  logic       [TRACKER_W-1:0] write_index;
-  line_hash_t                 head_hashes      [1];
-  logic       [ TRACKERS-1:0] head_match       [1];
-  logic       [ TRACKERS-1:0] write_release;
-  logic       [ TRACKERS-1:0] write_failed;
-  logic                       lookup_write;
-  logic       [TRACKER_W-1:0] lookup_index;
+  logic                        started_q = 1'b0;
+  logic                        checks_on;
+  logic                        read_free;
+  logic       [ TRACKER_W-1:0] read_index;
+  logic                        write_free;
+  logic       [ TRACKER_W-1:0] write_index;
+  line_hash_t                  head_hashes      [1];
+  logic       [  TRACKERS-1:0] head_match       [1];
+  logic       [  TRACKERS-1:0] write_release;
+  logic       [  TRACKERS-1:0] write_failed;
+  logic                        lookup_valid_q;
+  logic       [LINK_TAG_W-1:0] lookup_tag_q;
+  logic                        lookup_write;
+  logic       [ TRACKER_W-1:0] lookup_index;
+  logic                        fetch_write;
+  logic       [ TRACKER_W-1:0] fetch_index;
+  logic                        fetch_freed;
+  logic                        fetch_owned_q;
 
   // Model: trackers handed out and not yet answered by a completion
-  logic       [ TRACKERS-1:0] read_busy_q;
-  logic       [ TRACKERS-1:0] write_busy_q;
+  logic       [  TRACKERS-1:0] read_busy_q;
+  logic       [  TRACKERS-1:0] write_busy_q;
 
   // Reset in the first cycle only
   always_ff @(posedge clk) started_q <= 1'b1;
@@ -66,8 +73,10 @@ module formal_link_track
       .track_issue_head_match       (head_match),
       .track_issue_write_release    (write_release),
       .track_issue_write_failed     (write_failed),
-      .cmp_track_lookup_valid       (lookup_valid),
-      .cmp_track_lookup_tag         (lookup_tag),
+      .cmp_track_fetch_valid        (fetch_valid),
+      .cmp_track_fetch_tag          (fetch_tag),
+      .cmp_track_lookup_valid       (lookup_valid_q),
+      .cmp_track_lookup_tag         (lookup_tag_q),
       .cmp_track_lookup_ack         (lookup_ack),
       .track_cmp_lookup_live        (),
       .track_cmp_lookup_answered    (),
@@ -90,11 +99,37 @@ module formal_link_track
     end
   end
 
-  assign lookup_write = lookup_tag[LINK_TAG_W-1];
-  assign lookup_index = lookup_tag[TRACKER_W-1:0];
+  // A completion is fetched in its arrival cycle and looked up in the next,
+  // unless the answer side drops it first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_valid_q <= 1'b0;
+      lookup_tag_q   <= '0;
+    end else begin
+      lookup_valid_q <= fetch_valid && fetch_looked_up;
+      lookup_tag_q   <= fetch_tag;
+    end
+  end
 
-  // Model update. A completion frees the tracker it names when that one is
-  // busy, and is dropped otherwise.
+  assign lookup_write = lookup_tag_q[LINK_TAG_W-1];
+  assign lookup_index = lookup_tag_q[TRACKER_W-1:0];
+  assign fetch_write  = fetch_tag[LINK_TAG_W-1];
+  assign fetch_index  = fetch_tag[TRACKER_W-1:0];
+
+  // Model update. A completion frees the tracker it names when that one was
+  // busy when the completion arrived and was not freed in that cycle, and is
+  // dropped otherwise.
+  assign fetch_freed  = lookup_valid_q && fetch_owned_q && lookup_tag_q == fetch_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_owned_q <= 1'b0;
+    end else if (fetch_valid) begin
+      fetch_owned_q <= (fetch_write ? write_busy_q[fetch_index] : read_busy_q[fetch_index])
+          && !fetch_freed;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_busy_q  <= '0;
@@ -103,12 +138,14 @@ module formal_link_track
       for (int tracker = 0; tracker < TRACKERS; tracker++) begin
         if (read_alloc && read_index == TRACKER_W'(tracker)) begin
           read_busy_q[tracker] <= 1'b1;
-        end else if (lookup_valid && !lookup_write && lookup_index == TRACKER_W'(tracker)) begin
+        end else if (lookup_valid_q && fetch_owned_q && !lookup_write
+            && lookup_index == TRACKER_W'(tracker)) begin
           read_busy_q[tracker] <= 1'b0;
         end
         if (write_alloc && write_index == TRACKER_W'(tracker)) begin
           write_busy_q[tracker] <= 1'b1;
-        end else if (lookup_valid && lookup_write && lookup_index == TRACKER_W'(tracker)) begin
+        end else if (lookup_valid_q && fetch_owned_q && lookup_write
+            && lookup_index == TRACKER_W'(tracker)) begin
           write_busy_q[tracker] <= 1'b0;
         end
       end
@@ -128,6 +165,7 @@ module formal_link_track
       assert (((u_track.read_release & ~read_busy_q) | (write_release & ~write_busy_q)) == '0);
       assert (u_track.read_free_q == ~read_busy_q);
       assert (u_track.write_free_q == ~write_busy_q);
+      assert (u_track.lookup_live_q == fetch_owned_q);
     end
   end
 

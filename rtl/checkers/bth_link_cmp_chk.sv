@@ -13,9 +13,9 @@ module bth_link_cmp_chk
     input logic                               entry_free_found,
     input logic            [   CMP_DEPTH-1:0] entry_free_q,
     input logic                               answer_frees_entry,
-    input logic            [     ENTRY_W-1:0] answer_entry_q,
-    input logic                               answer_valid_q,
-    input logic            [             2:0] answer_action_q,
+    input logic            [     ENTRY_W-1:0] lookup_entry_q,
+    input logic                               lookup_valid_q,
+    input logic            [             2:0] lookup_action,
     input logic                               answer_is_fill,
     input logic                               answer_is_ack,
     input logic                               err_next_valid,
@@ -27,7 +27,7 @@ module bth_link_cmp_chk
     input logic                               track_cmp_write_timeout_valid,
     input logic                               timeout_is_ack,
     input logic                               timeout_is_fill,
-    input logic [                        5:0] err_candidate_valid,
+    input logic            [             5:0] err_candidate_valid,
     input logic                               err_second_valid,
     input logic                               discard_fire,
     input logic                               write_discard_fire,
@@ -35,6 +35,8 @@ module bth_link_cmp_chk
     input logic                               link_xbar_fill_valid,
     input logic                               xbar_link_fill_ready,
     input link_slice_rsp_t                    link_xbar_fill,
+    input logic                               skid_valid_q,
+    input logic                               stage_valid_q,
     input logic                               track_cmp_timeout_starved
 );
 
@@ -54,8 +56,8 @@ module bth_link_cmp_chk
 
   a_entry_freed_once :
   assert property (@(posedge clk) disable iff (checks_off)
-      answer_frees_entry |-> !entry_free_q[answer_entry_q])
-  else $error("buffer row %0d freed twice", answer_entry_q);
+      answer_frees_entry |-> !entry_free_q[lookup_entry_q])
+  else $error("buffer row %0d freed twice", lookup_entry_q);
 
   a_fill_queue_room :
   assert property (@(posedge clk) disable iff (checks_off) fill_push |-> fill_push_ready)
@@ -69,13 +71,13 @@ module bth_link_cmp_chk
   // is reported
   a_answer_or_report :
   assert property (@(posedge clk) disable iff (checks_off)
-      answer_valid_q |-> (answer_action_q == ACTION_ANSWER ? answer_is_fill || answer_is_ack
-      : answer_action_q == ACTION_LATE || err_next_valid))
+      lookup_valid_q |-> (lookup_action == ACTION_ANSWER ? answer_is_fill || answer_is_ack
+      : lookup_action == ACTION_LATE || err_next_valid))
   else $error("completion neither answered nor reported");
 
   a_drop_counted :
   assert property (@(posedge clk) disable iff (checks_off)
-      answer_valid_q && answer_action_q == ACTION_BEFORE_ACK && link_ctrl_drop_count != '1
+      lookup_valid_q && lookup_action == ACTION_BEFORE_ACK && link_ctrl_drop_count != '1
       |=> link_ctrl_drop_count == $past(
       link_ctrl_drop_count
   ) + DROP_COUNT_W'(1))
@@ -94,16 +96,22 @@ module bth_link_cmp_chk
   ))
   else $error("two timeout fills in one cycle");
 
+  // The skid holds a fill only behind a held stage
+  a_skid_behind_stage :
+  assert property (@(posedge clk) disable iff (checks_off) skid_valid_q |-> stage_valid_q)
+  else $error("fill in the skid with no fill on offer");
+
   // Two errors in one cycle give two reports, the second held for a cycle
   a_second_report_held :
-  assert property (@(posedge clk) disable iff (checks_off)
-      $countones(err_candidate_valid) >= 2 |-> err_second_valid)
+  assert property (@(posedge clk) disable iff (checks_off) $countones(
+      err_candidate_valid
+  ) >= 2 |-> err_second_valid)
   else $error("second error of a cycle not held");
 
   // Cases the tests must reach
   c_late_answer_dropped :
   cover property (@(posedge clk) disable iff (checks_off)
-      answer_valid_q && answer_action_q == ACTION_LATE);
+      lookup_valid_q && lookup_action == ACTION_LATE);
 
   c_credits_held_for_timeouts :
   cover property (@(posedge clk) disable iff (checks_off) track_cmp_timeout_starved);
@@ -115,6 +123,9 @@ module bth_link_cmp_chk
   c_fill_stalled :
   cover property (@(posedge clk) disable iff (checks_off)
       link_xbar_fill_valid && !xbar_link_fill_ready);
+
+  c_fill_in_skid :
+  cover property (@(posedge clk) disable iff (checks_off) skid_valid_q);
 
   bth_handshake_chk #(
       .WIDTH($bits(link_slice_rsp_t))
@@ -129,19 +140,14 @@ module bth_link_cmp_chk
 
   // Cover points, timeouts, discards and stalls
   c_read_timeout :
-  cover property (@(posedge clk) disable iff (checks_off)
-      track_cmp_read_timeout_valid);
+  cover property (@(posedge clk) disable iff (checks_off) track_cmp_read_timeout_valid);
   c_write_timeout :
-  cover property (@(posedge clk) disable iff (checks_off)
-      track_cmp_write_timeout_valid);
+  cover property (@(posedge clk) disable iff (checks_off) track_cmp_write_timeout_valid);
   c_timeout_starved :
-  cover property (@(posedge clk) disable iff (checks_off)
-      track_cmp_timeout_starved);
+  cover property (@(posedge clk) disable iff (checks_off) track_cmp_timeout_starved);
   c_second_error :
-  cover property (@(posedge clk) disable iff (checks_off)
-      err_second_valid);
+  cover property (@(posedge clk) disable iff (checks_off) err_second_valid);
   c_answer_discarded :
-  cover property (@(posedge clk) disable iff (checks_off)
-      discard_fire);
+  cover property (@(posedge clk) disable iff (checks_off) discard_fire);
 
 endmodule

@@ -13,8 +13,11 @@ module bth_link_track_chk
     input logic [ TRACKER_W-1:0] track_issue_write_index,
     input logic [  TRACKERS-1:0] read_release,
     input logic [  TRACKERS-1:0] write_release,
+    input logic                  cmp_track_fetch_valid,
+    input logic [LINK_TAG_W-1:0] cmp_track_fetch_tag,
+    input logic                  fetch_read_table,
+    input logic                  fetch_write_table,
     input logic                  cmp_track_lookup_valid,
-    input logic                  lookup_read_table,
     input logic [LINK_TAG_W-1:0] cmp_track_lookup_tag,
     input logic                  read_engine_go,
     input logic                  write_engine_go,
@@ -59,8 +62,17 @@ module bth_link_track_chk
       : read_release[cmp_track_lookup_tag[TRACKER_W-1:0]]))
   else $error("released tracker is not the one named by the completion");
 
+  // A lookup follows the table read of its own arrival
+  a_lookup_fetched :
+  assert property (@(posedge clk) disable iff (checks_off) cmp_track_lookup_valid |-> $past(
+      cmp_track_fetch_valid
+  ) && $past(
+      cmp_track_fetch_tag
+  ) == cmp_track_lookup_tag)
+  else $error("completion lookup without the table read of its tag");
+
   // Each engine answers an expired tracker, never beside a completion of its
-  // class that reads the table
+  // class that reads the table, and never the tracker under lookup
   a_read_engine_expired :
   assert property (@(posedge clk) disable iff (checks_off)
       read_engine_go |-> read_expired[read_expired_index])
@@ -72,14 +84,24 @@ module bth_link_track_chk
   else $error("timeout answer for a write tracker that has not expired");
 
   a_read_engine_alone :
-  assert property (@(posedge clk) disable iff (checks_off)
-      read_engine_go |-> !(lookup_read_table && !cmp_track_lookup_tag[LINK_TAG_W-1]))
-  else $error("read timeout answer beside a read completion lookup");
+  assert property (@(posedge clk) disable iff (checks_off) read_engine_go |-> !fetch_read_table)
+  else $error("read timeout answer beside a read completion's table read");
 
   a_write_engine_alone :
+  assert property (@(posedge clk) disable iff (checks_off) write_engine_go |-> !fetch_write_table)
+  else $error("write timeout answer beside a write completion's table read");
+
+  a_read_engine_not_looked_up :
   assert property (@(posedge clk) disable iff (checks_off)
-      write_engine_go |-> !(lookup_read_table && cmp_track_lookup_tag[LINK_TAG_W-1]))
-  else $error("write timeout answer beside a write completion lookup");
+      read_engine_go && cmp_track_lookup_valid && !cmp_track_lookup_tag[LINK_TAG_W-1]
+      |-> read_expired_index != cmp_track_lookup_tag[TRACKER_W-1:0])
+  else $error("read tracker %0d answered by its engine and its completion", read_expired_index);
+
+  a_write_engine_not_looked_up :
+  assert property (@(posedge clk) disable iff (checks_off)
+      write_engine_go && cmp_track_lookup_valid && cmp_track_lookup_tag[LINK_TAG_W-1]
+      |-> write_expired_index != cmp_track_lookup_tag[TRACKER_W-1:0])
+  else $error("write tracker %0d answered by its engine and its completion", write_expired_index);
 
   a_engine_progress :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -94,9 +116,11 @@ module bth_link_track_chk
   else $error("age ticks closer than the shortest period");
 
   // Exclusive ownership, as proved: the free bitmaps follow a model of the
-  // trackers handed out and not yet freed by a completion
+  // trackers handed out and not yet freed by a completion. A completion frees
+  // the tracker it names if that one was owned when the completion arrived.
   logic [ TRACKERS-1:0] read_busy_q;
   logic [ TRACKERS-1:0] write_busy_q;
+  logic                 fetch_owned_q;
   logic                 lookup_write;
   logic [TRACKER_W-1:0] lookup_index;
 
@@ -105,13 +129,23 @@ module bth_link_track_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fetch_owned_q <= 1'b0;
+    end else if (cmp_track_fetch_valid) begin
+      fetch_owned_q <= cmp_track_fetch_tag[LINK_TAG_W-1]
+          ? write_busy_q[cmp_track_fetch_tag[TRACKER_W-1:0]]
+          : read_busy_q[cmp_track_fetch_tag[TRACKER_W-1:0]];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       read_busy_q  <= '0;
       write_busy_q <= '0;
     end else begin
-      if (cmp_track_lookup_valid && !lookup_write) begin
+      if (cmp_track_lookup_valid && fetch_owned_q && !lookup_write) begin
         read_busy_q[lookup_index] <= 1'b0;
       end
-      if (cmp_track_lookup_valid && lookup_write) begin
+      if (cmp_track_lookup_valid && fetch_owned_q && lookup_write) begin
         write_busy_q[lookup_index] <= 1'b0;
       end
       if (issue_track_read_alloc) begin

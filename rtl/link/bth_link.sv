@@ -115,6 +115,8 @@ module bth_link
   logic                             issue_cmp_write_discard_valid;
   requester_info_t                  issue_cmp_write_discard;
   logic                             cmp_issue_write_discard_ready;
+  logic                             cmp_track_fetch_valid;
+  logic            [LINK_TAG_W-1:0] cmp_track_fetch_tag;
   logic                             cmp_track_lookup_valid;
   logic            [LINK_TAG_W-1:0] cmp_track_lookup_tag;
   logic                             track_cmp_lookup_live;
@@ -263,6 +265,8 @@ module bth_link
       .track_issue_head_match   (track_issue_head_match),
       .track_issue_write_release(track_issue_write_release),
       .track_issue_write_failed (track_issue_write_failed),
+      .cmp_track_fetch_valid    (cmp_track_fetch_valid),
+      .cmp_track_fetch_tag      (cmp_track_fetch_tag),
       .cmp_track_lookup_valid   (cmp_track_lookup_valid),
       .cmp_track_lookup_tag     (cmp_track_lookup_tag),
       .cmp_track_lookup_ack     (cmp_track_lookup_ack),
@@ -289,6 +293,8 @@ module bth_link
       .bth_link_cmp_credit      (bth_link_cmp_credit),
       .cmp_reset_ack_valid      (cmp_reset_ack_valid),
       .cmp_reset_ack_grants     (cmp_reset_ack_grants),
+      .cmp_track_fetch_valid    (cmp_track_fetch_valid),
+      .cmp_track_fetch_tag      (cmp_track_fetch_tag),
       .cmp_track_lookup_valid   (cmp_track_lookup_valid),
       .cmp_track_lookup_tag     (cmp_track_lookup_tag),
       .cmp_track_lookup_ack     (cmp_track_lookup_ack),

@@ -1,11 +1,11 @@
 // Completion and answer side of one link. An arriving completion writes its
-// data into a free row of the completion buffer, looks up its tracker one
-// cycle later and is answered one cycle after that: write answers go to the
-// scope engine at once, fills queue in arrival order for the crossbar and go
-// straight to the output stage when the queues are empty. Timeout
-// answers of trackers and of unsent requests take the cycles that completions
-// of their class leave free. Error reports leave one per cycle, and one that
-// meets another waits a cycle; a third in that cycle is merged.
+// data into a free row of the completion buffer and reads its tracker's table
+// row, and in the next cycle it looks up its tracker and is answered: write
+// answers go to the scope engine at once, fills queue in arrival order for the
+// crossbar and go straight to the output registers when the queues are empty.
+// Timeout answers of trackers and of unsent requests take the cycles that
+// completions of their class leave free. Error reports leave one per cycle,
+// and one that meets another waits a cycle; a third in that cycle is merged.
 // Each completion credit is returned when its message has left the buffer.
 module bth_link_cmp
   import bth_pkg::*;
@@ -14,10 +14,10 @@ module bth_link_cmp
     parameter  int CMP_DEPTH = 16,
     localparam int ENTRY_W   = $clog2(CMP_DEPTH)
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input link_state_e link_state,
-    input logic  [7:0] link_reset_seq,
+    input logic              clk,
+    input logic              rst_n,
+    input link_state_e       link_state,
+    input logic        [7:0] link_reset_seq,
 
     // Wire
     input  logic      link_bth_cmp_valid,
@@ -28,7 +28,9 @@ module bth_link_cmp
     output logic        cmp_reset_ack_valid,
     output logic [23:0] cmp_reset_ack_grants,
 
-    // Tracker lookup
+    // Tracker table read on arrival, and lookup
+    output logic                             cmp_track_fetch_valid,
+    output logic            [LINK_TAG_W-1:0] cmp_track_fetch_tag,
     output logic                             cmp_track_lookup_valid,
     output logic            [LINK_TAG_W-1:0] cmp_track_lookup_tag,
     output logic                             cmp_track_lookup_ack,
@@ -98,7 +100,7 @@ module bth_link_cmp
   logic                               entry_free_found;
   logic                               entry_alloc;
 
-  // Lookup stage
+  // Lookup and answer stage
   logic                               lookup_valid_q;
   logic                               lookup_before_ack_q;
   logic                               lookup_completion_q;
@@ -109,14 +111,6 @@ module bth_link_cmp
   logic                               lookup_has_data_q;
   logic            [     ENTRY_W-1:0] lookup_entry_q;
   action_e                            lookup_action;
-
-  // Answer stage
-  logic                               answer_valid_q;
-  action_e                            answer_action_q;
-  link_op_e                           answer_op_q;
-  logic                               answer_credit_q;
-  logic                               answer_has_data_q;
-  logic            [     ENTRY_W-1:0] answer_entry_q;
   requester_info_t                    answer_info;
   cmpl_status_e                       answer_status;
   logic                               answer_is_fill;
@@ -124,7 +118,7 @@ module bth_link_cmp
   logic                               answer_frees_entry;
   logic                               answer_returns_credit;
 
-  // Fill queues and output stage
+  // Fill queues and output registers
   fill_desc_t                         fill_push_desc;
   logic                               fill_push;
   logic                               fill_pop_valid;
@@ -148,11 +142,19 @@ module bth_link_cmp
   logic                               stage_from_buffer_q;
   logic                               stage_accept;
   logic                               stage_load;
+  logic                               skid_valid_q;
+  fill_desc_t                         skid_q;
+  logic                               skid_from_buffer_q;
+  logic                               output_open;
   logic                               fill_direct;
+  fill_desc_t                         incoming;
+  logic                               incoming_valid;
+  logic                               incoming_from_buffer;
+  logic                               incoming_has_row;
+  logic            [     ENTRY_W-1:0] offer_next_entry;
+  logic                               offer_next_read;
   logic                               stage_read;
-  logic                               take_side;
-  fill_desc_t                         stage_next;
-  logic                               stage_next_valid;
+  logic            [     ENTRY_W-1:0] stage_read_entry;
   logic            [      LINE_W-1:0] buffer_read_data;
 
   // Timeout and discard answers
@@ -166,6 +168,7 @@ module bth_link_cmp
   logic            [      OWED_W-1:0] credit_owed_q;
   logic            [      OWED_W-1:0] credit_total;
   logic                               credit_pulse_q;
+  logic                               fill_left_q;
 
   // ---------------------------------------------------------------------------
   // Arrival
@@ -192,13 +195,18 @@ module bth_link_cmp
   assign arrival_needs_entry = link_bth_cmp_valid && link_state == LINK_RUN && arrival_has_data;
   assign entry_alloc = arrival_needs_entry && entry_free_found;
 
+  // The tracker table is read in the arrival cycle
+  assign cmp_track_fetch_valid = link_bth_cmp_valid && link_state == LINK_RUN
+      && arrival_is_completion;
+  assign cmp_track_fetch_tag = link_bth_cmp_msg.tag;
+
   bth_ram_1r1w #(
       .DEPTH(CMP_DEPTH),
       .WIDTH(LINE_W)
   ) u_buffer (
       .clk          (clk),
       .read_enable  (stage_read),
-      .read_address (stage_next.entry),
+      .read_address (stage_read_entry),
       .read_data    (buffer_read_data),
       .write_enable (entry_alloc),
       .write_address(entry_free_index),
@@ -228,7 +236,7 @@ module bth_link_cmp
   end
 
   // ---------------------------------------------------------------------------
-  // Lookup
+  // Lookup and answer
   // ---------------------------------------------------------------------------
   assign cmp_track_lookup_valid = lookup_valid_q && !lookup_before_ack_q && lookup_completion_q
       && !lookup_overflow_q;
@@ -249,33 +257,12 @@ module bth_link_cmp
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      answer_valid_q <= 1'b0;
-    end else begin
-      answer_valid_q <= lookup_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (lookup_valid_q) begin
-      answer_action_q   <= lookup_action;
-      answer_op_q       <= lookup_op_q;
-      answer_credit_q   <= lookup_credit_q;
-      answer_has_data_q <= lookup_has_data_q;
-      answer_entry_q    <= lookup_entry_q;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Answer
-  // ---------------------------------------------------------------------------
   assign answer_info = track_cmp_lookup_info;
 
   // An answer of the wrong kind for its tracker still ends the request, as a
   // link error
   always_comb begin
-    unique case (answer_op_q)
+    unique case (lookup_op_q)
       MSG_POISON: answer_status = CMPL_POISON;
       MSG_ERR:    answer_status = CMPL_LINK_ERR;
       MSG_ACK:    answer_status = answer_info.kind == LREQ_WRITE ? CMPL_OK : CMPL_LINK_ERR;
@@ -284,22 +271,22 @@ module bth_link_cmp
     endcase
   end
 
-  assign answer_is_fill = answer_valid_q && answer_action_q == ACTION_ANSWER
+  assign answer_is_fill = lookup_valid_q && lookup_action == ACTION_ANSWER
       && answer_info.kind != LREQ_WRITE;
-  assign answer_is_ack = answer_valid_q && answer_action_q == ACTION_ANSWER
+  assign answer_is_ack = lookup_valid_q && lookup_action == ACTION_ANSWER
       && answer_info.kind == LREQ_WRITE;
 
   // A fill keeps its buffer row and its credit until it leaves
-  assign answer_frees_entry = answer_valid_q && answer_has_data_q && !answer_is_fill;
-  assign answer_returns_credit = answer_valid_q && answer_credit_q && !answer_is_fill;
+  assign answer_frees_entry = lookup_valid_q && lookup_has_data_q && !answer_is_fill;
+  assign answer_returns_credit = lookup_valid_q && lookup_credit_q && !answer_is_fill;
 
   assign fill_push = answer_is_fill && !fill_direct;
   assign fill_push_desc = '{
           slice: answer_info.slice,
           mshr: answer_info.mshr,
           status: answer_status,
-          has_data: answer_has_data_q,
-          entry: answer_entry_q
+          has_data: lookup_has_data_q,
+          entry: lookup_entry_q
       };
 
   bth_fifo #(
@@ -376,57 +363,73 @@ module bth_link_cmp
   // ---------------------------------------------------------------------------
   // Fill output
   // ---------------------------------------------------------------------------
-  // Side answers go ahead of completion fills, because they run against the
-  // timeout bound while a completion fill keeps its buffer row and credit
-  // until it leaves. The buffer row of the fill on offer is read every cycle,
-  // since the RAM output holds for one cycle only.
-  assign stage_accept = stage_valid_q && xbar_link_fill_ready;
-  assign stage_load = !stage_valid_q || stage_accept;
-  assign take_side = side_pop_valid;
-  assign side_pop = stage_load && take_side;
-  assign fill_pop = stage_load && fill_pop_valid && !take_side;
+  // The stage is on offer to the crossbar, and the skid behind it takes a
+  // fill that meets a held stage. A new fill is taken whenever the skid was
+  // empty at the start of the cycle, so the crossbar's ready, which arrives
+  // late from the slices, only moves the two registers and picks the buffer
+  // row to read. Side answers go ahead of completion fills, because they run
+  // against the timeout bound while a completion fill keeps its buffer row and
+  // credit until it leaves.
+  assign output_open = !skid_valid_q;
+  assign side_pop = output_open && side_pop_valid;
+  assign fill_pop = output_open && fill_pop_valid && !side_pop_valid;
 
-  // Queue bypass. A fill that finds both queues empty and the stage free is
-  // loaded into the stage in its answer cycle.
-  assign fill_direct = answer_is_fill && stage_load && fill_empty && side_empty;
+  // Queue bypass. A fill that finds both queues and the skid empty is taken
+  // in its answer cycle.
+  assign fill_direct = output_open && !side_pop_valid && !fill_pop_valid && answer_is_fill;
 
   always_comb begin
-    if (!stage_load) begin
-      stage_next       = stage_q;
-      stage_next_valid = stage_valid_q;
-    end else if (take_side) begin
-      stage_next       = side_pop_desc;
-      stage_next_valid = 1'b1;
+    if (side_pop_valid) begin
+      incoming             = side_pop_desc;
+      incoming_from_buffer = 1'b0;
     end else if (fill_pop_valid) begin
-      stage_next       = fill_pop_desc;
-      stage_next_valid = 1'b1;
+      incoming             = fill_pop_desc;
+      incoming_from_buffer = 1'b1;
     end else begin
-      stage_next       = fill_push_desc;
-      stage_next_valid = answer_is_fill;
+      incoming             = fill_push_desc;
+      incoming_from_buffer = 1'b1;
     end
   end
 
-  // The bypass reads the row of any answer with data, which keeps the tracker
-  // table's output off the buffer's read enable. A row read for nothing is
-  // not used.
-  assign stage_read = stage_next.has_data && (stage_next_valid || (stage_load && !take_side
-      && !fill_pop_valid && answer_valid_q));
+  assign incoming_valid = side_pop || fill_pop || fill_direct;
+
+  assign stage_accept = stage_valid_q && xbar_link_fill_ready;
+  assign stage_load = !stage_valid_q || xbar_link_fill_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q       <= 1'b0;
       stage_from_buffer_q <= 1'b0;
-    end else if (stage_load) begin
-      stage_valid_q       <= stage_next_valid;
-      stage_from_buffer_q <= fill_pop || fill_direct;
+      skid_valid_q        <= 1'b0;
+    end else begin
+      if (stage_load) begin
+        stage_valid_q       <= skid_valid_q || incoming_valid;
+        stage_from_buffer_q <= skid_valid_q ? skid_from_buffer_q : incoming_from_buffer;
+      end
+      skid_valid_q <= !stage_load && (skid_valid_q || incoming_valid);
     end
   end
 
   always_ff @(posedge clk) begin
     if (stage_load) begin
-      stage_q <= stage_next;
+      stage_q <= skid_valid_q ? skid_q : incoming;
+    end
+    if (output_open && !stage_load) begin
+      skid_q             <= incoming;
+      skid_from_buffer_q <= incoming_from_buffer;
     end
   end
+
+  // The buffer row of the fill on offer is read every cycle, since the RAM
+  // output holds for one cycle only. The bypass reads the row of any lookup
+  // with data, which keeps the tracker state and table off the buffer's read
+  // enable; a row read for nothing is not used.
+  assign offer_next_entry = skid_valid_q ? skid_q.entry : incoming.entry;
+  assign incoming_has_row = side_pop_valid ? 1'b0 : fill_pop_valid ? fill_pop_desc.has_data
+      : lookup_valid_q && lookup_has_data_q;
+  assign offer_next_read = skid_valid_q ? skid_q.has_data : incoming_has_row;
+  assign stage_read = stage_load ? offer_next_read : stage_q.has_data;
+  assign stage_read_entry = stage_load ? offer_next_entry : stage_q.entry;
 
   assign link_xbar_fill_valid = stage_valid_q;
   assign link_xbar_fill = '{
@@ -446,7 +449,7 @@ module bth_link_cmp
       for (int entry = 0; entry < CMP_DEPTH; entry++) begin
         if (entry_alloc && entry_free_index == ENTRY_W'(entry)) begin
           entry_free_q[entry] <= 1'b0;
-        end else if ((answer_frees_entry && answer_entry_q == ENTRY_W'(entry))
+        end else if ((answer_frees_entry && lookup_entry_q == ENTRY_W'(entry))
             || (stage_accept && stage_q.has_data && stage_q.entry == ENTRY_W'(entry))) begin
           entry_free_q[entry] <= 1'b1;
         end
@@ -457,12 +460,20 @@ module bth_link_cmp
   // Up to two credits come back in a cycle and one pulse leaves per cycle.
   // Pulses wait while completions keep a timeout engine from its slot, or
   // timeout fills wait for the fill output, so the socket runs out of credit
-  // and leaves them the cycles.
+  // and leaves them the cycles. The credit of a fill is counted in the cycle
+  // after it leaves, which keeps the crossbar's ready off the adder.
   logic credit_send;
 
-  assign credit_send = credit_total != '0 && !track_cmp_timeout_starved && !side_pop_valid;
-  assign credit_total = credit_owed_q + OWED_W'(answer_returns_credit)
-      + OWED_W'(stage_accept && stage_from_buffer_q);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_left_q <= 1'b0;
+    end else begin
+      fill_left_q <= stage_accept && stage_from_buffer_q;
+    end
+  end
+
+  assign credit_send  = credit_total != '0 && !track_cmp_timeout_starved && !side_pop_valid;
+  assign credit_total = credit_owed_q + OWED_W'(answer_returns_credit) + OWED_W'(fill_left_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -500,7 +511,7 @@ module bth_link_cmp
   // ---------------------------------------------------------------------------
   // Error reports and drop count
   // ---------------------------------------------------------------------------
-  // Candidates in order: the completion in the answer stage, a report held
+  // Candidates in order: the completion being answered, a report held
   // from an earlier cycle, the write and read engines, the two discards. The first
   // is sent and the second held, so that a completion report is never lost
   // and two errors in one cycle always give two reports.
@@ -508,7 +519,7 @@ module bth_link_cmp
 
   link_err_t                   answer_err;
   logic                        answer_err_valid;
-  link_err_t                   err_candidate      [ERR_SOURCES];
+  link_err_t                   err_candidate       [ERR_SOURCES];
   logic      [ERR_SOURCES-1:0] err_candidate_valid;
   link_err_t                   err_next;
   logic                        err_next_valid;
@@ -520,8 +531,8 @@ module bth_link_cmp
   always_comb begin
     answer_err_valid = 1'b0;
     answer_err       = '0;
-    if (answer_valid_q) begin
-      unique case (answer_action_q)
+    if (lookup_valid_q) begin
+      unique case (lookup_action)
         ACTION_ANSWER: begin
           answer_err_valid = answer_status != CMPL_OK;
           answer_err = '{
@@ -628,7 +639,7 @@ module bth_link_cmp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       link_ctrl_drop_count <= '0;
-    end else if (answer_valid_q && answer_action_q == ACTION_BEFORE_ACK
+    end else if (lookup_valid_q && lookup_action == ACTION_BEFORE_ACK
         && link_ctrl_drop_count != '1) begin
       link_ctrl_drop_count <= link_ctrl_drop_count + DROP_COUNT_W'(1);
     end
@@ -660,6 +671,7 @@ module bth_link_cmp
   // The fill queue holds one entry per completion credit, so it never refuses
   // a push; its checker watches that
   logic unused_fifo_flags;
-  assign unused_fifo_flags = ^{fill_push_ready, fill_count, fill_full, side_full};
+  assign unused_fifo_flags = ^{fill_push_ready, fill_count, fill_full, fill_empty, side_full,
+                               side_empty};
 
 endmodule

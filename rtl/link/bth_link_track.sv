@@ -1,11 +1,11 @@
 // Read and write trackers of one link. Free bitmaps, coarse ages and the
 // write trackers' line hashes are flops; the requester of each tracker sits in
-// a 1R1W table that is read once, when the tracker is answered. A completion
-// frees its tracker in the cycle after it arrives, without waiting for the
-// table, and a tracker that expires is answered by the timeout engine but
-// stays held, with its hash, until its late answer arrives. Reads and writes
-// have a timeout engine each, so that a mass expiry drains at two answers per
-// cycle, as fast as trackers can be taken.
+// a 1R1W table. A completion reads its row in the cycle it arrives, by the tag
+// on the wire, and in the next cycle its lookup frees the tracker and takes
+// the row. A tracker that expires is answered by the timeout engine but stays
+// held, with its hash, until its late answer arrives. Reads and writes have a
+// timeout engine each, so that a mass expiry drains at two answers per cycle,
+// as fast as trackers can be taken.
 module bth_link_track
   import bth_pkg::*;
   import bth_link_pkg::*;
@@ -38,7 +38,9 @@ module bth_link_track
     output logic       [TRACKERS-1:0] track_issue_write_release,
     output logic       [TRACKERS-1:0] track_issue_write_failed,
 
-    // Completion lookup, one stage after arrival
+    // Table read of an arriving completion, and its lookup one cycle later
+    input  logic                             cmp_track_fetch_valid,
+    input  logic            [LINK_TAG_W-1:0] cmp_track_fetch_tag,
     input  logic                             cmp_track_lookup_valid,
     input  logic            [LINK_TAG_W-1:0] cmp_track_lookup_tag,
     input  logic                             cmp_track_lookup_ack,
@@ -62,9 +64,9 @@ module bth_link_track
   logic            [ TRACKERS-1:0] read_free_q;
   logic            [ TRACKERS-1:0] write_free_q;
   logic            [ TRACKERS-1:0] write_atomic_q;
-  age_t                            read_age_q                                   [TRACKERS];
-  age_t                            write_age_q                                  [TRACKERS];
-  line_hash_t                      write_hash_q                                 [TRACKERS];
+  age_t                            read_age_q            [TRACKERS];
+  age_t                            write_age_q           [TRACKERS];
+  line_hash_t                      write_hash_q          [TRACKERS];
 
   // Tick
   logic            [TIMEOUT_W-1:0] tick_phase_q;
@@ -73,11 +75,21 @@ module bth_link_track
   logic            [TIMEOUT_W-1:0] timeout_floor;
   logic                            tick;
 
-  // Lookup
+  // Fetch and lookup
+  logic                            fetch_write;
+  logic            [TRACKER_W-1:0] fetch_index;
+  logic                            fetch_read_table;
+  logic                            fetch_write_table;
+  logic                            fetch_live;
+  logic                            fetch_answered;
+  logic                            fetch_freed;
+  logic                            lookup_live_q;
+  logic                            lookup_answered_q;
   logic                            lookup_write;
   logic            [TRACKER_W-1:0] lookup_index;
   logic                            lookup_release;
-  logic                            lookup_read_table;
+  logic            [ TRACKERS-1:0] read_looked_up;
+  logic            [ TRACKERS-1:0] write_looked_up;
   logic            [ TRACKERS-1:0] read_release;
   logic            [ TRACKERS-1:0] write_release;
 
@@ -106,7 +118,6 @@ module bth_link_track
   logic            [TRACKER_W-1:0] write_table_address;
   read_entry_t                     read_table_data;
   write_entry_t                    write_table_data;
-  logic                            lookup_write_q;
   requester_info_t                 read_table_info;
   requester_info_t                 write_table_info;
 
@@ -158,31 +169,56 @@ module bth_link_track
   );
 
   // ---------------------------------------------------------------------------
-  // Completion lookup
+  // Completion fetch and lookup
   // ---------------------------------------------------------------------------
+  // A completion reads its tracker's row in the cycle it arrives, by the tag
+  // on the wire, and only when the tracker is live and not yet answered, so
+  // that a stream of late answers does not hold the timeout engine up. The
+  // tracker's state goes to the lookup in flops. Between the fetch and the
+  // lookup the engine of the class is held off and a free tracker that is
+  // taken is not this completion's, so only a release of the same tag by the
+  // lookup in the fetch cycle can change it.
+  assign fetch_write = cmp_track_fetch_tag[LINK_TAG_W-1];
+  assign fetch_index = cmp_track_fetch_tag[TRACKER_W-1:0];
+  assign fetch_live = fetch_write ? !write_free_q[fetch_index] : !read_free_q[fetch_index];
+  assign fetch_answered = fetch_write ? write_age_q[fetch_index] == AGE_ANSWERED
+      : read_age_q[fetch_index] == AGE_ANSWERED;
+  assign fetch_freed = lookup_release && cmp_track_lookup_tag == cmp_track_fetch_tag;
+  assign fetch_read_table = cmp_track_fetch_valid && !fetch_write && fetch_live && !fetch_answered;
+  assign fetch_write_table = cmp_track_fetch_valid && fetch_write && fetch_live && !fetch_answered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_live_q     <= 1'b0;
+      lookup_answered_q <= 1'b0;
+    end else if (cmp_track_fetch_valid) begin
+      lookup_live_q     <= fetch_live && !fetch_freed;
+      lookup_answered_q <= fetch_answered;
+    end
+  end
+
   assign lookup_write = cmp_track_lookup_tag[LINK_TAG_W-1];
   assign lookup_index = cmp_track_lookup_tag[TRACKER_W-1:0];
-  assign track_cmp_lookup_live = lookup_write ? !write_free_q[lookup_index]
-      : !read_free_q[lookup_index];
-  assign track_cmp_lookup_answered = lookup_write ? write_age_q[lookup_index] == AGE_ANSWERED
-      : read_age_q[lookup_index] == AGE_ANSWERED;
+  assign track_cmp_lookup_live = lookup_live_q;
+  assign track_cmp_lookup_answered = lookup_answered_q;
 
-  // Every answer to a live tracker frees it; only one not yet answered for
-  // reads its table row
-  assign lookup_release = cmp_track_lookup_valid && track_cmp_lookup_live;
-  assign lookup_read_table = lookup_release && !track_cmp_lookup_answered;
+  // Every answer to a live tracker frees it, a late one included
+  assign lookup_release = cmp_track_lookup_valid && lookup_live_q;
 
   always_comb begin
-    read_release  = '0;
-    write_release = '0;
-    if (lookup_release) begin
+    read_looked_up  = '0;
+    write_looked_up = '0;
+    if (cmp_track_lookup_valid) begin
       if (lookup_write) begin
-        write_release[lookup_index] = 1'b1;
+        write_looked_up[lookup_index] = 1'b1;
       end else begin
-        read_release[lookup_index] = 1'b1;
+        read_looked_up[lookup_index] = 1'b1;
       end
     end
   end
+
+  assign read_release = lookup_release ? read_looked_up : '0;
+  assign write_release = lookup_release ? write_looked_up : '0;
 
   assign track_issue_write_release = write_release;
 
@@ -190,12 +226,14 @@ module bth_link_track
   // Timeout engine
   // ---------------------------------------------------------------------------
   // Each engine answers one expired tracker of its class per cycle, in cycles
-  // in which no completion of that class reads its table. A late answer to a
-  // tracker already answered reads nothing, so a stream of them does not
-  // hold the engine up.
+  // in which no completion of that class reads its table. The tracker under
+  // lookup is masked, because the lookup answers it in this cycle if it has
+  // not been answered yet.
   for (genvar tracker = 0; tracker < TRACKERS; tracker++) begin : g_expired
-    assign read_expired[tracker]  = !read_free_q[tracker] && read_age_q[tracker] == AGE_EXPIRED;
-    assign write_expired[tracker] = !write_free_q[tracker] && write_age_q[tracker] == AGE_EXPIRED;
+    assign read_expired[tracker] = !read_free_q[tracker] && read_age_q[tracker] == AGE_EXPIRED
+        && !read_looked_up[tracker];
+    assign write_expired[tracker] = !write_free_q[tracker] && write_age_q[tracker] == AGE_EXPIRED
+        && !write_looked_up[tracker];
   end
 
   bth_ffs #(
@@ -217,12 +255,12 @@ module bth_link_track
   // A far atomic is answered as a fill, like a read, so the two engines
   // take turns when both want the fill path in one cycle
   assign write_engine_atomic = write_atomic_q[write_expired_index];
-  assign write_engine_fill = !(lookup_read_table && lookup_write) && write_expired_found
-      && write_engine_atomic && cmp_track_read_timeout_ready;
-  assign read_engine_wants = !(lookup_read_table && !lookup_write)
-      && cmp_track_read_timeout_ready && read_expired_found;
+  assign write_engine_fill = !fetch_write_table && write_expired_found && write_engine_atomic
+      && cmp_track_read_timeout_ready;
+  assign read_engine_wants = !fetch_read_table && cmp_track_read_timeout_ready
+      && read_expired_found;
   assign read_engine_go = read_engine_wants && !(write_engine_fill && prefer_write_fill_q);
-  assign write_engine_go = !(lookup_read_table && lookup_write) && write_expired_found
+  assign write_engine_go = !fetch_write_table && write_expired_found
       && (!write_engine_atomic || (write_engine_fill && !read_engine_go));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -235,8 +273,8 @@ module bth_link_track
 
   // Completions in every cycle would starve an engine, so the answer side
   // holds back completion credits while that happens
-  assign track_cmp_timeout_starved = lookup_read_table
-      && (lookup_write ? write_expired_found : read_expired_found);
+  assign track_cmp_timeout_starved = (fetch_read_table && read_expired_found)
+      || (fetch_write_table && write_expired_found);
 
   always_comb begin
     read_answered  = '0;
@@ -357,10 +395,10 @@ module bth_link_track
   // ---------------------------------------------------------------------------
   // Tables
   // ---------------------------------------------------------------------------
-  assign read_table_read = (lookup_read_table && !lookup_write) || read_engine_go;
-  assign read_table_address = read_engine_go ? read_expired_index : lookup_index;
-  assign write_table_read = (lookup_read_table && lookup_write) || write_engine_go;
-  assign write_table_address = write_engine_go ? write_expired_index : lookup_index;
+  assign read_table_read = fetch_read_table || read_engine_go;
+  assign read_table_address = fetch_read_table ? fetch_index : read_expired_index;
+  assign write_table_read = fetch_write_table || write_engine_go;
+  assign write_table_address = fetch_write_table ? fetch_index : write_expired_index;
 
   bth_ram_1r1w #(
       .DEPTH(TRACKERS),
@@ -390,16 +428,6 @@ module bth_link_track
       .write_mask   ({WRITE_ENTRY_W{1'b1}})
   );
 
-  // A lookup and the engine of the other class may read in one cycle, so
-  // the lookup's class picks the table that answers it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_write_q <= 1'b0;
-    end else if (lookup_read_table) begin
-      lookup_write_q <= lookup_write;
-    end
-  end
-
   always_comb begin
     write_table_info           = '0;
     write_table_info.kind      = write_table_data.atomic ? LREQ_ATOMIC : LREQ_WRITE;
@@ -416,7 +444,9 @@ module bth_link_track
     read_table_info.line_addr  = read_table_data.line_addr;
   end
 
-  assign track_cmp_lookup_info = lookup_write_q ? write_table_info : read_table_info;
+  // A fetch and the engine of the other class may read in one cycle, so the
+  // lookup's class picks the table that answers it
+  assign track_cmp_lookup_info = lookup_write ? write_table_info : read_table_info;
   assign track_cmp_read_timeout_info = read_table_info;
   assign track_cmp_write_timeout_info = write_table_info;
 

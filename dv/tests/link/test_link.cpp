@@ -458,7 +458,8 @@ class Bench {
   void home_answer(Home& home, Request* request, int tag, LineState& state);
   void check_fill(int slice);
   void check_ack(int link, int acct, int status);
-  void check_timeout_answer(Request* request, int status);
+  void check_timeout_answer(Request* request, int status, int64_t cycle);
+  Request* reassign_timeout(int link, int acct, int status);
   void check_unsent_timeout(const Request* request);
   void finish_request(Request* request, int status);
   void check_deadlines();
@@ -1150,13 +1151,13 @@ void Bench::finish_request(Request* request, int status) {
 
 // A timeout answer comes no earlier than the timeout after entry, and never
 // for a request whose answer reached the link before that
-void Bench::check_timeout_answer(Request* request, int status) {
+void Bench::check_timeout_answer(Request* request, int status, int64_t cycle) {
   if (status != kTimeout) return;
   if (request->entry_cycle < 0) {
     fail("request %" PRIu64 " timed out before it reached its link", request->id);
     return;
   }
-  int64_t elapsed = int64_t(g_cycle) - request->entry_cycle;
+  int64_t elapsed = cycle - request->entry_cycle;
   worst_early_ = std::min(worst_early_, elapsed - int64_t(cfg_.timeout));
   worst_overrun_ = std::max(worst_overrun_, elapsed - int64_t(bound_high()));
   if (elapsed < int64_t(cfg_.timeout)) {
@@ -1229,7 +1230,7 @@ void Bench::check_fill(int slice) {
   }
   Request* request = found->second;
   if (status == kTimeout) {
-    check_timeout_answer(request, status);
+    check_timeout_answer(request, status, int64_t(g_cycle));
   } else if (request->home_answer_cycle < 0) {
     fail("slice %d MSHR %d: %s fill before the home answered", slice, mshr, kStatusName[status]);
   } else {
@@ -1267,7 +1268,7 @@ void Bench::check_ack(int link, int acct, int status) {
       fail("link %d: timeout answer for counter %d with no write that can have expired", link, acct);
       return;
     }
-    check_timeout_answer(chosen, status);
+    check_timeout_answer(chosen, status, int64_t(g_cycle));
   } else {
     // Answers that surely came in time go first
     for (int pass = 0; pass < 2 && !chosen; ++pass) {
@@ -1280,12 +1281,52 @@ void Bench::check_ack(int link, int acct, int status) {
         if (!chosen || request->home_answer_cycle < chosen->home_answer_cycle) chosen = request;
       }
     }
+    if (!chosen) chosen = reassign_timeout(link, acct, status);
     if (!chosen) {
       fail("link %d: %s answer for counter %d with no such answer from the home", link, kStatusName[status], acct);
       return;
     }
   }
   finish_request(chosen, status);
+}
+
+// With several expired writes of one counter, a timeout answer may have been
+// given to a write whose late answer the link then sent on, while the link
+// had timed out another write of that counter. Both choices were open when
+// the timeout arrived, so the timeout moves to the other write, which must
+// have been just as expired then, and the answered write is reopened.
+Request* Bench::reassign_timeout(int link, int acct, int status) {
+  const int64_t timeout = int64_t(cfg_.timeout);
+  auto& list = books_[link].writes_by_acct[acct];
+  for (auto& stored : store_) {
+    Request* answered = stored.get();
+    if (answered->link != link || answered->kind != kWrite || answered->acct != acct || !answered->done
+        || answered->answer_status != kTimeout || answered->home_answer_cycle < 0
+        || expected_status(kWrite, answered->home_op) != status) {
+      continue;
+    }
+    const int64_t given = answered->done_cycle;
+    Request* other = nullptr;
+    for (Request* request : list) {
+      if (request->entry_cycle < 0 || given - request->entry_cycle < timeout) continue;
+      if (request->home_answer_cycle >= 0 && request->home_answer_cycle < request->entry_cycle + timeout) continue;
+      if (!other || request->entry_cycle < other->entry_cycle) other = request;
+    }
+    if (!other) continue;
+    LinkBook& book = books_[link];
+    book.status_answers[kTimeout]--;
+    timeouts_seen_--;
+    if (answered->home_answer_cycle > given) late_drops_expected_--;
+    check_timeout_answer(other, kTimeout, given);
+    finish_request(other, kTimeout);
+    other->done_cycle = given;
+    if (other->home_answer_cycle >= 0) late_drops_expected_++;
+    answered->done = false;
+    answered->answer_status = -1;
+    list.push_back(answered);
+    return answered;
+  }
+  return nullptr;
 }
 
 void Bench::check_deadlines() {
