@@ -400,7 +400,7 @@ What is proved
      - unbounded, ``abc pdr``
    * - ``bth_link_track``
      - 128 read and 128 write trackers
-     - A tracker is allocated only while no one owns it. Only a completion frees a tracker, and only an owned one. The free bitmaps equal a model of the trackers handed out and not yet freed.
+     - A tracker is allocated only while no one owns it. Only a completion frees a tracker, and only one that was owned when the completion arrived and was not freed in that cycle. The free bitmaps equal a model of the trackers handed out and not yet freed, and the live flag that the lookup takes from the arrival cycle equals the model's.
      - unbounded, k-induction (``smtbmc yices``)
    * - ``bth_port_order``
      - 128 slots and 256 IDs, with issues to slots 0 to 3 and IDs 0 and 1

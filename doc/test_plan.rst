@@ -78,10 +78,11 @@ checker                     cover points                                        
 ``bth_link_issue_chk``      ``c_head_moved``, ``c_head_discarded``, ``c_aside_discarded``                       a blocked head moved aside, and expired requests discarded in the queue
 ``bth_link_track_chk``      ``c_read_trackers_all_busy``, ``c_write_trackers_all_busy``                         every tracker of a class in use
 ``bth_link_track_chk``      ``c_read_expired``, ``c_write_expired``                                             a tracker that expires
+``bth_link_track_chk``      ``c_fetch_freed``                                                                   a completion whose tracker the one before it frees in its arrival cycle
 ``bth_link_cmp_chk``        ``c_read_timeout``, ``c_write_timeout``, ``c_fill_and_ack_timeouts_close``          timeouts of each kind, and both in one cycle
 ``bth_link_cmp_chk``        ``c_timeout_starved``, ``c_credits_held_for_timeouts``                              timeout answers held for want of room
 ``bth_link_cmp_chk``        ``c_second_error``, ``c_answer_discarded``, ``c_late_answer_dropped``               two errors in a cycle, and answers dropped
-``bth_link_cmp_chk``        ``c_fill_stalled``                                                                  fills held by the crossbar
+``bth_link_cmp_chk``        ``c_fill_stalled``, ``c_fill_in_skid``                                              fills held by the crossbar, and a fill waiting behind a held one
 ``bth_xbar_lreq_chk``       ``c_queue_full``, ``c_push_refused``                                                a full slice-to-link queue
 ``bth_fifo_chk``            ``c_full``, ``c_push_refused``                                                      a full FIFO (any instance)
 ``bth_scope_chk``           ``c_release_joins_group``                                                           release coalescing: a release joining its context's waiting group

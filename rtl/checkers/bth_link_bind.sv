@@ -72,6 +72,7 @@ bind bth_link_track bth_link_track_chk u_bth_link_track_chk (
     .cmp_track_fetch_tag    (cmp_track_fetch_tag),
     .fetch_read_table       (fetch_read_table),
     .fetch_write_table      (fetch_write_table),
+    .fetch_freed            (fetch_freed),
     .cmp_track_lookup_valid (cmp_track_lookup_valid),
     .cmp_track_lookup_tag   (cmp_track_lookup_tag),
     .read_engine_go         (read_engine_go),

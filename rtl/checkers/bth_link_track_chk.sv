@@ -17,6 +17,7 @@ module bth_link_track_chk
     input logic [LINK_TAG_W-1:0] cmp_track_fetch_tag,
     input logic                  fetch_read_table,
     input logic                  fetch_write_table,
+    input logic                  fetch_freed,
     input logic                  cmp_track_lookup_valid,
     input logic [LINK_TAG_W-1:0] cmp_track_lookup_tag,
     input logic                  read_engine_go,
@@ -186,5 +187,7 @@ module bth_link_track_chk
   cover property (@(posedge clk) disable iff (checks_off) |read_expired);
   c_write_expired :
   cover property (@(posedge clk) disable iff (checks_off) |write_expired);
+  c_fetch_freed :
+  cover property (@(posedge clk) disable iff (checks_off) cmp_track_fetch_valid && fetch_freed);
 
 endmodule

@@ -271,6 +271,7 @@ struct Scenario {
   uint64_t answer_allowance = 400;
   bool measure_throughput = false;
   int bogus_answers = 8;        // completions for free tags at the end
+  int repeat_pct = 0;           // answers sent again in the next cycle
 };
 
 // -----------------------------------------------------------------------------
@@ -404,6 +405,9 @@ class Bench {
     std::vector<Answer> answers;
     std::unordered_map<int, Request*> tags;
     int stale_left = 0;
+    bool repeat_valid = false;     // an answer to send again in this cycle
+    Answer repeat;
+    uint64_t repeats_sent = 0;
     bool seq_known = false;
     int lrst_seq = 0;              // sequence number of the latest LRST
     bool replay_pending = false;   // an old LRST_ACK still to be sent
@@ -712,6 +716,21 @@ void Bench::drive() {
       continue;
     }
 
+    // A repeat goes out in the cycle after its answer, while the tracker it
+    // names is being freed, or not at all, and is a completion to a free tag
+    if (home.repeat_valid) {
+      home.repeat_valid = false;
+      if (home.state == kRun && home.cmp_credits > 0) {
+        set_bits(dut.cmp_valid, link, 1, 1);
+        set_bits(dut.cmp_op, link * 4, 4, home.repeat.op);
+        set_bits(dut.cmp_tag, link * 8, 8, home.repeat.tag);
+        set_line(dut.cmp_data, link, home.repeat.data);
+        home.cmp_credits--;
+        home.repeats_sent++;
+        continue;
+      }
+    }
+
     if (stalled || random_.percent(s_.cmp_idle_pct)) continue;
 
     // One answer per cycle: stale ones need no credit and are dropped
@@ -783,6 +802,10 @@ void Bench::drive() {
         }
       }
       if (request->done && request->answer_status == kTimeout) late_drops_expected_++;
+      if (s_.repeat_pct > 0 && random_.percent(s_.repeat_pct)) {
+        home.repeat = answer;
+        home.repeat_valid = true;
+      }
     } else {
       bogus_sent_++;
     }
@@ -1720,9 +1743,10 @@ int Bench::run() {
       fail("link %d: %" PRIu64 " timeout reports for %" PRIu64 " timeout answers", link,
            book.err_events[kErrTimeout], book.status_answers[kTimeout]);
     }
-    if (book.err_events[kErrFreeTag] != uint64_t(s_.bogus_answers)) {
-      fail("link %d: %" PRIu64 " free-tag reports for %d completions to free tags", link,
-           book.err_events[kErrFreeTag], s_.bogus_answers);
+    const uint64_t free_tag_answers = uint64_t(s_.bogus_answers) + homes_[link].repeats_sent;
+    if (book.err_events[kErrFreeTag] != free_tag_answers) {
+      fail("link %d: %" PRIu64 " free-tag reports for %" PRIu64 " completions to free tags", link,
+           book.err_events[kErrFreeTag], free_tag_answers);
     }
     const Home& home = homes_[link];
     if (!home.hreq_in_link.empty() || !home.hcmp_pending.empty() || !home.hcmp_in_link.empty()) {
@@ -1768,6 +1792,14 @@ bool make_scenario(const std::string& name, Scenario& s) {
     s.strict_timeout = true;
     s.fill_ready_pct = 100;
     s.hot_pct = 30;
+    return true;
+  }
+  if (name == "repeat_answers") {
+    // As above, and some answers, late ones included, come twice in a row,
+    // the second while the link frees the tracker that the first answered
+    make_scenario("timeout", s);
+    s.name = name;
+    s.repeat_pct = 5;
     return true;
   }
   if (name == "mass_expiry") {
