@@ -88,6 +88,9 @@ module bth_link_track
   logic                            lookup_write;
   logic            [TRACKER_W-1:0] lookup_index;
   logic                            lookup_release;
+  logic                            read_fetched_q;
+  logic                            write_fetched_q;
+  logic            [TRACKER_W-1:0] fetched_index_q;
   logic            [ TRACKERS-1:0] read_looked_up;
   logic            [ TRACKERS-1:0] write_looked_up;
   logic            [ TRACKERS-1:0] read_release;
@@ -197,6 +200,22 @@ module bth_link_track
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_fetched_q  <= 1'b0;
+      write_fetched_q <= 1'b0;
+    end else begin
+      read_fetched_q  <= fetch_read_table;
+      write_fetched_q <= fetch_write_table;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmp_track_fetch_valid) begin
+      fetched_index_q <= fetch_index;
+    end
+  end
+
   assign lookup_write = cmp_track_lookup_tag[LINK_TAG_W-1];
   assign lookup_index = cmp_track_lookup_tag[TRACKER_W-1:0];
   assign track_cmp_lookup_live = lookup_live_q;
@@ -206,19 +225,26 @@ module bth_link_track
   assign lookup_release = cmp_track_lookup_valid && lookup_live_q;
 
   always_comb begin
-    read_looked_up  = '0;
-    write_looked_up = '0;
-    if (cmp_track_lookup_valid) begin
+    read_release  = '0;
+    write_release = '0;
+    if (lookup_release) begin
       if (lookup_write) begin
-        write_looked_up[lookup_index] = 1'b1;
+        write_release[lookup_index] = 1'b1;
       end else begin
-        read_looked_up[lookup_index] = 1'b1;
+        read_release[lookup_index] = 1'b1;
       end
     end
   end
 
-  assign read_release = lookup_release ? read_looked_up : '0;
-  assign write_release = lookup_release ? write_looked_up : '0;
+  // The tracker whose row a completion read in the previous cycle is under
+  // lookup now. Its mask comes from flops of the track unit, so the answer
+  // side's qualifiers of the lookup stay off the engines' search.
+  always_comb begin
+    read_looked_up = '0;
+    write_looked_up = '0;
+    read_looked_up[fetched_index_q] = read_fetched_q;
+    write_looked_up[fetched_index_q] = write_fetched_q;
+  end
 
   assign track_issue_write_release = write_release;
 
