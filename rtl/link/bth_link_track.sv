@@ -91,8 +91,8 @@ module bth_link_track
   logic                            read_fetched_q;
   logic                            write_fetched_q;
   logic            [TRACKER_W-1:0] fetched_index_q;
-  logic            [ TRACKERS-1:0] read_looked_up;
-  logic            [ TRACKERS-1:0] write_looked_up;
+  logic                            read_pick_looked_up;
+  logic                            write_pick_looked_up;
   logic            [ TRACKERS-1:0] read_release;
   logic            [ TRACKERS-1:0] write_release;
 
@@ -236,30 +236,16 @@ module bth_link_track
     end
   end
 
-  // The tracker whose row a completion read in the previous cycle is under
-  // lookup now. Its mask comes from flops of the track unit, so the answer
-  // side's qualifiers of the lookup stay off the engines' search.
-  always_comb begin
-    read_looked_up = '0;
-    write_looked_up = '0;
-    read_looked_up[fetched_index_q] = read_fetched_q;
-    write_looked_up[fetched_index_q] = write_fetched_q;
-  end
-
   assign track_issue_write_release = write_release;
 
   // ---------------------------------------------------------------------------
   // Timeout engine
   // ---------------------------------------------------------------------------
   // Each engine answers one expired tracker of its class per cycle, in cycles
-  // in which no completion of that class reads its table. The tracker under
-  // lookup is masked, because the lookup answers it in this cycle if it has
-  // not been answered yet.
+  // in which no completion of that class reads its table.
   for (genvar tracker = 0; tracker < TRACKERS; tracker++) begin : g_expired
-    assign read_expired[tracker] = !read_free_q[tracker] && read_age_q[tracker] == AGE_EXPIRED
-        && !read_looked_up[tracker];
-    assign write_expired[tracker] = !write_free_q[tracker] && write_age_q[tracker] == AGE_EXPIRED
-        && !write_looked_up[tracker];
+    assign read_expired[tracker]  = !read_free_q[tracker] && read_age_q[tracker] == AGE_EXPIRED;
+    assign write_expired[tracker] = !write_free_q[tracker] && write_age_q[tracker] == AGE_EXPIRED;
   end
 
   bth_ffs #(
@@ -278,15 +264,22 @@ module bth_link_track
       .found (write_expired_found)
   );
 
+  // The tracker whose row a completion read in the previous cycle is under
+  // lookup, which answers it, so an engine that picks it waits a cycle. The
+  // pick is compared rather than masked out of the search, which keeps the
+  // high fan-out of a decoded tag off the search.
+  assign read_pick_looked_up = read_fetched_q && read_expired_index == fetched_index_q;
+  assign write_pick_looked_up = write_fetched_q && write_expired_index == fetched_index_q;
+
   // A far atomic is answered as a fill, like a read, so the two engines
   // take turns when both want the fill path in one cycle
   assign write_engine_atomic = write_atomic_q[write_expired_index];
-  assign write_engine_fill = !fetch_write_table && write_expired_found && write_engine_atomic
-      && cmp_track_read_timeout_ready;
-  assign read_engine_wants = !fetch_read_table && cmp_track_read_timeout_ready
-      && read_expired_found;
+  assign write_engine_fill = !fetch_write_table && !write_pick_looked_up && write_expired_found
+      && write_engine_atomic && cmp_track_read_timeout_ready;
+  assign read_engine_wants = !fetch_read_table && !read_pick_looked_up
+      && cmp_track_read_timeout_ready && read_expired_found;
   assign read_engine_go = read_engine_wants && !(write_engine_fill && prefer_write_fill_q);
-  assign write_engine_go = !fetch_write_table && write_expired_found
+  assign write_engine_go = !fetch_write_table && !write_pick_looked_up && write_expired_found
       && (!write_engine_atomic || (write_engine_fill && !read_engine_go));
 
   always_ff @(posedge clk or negedge rst_n) begin
