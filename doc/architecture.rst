@@ -174,7 +174,7 @@ The figures of this section come from probes that print occupancy and life per 1
 
 A bypass in the link then took a cycle off every fill. A completion is looked up one cycle after it arrives and answered the cycle after that. A fill whose answer finds the link's fill queue and timeout-answer queue empty and the output stage free or leaving is now loaded into the stage in its answer cycle, and its buffer row is read in that cycle. With it the large build reaches 77.1% with a new ID per load and 77.5% with random IDs, and the small build 82.1% and 82.6% (``make build/top_perf_read_miss_large/result`` and its variants). The lookup stage was the next cycle to take.
 
-The link now reads the tracker table in a completion's arrival cycle and answers it in the next. The tag on the wire selects the tracker's free and answered flags, and a completion to a live tracker that has not been answered reads its table row at once. The flags go to the lookup in flops, and in the next cycle the lookup frees the tracker and answers from the row, so the lookup and answer stages are one. A late answer to a tracker that the timeout engine has answered reads nothing, and it is dropped and frees the tracker in that cycle, as before. The engine of the completion's class gives up the table in the arrival cycle, and in the next cycle it passes over the tracker under lookup, which the lookup answers. Between the two cycles only the lookup of an earlier completion with the same tag can change the tracker, by freeing it, and the second completion is then taken as one to a free tracker (link_large_repeat_answers_1 sends such repeats). On its way to the table's read address the tag passes only the select of the two flags and a few gates.
+The link now reads the tracker table in a completion's arrival cycle and answers it in the next. The tag on the wire selects the tracker's free and answered flags, and a completion to a live tracker that has not been answered reads its table row at once. The flags go to the lookup in flops, and in the next cycle the lookup frees the tracker and answers from the row, so the lookup and answer stages are one. A late answer to a tracker that the timeout engine has answered reads nothing, and it is dropped and frees the tracker in that cycle, as before. The engine of the completion's class gives up the table in the arrival cycle, and an engine whose pick in the next cycle is the tracker under lookup waits a cycle, because the lookup answers that tracker. The pick is compared with the tag rather than masked out of the engine's search, which keeps the decoded tag's fan-out off the search and off the path of failed writes to the request side. Between the two cycles only the lookup of an earlier completion with the same tag can change the tracker, by freeing it, and the second completion is then taken as one to a free tracker (link_large_repeat_answers_1 sends such repeats). On its way to the table's read address the tag passes only the select of the two flags and a few gates.
 
 The fill output was changed in the same step, because the fill crossbar's ready arrives late from the slices and reached the fill queues, the bypass and the credit counter. A skid register now sits behind the output stage, and a fill from the queues or the bypass is taken whenever the skid was empty at the start of the cycle. The ready only moves the stage and the skid, picks the buffer row to read and frees the row of a fill that leaves, and the credit of that fill is counted in the next cycle. The fill queue's rows, counts and pointers no longer see it.
 
