@@ -174,7 +174,7 @@ Four changes were measured. The bypass of the fill crossbar's slice register is 
 
 The figures of this section come from probes that print occupancy and life per 1,000 cycles and the step timeline, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``. Those before a change come from the same probes on the design before it.
 
-Two bypasses then took two cycles off every fill. A completion is looked up one cycle after it arrives and answered the cycle after that. A fill whose answer finds the link's fill queue and timeout-answer queue empty and the output stage free or leaving is now loaded into the stage in its answer cycle, and its buffer row is read in that cycle. The fill crossbar then hands a fill straight to a slice whose output register is empty and which is ready, so a fill waits in the register only when its slice did not take it, and the fill engine gets the fill 0.8 cycles after it leaves the link instead of 1.7. The slice's ready only enables the register and its valid flop, and that flop selects what the slice sees, so ready never reaches the fill's path into the slice. With both bypasses the large build reaches 77.2% with a new ID per load and 77.9% with random IDs, and the small build 82.8% and 83.2% (``make build/top_perf_read_miss_large/result`` and its variants). The crossbar's bypass is worth 0.1 and 0.4 points of that on the large build, which reaches 77.1% and 77.5% without it. The lookup stage is the next cycle to take. Reading the tracker table in the arrival cycle from the wire's tag would answer a completion one cycle earlier, but the lookup then also releases the tracker and holds back the timeout engines from an input port, so it was left for a change of the tracker unit.
+Two bypasses then took two cycles off every fill. A completion is looked up one cycle after it arrives and answered the cycle after that. A fill whose answer finds the link's fill queue and timeout-answer queue empty and the output stage free or leaving is now loaded into the stage in its answer cycle, and its buffer row is read in that cycle. The fill crossbar then hands a fill straight to a slice whose output register is empty and which is ready, so a fill waits in the register only when its slice did not take it, and the fill engine gets the fill 0.8 cycles after it leaves the link instead of 1.7. The slice's ready only enables the register and its valid flop, and that flop selects what the slice sees, so ready never reaches the fill's path into the slice. With both bypasses the large build reaches 77.2% with a new ID per load and 77.9% with random IDs, and the small build 82.8% and 83.2% (``make build/top_perf_read_miss_large/result`` and its variants). The crossbar's bypass is worth 0.1 and 0.4 points of that on the large build, which reaches 77.1% and 77.5% without it. The lookup stage was the next cycle to take.
 
 To see where a freed MSHR waits, the probes count what the compare stage does in every cycle in which its slice has a free MSHR. With the link bypass, the compare stage allocated in 0.77 to 0.79 of the cycles, waited for a bank in 0.03 to 0.05 and was empty in 0.07 to 0.12, because the arbitration had found neither a port request nor a retry two cycles before. In only about one in seven of the cycles in which the arbitration idled with a free MSHR was the other slice full, and in about one in ten all four ports were waiting at the crossbar. Retries that found no free MSHR once more took under 0.02 slots per cycle, and no retry waited at the head after its release. The empty slots came from the crossbar and the arbitration. A one-entry queue holds a port whenever its next line goes to a slice that has not yet taken the one before, and the single skid entry closed the slice to the crossbar for a cycle whenever a retry or a bank wait kept the port request from its grant.
 
@@ -185,6 +185,12 @@ The quiet trace's second cycle between the push and the link's take turned out t
 The commit stage then gave up its link request register. The slice-to-link queue already registers its input, in its head register or its RAM, so the commit stage now pushes a request in the cycle of its step and waits for the queue's ready instead of a free register. The counter increment leaves in the same cycle, so no write reaches the queue ahead of its increment. The requests keep the commit stage's order, so a dirty victim's writeback still enters the queue one step ahead of its frame's fetch, a far atomic still follows the write of its line, and the keep mask is written in the step that issues the fetch. A quiet miss now reaches the queue one cycle after its allocation and holds its MSHR for 153 cycles instead of 154. Under load the push takes 1.0 cycles instead of 2.0, but the link takes the new head 2.5 to 3.1 cycles after the push instead of 2.4 to 2.7, so the MSHR life falls only from 155.9 to 155.5 cycles. That wait is for the link's read channel, which sends one read per cycle. In the quiet trace the first misses of both slices reach the queues of one link in the same cycle, and the traced miss is sent second. Under load the wait grows with the channel's use, which the read-miss target puts near 80% of cycles. The weaker link of the large build reaches 77.4% with a new ID per load (77.1% before), 77.5% with random IDs (77.5%) and 77.4% with four IDs or one ID per port (77.1%), and the small build reaches 82.8% (82.1%), with ``make build/top_perf_read_miss_large/result`` and its variants. The synthesis of the slice alone (``make pnr-synth PNR_UNIT=bth_slice``) still meets the clock by its layout estimate, with 659 flip-flops fewer per slice.
 
 Reading the tags from the arbitration stage's pick, before the pipeline takes it, would take one more cycle off the allocation and off every hit, but not off the MSHR life, which starts at the allocation. In the slice's synthesis its plain timing report then had the commit step's path through the arbitration to the scan's frame register as the worst path, at -432 ps against -387 ps for the worst path before, and the tag read address came at the end of the range walk's revisit check. It is not in the design.
+
+The link now reads the tracker table in a completion's arrival cycle and answers it in the next. The tag on the wire selects the tracker's free and answered flags, and a completion to a live tracker that has not been answered reads its table row at once. The flags go to the lookup in flops, and in the next cycle the lookup frees the tracker and answers from the row, so the lookup and answer stages are one. A late answer to a tracker that the timeout engine has answered reads nothing, and it is dropped and frees the tracker in that cycle, as before. The engine of the completion's class gives up the table in the arrival cycle, and an engine whose pick in the next cycle is the tracker under lookup waits a cycle, because the lookup answers that tracker. The pick is compared with the tag rather than masked out of the engine's search, which keeps the decoded tag's fan-out off the search and off the path of failed writes to the request side. Between the two cycles only the lookup of an earlier completion with the same tag can change the tracker, by freeing it, and the second completion is then taken as one to a free tracker (link_large_repeat_answers_1 sends such repeats). On its way to the table's read address the tag passes only the select of the two flags and a few gates.
+
+The fill output was changed in the same step, because the fill crossbar's ready arrives late from the slices and reached the fill queues, the bypass and the credit counter. A skid register now sits behind the output stage, and a fill from the queues or the bypass is taken whenever the skid was empty at the start of the cycle. The ready only moves the stage and the skid, picks the buffer row to read and frees the row of a fill that leaves, and the credit of that fill is counted in the next cycle. The fill queue's rows, counts and pointers no longer see it.
+
+With both changes a fill leaves the link 2 cycles after its completion arrives when the link is quiet, and 2.6 cycles on average under load, against 3 and 3.5 before. The large build now reaches 77.5% with a new ID per load, 77.6% with random IDs and 77.5% with four IDs and with one ID per port, and the small build 82.8% with a new ID per load (``make build/top_perf_read_miss_large/result`` and its variants). The gain is less than the cycle is worth, because with more misses in flight the wait for the link to take a new queue head grew by about half a cycle (2.6 to 3.2 cycles against 2.4 to 2.7 in the probes), so the MSHR life under load stayed at 155 to 158 cycles.
 
 Budgets
 =======

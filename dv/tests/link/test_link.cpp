@@ -271,6 +271,7 @@ struct Scenario {
   uint64_t answer_allowance = 400;
   bool measure_throughput = false;
   int bogus_answers = 8;        // completions for free tags at the end
+  int repeat_pct = 0;           // answers sent again in the next cycle
 };
 
 // -----------------------------------------------------------------------------
@@ -404,6 +405,9 @@ class Bench {
     std::vector<Answer> answers;
     std::unordered_map<int, Request*> tags;
     int stale_left = 0;
+    bool repeat_valid = false;     // an answer to send again in this cycle
+    Answer repeat;
+    uint64_t repeats_sent = 0;
     bool seq_known = false;
     int lrst_seq = 0;              // sequence number of the latest LRST
     bool replay_pending = false;   // an old LRST_ACK still to be sent
@@ -458,7 +462,8 @@ class Bench {
   void home_answer(Home& home, Request* request, int tag, LineState& state);
   void check_fill(int slice);
   void check_ack(int link, int acct, int status);
-  void check_timeout_answer(Request* request, int status);
+  void check_timeout_answer(Request* request, int status, int64_t cycle);
+  Request* reassign_timeout(int link, int acct, int status);
   void check_unsent_timeout(const Request* request);
   void finish_request(Request* request, int status);
   void check_deadlines();
@@ -711,6 +716,21 @@ void Bench::drive() {
       continue;
     }
 
+    // A repeat goes out in the cycle after its answer, while the tracker it
+    // names is being freed, or not at all, and is a completion to a free tag
+    if (home.repeat_valid) {
+      home.repeat_valid = false;
+      if (home.state == kRun && home.cmp_credits > 0) {
+        set_bits(dut.cmp_valid, link, 1, 1);
+        set_bits(dut.cmp_op, link * 4, 4, home.repeat.op);
+        set_bits(dut.cmp_tag, link * 8, 8, home.repeat.tag);
+        set_line(dut.cmp_data, link, home.repeat.data);
+        home.cmp_credits--;
+        home.repeats_sent++;
+        continue;
+      }
+    }
+
     if (stalled || random_.percent(s_.cmp_idle_pct)) continue;
 
     // One answer per cycle: stale ones need no credit and are dropped
@@ -786,6 +806,10 @@ void Bench::drive() {
         }
       }
       if (request->done && request->answer_status == kTimeout) late_drops_expected_++;
+      if (s_.repeat_pct > 0 && random_.percent(s_.repeat_pct)) {
+        home.repeat = answer;
+        home.repeat_valid = true;
+      }
     } else {
       bogus_sent_++;
     }
@@ -1154,13 +1178,13 @@ void Bench::finish_request(Request* request, int status) {
 
 // A timeout answer comes no earlier than the timeout after entry, and never
 // for a request whose answer reached the link before that
-void Bench::check_timeout_answer(Request* request, int status) {
+void Bench::check_timeout_answer(Request* request, int status, int64_t cycle) {
   if (status != kTimeout) return;
   if (request->entry_cycle < 0) {
     fail("request %" PRIu64 " timed out before it reached its link", request->id);
     return;
   }
-  int64_t elapsed = int64_t(g_cycle) - request->entry_cycle;
+  int64_t elapsed = cycle - request->entry_cycle;
   worst_early_ = std::min(worst_early_, elapsed - int64_t(cfg_.timeout));
   worst_overrun_ = std::max(worst_overrun_, elapsed - int64_t(bound_high()));
   if (elapsed < int64_t(cfg_.timeout)) {
@@ -1233,7 +1257,7 @@ void Bench::check_fill(int slice) {
   }
   Request* request = found->second;
   if (status == kTimeout) {
-    check_timeout_answer(request, status);
+    check_timeout_answer(request, status, int64_t(g_cycle));
   } else if (request->home_answer_cycle < 0) {
     fail("slice %d MSHR %d: %s fill before the home answered", slice, mshr, kStatusName[status]);
   } else {
@@ -1276,7 +1300,7 @@ void Bench::check_ack(int link, int acct, int status) {
       fail("link %d: timeout answer for counter %d with no write that can have expired", link, acct);
       return;
     }
-    check_timeout_answer(chosen, status);
+    check_timeout_answer(chosen, status, int64_t(g_cycle));
   } else {
     // Answers that surely came in time go first
     for (int pass = 0; pass < 2 && !chosen; ++pass) {
@@ -1289,12 +1313,52 @@ void Bench::check_ack(int link, int acct, int status) {
         if (!chosen || request->home_answer_cycle < chosen->home_answer_cycle) chosen = request;
       }
     }
+    if (!chosen) chosen = reassign_timeout(link, acct, status);
     if (!chosen) {
       fail("link %d: %s answer for counter %d with no such answer from the home", link, kStatusName[status], acct);
       return;
     }
   }
   finish_request(chosen, status);
+}
+
+// With several expired writes of one counter, a timeout answer may have been
+// given to a write whose late answer the link then sent on, while the link
+// had timed out another write of that counter. Both choices were open when
+// the timeout arrived, so the timeout moves to the other write, which must
+// have been just as expired then, and the answered write is reopened.
+Request* Bench::reassign_timeout(int link, int acct, int status) {
+  const int64_t timeout = int64_t(cfg_.timeout);
+  auto& list = books_[link].writes_by_acct[acct];
+  for (auto& stored : store_) {
+    Request* answered = stored.get();
+    if (answered->link != link || answered->kind != kWrite || answered->acct != acct || !answered->done
+        || answered->answer_status != kTimeout || answered->home_answer_cycle < 0
+        || expected_status(kWrite, answered->home_op) != status) {
+      continue;
+    }
+    const int64_t given = answered->done_cycle;
+    Request* other = nullptr;
+    for (Request* request : list) {
+      if (request->entry_cycle < 0 || given - request->entry_cycle < timeout) continue;
+      if (request->home_answer_cycle >= 0 && request->home_answer_cycle < request->entry_cycle + timeout) continue;
+      if (!other || request->entry_cycle < other->entry_cycle) other = request;
+    }
+    if (!other) continue;
+    LinkBook& book = books_[link];
+    book.status_answers[kTimeout]--;
+    timeouts_seen_--;
+    if (answered->home_answer_cycle > given) late_drops_expected_--;
+    check_timeout_answer(other, kTimeout, given);
+    finish_request(other, kTimeout);
+    other->done_cycle = given;
+    if (other->home_answer_cycle >= 0) late_drops_expected_++;
+    answered->done = false;
+    answered->answer_status = -1;
+    list.push_back(answered);
+    return answered;
+  }
+  return nullptr;
 }
 
 void Bench::check_deadlines() {
@@ -1688,9 +1752,10 @@ int Bench::run() {
       fail("link %d: %" PRIu64 " timeout reports for %" PRIu64 " timeout answers", link,
            book.err_events[kErrTimeout], book.status_answers[kTimeout]);
     }
-    if (book.err_events[kErrFreeTag] != uint64_t(s_.bogus_answers)) {
-      fail("link %d: %" PRIu64 " free-tag reports for %d completions to free tags", link,
-           book.err_events[kErrFreeTag], s_.bogus_answers);
+    const uint64_t free_tag_answers = uint64_t(s_.bogus_answers) + homes_[link].repeats_sent;
+    if (book.err_events[kErrFreeTag] != free_tag_answers) {
+      fail("link %d: %" PRIu64 " free-tag reports for %" PRIu64 " completions to free tags", link,
+           book.err_events[kErrFreeTag], free_tag_answers);
     }
     const Home& home = homes_[link];
     if (!home.hreq_in_link.empty() || !home.hcmp_pending.empty() || !home.hcmp_in_link.empty()) {
@@ -1736,6 +1801,14 @@ bool make_scenario(const std::string& name, Scenario& s) {
     s.strict_timeout = true;
     s.fill_ready_pct = 100;
     s.hot_pct = 30;
+    return true;
+  }
+  if (name == "repeat_answers") {
+    // As above, and some answers, late ones included, come twice in a row,
+    // the second while the link frees the tracker that the first answered
+    make_scenario("timeout", s);
+    s.name = name;
+    s.repeat_pct = 5;
     return true;
   }
   if (name == "mass_expiry") {
