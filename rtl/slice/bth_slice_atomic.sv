@@ -35,23 +35,52 @@ module bth_slice_atomic
     output set_t        atomic_set_s5
 );
 
+  localparam int PREFIX_LEVELS = 6;
+
+  typedef struct packed {
+    logic take_sum;
+    logic take_min;
+    logic take_max;
+    logic take_logic;
+    logic take_exchange;
+    logic take_cas;
+    logic signed_compare;
+    logic subtract;
+    logic upper_lane;
+  } alu_control_t;
+
   // ALU stage
-  logic               alu_valid_q;
-  atom_issue_t        alu_q;
-  logic               alu_go;
-  bank_t              alu_bank;
-  logic        [63:0] old_value;
-  logic        [63:0] new_value;
+  logic                                   alu_valid_q;
+  atom_issue_t                            alu_q;
+  logic                                   alu_go;
+  bank_t                                  alu_bank;
+  logic         [             63:0]       old_value;
+  logic         [             63:0]       new_value;
+  logic         [             63:0]       alu_operand;
+  alu_control_t                           issue_control;
+  alu_control_t                           alu_control_q;
+  logic         [             63:0]       alu_addend_q;
+  logic                                   take_operand;
+  logic                                   take_swap;
+  logic                                   take_old;
+  logic         [             63:0]       half_sum;
+  logic         [  PREFIX_LEVELS:0][63:0] carry_generate;
+  logic         [PREFIX_LEVELS-1:0][63:0] carry_propagate;
+  logic         [             64:0]       carry;
+  logic         [             63:0]       sum;
+  logic                                   old_less;
+  logic                                   old_equal;
+  logic         [             63:0]       logic_value;
 
   // Write stage
-  logic               write_valid_q;
-  set_t               write_set_q;
-  way_t               write_way_q;
-  logic               write_old_dirty_q;
-  logic               write_wide_q;
-  byte_mask_t         write_bytes_q;
-  logic        [63:0] write_value_q;
-  line_data_t         write_value_line;
+  logic                                   write_valid_q;
+  set_t                                   write_set_q;
+  way_t                                   write_way_q;
+  logic                                   write_old_dirty_q;
+  logic                                   write_wide_q;
+  byte_mask_t                             write_bytes_q;
+  logic         [             63:0]       write_value_q;
+  line_data_t                             write_value_line;
 
   assign alu_bank = set_bank(alu_q.set);
   assign alu_go = alu_valid_q && !(result_bank_reserve && result_bank == alu_bank)
@@ -68,56 +97,103 @@ module bth_slice_atomic
     end
   end
 
+  // Operation decode
+  // The decode and the adder's second input are formed here from the commit
+  // stage's flops, to keep the subtract select's fan-out of 64 out of the
+  // ALU stage.
+  always_comb begin
+    issue_control.take_sum = atomic_issue.atom.op == ATOM_ADD;
+    issue_control.take_min = atomic_issue.atom.op inside {ATOM_SMIN, ATOM_UMIN};
+    issue_control.take_max = atomic_issue.atom.op inside {ATOM_SMAX, ATOM_UMAX};
+    issue_control.take_logic = atomic_issue.atom.op inside {ATOM_AND, ATOM_OR, ATOM_XOR};
+    issue_control.take_exchange = atomic_issue.atom.op == ATOM_XCHG;
+    issue_control.take_cas = atomic_issue.atom.op == ATOM_CAS;
+    issue_control.signed_compare = atomic_issue.atom.op inside {ATOM_SMIN, ATOM_SMAX};
+    issue_control.subtract = issue_control.take_min || issue_control.take_max;
+    issue_control.upper_lane = atomic_issue.atom.offset[2] && !atomic_issue.atom.wide;
+  end
+
   always_ff @(posedge clk) begin
     if (atomic_issue_ready && atomic_issue_valid) begin
-      alu_q <= atomic_issue;
+      alu_q         <= atomic_issue;
+      alu_control_q <= issue_control;
+      alu_addend_q  <= atomic_issue.atom.operand ^ {64{issue_control.subtract}};
     end
   end
 
-  // Operation
-  always_comb begin
-    logic [31:0] old_low;
-    logic [31:0] operand_low;
-    old_low = alu_q.atom.offset[2] ? alu_q.old_word[63:32] : alu_q.old_word[31:0];
-    operand_low = alu_q.atom.operand[31:0];
-    old_value = alu_q.atom.wide ? alu_q.old_word : {32'b0, old_low};
-    new_value = old_value;
-    if (alu_q.atom.wide) begin
-      unique case (alu_q.atom.op)
-        ATOM_ADD: new_value = old_value + alu_q.atom.operand;
-        ATOM_SMIN:
-        new_value = ($signed(alu_q.atom.operand) < $signed(old_value)) ? alu_q.atom.operand :
-            old_value;
-        ATOM_SMAX:
-        new_value = ($signed(alu_q.atom.operand) > $signed(old_value)) ? alu_q.atom.operand :
-            old_value;
-        ATOM_UMIN: new_value = (alu_q.atom.operand < old_value) ? alu_q.atom.operand : old_value;
-        ATOM_UMAX: new_value = (alu_q.atom.operand > old_value) ? alu_q.atom.operand : old_value;
-        ATOM_AND: new_value = old_value & alu_q.atom.operand;
-        ATOM_OR: new_value = old_value | alu_q.atom.operand;
-        ATOM_XOR: new_value = old_value ^ alu_q.atom.operand;
-        ATOM_XCHG: new_value = alu_q.atom.operand;
-        ATOM_CAS: new_value = (old_value == alu_q.atom.operand) ? alu_q.atom.swap : old_value;
-        default: new_value = old_value;
-      endcase
-    end else begin
-      unique case (alu_q.atom.op)
-        ATOM_ADD: new_value[31:0] = old_low + operand_low;
-        ATOM_SMIN:
-        new_value[31:0] = ($signed(operand_low) < $signed(old_low)) ? operand_low : old_low;
-        ATOM_SMAX:
-        new_value[31:0] = ($signed(operand_low) > $signed(old_low)) ? operand_low : old_low;
-        ATOM_UMIN: new_value[31:0] = (operand_low < old_low) ? operand_low : old_low;
-        ATOM_UMAX: new_value[31:0] = (operand_low > old_low) ? operand_low : old_low;
-        ATOM_AND: new_value[31:0] = old_low & operand_low;
-        ATOM_OR: new_value[31:0] = old_low | operand_low;
-        ATOM_XOR: new_value[31:0] = old_low ^ operand_low;
-        ATOM_XCHG: new_value[31:0] = operand_low;
-        ATOM_CAS: new_value[31:0] = (old_low == operand_low) ? alu_q.atom.swap[31:0] : old_low;
-        default: new_value[31:0] = old_low;
-      endcase
+  assign alu_operand = alu_q.atom.operand;
+
+  // Lane alignment
+  assign old_value = {
+    alu_q.old_word[63:32], alu_control_q.upper_lane ? alu_q.old_word[63:32] : alu_q.old_word[31:0]
+  };
+
+  // Adder
+  // One adder serves add and the compares: for min and max it forms
+  // old - operand, and the compare is taken from its carry into bit 32 or 64,
+  // so no separate comparator sits in front of the result select. The carries
+  // come from a Kogge-Stone prefix written out here, because the adder and
+  // comparators that synthesis built from + and < were long carry chains that
+  // missed the clock.
+  assign half_sum = old_value ^ alu_addend_q;
+  assign carry_generate[0] = {
+    old_value[63:1] & alu_addend_q[63:1],
+    (old_value[0] & alu_addend_q[0]) || (half_sum[0] && alu_control_q.subtract)
+  };
+  assign carry_propagate[0] = half_sum;
+
+  for (genvar level = 1; level <= PREFIX_LEVELS; level++) begin : g_prefix
+    localparam int SPAN = 1 << (level - 1);
+    for (genvar bit_index = 0; bit_index < 64; bit_index++) begin : g_bit
+      if (bit_index >= SPAN) begin : g_merge
+        assign carry_generate[level][bit_index] = carry_generate[level-1][bit_index]
+            || (carry_propagate[level-1][bit_index] && carry_generate[level-1][bit_index-SPAN]);
+      end else begin : g_pass
+        assign carry_generate[level][bit_index] = carry_generate[level-1][bit_index];
+      end
+      if (level < PREFIX_LEVELS && bit_index >= SPAN) begin : g_merge_propagate
+        assign carry_propagate[level][bit_index] = carry_propagate[level-1][bit_index]
+            && carry_propagate[level-1][bit_index-SPAN];
+      end else if (level < PREFIX_LEVELS) begin : g_pass_propagate
+        assign carry_propagate[level][bit_index] = carry_propagate[level-1][bit_index];
+      end
     end
   end
+
+  assign carry = {carry_generate[PREFIX_LEVELS], alu_control_q.subtract};
+  assign sum   = half_sum ^ carry[63:0];
+
+  // Compares
+  // The sign of old - operand, widened by one bit, tells old < operand.
+  always_comb begin
+    if (alu_q.atom.wide) begin
+      old_less  = alu_control_q.signed_compare ? (half_sum[63] ^ carry[64]) : !carry[64];
+      old_equal = old_value == alu_operand;
+    end else begin
+      old_less  = alu_control_q.signed_compare ? (half_sum[31] ^ carry[32]) : !carry[32];
+      old_equal = old_value[31:0] == alu_operand[31:0];
+    end
+  end
+
+  // Result select
+  // The upper word of a 32-bit result is left as it falls, because the write
+  // stage takes only the low word then.
+  always_comb begin
+    unique case (alu_q.atom.op)
+      ATOM_AND: logic_value = old_value & alu_operand;
+      ATOM_OR:  logic_value = old_value | alu_operand;
+      default:  logic_value = old_value ^ alu_operand;
+    endcase
+  end
+
+  assign take_operand = alu_control_q.take_exchange || (alu_control_q.take_min && !old_less)
+      || (alu_control_q.take_max && old_less);
+  assign take_swap = alu_control_q.take_cas && old_equal;
+  assign take_old = !(alu_control_q.take_sum || alu_control_q.take_logic || take_operand
+      || take_swap);
+  assign new_value = ({64{alu_control_q.take_sum}} & sum)
+      | ({64{alu_control_q.take_logic}} & logic_value) | ({64{take_operand}} & alu_operand)
+      | ({64{take_swap}} & alu_q.atom.swap) | ({64{take_old}} & old_value);
 
   assign atomic_read = alu_go;
   assign atomic_read_bank = alu_bank;
