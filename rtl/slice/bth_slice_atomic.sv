@@ -35,8 +35,6 @@ module bth_slice_atomic
     output set_t        atomic_set_s5
 );
 
-  localparam int PREFIX_LEVELS = 6;
-
   typedef struct packed {
     logic take_sum;
     logic take_min;
@@ -50,37 +48,35 @@ module bth_slice_atomic
   } alu_control_t;
 
   // ALU stage
-  logic                                   alu_valid_q;
-  atom_issue_t                            alu_q;
-  logic                                   alu_go;
-  bank_t                                  alu_bank;
-  logic         [             63:0]       old_value;
-  logic         [             63:0]       new_value;
-  logic         [             63:0]       alu_operand;
-  alu_control_t                           issue_control;
-  alu_control_t                           alu_control_q;
-  logic         [             63:0]       alu_addend_q;
-  logic                                   take_operand;
-  logic                                   take_swap;
-  logic                                   take_old;
-  logic         [             63:0]       half_sum;
-  logic         [  PREFIX_LEVELS:0][63:0] carry_generate;
-  logic         [PREFIX_LEVELS-1:0][63:0] carry_propagate;
-  logic         [             64:0]       carry;
-  logic         [             63:0]       sum;
-  logic                                   old_less;
-  logic                                   old_equal;
-  logic         [             63:0]       logic_value;
+  logic                alu_valid_q;
+  atom_issue_t         alu_q;
+  logic                alu_go;
+  bank_t               alu_bank;
+  logic         [63:0] old_value;
+  logic         [63:0] new_value;
+  logic         [63:0] alu_operand;
+  alu_control_t        issue_control;
+  alu_control_t        alu_control_q;
+  logic         [63:0] alu_addend_q;
+  logic                take_operand;
+  logic                take_swap;
+  logic                take_old;
+  logic         [32:0] low_sum;
+  logic         [32:0] high_sum;
+  logic         [63:0] sum;
+  logic                old_less;
+  logic                old_equal;
+  logic         [63:0] logic_value;
 
   // Write stage
-  logic                                   write_valid_q;
-  set_t                                   write_set_q;
-  way_t                                   write_way_q;
-  logic                                   write_old_dirty_q;
-  logic                                   write_wide_q;
-  byte_mask_t                             write_bytes_q;
-  logic         [             63:0]       write_value_q;
-  line_data_t                             write_value_line;
+  logic                write_valid_q;
+  set_t                write_set_q;
+  way_t                write_way_q;
+  logic                write_old_dirty_q;
+  logic                write_wide_q;
+  byte_mask_t          write_bytes_q;
+  logic         [63:0] write_value_q;
+  line_data_t          write_value_line;
 
   assign alu_bank = set_bank(alu_q.set);
   assign alu_go = alu_valid_q && !(result_bank_reserve && result_bank == alu_bank)
@@ -131,46 +127,23 @@ module bth_slice_atomic
   // Adder
   // One adder serves add and the compares: for min and max it forms
   // old - operand, and the compare is taken from its carry into bit 32 or 64,
-  // so no separate comparator sits in front of the result select. The carries
-  // come from a Kogge-Stone prefix written out here, because the adder and
-  // comparators that synthesis built from + and < were long carry chains that
-  // missed the clock.
-  assign half_sum = old_value ^ alu_addend_q;
-  assign carry_generate[0] = {
-    old_value[63:1] & alu_addend_q[63:1],
-    (old_value[0] & alu_addend_q[0]) || (half_sum[0] && alu_control_q.subtract)
-  };
-  assign carry_propagate[0] = half_sum;
-
-  for (genvar level = 1; level <= PREFIX_LEVELS; level++) begin : g_prefix
-    localparam int SPAN = 1 << (level - 1);
-    for (genvar bit_index = 0; bit_index < 64; bit_index++) begin : g_bit
-      if (bit_index >= SPAN) begin : g_merge
-        assign carry_generate[level][bit_index] = carry_generate[level-1][bit_index]
-            || (carry_propagate[level-1][bit_index] && carry_generate[level-1][bit_index-SPAN]);
-      end else begin : g_pass
-        assign carry_generate[level][bit_index] = carry_generate[level-1][bit_index];
-      end
-      if (level < PREFIX_LEVELS && bit_index >= SPAN) begin : g_merge_propagate
-        assign carry_propagate[level][bit_index] = carry_propagate[level-1][bit_index]
-            && carry_propagate[level-1][bit_index-SPAN];
-      end else if (level < PREFIX_LEVELS) begin : g_pass_propagate
-        assign carry_propagate[level][bit_index] = carry_propagate[level-1][bit_index];
-      end
-    end
-  end
-
-  assign carry = {carry_generate[PREFIX_LEVELS], alu_control_q.subtract};
-  assign sum   = half_sum ^ carry[63:0];
+  // so no comparator sits beside it. The halves are added apart only to bring
+  // out the carry into bit 32.
+  assign low_sum = {1'b0, old_value[31:0]} + {1'b0, alu_addend_q[31:0]}
+      + 33'(alu_control_q.subtract);
+  assign high_sum = {1'b0, old_value[63:32]} + {1'b0, alu_addend_q[63:32]} + 33'(low_sum[32]);
+  assign sum = {high_sum[31:0], low_sum[31:0]};
 
   // Compares
   // The sign of old - operand, widened by one bit, tells old < operand.
   always_comb begin
     if (alu_q.atom.wide) begin
-      old_less  = alu_control_q.signed_compare ? (half_sum[63] ^ carry[64]) : !carry[64];
+      old_less = alu_control_q.signed_compare ? (old_value[63] ^ alu_addend_q[63] ^ high_sum[32])
+          : !high_sum[32];
       old_equal = old_value == alu_operand;
     end else begin
-      old_less  = alu_control_q.signed_compare ? (half_sum[31] ^ carry[32]) : !carry[32];
+      old_less = alu_control_q.signed_compare ? (old_value[31] ^ alu_addend_q[31] ^ low_sum[32])
+          : !low_sum[32];
       old_equal = old_value[31:0] == alu_operand[31:0];
     end
   end
