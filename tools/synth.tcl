@@ -68,7 +68,15 @@ set_reset_inputs rst_n
 set_design_rules -same_polarity
 read_sdc $sdc
 
-synthesize
+# A proof run also keeps the inner stages and writes the reference of the
+# same reading, for the equivalence check
+if {[info exists ::env(SYNTH_PROOF_DIR)] && $::env(SYNTH_PROOF_DIR) ne ""} {
+  set proof_dir $::env(SYNTH_PROOF_DIR)
+  synthesize -stages $proof_dir/stages
+  write_reference -findings $proof_dir/ref_findings.txt $proof_dir/ref.v
+} else {
+  synthesize
+}
 report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt

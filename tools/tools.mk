@@ -125,3 +125,101 @@ tools-check:
 	  command -v $$tool > /dev/null || { echo "CI needs $$tool on PATH, and it is missing from this machine"; exit 1; }; \
 	  $$tool --version; \
 	done
+
+# Gate-level run, outside CI
+# The small build's netlist runs in Poppy from unknown values, with the
+# platform's cell models (functional, no timing) and our macro models. The
+# testbench checks every control output from reset on, and then a load, a
+# store and a load on GPU port 0. GLS_POWER_UP=1 gives the RAM macros random
+# contents and the LRST sequence flops a value at power-up, the two places
+# where the design reads state that no reset sets; without it nothing is set.
+GLS_BUILD ?= small
+GLS_POWER_UP ?=
+GLS_SEED ?= 1
+GLS_DIR = $(BUILD_DIR)/gls/$(GLS_BUILD)$(if $(GLS_POWER_UP),_power_up)
+GLS_NETLIST = $(BUILD_DIR)/synth/$(GLS_BUILD)/netlist.v
+GLS_DEFINES = $(shell sed -n -E 's,^[[:space:]]*(\+define\+[^[:space:]]+).*,\1,p' $(call design_list,$(GLS_BUILD)))
+ASAP7_CELL_MODEL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELL_MODELS := $(wildcard $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v) $(ASAP7_CELL_MODEL_DIR)/empty.v
+GLS_TESTBENCH := dv/gls/bth_gls_tb.sv
+GLS_POWER_UP_FILES = $(if $(GLS_POWER_UP),dv/gls/bth_gls_power_up.sv $(GLS_DIR)/sequence_power_up.sv)
+GLS_TOPS = --top bth_gls_tb $(if $(GLS_POWER_UP),--top bth_gls_sequence_power_up)
+
+.PHONY: gls gls-run
+gls: synth-$(GLS_BUILD)
+	@$(MAKE) --no-print-directory gls-run
+
+# The run alone, on the netlist that synthesis left
+gls-run:
+	@mkdir -p $(GLS_DIR)
+	@[ -f $(GLS_NETLIST) ] || { echo "gls: $(GLS_NETLIST) is missing"; exit 1; }
+	@[ $(words $(ASAP7_CELL_MODELS)) -eq 6 ] || { echo "gls: ASAP7 cell models missing in $(ASAP7_CELL_MODEL_DIR)"; exit 1; }
+	$(if $(GLS_POWER_UP),@tools/gls_sequence_power_up.sh $(GLS_NETLIST) $(GLS_SEED) $(GLS_DIR)/sequence_power_up.sv)
+	@echo "gls $(GLS_BUILD)$(if $(GLS_POWER_UP), with power-up values): log in $(GLS_DIR)/run.log"
+	@start=$$(date +%s); \
+	poppy sim -nospecify $(GLS_DEFINES) rtl/common/bth_pkg.sv $(ASAP7_CELL_MODELS) -f $(MODEL_LIST) \
+	  $(GLS_NETLIST) $(GLS_TESTBENCH) $(GLS_POWER_UP_FILES) $(GLS_TOPS) --seed $(GLS_SEED) > $(GLS_DIR)/run.log 2>&1; \
+	status=$$?; \
+	grep -E '^(cycle|in reset|FAIL|PASS|FATAL)' $(GLS_DIR)/run.log; \
+	grep -q '^PASS' $(GLS_DIR)/run.log || status=1; \
+	echo "gls $(GLS_BUILD): exit $$status after $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+# Equivalence of one unit's netlist with its RTL, outside CI
+# gatesyn synthesizes the unit with its stages and writes the reference of the
+# same reading, and eqcheck proves the netlist register by register. eqcheck
+# refuses inputs in its working folder, so they lie one folder below it.
+# Only exit 0 is a proof; 2 (no answer) fails like 1 (not equivalent).
+EQ_UNIT ?= bth_link
+EQ_BUILD ?= large
+EQ_BUDGET_S ?= 1800
+EQ_DIR = $(abspath $(BUILD_DIR)/eqcheck/$(EQ_UNIT))
+EQ_NETLIST ?= $(EQ_DIR)/in/netlist.v
+
+.PHONY: equiv equiv-synth equiv-run
+equiv: equiv-synth
+	@$(MAKE) --no-print-directory equiv-run
+
+equiv-synth:
+	@mkdir -p $(EQ_DIR)/in
+	@rm -rf $(EQ_DIR)/in/stages $(EQ_DIR)/in/ref.v $(EQ_DIR)/in/ref.v.boxes
+	@echo "eqcheck $(EQ_UNIT): synthesis of the $(EQ_BUILD) build's unit"
+	@SYNTH_PROOF_DIR=$(EQ_DIR)/in gatesyn tools/synth.tcl $(EQ_UNIT) $(call design_list,$(EQ_BUILD)) $(EQ_DIR)/in \
+	  syn/constraints.sdc $(FLIP_FLOP_BUDGET.$(EQ_BUILD)) $(JOBS) $(SLOW_LIBS) $(MACRO_LIBS) > $(EQ_DIR)/in/synth.log 2>&1; \
+	status=$$?; \
+	grep -E '^(ERROR|Warning)|FLOW-040' $(EQ_DIR)/in/synth.log; \
+	exit $$status
+
+equiv-run:
+	@[ -f $(EQ_DIR)/in/ref.v ] || { echo "eqcheck $(EQ_UNIT): no reference in $(EQ_DIR)/in"; exit 1; }
+	@[ -f $(EQ_NETLIST) ] || { echo "eqcheck $(EQ_UNIT): $(EQ_NETLIST) is missing"; exit 1; }
+	@cp $(EQ_NETLIST) $(EQ_DIR)/in/candidate.v
+	@{ \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/candidate.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(EQ_UNIT)'"; \
+	  echo "verilog_design2_top: '$(EQ_UNIT)'"; \
+	  echo "liberty_files:"; \
+	  for lib in $(SLOW_LIBS) $(MACRO_LIBS); do echo "  - '$$lib'"; done; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
+	  echo "threads: $(JOBS)"; \
+	  echo "report_json: report.json"; \
+	  echo "log_file: eqcheck.log"; \
+	} > $(EQ_DIR)/job.yaml
+	@echo "eqcheck $(EQ_UNIT): proof of $(EQ_NETLIST), log in $(EQ_DIR)/eqcheck.log"
+	@cd $(EQ_DIR) && start=$$(date +%s); \
+	eqcheck --config job.yaml > run.log 2>&1; \
+	status=$$?; \
+	tail -n 5 run.log; \
+	case $$status in \
+	  0) verdict="equivalent";; 1) verdict="NOT equivalent";; 2) verdict="no answer, a failure";; \
+	  *) verdict="refused or could not run, a failure";; \
+	esac; \
+	echo "eqcheck $(EQ_UNIT): exit $$status, $$verdict, after $$(( $$(date +%s) - start )) s"; \
+	exit $$status
