@@ -167,7 +167,7 @@ gls-run:
 
 # Equivalence of one unit's netlist with its RTL, outside CI
 # gatesyn synthesizes the unit with its stages and writes the reference of the
-# same reading, and eqcheck proves the netlist register by register. eqcheck
+# same reading, and eqcheck proves the netlist equal to that reference. eqcheck
 # refuses inputs in its working folder, so they lie one folder below it.
 # Only exit 0 is a proof; 2 (no answer) fails like 1 (not equivalent).
 EQ_UNIT ?= bth_link
