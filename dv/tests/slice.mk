@@ -11,7 +11,7 @@ SLICE_TB_CHECKERS := $(filter rtl/checkers/bth_slice_% rtl/checkers/bth_handshak
 SLICE_TB_SOURCES := rtl/common/bth_pkg.sv -f rtl/common/common.f -f $(MODEL_LIST) \
   -f rtl/slice/slice.f $(SLICE_TB_CHECKERS)
 
-SLICE_TB_DIRECTED := init load_store evict system release acquire gen_wrap range_walk \
+SLICE_TB_DIRECTED := init load_store evict system release acquire gen_wrap scrub_lead range_walk \
   fill_errors atomics hit_perf clean_status mshr_full mshr_status retry_order atomic_refetch \
   retry_full sys_atomic_pending
 
@@ -54,8 +54,8 @@ $(foreach name,$(filter-out init,$(SLICE_TB_DIRECTED)),$(eval $(call slice_tb_te
 # Random traffic on fixed seeds, with backpressure, errors and resets
 TESTS += slice_random_seed1 slice_random_seed2 slice_random_seed3 slice1_random_seed4 slice_small_random_seed5
 TESTS += slice_random_hot_seed6 slice_random_hot_seed13 slice_random_hot_seed14 slice_random_hot_seed23 \
-  slice_random_hot_seed25 slice_random_hot_seed26 slice_random_hot_seed45 slice_random_hot_seed99 \
-  slice_random_hot_seed136
+  slice_random_hot_seed25 slice_random_hot_seed26 slice_random_hot_seed45 slice_random_hot_seed52 \
+  slice_random_hot_seed99 slice_random_hot_seed136
 slice_random_seed1.build := slice_init
 slice_random_seed1.args := +test=random +seed=1 +cycles=200000 +resets=3
 slice_random_seed2.build := slice_init
@@ -86,6 +86,10 @@ slice_random_hot_seed26.args := +test=random +seed=26 +cycles=150000 +resets=2 +
 # which carried its result
 slice_random_hot_seed45.build := slice_init
 slice_random_hot_seed45.args := +test=random +seed=45 +cycles=150000 +resets=2 +sets=3 +tags=12
+# A device atomic that ran on the refetched result of a far atomic of its
+# bytes, answered after a store to those bytes that it ran ahead of
+slice_random_hot_seed52.build := slice_init
+slice_random_hot_seed52.args := +test=random +seed=52 +cycles=150000 +resets=2 +sets=3 +tags=12
 # A store accepted just after the pass read its group, and the same pass
 # flushes the line a second time
 slice_random_hot_seed99.build := slice_init

@@ -10,6 +10,10 @@ namespace {
 // Cycles a scrub pass may take while it is due: 512 sets at one slot in 16
 constexpr uint64_t kScrubBound = 16 * kSets + 256;
 constexpr uint64_t kGenFollow = 8;
+// Cycles a scrub pass may take its first set ahead of the previous pass's
+// report, while the last set's slot is still on its way through arbitration,
+// tag read and compare and the report through the status register
+constexpr uint64_t kScrubLead = 4;
 
 std::string text(const char* format, ...) __attribute__((format(printf, 1, 2)));
 std::string text(const char* format, ...) {
@@ -419,6 +423,40 @@ void Env::sample_reset() {
     report.error(t, text("%s high while rst_n is low", busy));
 }
 
+// A scrub pass reports the generation current when it took its first set.
+// Frames that the pass visited keep full-valid only in that generation or a
+// later one, so the engine may reuse every older value, and a newer one would
+// let stale lines come back when the value returns. We do not see the first
+// set, but it follows the previous pass's last set, which is at most
+// kScrubLead cycles before that pass's report, and a pass takes one slot per
+// set, so it began at least kSets - 1 cycles before its own report. The
+// reported generation must have been current somewhere in that window.
+void Env::check_scrub_gen() {
+  uint64_t from = last_wrap_t_ > kScrubLead ? last_wrap_t_ - kScrubLead : 0;
+  uint64_t to = t >= uint64_t(kSets - 1) ? t - uint64_t(kSets - 1) : 0;
+  bool found = false;
+  uint64_t latest = 0;
+  for (size_t i = 0; i < gen_history_.size(); ++i) {
+    uint64_t start = gen_history_[i].from;
+    uint64_t end = i + 1 < gen_history_.size() ? gen_history_[i + 1].from - 1 : t;
+    if (gen_history_[i].gen != stat.scrub_gen || start > to || end < from) continue;
+    found = true;
+    latest = std::max(latest, std::min(end, to));
+  }
+  if (!found) {
+    report.error(t, text("scrub pass completed with scrub_gen %d, not a generation current between cycle %llu "
+                         "(the previous report less %llu) and cycle %llu (%d sets before this report)",
+                         stat.scrub_gen, (unsigned long long)from, (unsigned long long)kScrubLead,
+                         (unsigned long long)to, kSets - 1));
+  } else if (latest < last_wrap_t_) {
+    ++scrub_early_starts;
+    scrub_lead_seen = std::max(scrub_lead_seen, last_wrap_t_ - latest);
+  }
+
+  // Keep the span current at this report and every later one
+  while (gen_history_.size() > 1 && gen_history_[1].from <= t - std::min(t, kScrubLead)) gen_history_.pop_front();
+}
+
 void Env::sample() {
   if (in_reset) {
     sample_reset();
@@ -433,7 +471,8 @@ void Env::sample() {
     if (init_cycles > kInitCycles + 16)
       report.error(t, text("init walk took %llu cycles", (unsigned long long)init_cycles));
     last_scrub_gen_ = stat.gen;
-    gens_since_wrap_.assign(1, stat.gen);
+    gen_history_.assign(1, GenSpan{t, stat.gen});
+    last_wrap_t_ = t;
     scrub_since_ = 0;
   } else if (init_seen_ && !init) {
     report.error(t, "init_done fell without a reset");
@@ -457,7 +496,7 @@ void Env::sample() {
       gen_expected_ = -1;
     else
       report.error(t, text("generation moved from %d to %d without gen_bump", stat_prev_.gen, stat.gen));
-    gens_since_wrap_.push_back(stat.gen);
+    gen_history_.push_back({t, stat.gen});
   }
 
   // Scrub passes
@@ -465,11 +504,9 @@ void Env::sample() {
     if (ctl_.scrub_due || ctl_.scrub_urgent) ++scrub_since_;
     if (stat.scrub_wrap) {
       ++scrub_wraps;
-      if (std::find(gens_since_wrap_.begin(), gens_since_wrap_.end(), stat.scrub_gen) == gens_since_wrap_.end())
-        report.error(t, text("scrub pass completed with scrub_gen %d, not a generation current since the previous pass",
-                             stat.scrub_gen));
+      check_scrub_gen();
       last_scrub_gen_ = stat.scrub_gen;
-      gens_since_wrap_.assign(1, stat.gen);
+      last_wrap_t_ = t;
       longest_scrub = std::max(longest_scrub, scrub_since_);
       scrub_since_ = 0;
     } else if (scrub_since_ > kScrubBound && knobs.scrub_bound) {

@@ -87,6 +87,7 @@ class Env {
   bool pass_running() const { return pass_running_ || pass_request_; }
   void request_bumps(int count) { bumps_wanted_ += count; }
   int bumps_left() const { return bumps_wanted_; }
+  uint64_t last_wrap_t() const { return last_wrap_t_; }
   void flip_epoch(int counter);  // 0..15 a context, 16 the shared counter
   void send_inv(const InvOp& op) { inv_queue_.push_back(op); }
   bool inv_busy() const { return !inv_queue_.empty() || inv_presenting_ || inv_wait_idle_; }
@@ -111,6 +112,8 @@ class Env {
   uint64_t init_cycles = 0;
   uint64_t inc_count[17][2] = {};
   uint64_t scrub_wraps = 0;
+  uint64_t scrub_early_starts = 0;  // passes that began before the previous pass's report
+  uint64_t scrub_lead_seen = 0;     // the most cycles such a pass began ahead of that report
   uint64_t longest_scrub = 0;
   uint64_t fills_stalled = 0;
   uint64_t lreq_stalled = 0;
@@ -137,6 +140,7 @@ class Env {
   void drive();
   void sample();
   void sample_reset();
+  void check_scrub_gen();
   void present_next();
   void cpu_burst();
   void trace(const std::string& what) const;
@@ -183,7 +187,12 @@ class Env {
   int gen_expected_ = -1;
   uint64_t bump_t_ = 0;
   int last_scrub_gen_ = 0;
-  std::vector<int> gens_since_wrap_;
+  struct GenSpan {
+    uint64_t from;
+    int gen;
+  };
+  std::deque<GenSpan> gen_history_;
+  uint64_t last_wrap_t_ = 0;
   uint64_t scrub_since_ = 0;
   bool scrub_wanted_ = false;
   std::deque<InvOp> inv_queue_;

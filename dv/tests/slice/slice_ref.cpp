@@ -358,10 +358,26 @@ void Model::check_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
     return;
   }
 
-  // Atomics of the line still waiting for their old value leave their bytes open
+  // Atomics of the line still waiting for their old value leave their bytes
+  // open. A system atomic's result is made at home and reaches the cache only
+  // by a later fetch, under the keep bits of the stores that followed its far
+  // atomic, so a byte stays open for it only until such a store writes it.
   Mask racing = 0;
+  Mask racing_device = 0;
+  std::vector<std::pair<Mask, uint64_t>> racing_far;
   for (const AtomicSpan& span : ls.atomic_spans)
-    if (span.t_acc < t && span.t_done == kNever) racing |= span.mask;
+    if (span.t_acc < t && span.t_done == kNever) {
+      racing |= span.mask;
+      if (span.scope == kSys && span.far_shown != kNever)
+        racing_far.push_back({span.mask, span.far_shown});
+      else
+        racing_device |= span.mask;
+    }
+  auto racing_at = [&]() {
+    Mask open = racing_device;
+    for (const auto& far : racing_far) open |= far.first;
+    return open;
+  };
   auto matches = [&](const GpuImage& image, Mask open) {
     for (int i = offset; i < offset + count; ++i) {
       if (bit(open, i)) continue;
@@ -385,12 +401,14 @@ void Model::check_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
       found = true;
       position = next;
     }
-    if (matches(image, racing)) {
+    if (matches(image, racing_at())) {
       loose_found = true;
       loose_position = next;
     }
     if (next >= ls.stores.size() || ls.stores[next].t_acc >= t) break;
     image.add(ls.stores[next]);
+    for (auto& far : racing_far)
+      if (ls.stores[next].t_acc > far.second) far.first &= ~ls.stores[next].mask;
     ++next;
   }
   if (!found && loose_found) {
@@ -602,6 +620,11 @@ void Model::lreq_shown(uint64_t t, const Lreq& lreq) {
       return;
     }
     far_claimed_.insert(claim);
+    for (AtomicSpan& span : line(lreq.line).atomic_spans)
+      if (span.requester == claim && span.t_done == kNever && span.far_shown == kNever) {
+        span.far_shown = t;
+        break;
+      }
     // The line's dirty bytes go home first: a device store accepted before
     // the atomic and not yet written back leaves a write ahead of the far
     // atomic. A device atomic may run after a later request, so it counts

@@ -55,6 +55,7 @@ struct AtomicSpan {
   int requester = -1;
   int ctx = 0;
   Scope scope = kDev;
+  uint64_t far_shown = kNever;  // a system atomic's far atomic reached the link
   // Bytes a write of the line carried while the atomic was outstanding
   Mask written = 0;
   Bytes written_data;

@@ -612,6 +612,37 @@ void test_gen_wrap(Env& env, const Args&) {
   env.drain(20000);
 }
 
+// Acquires timed to land in the last cycles of a scrub pass, ports idle, so
+// that the next pass may take its first set before the bump and the report
+void test_scrub_lead(Env& env, const Args&) {
+  if (!env.wait_init()) return;
+  auto next_wrap = [&env]() {
+    uint64_t wraps = env.scrub_wraps;
+    return env.wait_for([&] { return env.scrub_wraps > wraps; }, 20 * kSets * 16, "scrub pass");
+  };
+  if (!next_wrap() || !next_wrap()) return;
+
+  // One bump per pass, at 12 down to 0 cycles before the report we predict
+  // from the last pass. The bump shows on the status two cycles after the
+  // request (an arming cycle, then the pulse).
+  int near_report = 0;
+  for (int ahead = 12; ahead >= 0; --ahead) {
+    uint64_t previous = env.last_wrap_t();
+    if (!next_wrap()) return;
+    uint64_t period = env.last_wrap_t() - previous;
+    uint64_t at = env.last_wrap_t() + period - uint64_t(ahead) - 2;
+    while (env.t < at) env.step();
+    env.request_bumps(1);
+    uint64_t bumped = env.t + 2;
+    if (!next_wrap()) return;
+    if (env.last_wrap_t() >= bumped && env.last_wrap_t() - bumped <= 12) ++near_report;
+    if (!env.wait_for([&] { return env.bumps_left() == 0; }, 20 * kSets * 16, "gen_bump")) return;
+  }
+  figure("bumps within 12 cycles before a scrub report", text("%d of 13", near_report));
+  env.expect(near_report >= 6, text("only %d of 13 bumps landed within 12 cycles before a scrub report", near_report));
+  env.drain(20000);
+}
+
 // ---------------------------------------------------------------------------
 // Range walk
 // ---------------------------------------------------------------------------
@@ -1502,7 +1533,7 @@ struct TestEntry {
 const TestEntry kTests[] = {
     {"init", test_init},           {"load_store", test_load_store}, {"evict", test_evict},
     {"system", test_system},       {"release", test_release},       {"acquire", test_acquire},
-    {"gen_wrap", test_gen_wrap},   {"range_walk", test_range_walk}, {"fill_errors", test_fill_errors},
+    {"gen_wrap", test_gen_wrap},   {"scrub_lead", test_scrub_lead}, {"range_walk", test_range_walk}, {"fill_errors", test_fill_errors},
     {"atomics", test_atomics},     {"hit_perf", test_hit_perf},     {"clean_status", test_clean_status},
     {"mshr_full", test_mshr_full}, {"mshr_status", test_mshr_status}, {"random", test_random},
     {"retry_order", test_retry_order},     {"atomic_refetch", test_atomic_refetch},
@@ -1565,6 +1596,8 @@ int main(int argc, char** argv) {
          text("%llu", (unsigned long long)env.mshr_live_low_system));
   figure("largest epoch lag of an increment", text("%d cycles", f.max_epoch_lag));
   figure("scrub passes completed", text("%llu", (unsigned long long)env.scrub_wraps));
+  figure("scrub passes begun before the previous report, most cycles ahead",
+         text("%llu, %llu", (unsigned long long)env.scrub_early_starts, (unsigned long long)env.scrub_lead_seen));
   figure("stalls: response, link request, fill", text("%llu, %llu, %llu", (unsigned long long)env.rsp_stalled,
                                                       (unsigned long long)env.lreq_stalled,
                                                       (unsigned long long)env.fills_stalled));
