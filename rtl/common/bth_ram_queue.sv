@@ -28,6 +28,8 @@ module bth_ram_queue #(
   logic                     active_q;
   logic [POINTER_WIDTH-1:0] write_pointer_q;
   logic [POINTER_WIDTH-1:0] read_pointer_q;
+  logic                     read_step_q;
+  logic [POINTER_WIDTH-1:0] read_base;
   logic [  COUNT_WIDTH-1:0] stored_count_q;
   logic [  COUNT_WIDTH-1:0] count_q;
   logic                     stored_ready_q;
@@ -40,8 +42,11 @@ module bth_ram_queue #(
   logic                     head_from_ram;
   logic                     head_from_push;
   logic                     ram_write;
+  logic                     write_room_q;
+  logic                     ram_write_enable;
   logic [POINTER_WIDTH-1:0] read_address;
   logic                     read_enable;
+  logic                     ram_read_enable;
   logic [        WIDTH-1:0] read_data;
 
   // Ready only from the second cycle after reset, so that nothing is taken
@@ -68,9 +73,22 @@ module bth_ram_queue #(
   assign ram_write = push_fire && !head_from_push;
 
   // RAM read of the oldest stored row. stored_count_q holds only rows written
-  // before this cycle, so the row read is never the one being written.
-  assign read_address = read_pointer_q + POINTER_WIDTH'(head_from_ram);
+  // before this cycle, so a row that is read and used is never the one being
+  // written.
   assign read_enable = stored_count_q > COUNT_WIDTH'(head_from_ram);
+
+  // Macro pins. Each pin net reaches every column of the macro, so it is
+  // driven by logic of its own and no flop input hangs on it. The write
+  // enable takes every push, also one that goes straight to the head, with
+  // the room held in a flop; such a row is not counted and the next push
+  // writes over it. The read enable leaves out the pop, so the last stored
+  // row may read the row under write, and stored_ready_q then drops that
+  // read. The read pointer takes each head refill one cycle late, so that
+  // the refill only selects the address and reaches no pointer flop.
+  assign ram_write_enable = push_valid && write_room_q;
+  assign ram_read_enable = stored_count_q != '0;
+  assign read_base = read_pointer_q + POINTER_WIDTH'(read_step_q);
+  assign read_address = head_from_ram ? read_base + POINTER_WIDTH'(1) : read_base;
 
   bth_ram_1r1w #(
       .DEPTH        (DEPTH),
@@ -78,10 +96,10 @@ module bth_ram_queue #(
       .FLOP_MAX_BITS(FLOP_MAX_BITS)
   ) u_ram (
       .clk          (clk),
-      .read_enable  (read_enable),
+      .read_enable  (ram_read_enable),
       .read_address (read_address),
       .read_data    (read_data),
-      .write_enable (ram_write),
+      .write_enable (ram_write_enable),
       .write_address(write_pointer_q),
       .write_data   (push_data),
       .write_mask   ({WIDTH{1'b1}})
@@ -116,8 +134,10 @@ module bth_ram_queue #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_pointer_q <= '0;
-    end else if (head_from_ram) begin
-      read_pointer_q <= read_pointer_q + POINTER_WIDTH'(1);
+      read_step_q    <= 1'b0;
+    end else begin
+      read_pointer_q <= read_base;
+      read_step_q    <= head_from_ram;
     end
   end
 
@@ -135,6 +155,15 @@ module bth_ram_queue #(
       count_q <= '0;
     end else if (push_fire != pop_fire) begin
       count_q <= push_fire ? count_q + COUNT_WIDTH'(1) : count_q - COUNT_WIDTH'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_room_q <= 1'b1;
+    end else begin
+      write_room_q <= !(count_q == COUNT_WIDTH'(DEPTH - 1) && push_fire && !pop_fire)
+          && !(count_q == COUNT_WIDTH'(DEPTH) && !pop_fire);
     end
   end
 

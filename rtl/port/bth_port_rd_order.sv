@@ -140,6 +140,9 @@ module bth_port_rd_order
   logic         [AXI_DATA_W-1:0] r_load_data;
   logic         [AXI_RESP_W-1:0] r_load_resp;
   logic                          r_load_last;
+  logic                          r_beat_okay;
+  logic                          r_bypass_okay;
+  logic                          r_bypass_high;
 
   // Record RAM port
   logic                          record_read_valid;
@@ -401,20 +404,34 @@ module bth_port_rd_order
   always_comb begin
     r_load = 1'b0;
     r_load_id = beat_id;
-    r_load_data = beat_data;
     r_load_resp = slot_resp(beat_state);
     r_load_last = beat_rlast;
     if (read_beat && r_free) begin
       r_load = 1'b1;
     end else if (select == SELECT_BYPASS) begin
       r_load = 1'b1;
-      r_load_data = first_half_q[port_rd_rsp_slot] ? port_rd_rsp_data[LINE_W-1:AXI_DATA_W]
-          : port_rd_rsp_data[AXI_DATA_W-1:0];
       r_load_resp = slot_resp(port_rd_rsp_state);
     end
-    // Data of an error beat reads as zero
-    if (r_load_resp != AXI_RESP_OKAY) begin
+  end
+
+  // R data. The data register loads whenever the R register is free, the read
+  // stage's beat if there is one and the crossbar's response otherwise, and
+  // r_valid_q decides whether it is shown. The bypass decision arrives late
+  // from the crossbar, so it is kept off the data mux and its enable.
+  // Data of an error beat reads as zero.
+  assign r_beat_okay   = slot_resp(beat_state) == AXI_RESP_OKAY;
+  assign r_bypass_okay = slot_resp(port_rd_rsp_state) == AXI_RESP_OKAY;
+  assign r_bypass_high = first_half_q[port_rd_rsp_slot];
+
+  always_comb begin
+    if (read_beat) begin
+      r_load_data = r_beat_okay ? beat_data : '0;
+    end else if (!r_bypass_okay) begin
       r_load_data = '0;
+    end else if (r_bypass_high) begin
+      r_load_data = port_rd_rsp_data[LINE_W-1:AXI_DATA_W];
+    end else begin
+      r_load_data = port_rd_rsp_data[AXI_DATA_W-1:0];
     end
   end
 
@@ -477,7 +494,7 @@ module bth_port_rd_order
   assign rd_wr_atom_sent = r_valid_q && r_atom_q && gpu_bth_rready;
 
   always_ff @(posedge clk) begin
-    if (r_load) begin
+    if (r_free) begin
       r_data_q <= r_load_data;
     end
   end

@@ -59,19 +59,27 @@ module bth_xbar_lreq
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_intake
     for (genvar class_index = 0; class_index < CLASSES; class_index++) begin : g_class
       logic [  INTAKE_W-1:0] count_q;
-      logic [  INTAKE_W-1:0] count_next;
+      logic [  INTAKE_W-1:0] count_after[NUM_SLICES+1];
       logic [NUM_SLICES-1:0] class_push;
 
       assign class_push = queue_push_fire[link]
           & (class_index == CLASS_FILL ? push_fill_class : ~push_fill_class);
-      assign count_next = count_q + INTAKE_W'(1) - INTAKE_W'($countones(class_push));
       assign intake_open[link][class_index] = count_q >= INTAKE_W'(NUM_SLICES);
+
+      // The count after each possible number of pushes is formed from flops,
+      // because the pushes come late from the slices and only select it
+      for (genvar pushes = 0; pushes <= NUM_SLICES; pushes++) begin : g_after
+        logic [INTAKE_W-1:0] count_next;
+
+        assign count_next = count_q + INTAKE_W'(1) - INTAKE_W'(pushes);
+        assign count_after[pushes] = count_next > intake_cap ? intake_cap : count_next;
+      end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           count_q <= INTAKE_W'(NUM_SLICES);
         end else begin
-          count_q <= count_next > intake_cap ? intake_cap : count_next;
+          count_q <= count_after[$countones(class_push)];
         end
       end
     end

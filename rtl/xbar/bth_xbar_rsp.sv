@@ -37,9 +37,13 @@ module bth_xbar_rsp
   logic            [NUM_SLICES-1:0]                 park_taken;
   logic            [NUM_SLICES-1:0]                 out_parks;
   logic            [NUM_SLICES-1:0]                 out_free;
+  logic            [NUM_SLICES-1:0][ NUM_PORTS-1:0] out_port_q;
+  logic            [NUM_SLICES-1:0][ NUM_PORTS-1:0] park_port_q;
+  logic            [CANDIDATES-1:0][ NUM_PORTS-1:0] candidate_port;
 
   assign candidate_valid = {out_valid_q, park_valid_q};
   assign candidate = {out_q, park_q};
+  assign candidate_port = {out_port_q, park_port_q};
 
   // ---------------------------------------------------------------------------
   // Port side
@@ -68,8 +72,7 @@ module bth_xbar_rsp
     slice_port_rsp_t                  selected;
 
     for (genvar index = 0; index < CANDIDATES; index++) begin : g_request
-      assign request[index] = candidate_valid[index]
-          && candidate[index].requester.port == PORT_W'(port);
+      assign request[index] = candidate_valid[index] && candidate_port[index][port];
     end
 
     // Parks hold the older responses
@@ -141,12 +144,18 @@ module bth_xbar_rsp
       end
     end
 
+    // The port of each register is also held decoded, so that a port's
+    // requests start from flops
     always_ff @(posedge clk) begin
       if (xbar_slice_rsp_ready[slice]) begin
         out_q[slice] <= slice_xbar_rsp[slice];
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          out_port_q[slice][port] <= slice_xbar_rsp[slice].requester.port == PORT_W'(port);
+        end
       end
       if (out_parks[slice]) begin
-        park_q[slice] <= out_q[slice];
+        park_q[slice]      <= out_q[slice];
+        park_port_q[slice] <= out_port_q[slice];
       end
     end
   end
