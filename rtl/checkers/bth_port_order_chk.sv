@@ -1,7 +1,7 @@
 // Order table of one port direction: only offered heads, the pick and the
 // successor are taken, an issued slot is free of the lists, a link goes behind
-// a live tail, and the cover points of the same-cycle cases that the table
-// must get right
+// a live tail, no tail row is read before the init walk, and the cover points
+// of the same-cycle cases that the table must get right
 module bth_port_order_chk
   import bth_pkg::*;
   import bth_port_pkg::*;
@@ -38,7 +38,8 @@ module bth_port_order_chk
     input logic                previous_taken,
     input logic                stale_owner,
     input logic [AXI_ID_W-1:0] issue_id,
-    input logic                issue_hold
+    input logic                issue_hold,
+    input logic                walk_done
 );
 
   // Disable through a local net, because Verilator reports SYNCASYNCNET when
@@ -96,6 +97,15 @@ module bth_port_order_chk
   a_advance_new_head :
   assert property (@(posedge clk) disable iff (checks_off) advance_valid |-> !heads[advance_slot])
   else $error("order table: successor %0d is a head already", advance_slot);
+
+  // An issue reads its ID's tail row, which is unknown until the walk
+  a_tail_read_after_walk :
+  assert property (@(posedge clk) disable iff (checks_off) issue_valid |-> walk_done)
+  else $error("order table: tail row %0d read before the init walk is done", issue_id);
+
+  a_walk_once :
+  assert property (@(posedge clk) disable iff (checks_off) walk_done |=> walk_done)
+  else $error("order table: init walk started again without a reset");
 
   // Same-cycle cases
   c_forward_from_a :

@@ -130,12 +130,20 @@ module bth_port
   logic                                 atom_ready;
   logic                                 atom_sent;
 
+  logic                                 rd_init_done;
+  logic                                 wr_init_done;
+  logic                                 accept_ready;
+
   axi_addr_t                            ar_request;
   axi_addr_t                            aw_request;
 
   // ---------------------------------------------------------------------------
   // Bursts to lines
   // ---------------------------------------------------------------------------
+  // The order tables finish their walk inside the slices' init, but a longer
+  // walk would still hold every ready low
+  assign accept_ready = init_done && rd_init_done && wr_init_done;
+
   assign ar_request = '{
           id: gpu_bth_arid,
           addr: gpu_bth_araddr,
@@ -159,7 +167,7 @@ module bth_port
   ) u_rd_req (
       .clk               (clk),
       .rst_n             (rst_n),
-      .init_done         (init_done),
+      .init_done         (accept_ready),
       .cfg               (cfg),
       .gpu_bth_arvalid   (gpu_bth_arvalid),
       .bth_gpu_arready   (bth_gpu_arready),
@@ -181,7 +189,7 @@ module bth_port
   ) u_wr_req (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .init_done               (init_done),
+      .init_done               (accept_ready),
       .cfg                     (cfg),
       .gpu_bth_awvalid         (gpu_bth_awvalid),
       .bth_gpu_awready         (bth_gpu_awready),
@@ -350,7 +358,8 @@ module bth_port
       .bth_gpu_rdata       (bth_gpu_rdata),
       .bth_gpu_rresp       (bth_gpu_rresp),
       .bth_gpu_rlast       (bth_gpu_rlast),
-      .gpu_bth_rready      (gpu_bth_rready)
+      .gpu_bth_rready      (gpu_bth_rready),
+      .rd_port_init_done   (rd_init_done)
   );
 
   bth_port_wr_order u_wr_order (
@@ -372,7 +381,8 @@ module bth_port
       .bth_gpu_bvalid      (bth_gpu_bvalid),
       .bth_gpu_bid         (bth_gpu_bid),
       .bth_gpu_bresp       (bth_gpu_bresp),
-      .gpu_bth_bready      (gpu_bth_bready)
+      .gpu_bth_bready      (gpu_bth_bready),
+      .wr_port_init_done   (wr_init_done)
   );
 
   // AxLOCK, AxCACHE, AxPROT and AxQOS change nothing here, and the W beat count

@@ -6,7 +6,9 @@
 // can hold slots at once. Answered heads are offered two ways: a registered
 // round-robin pick over every head, and the successor of a slot just taken,
 // which comes straight from the link RAM so that one ID's lines can leave on
-// consecutive cycles.
+// consecutive cycles. After reset we walk the tail RAM once and mark every
+// row empty, and the port takes no transfer until the walk is done, because a
+// never-written row is unknown in a four-state simulation of the netlist.
 module bth_port_order
   import bth_pkg::*;
   import bth_port_pkg::*;
@@ -36,10 +38,18 @@ module bth_port_order
     output logic [  SLOT_W-1:0] order_port_successor_slot,
     // Successor of the slot taken in the previous cycle, as read from the RAM
     output logic                order_port_advance_valid,
-    output logic [  SLOT_W-1:0] order_port_advance_slot
+    output logic [  SLOT_W-1:0] order_port_advance_slot,
+    // Tail RAM walk finished
+    output logic                order_port_init_done
 );
 
   localparam int unsigned IDS = 1 << AXI_ID_W;
+
+  // Tail RAM row, empty until the ID first issues
+  typedef struct packed {
+    logic              valid;
+    logic [SLOT_W-1:0] slot;
+  } tail_t;
 
   // Link pipeline: stage A reads the owner of the previous tail, stage B
   // links or starts a list
@@ -56,6 +66,7 @@ module bth_port_order
     logic [AXI_ID_W-1:0] id;
     logic [SLOT_W-1:0]   slot;
     logic [SLOT_W-1:0]   previous;
+    logic                listed;       // the ID has a previous tail
     logic                owner_known;  // previous tail known to be of this ID
     logic                reissued;     // previous slot issued again, after this one
   } stage_b_t;
@@ -70,8 +81,14 @@ module bth_port_order
 
   stage_a_t                stage_a_q;
   stage_b_t                stage_b_q;
-  logic     [  SLOT_W-1:0] tail_read_data;
+  logic                    walk_done_q;
+  logic     [AXI_ID_W-1:0] walk_row_q;
+  tail_t                   tail_read_data;
+  tail_t                   tail_write_data;
+  logic                    tail_write_enable;
+  logic     [AXI_ID_W-1:0] tail_write_address;
   logic     [  SLOT_W-1:0] stage_a_previous;
+  logic                    stage_a_listed;
   logic     [AXI_ID_W-1:0] owner_read_data;
   logic                    stage_b_owner_match;
   logic                    stage_b_linked;
@@ -137,19 +154,36 @@ module bth_port_order
     end
   end
 
+  // Tail RAM walk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_done_q <= 1'b0;
+      walk_row_q  <= '0;
+    end else if (!walk_done_q) begin
+      walk_done_q <= walk_row_q == AXI_ID_W'(IDS - 1);
+      walk_row_q  <= walk_row_q + AXI_ID_W'(1);
+    end
+  end
+
+  assign order_port_init_done = walk_done_q;
+
+  assign tail_write_enable = stage_b_q.valid || !walk_done_q;
+  assign tail_write_address = walk_done_q ? stage_b_q.id : walk_row_q;
+  assign tail_write_data = '{valid: walk_done_q, slot: walk_done_q ? stage_b_q.slot : '0};
+
   bth_ram_1r1w #(
       .DEPTH        (IDS),
-      .WIDTH        (SLOT_W),
+      .WIDTH        ($bits(tail_t)),
       .FLOP_MAX_BITS(0)
   ) u_tail_ram (
       .clk          (clk),
       .read_enable  (port_order_issue_valid),
       .read_address (port_order_issue_id),
       .read_data    (tail_read_data),
-      .write_enable (stage_b_q.valid),
-      .write_address(stage_b_q.id),
-      .write_data   (stage_b_q.slot),
-      .write_mask   ({SLOT_W{1'b1}})
+      .write_enable (tail_write_enable),
+      .write_address(tail_write_address),
+      .write_data   (tail_write_data),
+      .write_mask   ({$bits(tail_t) {1'b1}})
   );
 
   bth_ram_1r1w #(
@@ -158,7 +192,7 @@ module bth_port_order
       .FLOP_MAX_BITS(0)
   ) u_owner_ram (
       .clk          (clk),
-      .read_enable  (stage_a_q.valid),
+      .read_enable  (stage_a_q.valid && stage_a_listed),
       .read_address (stage_a_previous),
       .read_data    (owner_read_data),
       .write_enable (port_order_issue_valid),
@@ -170,7 +204,8 @@ module bth_port_order
   // ---------------------------------------------------------------------------
   // Stage A
   // ---------------------------------------------------------------------------
-  assign stage_a_previous = stage_a_q.forward ? stage_a_q.forward_slot : tail_read_data;
+  assign stage_a_previous = stage_a_q.forward ? stage_a_q.forward_slot : tail_read_data.slot;
+  assign stage_a_listed   = stage_a_q.forward || tail_read_data.valid;
 
   // A previous slot issued again in this cycle is younger than this issue,
   // and its owner is written too late for the read
@@ -183,6 +218,7 @@ module bth_port_order
         stage_b_q.id <= stage_a_q.id;
         stage_b_q.slot <= stage_a_q.slot;
         stage_b_q.previous <= stage_a_previous;
+        stage_b_q.listed <= stage_a_listed;
         stage_b_q.owner_known <= stage_a_q.forward;
         stage_b_q.reissued <= port_order_issue_valid && port_order_issue_slot == stage_a_previous;
       end
@@ -197,7 +233,7 @@ module bth_port_order
   assign stage_b_owner_match = stage_b_q.owner_known
       || (!stage_b_q.reissued && owner_read_data == stage_b_q.id);
 
-  assign stage_b_linked = stage_b_q.valid && stage_b_owner_match
+  assign stage_b_linked = stage_b_q.valid && stage_b_q.listed && stage_b_owner_match
       && live_tail_q[stage_b_q.previous] && stage_b_q.previous != stage_b_q.slot
       && !take_previous;
 

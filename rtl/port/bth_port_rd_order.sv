@@ -41,7 +41,9 @@ module bth_port_rd_order
     output logic        [AXI_DATA_W-1:0]      bth_gpu_rdata,
     output logic        [AXI_RESP_W-1:0]      bth_gpu_rresp,
     output logic                              bth_gpu_rlast,
-    input  logic                              gpu_bth_rready
+    input  logic                              gpu_bth_rready,
+    // Order table ready after reset
+    output logic                              rd_port_init_done
 );
 
   // Read stage contents
@@ -166,7 +168,8 @@ module bth_port_rd_order
       .order_port_successor_valid(successor_valid),
       .order_port_successor_slot (successor_slot),
       .order_port_advance_valid  (advance_valid),
-      .order_port_advance_slot   (advance_slot)
+      .order_port_advance_slot   (advance_slot),
+      .order_port_init_done      (rd_port_init_done)
   );
 
   // Half of the first beat, for a response that bypasses the buffer

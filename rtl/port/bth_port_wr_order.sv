@@ -32,7 +32,9 @@ module bth_port_wr_order
     output logic                            bth_gpu_bvalid,
     output logic      [  AXI_ID_W-1:0]      bth_gpu_bid,
     output logic      [AXI_RESP_W-1:0]      bth_gpu_bresp,
-    input  logic                            gpu_bth_bready
+    input  logic                            gpu_bth_bready,
+    // Order table ready after reset
+    output logic                            wr_port_init_done
 );
 
   localparam int unsigned ATOM_DEPTH = 2;
@@ -116,7 +118,8 @@ module bth_port_wr_order
       .order_port_successor_valid(successor_valid),
       .order_port_successor_slot (successor_slot),
       .order_port_advance_valid  (advance_valid),
-      .order_port_advance_slot   (advance_slot)
+      .order_port_advance_slot   (advance_slot),
+      .order_port_init_done      (wr_port_init_done)
   );
 
   // Lines of a burst issue together, so a line after a last line starts one
