@@ -138,7 +138,7 @@ Expired requests leave on two paths per link: fills (reads and far atomics) and 
 Read misses
 ===========
 
-A port keeps every line it has issued in a response slot until the line's response has left on R or B, so a port has as many lines outstanding as its 128-slot buffer holds, whatever IDs they carry. The slots of one ID form a list in issue order, linked through a RAM, and a RAM indexed by ID holds the last slot issued per ID. A new slot is linked behind that slot two cycles after issue, once the owner of the slot has been read back and the slot is still a live tail. Otherwise the new slot starts a list of its own. Only list heads may be taken by the R engine and the B walker. The same table serves reads and writes.
+A port keeps every line it has issued in a response slot until the line's response has left on R or B, so a port has as many lines outstanding as its 128-slot buffer holds, whatever IDs they carry. The slots of one ID form a list in issue order, linked through a RAM, and a RAM indexed by ID holds the last slot issued per ID. A new slot is linked behind that slot two cycles after issue, once the owner of the slot has been read back and the slot is still a live tail. Otherwise the new slot starts a list of its own. Only list heads may be taken by the R engine and the B walker. The same table serves reads and writes. After reset each table writes its 256-row tail RAM empty, one row per cycle, and the port holds its AR, AW and W readies low until both walks are done, so no tail row is read before its first write. The walk ends inside the slices' 512-cycle tag clear.
 
 A head that is answered is offered in one of two ways. The order table picks one answered head round robin over the 128 slots and holds it in a register, so the search never sits on the take path, and a hit is never held behind another ID's miss. The pick stays valid until it is taken, because an answered head leaves the heads only when it is taken. The walker also gets the successor of the slot it took one cycle earlier, read from the link RAM, and may take it in that very cycle if it is answered. Lines of one ID thus leave on consecutive cycles (the port unit test's back-to-back rounds measure it). A successor that is not taken at once waits in a register, which keeps a two-beat line followed by the next one of its ID. The pick goes first, so the successor, which arrives late in the cycle, never decides whether the pick is taken. A waiting successor that the pick passes over, or that a newer successor follows, moves to the heads, where the pick finds it in turn. The successor is never a head, and its live-tail flag is cleared one cycle after its take, which keeps the late take off the 128 flags. A slot linked behind it in the cycle of the take becomes a head instead. A head whose answer arrives while the R path is idle bypasses the buffer, which keeps the hit at 8 cycles. On the write side, a line taken in the cycle its predecessor retires reads its worst-response carry before that predecessor writes it, so the carry is forwarded.
 
