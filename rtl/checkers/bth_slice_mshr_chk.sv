@@ -68,7 +68,8 @@ module bth_slice_mshr_chk
   else $error("two MSHRs hold one frame of set %0d", lookup_set);
 
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (checks_off) alloc_valid |-> !valid[alloc_index])
+  assert property (@(posedge clk) disable iff (checks_off)
+      alloc_valid |-> !valid[alloc_index] || (release_valid && release_index == alloc_index))
   else $error("MSHR %0d allocated while live", alloc_index);
 
   a_append_live :

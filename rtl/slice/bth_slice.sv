@@ -96,7 +96,9 @@ module bth_slice
   logic            [          WAYS-1:0] lookup_pending_s2;
   mshr_id_t        [          WAYS-1:0] lookup_index_s2;
   logic                                 mshr_free_found;
-  mshr_id_t                             mshr_free_index;
+  logic                                 mshr_take_found;
+  mshr_id_t                             mshr_take_index;
+  logic                                 mshr_take_release;
   logic                                 mshr_alloc_valid;
   mshr_id_t                             mshr_alloc_index;
   set_t                                 mshr_alloc_set;
@@ -345,8 +347,8 @@ module bth_slice
       .lookup_pinned_s2        (lookup_pinned_s2),
       .lookup_pending_s2       (lookup_pending_s2),
       .lookup_index_s2         (lookup_index_s2),
-      .mshr_free_found         (mshr_free_found),
-      .mshr_free_index         (mshr_free_index),
+      .mshr_free_found         (mshr_take_found),
+      .mshr_free_index         (mshr_take_index),
       .mshr_alloc_valid        (mshr_alloc_valid),
       .mshr_alloc_index        (mshr_alloc_index),
       .mshr_alloc_set          (mshr_alloc_set),
@@ -520,6 +522,8 @@ module bth_slice
   );
 
   // MSHR table
+  assign mshr_take_release = !(retry_pop_valid && retry_pop_data.wait_mshr);
+
   bth_slice_mshr u_mshr (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -529,7 +533,9 @@ module bth_slice
       .lookup_pending_s2     (lookup_pending_s2),
       .lookup_index_s2       (lookup_index_s2),
       .free_found            (mshr_free_found),
-      .free_index            (mshr_free_index),
+      .take_release_enable   (mshr_take_release),
+      .take_found            (mshr_take_found),
+      .take_index            (mshr_take_index),
       .alloc_valid           (mshr_alloc_valid),
       .alloc_index           (mshr_alloc_index),
       .alloc_set             (mshr_alloc_set),

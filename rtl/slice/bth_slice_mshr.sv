@@ -16,7 +16,9 @@ module bth_slice_mshr
     output logic      [          WAYS-1:0] lookup_pending_s2,
     output mshr_id_t  [          WAYS-1:0] lookup_index_s2,
     output logic                           free_found,
-    output mshr_id_t                       free_index,
+    input  logic                           take_release_enable,
+    output logic                           take_found,
+    output mshr_id_t                       take_index,
     // Allocation, when the compare stage commits
     input  logic                           alloc_valid,
     input  mshr_id_t                       alloc_index,
@@ -70,23 +72,24 @@ module bth_slice_mshr
 
   localparam int unsigned GEN_COUNT_W = MSHR_W + 1;
 
-  logic [MSHRS-1:0]                     valid_q;
-  logic [MSHRS-1:0]                     framed_q;
-  logic [MSHRS-1:0]                     sys_q;
-  logic [MSHRS-1:0]                     filled_q;
-  logic [MSHRS-1:0]                     failed_q;
-  set_t [MSHRS-1:0]                     set_q;
-  way_t [MSHRS-1:0]                     way_q;
-  logic [MSHRS-1:0][WAITER_COUNT_W-1:0] count_q;
-  logic [ GENS-1:0][   GEN_COUNT_W-1:0] gen_count_q;
-  logic                                 stat_live_q;
-  gen_t                                 stat_oldest_gen_q;
-  logic [MSHRS-1:0]                     set_match;
-  logic [ GENS-1:0]                     gen_live;
-  logic [ GENS-1:0]                     gen_live_rotated;
-  logic [GEN_W-1:0]                     oldest_offset;
-  logic                                 oldest_found;
-  logic                                 release_device;
+  logic     [MSHRS-1:0]                     valid_q;
+  logic     [MSHRS-1:0]                     framed_q;
+  logic     [MSHRS-1:0]                     sys_q;
+  logic     [MSHRS-1:0]                     filled_q;
+  logic     [MSHRS-1:0]                     failed_q;
+  set_t     [MSHRS-1:0]                     set_q;
+  way_t     [MSHRS-1:0]                     way_q;
+  logic     [MSHRS-1:0][WAITER_COUNT_W-1:0] count_q;
+  logic     [ GENS-1:0][   GEN_COUNT_W-1:0] gen_count_q;
+  logic                                     stat_live_q;
+  gen_t                                     stat_oldest_gen_q;
+  logic     [MSHRS-1:0]                     set_match;
+  mshr_id_t                                 free_index;
+  logic     [ GENS-1:0]                     gen_live;
+  logic     [ GENS-1:0]                     gen_live_rotated;
+  logic     [GEN_W-1:0]                     oldest_offset;
+  logic                                     oldest_found;
+  logic                                     release_device;
 
   // Entry state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -98,6 +101,12 @@ module bth_slice_mshr
       set_q    <= '0;
       way_q    <= '0;
     end else begin
+      if (filled_valid) begin
+        filled_q[filled_index] <= 1'b1;
+      end
+      if (release_valid) begin
+        valid_q[release_index] <= 1'b0;
+      end
       if (alloc_valid) begin
         valid_q[alloc_index]  <= 1'b1;
         framed_q[alloc_index] <= alloc_framed;
@@ -105,12 +114,6 @@ module bth_slice_mshr
         filled_q[alloc_index] <= 1'b0;
         set_q[alloc_index]    <= alloc_set;
         way_q[alloc_index]    <= alloc_way;
-      end
-      if (filled_valid) begin
-        filled_q[filled_index] <= 1'b1;
-      end
-      if (release_valid) begin
-        valid_q[release_index] <= 1'b0;
       end
     end
   end
@@ -156,6 +159,14 @@ module bth_slice_mshr
       .index (free_index),
       .found (free_found)
   );
+
+  // The compare stage may also take the MSHR that the fill engine releases in
+  // this cycle. Its last fill write is ordered by the bank grant of that cycle
+  // and the new owner's writes come later, so the allocation goes last above.
+  // While a retry waits for a free MSHR we leave the released one free for
+  // it, because younger loads would otherwise take every release first.
+  assign take_found = free_found || (release_valid && take_release_enable);
+  assign take_index = free_found ? free_index : release_index;
 
   // Fill engine and revisit probe views
   assign fill_set = set_q[fill_index];

@@ -72,36 +72,32 @@ module probe_life #(
   end
 endmodule
 
-// MSHRs: occupancy, cycles full, allocations
+// MSHRs: occupancy, cycles full, allocations. An MSHR can be allocated again
+// in the cycle of its release, so its mean life is the occupancy over the
+// allocations rather than a count of its busy spans.
 module probe_mshr (
     input logic         clk,
     input logic         rst_n,
-    input logic [127:0] valid
+    input logic [127:0] valid,
+    input logic         alloc_valid
 );
   logic [  2:0][31:0] value;
-  logic [127:0]       previous;
-  always @(posedge clk) previous <= valid;
   assign value[0] = $countones(valid);
   assign value[1] = valid == '1;
-  assign value[2] = $countones(valid & ~previous);
+  assign value[2] = 32'(alloc_valid);
   probe_window #(3) u_window (
       .clk,
       .rst_n,
       .value,
       .label("mshr occupancy full allocations")
   );
-  probe_life #(128) u_life (
-      .clk,
-      .rst_n,
-      .busy (valid),
-      .label("mshr")
-  );
 endmodule
 
 bind bth_slice_mshr probe_mshr u_probe_mshr (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .valid(valid_q)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .valid      (valid_q),
+    .alloc_valid(alloc_valid)
 );
 
 // Read trackers: occupancy and life
@@ -414,6 +410,16 @@ module probe_trace_slice #(
         probe_trace_pkg::mark(longint'(grant_op.line_addr), 3);
         if (grant_retry) probe_trace_pkg::retry_count++;
       end
+      // A release goes first, because its MSHR can be allocated again in
+      // the same cycle
+      if (release_valid) begin
+        key = SLICE * 1024 + int'(release_index);
+        probe_trace_pkg::release_at[key] = probe_trace_pkg::cycle_now();
+        if (probe_trace_pkg::line_of_mshr.exists(key)) begin
+          probe_trace_pkg::mark(probe_trace_pkg::line_of_mshr[key], 11);
+          probe_trace_pkg::close(probe_trace_pkg::line_of_mshr[key]);
+        end
+      end
       if (alloc_valid) begin
         key = SLICE * 1024 + int'(alloc_index);
         probe_trace_pkg::mark(longint'(alloc_line), 4);
@@ -430,14 +436,6 @@ module probe_trace_slice #(
         key = SLICE * 1024 + int'(fill.mshr);
         if (probe_trace_pkg::line_of_mshr.exists(key)) begin
           probe_trace_pkg::mark(probe_trace_pkg::line_of_mshr[key], 10);
-        end
-      end
-      if (release_valid) begin
-        key = SLICE * 1024 + int'(release_index);
-        probe_trace_pkg::release_at[key] = probe_trace_pkg::cycle_now();
-        if (probe_trace_pkg::line_of_mshr.exists(key)) begin
-          probe_trace_pkg::mark(probe_trace_pkg::line_of_mshr[key], 11);
-          probe_trace_pkg::close(probe_trace_pkg::line_of_mshr[key]);
         end
       end
       if (rsp_taken && probe_trace_pkg::line_of_req.exists(int'(rsp.requester))) begin
