@@ -99,6 +99,8 @@ module bth_slice
   logic                                 mshr_take_found;
   mshr_id_t                             mshr_take_index;
   logic                                 mshr_take_release;
+  logic                                 retry_head_waits;
+  logic            [               2:0] retry_starve_q;
   logic                                 mshr_alloc_valid;
   mshr_id_t                             mshr_alloc_index;
   set_t                                 mshr_alloc_set;
@@ -521,8 +523,23 @@ module bth_slice
       .atomic_read_mask (atomic_read_mask)
   );
 
-  // MSHR table
-  assign mshr_take_release = !(retry_pop_valid && retry_pop_data.wait_mshr);
+  // MSHR table. A release is left free for a retry that has waited at the
+  // head for a free MSHR four cycles since the last such retry went in.
+  localparam logic [2:0] RETRY_STARVE_LIMIT = 3'd4;
+
+  assign retry_head_waits = retry_pop_valid && retry_pop_data.wait_mshr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_starve_q <= '0;
+    end else if (!retry_head_waits || (retry_pop_ready && !retry_rotate)) begin
+      retry_starve_q <= '0;
+    end else if (retry_starve_q != RETRY_STARVE_LIMIT) begin
+      retry_starve_q <= retry_starve_q + 3'd1;
+    end
+  end
+
+  assign mshr_take_release = retry_starve_q != RETRY_STARVE_LIMIT;
 
   bth_slice_mshr u_mshr (
       .clk                   (clk),
