@@ -192,7 +192,7 @@ The fill output was changed in the same step, because the fill crossbar's ready 
 
 With both changes a fill leaves the link 2 cycles after its completion arrives when the link is quiet, and 2.6 cycles on average under load, against 3 and 3.5 before. The large build now reaches 77.5% with a new ID per load, 77.6% with random IDs and 77.5% with four IDs and with one ID per port, and the small build 82.8% with a new ID per load (``make build/top_perf_read_miss_large/result`` and its variants). The gain is less than the cycle is worth, because with more misses in flight the wait for the link to take a new queue head grew by about half a cycle (2.6 to 3.2 cycles against 2.4 to 2.7 in the probes), so the MSHR life under load stayed at 155 to 158 cycles.
 
-The compare stage may now allocate the MSHR that the fill engine releases in the same cycle, where it would otherwise send a load to the retry queue for want of a free MSHR. The fill's last data write is ordered by the bank grant of that cycle, and the new owner writes the MSHR's payload only in its commit step, so the table applies the allocation after the release and the fill status in that cycle. An entry that waits for the release was pushed from the compare stage's view of the cycle before, so it still hears the release. With every release open to the compare stage, the weaker link of the large build reached 81.1% with a new ID per load, 80.9% with four IDs per port and 81.7% with random IDs, but 76.5% with one ID per port. Port loads then took nearly every release, and a retry that waits for a free MSHR asks for the tag pipeline only when the table shows one free, so the oldest lines of an ID waited longest and held the port's later ones. Leaving the released MSHR free whenever the head of the retry queue waits for a free MSHR gave 79.9% with a new ID per load, with four IDs and with one ID per port, and 80.7% with random IDs. The design now leaves a release free only once such a head has waited four cycles since the last retry for a free MSHR went in, and the weaker link reaches 80.1% with a new ID per load and with four IDs per port, 80.0% with one ID per port and 80.6% with random IDs, against 79.7% and 80.3% before (``make build/top_perf_read_miss_large/result`` and its variants). The release decides between allocation and retry late in the compare stage's cycle, and the slice's synthesis has not been run on this change. Because an MSHR can now be busy across two owners without a free cycle, the probes give its mean life as the occupancy over the allocations.
+The compare stage may now allocate the MSHR that the fill engine releases in the same cycle, where it would otherwise send a load to the retry queue for want of a free MSHR. The fill's last data write is ordered by the bank grant of that cycle, and the new owner writes the MSHR's payload only in its commit step, so the table applies the allocation after the release and the filled mark of that cycle. An entry that waits for the release was pushed from the compare stage's view of the cycle before, so it still hears the release. With every release open to the compare stage, the weaker link of the large build reached 81.1% with a new ID per load, 80.9% with four IDs per port and 81.7% with random IDs, but 76.5% with one ID per port. Port loads then took nearly every release, and a retry that waits for a free MSHR asks for the tag pipeline only when the table shows one free, so the oldest lines of an ID waited longest and held the port's later ones. Leaving the released MSHR free whenever the head of the retry queue waits for a free MSHR gave 79.9% with a new ID per load, with four IDs and with one ID per port, and 80.7% with random IDs. The design now leaves a release free only once such a head has waited four cycles since the last retry for a free MSHR went in, and the weaker link reaches 80.1% with a new ID per load and with four IDs per port, 80.0% with one ID per port and 80.6% with random IDs, against 79.7% and 80.3% before, and the small build 85.0% with a new ID per load (``make build/top_perf_read_miss_large/result`` and its variants). The release decides between allocation and retry late in the compare stage's cycle, and the slice's synthesis has not been run on this change. Because an MSHR can now be busy across two owners without a free cycle, the probes give its mean life as the occupancy over the allocations.
 
 Budgets
 =======
