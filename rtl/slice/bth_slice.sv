@@ -96,7 +96,11 @@ module bth_slice
   logic            [          WAYS-1:0] lookup_pending_s2;
   mshr_id_t        [          WAYS-1:0] lookup_index_s2;
   logic                                 mshr_free_found;
-  mshr_id_t                             mshr_free_index;
+  logic                                 mshr_take_found;
+  mshr_id_t                             mshr_take_index;
+  logic                                 mshr_take_release;
+  logic                                 retry_head_waits;
+  logic            [               2:0] retry_starve_q;
   logic                                 mshr_alloc_valid;
   mshr_id_t                             mshr_alloc_index;
   set_t                                 mshr_alloc_set;
@@ -345,8 +349,8 @@ module bth_slice
       .lookup_pinned_s2        (lookup_pinned_s2),
       .lookup_pending_s2       (lookup_pending_s2),
       .lookup_index_s2         (lookup_index_s2),
-      .mshr_free_found         (mshr_free_found),
-      .mshr_free_index         (mshr_free_index),
+      .mshr_free_found         (mshr_take_found),
+      .mshr_free_index         (mshr_take_index),
       .mshr_alloc_valid        (mshr_alloc_valid),
       .mshr_alloc_index        (mshr_alloc_index),
       .mshr_alloc_set          (mshr_alloc_set),
@@ -519,7 +523,24 @@ module bth_slice
       .atomic_read_mask (atomic_read_mask)
   );
 
-  // MSHR table
+  // MSHR table. A release is left free for a retry that has waited at the
+  // head for a free MSHR four cycles since the last such retry went in.
+  localparam logic [2:0] RETRY_STARVE_LIMIT = 3'd4;
+
+  assign retry_head_waits = retry_pop_valid && retry_pop_data.wait_mshr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_starve_q <= '0;
+    end else if (!retry_head_waits || (retry_pop_ready && !retry_rotate)) begin
+      retry_starve_q <= '0;
+    end else if (retry_starve_q != RETRY_STARVE_LIMIT) begin
+      retry_starve_q <= retry_starve_q + 3'd1;
+    end
+  end
+
+  assign mshr_take_release = retry_starve_q != RETRY_STARVE_LIMIT;
+
   bth_slice_mshr u_mshr (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -529,7 +550,9 @@ module bth_slice
       .lookup_pending_s2     (lookup_pending_s2),
       .lookup_index_s2       (lookup_index_s2),
       .free_found            (mshr_free_found),
-      .free_index            (mshr_free_index),
+      .take_release_enable   (mshr_take_release),
+      .take_found            (mshr_take_found),
+      .take_index            (mshr_take_index),
       .alloc_valid           (mshr_alloc_valid),
       .alloc_index           (mshr_alloc_index),
       .alloc_set             (mshr_alloc_set),
