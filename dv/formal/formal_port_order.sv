@@ -134,6 +134,17 @@ module formal_port_order
     end
   end
 
+  // The tail walk after reset takes 256 cycles, far past this proof's depth,
+  // so the script cuts the walk's done flag free and we take the walk as done
+  // from the first cycle out of reset. The tail RAM then starts with any
+  // contents, which the table must accept as well as the empty rows that the
+  // walk leaves.
+  always_comb begin
+    if (checks_on) begin
+      assume (u_order.walk_done_q);
+    end
+  end
+
   // Model update
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

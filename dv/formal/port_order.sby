@@ -20,6 +20,7 @@ smtbmc bitwuzla
 [script]
 read_slang bth_pkg.sv bth_port_pkg.sv bth_ffs.sv bth_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_port_order.sv formal_port_order.sv --top formal_port_order
 prep -top formal_port_order
+cutpoint formal_port_order/w:u_order.walk_done_q
 setundef -anyseq
 
 [files]
