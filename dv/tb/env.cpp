@@ -92,6 +92,10 @@ void Env::figure(const char* name, double value, const char* unit, const char* t
   if (!met) missed_target = true;
 }
 
+void Env::measured(const char* name, double value, const char* unit) {
+  std::printf("figure: %s: %.1f %s (no target)\n", name, value, unit);
+}
+
 // Clock and reset
 void Env::step() {
   if (stop_) throw StopRun();

@@ -82,6 +82,8 @@ class Env {
   void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
   void note(const char* format, ...) __attribute__((format(printf, 2, 3)));
   void figure(const char* name, double value, const char* unit, const char* target, bool met);
+  // A figure with no target of its own, kept for comparison between runs
+  void measured(const char* name, double value, const char* unit);
   int errors = 0;
   bool missed_target = false;
 

@@ -329,6 +329,11 @@ void HomeAgent::arrive(const LinkMsg& msg, int channel) {
     ++activity.wr;
     activity.first_wr = std::min(activity.first_wr, now);
     activity.last_wr = now;
+    if (msg.op == kMsgWr) {
+      ++activity.masked_writes;
+      activity.first_masked_write = std::min(activity.first_masked_write, now);
+      activity.last_masked_write = now;
+    }
   }
   if (arrival_hook) arrival_hook(msg);
   if (msg.line_addr == env_.model.debug_line)

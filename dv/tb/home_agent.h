@@ -76,6 +76,10 @@ class HomeAgent : public Agent {
     uint64_t data = 0;
     Cycle first_wr = kNever;
     Cycle last_wr = 0;
+    // WR alone, without the far atomics that share its channel
+    uint64_t masked_writes = 0;
+    Cycle first_masked_write = kNever;
+    Cycle last_masked_write = 0;
     Cycle first_rd = kNever;
     Cycle last_rd = 0;
     std::vector<Cycle> rd_times;  // kept while record_times is set

@@ -5,7 +5,8 @@ namespace tb {
 
 namespace {
 
-// The bound we hold each atomic to, from its AW handshake to its R beat.
+// The bound we hold each atomic and read miss to, from its AW or AR
+// handshake to its first R beat.
 //
 // A system-scope atomic to a clean line is one far atomic. The link sends
 // nothing for a line while a write or far atomic to it is outstanding, so
@@ -57,6 +58,14 @@ class Stream {
     return txn;
   }
 
+  // A read miss of a line with nothing outstanding, one round trip
+  TxnPtr load(int port, uint64_t line, const char* what) {
+    TxnPtr txn = env_.load(port, line * kLineBytes, 64, 3, kScopeDevice, next_id_);
+    next_id_ = (next_id_ + 1) & 0xFF;
+    timed_.push_back({txn, 1, what});
+    return txn;
+  }
+
   void wait_accepted(const std::vector<TxnPtr>& txns) {
     env_.run_until(
         [&] {
@@ -81,14 +90,14 @@ class Stream {
       const Cycle latency = txn->beats[0].time - txn->accepted;
       const Cycle limit = allowed(item.position);
       if (latency > limit)
-        env_.error("%s: %s (line %#" PRIx64 ", request %d of its line) took %" PRIu64 " cycles from AW to R, bound %" PRIu64,
+        env_.error("%s: %s (line %#" PRIx64 ", request %d of its line) took %" PRIu64 " cycles from AW or AR to R, bound %" PRIu64,
                    phase, item.what, txn->ax.addr / kLineBytes, item.position, latency, limit);
       if (latency * worst_allowed >= worst * limit) {
         worst = latency;
         worst_allowed = limit;
       }
     }
-    env_.note("%s: worst atomic %" PRIu64 " cycles from AW to R against a bound of %" PRIu64, phase, worst,
+    env_.note("%s: worst request %" PRIu64 " cycles from AW or AR to R against a bound of %" PRIu64, phase, worst,
               worst_allowed);
     timed_.clear();
   }
@@ -124,15 +133,15 @@ TOP_TEST(top_atomic_latency_chains, 200000) {
   full_flush(env);
 }
 
-// Far atomics of lines with nothing outstanding, queued in the same slice
-// and link behind requests of other lines that must wait
+// Far atomics and read misses of lines with nothing outstanding, queued in
+// the same slice and link behind requests of other lines that must wait
 TOP_TEST(top_atomic_latency_other_lines, 200000) {
   env.start();
   Stream stream(env);
-  const std::vector<uint64_t> lines = queue_lines(12);
+  const std::vector<uint64_t> lines = queue_lines(18);
 
   // A chain of 8 atomics on one line, then one atomic on each of four other
-  // lines. Those four owe nothing to the chain.
+  // lines and two loads. Those owe nothing to the chain.
   std::vector<TxnPtr> chain;
   for (int index = 0; index < 8; ++index)
     chain.push_back(stream.atomic(0, lines[0], index + 1, "atomic of the chain of 8"));
@@ -141,6 +150,8 @@ TOP_TEST(top_atomic_latency_other_lines, 200000) {
   for (int index = 0; index < 4; ++index)
     stream.atomic((index + 1) % kPorts, lines[static_cast<size_t>(1 + index)], 1,
                   "atomic of a free line behind the chain");
+  stream.load(1 % kPorts, lines[14], "read miss behind the chain");
+  stream.load(0, lines[15], "read miss behind the chain");
   stream.check("free lines behind a chain of 8");
 
   // Dirty lines back to back: each writeback owes nothing to the far atomic
@@ -151,6 +162,20 @@ TOP_TEST(top_atomic_latency_other_lines, 200000) {
     stream.atomic(index % kPorts, line, 2, "atomic behind its line's writeback");
   }
   stream.check("dirty lines back to back");
+
+  // A line written through 8 times: each write waits for the one before,
+  // and the B of each returns before its write leaves
+  std::vector<TxnPtr> throughs;
+  for (int index = 0; index < 8; ++index)
+    throughs.push_back(env.store(0, lines[9] * kLineBytes, pattern(64, 20 + index), 2, kScopeSystem, 0x80 + index));
+  env.wait_all(throughs, 2000);
+  env.run(16);
+  for (int index = 0; index < 4; ++index)
+    stream.atomic((index + 1) % kPorts, lines[static_cast<size_t>(10 + index)], 1,
+                  "atomic of a free line behind 8 writes of one line");
+  stream.load(1 % kPorts, lines[16], "read miss behind 8 writes of one line");
+  stream.load(0, lines[17], "read miss behind 8 writes of one line");
+  stream.check("free lines behind 8 writes of one line");
   full_flush(env);
 }
 

@@ -1,7 +1,9 @@
 // Measurements of the targets
-#include <set>
+#include "perf.h"
 
-#include "helpers.h"
+#include <algorithm>
+#include <set>
+#include <string>
 
 namespace tb {
 
@@ -74,43 +76,53 @@ TOP_TEST(top_perf_empty_release, 200000) {
   full_flush(env);
 }
 
-namespace {
-
 // A context owning a quarter of the cache's frames, two lines per set, split
 // between the links by the 4 KiB interleave. Other contexts may fill more ways
 // of the same sets.
-void release_busy(Env& env, int other_contexts) {
-  env.start();
+int own_quarter(Env& env, int ctx, int other_contexts) {
   const int lines = kSlices * kFramesPerSlice / 4;
   for (auto& port : env.gpu) port->config.max_outstanding = 64;
   std::vector<TxnPtr> stores;
-  for (int ctx = 1; ctx <= 1 + other_contexts; ++ctx) {
-    const uint64_t base = 0x1000000 + static_cast<uint64_t>(ctx) * 0x100000;
+  for (int owner = ctx; owner <= ctx + other_contexts; ++owner) {
+    const uint64_t base = 0x1000000 + static_cast<uint64_t>(owner) * 0x100000;
     for (int index = 0; index < lines; ++index)
-      stores.push_back(env.store(index % kPorts, (base + static_cast<uint64_t>(index)) * kLineBytes, pattern(64, index), ctx,
-                                 kScopeDevice, index % 64));
+      stores.push_back(env.store(index % kPorts, (base + static_cast<uint64_t>(index)) * kLineBytes, pattern(64, index),
+                                 owner, kScopeDevice, index % 64));
   }
   env.wait_all(stores, 200000);
   env.wait_idle();
   env.run(200);
+  return lines;
+}
+
+double release_write_busy(Env& env) {
+  double worst = 100.0;
+  for (int link = 0; link < kLinks; ++link) {
+    const auto& activity = env.home[static_cast<size_t>(link)]->activity;
+    if (activity.masked_writes == 0) {
+      env.error("no write reached link %d", link);
+      continue;
+    }
+    const double span = static_cast<double>(activity.last_masked_write - activity.first_masked_write + 1);
+    const double busy = 100.0 * static_cast<double>(activity.masked_writes) / span;
+    env.note("link %d: %llu writes in %.0f cycles", link, static_cast<unsigned long long>(activity.masked_writes), span);
+    worst = std::min(worst, busy);
+  }
+  return worst;
+}
+
+namespace {
+
+void release_busy(Env& env, int other_contexts) {
+  env.start();
+  const int lines = own_quarter(env, 1, other_contexts);
   for (auto& agent : env.home) agent->clear_activity();
   SopPtr release = env.release(1);
   env.wait(release, 100000);
   expect_status(env, release, kStatusOk, "the measured release");
   if (release->done && release->cmpl.lines != lines)
     env.error("the release reported %d lines, and the context owned %d", release->cmpl.lines, lines);
-  double worst = 100.0;
-  for (int link = 0; link < kLinks; ++link) {
-    const auto& activity = env.home[static_cast<size_t>(link)]->activity;
-    if (activity.wr == 0) {
-      env.error("no write reached link %d", link);
-      continue;
-    }
-    const double span = static_cast<double>(activity.last_wr - activity.first_wr + 1);
-    const double busy = 100.0 * static_cast<double>(activity.wr) / span;
-    env.note("link %d: %llu writes in %.0f cycles", link, static_cast<unsigned long long>(activity.wr), span);
-    worst = std::min(worst, busy);
-  }
+  const double worst = release_write_busy(env);
   const std::string name =
       other_contexts ? "release write channel busy, other contexts' lines mixed in" : "release write channel busy";
   env.figure(name.c_str(), worst, "% of cycles", ">= 85%", worst >= 85.0);
@@ -123,39 +135,33 @@ TOP_TEST(top_perf_release_busy, 400000) { release_busy(env, 0); }
 
 TOP_TEST(top_perf_release_busy_mixed, 600000) { release_busy(env, 2); }
 
-// Random read misses, each to a line never read before, at the home agents'
-// 144-cycle answer latency. The ID pattern of the GPU is the variable: a new
-// ID per load, random IDs, four IDs per port or one ID per port.
-namespace {
-
-enum class ReadIds { kNew, kRandom, kFour, kOne };
-
-double read_miss_rate(Env& env, ReadIds pattern, const char* name) {
-  env.start();
-  for (auto& port : env.gpu) port->config.max_outstanding = 128;
-  for (auto& agent : env.home) {
-    agent->record_times = true;
-    agent->clear_activity();
-  }
+std::vector<TxnPtr> issue_read_misses(Env& env, ReadIds pattern, int count, int id_count,
+                                      const std::vector<uint64_t>& lines) {
   std::set<uint64_t> used;
   std::vector<TxnPtr> loads;
-  const int count = 3000 * kLinks;
   for (int index = 0; index < count; ++index) {
     uint64_t line;
-    do {
-      line = 0x4000000 + env.rng.below(uint64_t{1} << 24);
-    } while (!used.insert(line).second);
+    if (lines.empty()) {
+      do {
+        line = 0x4000000 + env.rng.below(uint64_t{1} << 24);
+      } while (!used.insert(line).second);
+    } else {
+      line = lines[static_cast<size_t>(index)];
+    }
     const int serial = index / kPorts;
     int id = 0;
     switch (pattern) {
-      case ReadIds::kNew: id = serial % 256; break;
-      case ReadIds::kRandom: id = static_cast<int>(env.rng.below(256)); break;
+      case ReadIds::kNew: id = serial % id_count; break;
+      case ReadIds::kRandom: id = static_cast<int>(env.rng.below(static_cast<uint64_t>(id_count))); break;
       case ReadIds::kFour: id = serial % 4; break;
       case ReadIds::kOne: id = 0; break;
     }
     loads.push_back(env.load(index % kPorts, line * kLineBytes, 64, 1, kScopeDevice, id));
   }
-  env.wait_all(loads, 200000);
+  return loads;
+}
+
+double read_miss_throughput(Env& env, const std::vector<Cycle>& from, const std::vector<Cycle>& to) {
   double worst = 1000.0;
   for (int link = 0; link < kLinks; ++link) {
     const auto& times = env.home[static_cast<size_t>(link)]->activity.rd_times;
@@ -164,12 +170,40 @@ double read_miss_rate(Env& env, ReadIds pattern, const char* name) {
       continue;
     }
     // Steady state, from the 10th to the 90th percentile of the reads
-    const size_t low = times.size() / 10;
-    const size_t high = times.size() * 9 / 10;
+    size_t low = times.size() / 10;
+    size_t high = times.size() * 9 / 10;
+    if (!from.empty()) {
+      const size_t index = static_cast<size_t>(link);
+      low = static_cast<size_t>(std::lower_bound(times.begin(), times.end(), from[index]) - times.begin());
+      high = static_cast<size_t>(std::upper_bound(times.begin(), times.end(), to[index]) - times.begin());
+      if (high <= low + 1 || high >= times.size()) {
+        env.error("link %d: the read misses did not cover cycles %" PRIu64 " to %" PRIu64, link, from[index], to[index]);
+        continue;
+      }
+    }
     const double rate = 100.0 * static_cast<double>(high - low) / static_cast<double>(times[high] - times[low]);
-    env.note("link %d, %s: %zu reads, %.1f%% of a line per cycle in steady state", link, name, times.size(), rate);
+    env.note("link %d: %zu reads, %zu of them measured, %.1f%% of a line per cycle", link, times.size(), high - low,
+             rate);
     worst = std::min(worst, rate);
   }
+  return worst;
+}
+
+// Random read misses, each to a line never read before, at the home agents'
+// 144-cycle answer latency. The ID pattern of the GPU is the variable: a new
+// ID per load, random IDs, four IDs per port or one ID per port.
+namespace {
+
+double read_miss_rate(Env& env, ReadIds pattern, const char* name) {
+  env.start();
+  for (auto& port : env.gpu) port->config.max_outstanding = 128;
+  for (auto& agent : env.home) {
+    agent->record_times = true;
+    agent->clear_activity();
+  }
+  const std::vector<TxnPtr> loads = issue_read_misses(env, pattern, 3000 * kLinks);
+  env.wait_all(loads, 200000);
+  const double worst = read_miss_throughput(env);
   const std::string figure = std::string("random read-miss throughput per link, ") + name;
   env.figure(figure.c_str(), worst, "% of 64 B per cycle", ">= 80%", worst >= 80.0);
   full_flush(env);

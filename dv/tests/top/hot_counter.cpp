@@ -1,0 +1,152 @@
+// A system-scope counter that every port increments, beside a release and read misses
+#include <algorithm>
+#include <cinttypes>
+
+#include "perf.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint64_t kCounterLine = 0x2000041;
+constexpr int kCounterOffset = 8;
+constexpr int kCounterCtx = 2;
+constexpr int kAtomicsPerPort = 3;  // outstanding at once
+constexpr int kAtomicIdBase = 0xF8;  // eight IDs per port, drawn at random
+constexpr int kReadIdCount = 0xF8;  // the loads keep below the atomics' IDs
+constexpr int kReadsPerLink = 3000;
+
+uint64_t home_counter(Env& env) {
+  const uint64_t addr = kCounterLine * kLineBytes + kCounterOffset;
+  uint64_t value = 0;
+  for (int index = 0; index < 8; ++index)
+    value |= static_cast<uint64_t>(env.home[static_cast<size_t>(home_link(kCounterLine))]->read_byte(addr + index))
+             << (8 * index);
+  return value;
+}
+
+// Fresh lines in one block of consecutive lines, in random order. Beside the
+// owner's two lines per set, a set then receives at most six of them, so
+// the fills never evict a dirty line and the release's line count stays
+// exact.
+std::vector<uint64_t> fresh_block(Env& env, int count) {
+  std::vector<uint64_t> lines;
+  for (int index = 0; index < count; ++index) lines.push_back(0x4000000 + static_cast<uint64_t>(index));
+  for (size_t index = lines.size() - 1; index > 0; --index)
+    std::swap(lines[index], lines[static_cast<size_t>(env.rng.below(index + 1))]);
+  return lines;
+}
+
+// Every port keeps kAtomicsPerPort system-scope ADDs of 1 to one location
+// outstanding while `running` is set
+class Counter {
+ public:
+  explicit Counter(Env& env) : env_(env), per_port_(static_cast<size_t>(kPorts)) {}
+
+  bool running = false;
+
+  void tick() {
+    if (!running) return;
+    for (int port = 0; port < kPorts; ++port) {
+      auto& open = per_port_[static_cast<size_t>(port)];
+      open.erase(std::remove_if(open.begin(), open.end(), [](const TxnPtr& txn) { return txn->done || txn->abandoned; }),
+                 open.end());
+      while (static_cast<int>(open.size()) < kAtomicsPerPort) {
+        const int id = kAtomicIdBase + static_cast<int>(env_.rng.below(8));
+        TxnPtr txn = env_.atomic(port, kCounterLine * kLineBytes + kCounterOffset, kAtomAdd, 8, 1, 0, kCounterCtx,
+                                 kScopeSystem, id);
+        open.push_back(txn);
+        all.push_back(txn);
+      }
+    }
+  }
+
+  std::vector<TxnPtr> all;
+
+ private:
+  Env& env_;
+  std::vector<std::vector<TxnPtr>> per_port_;
+};
+
+void hot_counter(Env& env, bool with_counter) {
+  env.start();
+  const int lines = own_quarter(env, 1, 0);
+  for (auto& port : env.gpu) port->config.max_outstanding = 128;
+  for (auto& agent : env.home) {
+    agent->record_times = true;
+    agent->clear_activity();
+  }
+  const uint64_t initial = home_counter(env);
+  Counter counter(env);
+  env.per_cycle.push_back([&counter] { counter.tick(); });
+  counter.running = with_counter;
+
+  // Read misses first, and the release once they run at full rate
+  const int reads = kReadsPerLink * kLinks;
+  const std::vector<TxnPtr> loads =
+      issue_read_misses(env, ReadIds::kNew, reads, kReadIdCount, fresh_block(env, reads));
+  env.run_until(
+      [&] {
+        uint64_t arrived = 0;
+        for (auto& agent : env.home) arrived += agent->activity.rd;
+        return arrived >= static_cast<uint64_t>(reads / 5);
+      },
+      20000, "a fifth of the read misses at the homes");
+  SopPtr release = env.release(1);
+  env.wait(release, 30000);
+  expect_status(env, release, kStatusOk, "the release beside the read misses");
+  if (release->done && release->cmpl.lines != lines)
+    env.error("the release reported %d lines, and the context owned %d", release->cmpl.lines, lines);
+  const double busy = release_write_busy(env);
+  std::vector<Cycle> from;
+  std::vector<Cycle> to;
+  for (auto& agent : env.home) {
+    from.push_back(agent->activity.first_masked_write);
+    to.push_back(agent->activity.last_masked_write);
+  }
+  env.wait_all(loads, 30000);
+  for (const TxnPtr& load : loads)
+    if (!load->done) {
+      env.error("a read miss did not complete");
+      break;
+    }
+  const double read_rate = read_miss_throughput(env, from, to);
+
+  // Every old value once, and the home's final value is the count
+  counter.running = false;
+  env.wait_all(counter.all, 30000);
+  std::vector<uint64_t> old_values;
+  for (const TxnPtr& txn : counter.all) {
+    expect_okay(env, txn, "an increment of the counter");
+    if (txn->atom_old_seen) old_values.push_back(txn->atom_old - initial);
+  }
+  std::sort(old_values.begin(), old_values.end());
+  for (size_t index = 0; index < old_values.size(); ++index)
+    if (old_values[index] != index) {
+      env.error("the %zu-th smallest old value of the counter is the start plus %" PRIu64 ", expected plus %zu", index,
+                old_values[index], index);
+      break;
+    }
+  const uint64_t final_value = home_counter(env);
+  if (final_value - initial != counter.all.size())
+    env.error("the home holds the counter at the start plus %" PRIu64 " after %zu increments", final_value - initial,
+              counter.all.size());
+  if (with_counter && counter.all.empty()) env.error("no increment of the counter was issued");
+  env.note("%zu increments of the counter, %zu read misses, release of %d lines", counter.all.size(), loads.size(), lines);
+
+  // For comparison between the runs with and without the counter
+  const char* run = with_counter ? "with the hot counter" : "without the hot counter";
+  const std::string busy_name = std::string("release write channel busy beside read misses, ") + run;
+  const std::string read_name = std::string("read-miss throughput per link while the release runs, ") + run;
+  env.measured(busy_name.c_str(), busy, "% of cycles");
+  env.measured(read_name.c_str(), read_rate, "% of 64 B per cycle");
+  full_flush(env);
+}
+
+}  // namespace
+
+TOP_TEST(top_hot_counter, 120000) { hot_counter(env, true); }
+
+TOP_TEST(top_hot_counter_baseline, 120000) { hot_counter(env, false); }
+
+}  // namespace tb
