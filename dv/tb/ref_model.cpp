@@ -515,6 +515,21 @@ void Model::atomic_old_value(AxiTxn& txn) {
       env_.error("port %d system-scope atomic addr %#" PRIx64 " returned without an ATOM at its home", txn.port,
                  txn.ax.addr);
     }
+
+    // Its ATOM may have been credited on arrival to another outstanding
+    // atomic with the same fields. That one takes the credit back here, or it
+    // would find no atomic waiting when its own ATOM arrives.
+    for (const StorePtr& store : txn.stores) {
+      if (store->atom_seen) continue;
+      for (const StorePtr& other : rec.stores)
+        if (other != store && other->atomic && other->scope == kScopeSystem && other->atom_seen &&
+            !other->value_known && other->ctx == store->ctx && other->mask == store->mask &&
+            other->atom_operand == store->atom_operand && other->atom_swap == store->atom_swap) {
+          other->atom_seen = false;
+          store->atom_seen = true;
+          break;
+        }
+    }
   }
 
   // Result of the operation, now that the old value is known

@@ -93,7 +93,7 @@ void hot_counter(Env& env, bool with_counter) {
       },
       20000, "a fifth of the read misses at the homes");
   SopPtr release = env.release(1);
-  env.wait(release, 30000);
+  env.wait(release, 20000);
   expect_status(env, release, kStatusOk, "the release beside the read misses");
   if (release->done && release->cmpl.lines != lines)
     env.error("the release reported %d lines, and the context owned %d", release->cmpl.lines, lines);
@@ -104,17 +104,18 @@ void hot_counter(Env& env, bool with_counter) {
     from.push_back(agent->activity.first_masked_write);
     to.push_back(agent->activity.last_masked_write);
   }
-  env.wait_all(loads, 30000);
-  for (const TxnPtr& load : loads)
-    if (!load->done) {
-      env.error("a read miss did not complete");
-      break;
-    }
+  // The run's patience, several times what the run without the counter needs
+  env.wait_all(loads, 20000);
+  int unfinished = 0;
+  for (const TxnPtr& load : loads) unfinished += !load->done;
+  if (unfinished)
+    env.error("%d of %d read misses did not complete within 20,000 cycles of the release's completion", unfinished,
+              reads);
   const double read_rate = read_miss_throughput(env, from, to);
 
   // Every old value once, and the home's final value is the count
   counter.running = false;
-  env.wait_all(counter.all, 30000);
+  env.wait_all(counter.all, 10000);
   std::vector<uint64_t> old_values;
   for (const TxnPtr& txn : counter.all) {
     expect_okay(env, txn, "an increment of the counter");
