@@ -23,7 +23,7 @@ Ordering by ID                        ``top_random_large_ids``, ``top_perf_read_
 Device-scope atomics                  ``top_atomics_directed``, ``top_random_atomics``, ``top_atomics_one_location``, ``top_atomics_races``, ``top_atomics_one_bank``, ``slice_atomics``
 System-scope and far atomics          ``top_r2_sys_atomic_store``, ``top_sys_atomic_dirty_line``, ``top_atomics_pending_and_poisoned``, ``top_far_atomic_failed_writeback``
 What a load returns                   ``top_litmus_gpu_to_cpu``, ``top_litmus_cpu_to_gpu``, ``top_r1_flush_read_order``, ``top_rewrite_behind_scan``
-Releases and acquires                 ``top_scope_device_ops``, ``top_release_skips_clean_groups``, ``top_release_shared_groups``, ``top_r4_release_during_pass``, ``scope_``, ``scan_``, ``slice_release``, ``slice_acquire``
+Releases and acquires                 ``top_scope_device_ops``, ``top_release_skips_clean_groups``, ``top_release_shared_groups``, ``top_r4_release_during_pass``, ``top_replaced_frame_flush``, ``scope_``, ``scan_``, ``slice_release``, ``slice_acquire``
 Generations and the scrub             ``top_r3_fill_generation_wrap``, ``top_generation_wrap_partial``, ``top_secondary_reads_scrub``, ``slice_gen_wrap``, ``slice_scrub_lead``
 Sticky status                         ``top_r9_sticky_status``, ``top_s4_shared_failure``, ``top_s5_empty_after_flush``
 Range invalidation                    ``top_ctrl_inv_range``, ``top_ctrl_inv_range_fields``, ``top_s1_inv_range_evicted``, ``slice_range_walk``, ``scope_large_range_walks``
@@ -35,9 +35,9 @@ Link reset                            ``link_large_reset_1``, ``link_large_no_re
 Host-access master                    ``top_host_``, ``top_host_read_ids_all_used``
 Registers and commands                ``top_ctrl_``, ``top_regs_command_release``
 Errors and interrupt                  ``top_ctrl_errors``, ``top_ctrl_interrupt``, ``top_regs_error_capture``, ``top_ctrl_error_same_cycle_large``
-Where requests meet                   ``top_random_hot``, ``top_atomics_races``, ``top_ctrl_queues_full``, ``top_set_pin_limit``, ``slice_mshr_full``, ``slice_retry_order``
+Where requests meet                   ``top_random_hot``, ``top_atomics_races``, ``top_hot_counter``, ``top_replaced_frame_flush``, ``top_ctrl_queues_full``, ``top_set_pin_limit``, ``slice_mshr_full``, ``slice_retry_order``
 Reset under traffic                   ``top_random_reset``, ``top_reset_during_flush``, ``top_r6_reset_with_answers_pending``, ``top_ctrl_reset``, ``top_host_reset``, ``scope_large_reset_midway``
-Limits and performance                ``top_perf_hit_latency``, ``top_perf_empty_release``, ``top_perf_release_busy``, ``top_perf_read_miss``, ``top_perf_host_throughput``, ``slice_hit_perf``
+Limits and performance                ``top_perf_hit_latency``, ``top_perf_empty_release``, ``top_perf_release_busy``, ``top_perf_read_miss``, ``top_perf_host_throughput``, ``top_hot_counter_baseline``, ``top_atomic_latency_other_lines``, ``slice_hit_perf``
 RAM wrappers, FIFOs, synchronizer     ``common_units``
 ====================================  ==========================================================================================================================================
 
