@@ -58,9 +58,9 @@ TOP_TEST(top_replaced_frame_flush, 200000) {
       for (int set = 0; set < kSetsPerGroup; ++set)
         for (int way = 0; way < kWays; ++way) {
           const uint64_t line = frame_line(slice, group, set, way);
-          owned[line] = {slice, group, set, static_cast<int>(owned.size())};
-          stores.push_back(env.store(static_cast<int>(owned.size()) % kPorts, line * kLineBytes,
-                                     pattern(64, static_cast<int>(owned.size())), kPassCtx));
+          const int seed = static_cast<int>(owned.size());
+          owned[line] = {slice, group, set, seed};
+          stores.push_back(env.store(seed % kPorts, line * kLineBytes, pattern(64, seed), kPassCtx));
         }
   env.wait_all(stores, 50000);
 
