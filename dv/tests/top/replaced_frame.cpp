@@ -1,6 +1,7 @@
 // Store misses that replace a frame whose flush the running release pass has read
 #include <cinttypes>
 #include <map>
+#include <tuple>
 
 #include "helpers.h"
 
@@ -40,18 +41,19 @@ struct Place {
 // the pass writing one line per cycle many of them meet a frame whose flush
 // is read but not yet issued.
 //
-// We hold the pass to these rules. A line that was dirty for the pass
-// context when the scan read its group reaches home exactly once while the
-// pass runs, by the pass's flush or as a victim, and counts once in the
-// completion's lines. A line stored after the scan read its group is neither
-// written nor counted by the pass (the interface specification, Releases and
-// acquires). With no other allocation in these sets, the new lines stay
-// dirty until the next release of their own context, which writes and
-// counts exactly them.
+// A line that was dirty for the pass context when the scan read its group
+// reaches home exactly once while the pass runs, by the pass's flush or as
+// an eviction, with its stored bytes. The pass counts it only if its frame
+// still held it when the flush came, and a line stored after the scan read
+// its group is not written by the pass (the interface specification,
+// Releases and acquires). With no other allocation in these sets, the new
+// lines stay dirty until the next release of their own context, which
+// writes and counts exactly them.
 TOP_TEST(top_replaced_frame_flush, 200000) {
   env.start();
   std::map<uint64_t, Place> owned;
   std::map<uint64_t, Place> fresh;
+  std::map<uint64_t, TxnPtr> fresh_store;
   std::vector<TxnPtr> stores;
   for (int slice = 0; slice < kSlices; ++slice)
     for (int group = 0; group < kGroups; ++group)
@@ -101,6 +103,7 @@ TOP_TEST(top_replaced_frame_flush, 200000) {
         const int seed = 1000 + static_cast<int>(misses.size());
         fresh[line] = {group.first, group.second, set, seed};
         misses.push_back(env.store(static_cast<int>(misses.size()) % kPorts, line * kLineBytes, pattern(64, seed), ctx));
+        fresh_store[line] = misses.back();
       }
     due.clear();
   });
@@ -115,18 +118,38 @@ TOP_TEST(top_replaced_frame_flush, 200000) {
   if (started_groups != kSlices * kGroups)
     env.error("store misses went to %d of the %d groups", started_groups, kSlices * kGroups);
 
-  // The pass wrote each owned line once, counted them, and wrote no new line
-  const int owned_lines = static_cast<int>(owned.size());
-  if (pass->done && pass->cmpl.lines != owned_lines)
-    env.error("the release reported %d lines, and the scan read %d dirty lines of its context", pass->cmpl.lines,
-              owned_lines);
-  int twice = 0;
+  // Line count. A pass's flush and an eviction of a line the scan read look
+  // alike on the link, so the count is a range at the ports. Only a set whose
+  // store miss was accepted before the completion, and one of whose owned
+  // lines reached home at or after that acceptance, can have evicted such a
+  // line, and at most one, because each set gets one store miss.
+  using SetKey = std::tuple<int, int, int>;
+  std::map<SetKey, Cycle> last_owned_write;
   for (const auto& entry : owned) {
     const auto found = writes.find(entry.first);
-    const size_t count = found == writes.end() ? 0 : found->second.size();
-    if (count != 1 && ++twice <= 4)
-      env.error("owned line %#" PRIx64 " reached its home %zu times while the release ran", entry.first, count);
+    if (found == writes.end()) continue;
+    const SetKey key{entry.second.slice, entry.second.group, entry.second.set};
+    for (Cycle time : found->second)
+      if (time <= pass_end && (!last_owned_write.count(key) || time > last_owned_write[key]))
+        last_owned_write[key] = time;
   }
+  int replaceable = 0;
+  for (const auto& entry : fresh) {
+    const Cycle accepted = fresh_store[entry.first]->accepted;
+    const auto found = last_owned_write.find({entry.second.slice, entry.second.group, entry.second.set});
+    if (accepted != kNever && accepted <= pass_end && found != last_owned_write.end() && found->second >= accepted)
+      ++replaceable;
+  }
+  const int owned_lines = static_cast<int>(owned.size());
+  if (pass->done) {
+    env.note("the release counted %d lines of %d owned, and %d of %zu store misses could have evicted one",
+             pass->cmpl.lines, owned_lines, replaceable, misses.size());
+    if (pass->cmpl.lines > owned_lines || pass->cmpl.lines < owned_lines - replaceable)
+      env.error("the release reported %d lines, outside %d to %d (%d owned lines, %d of them open to an eviction)",
+                pass->cmpl.lines, owned_lines - replaceable, owned_lines, owned_lines, replaceable);
+  }
+
+  // No new line while the pass runs
   int written_early[2] = {0, 0};
   for (const auto& entry : fresh) {
     const auto found = writes.find(entry.first);
@@ -134,7 +157,7 @@ TOP_TEST(top_replaced_frame_flush, 200000) {
     for (Cycle time : found->second)
       if (time <= pass_end) ++written_early[entry.second.set % 2];
   }
-  env.note("%zu store misses replaced owned frames, and the pass wrote %d new lines of its context and %d of the other",
+  env.note("%zu store misses went to sets of owned frames, and the pass wrote %d new lines of its context and %d of the other",
            misses.size(), written_early[0], written_early[1]);
   if (written_early[0])
     env.error("the release of ctx %d wrote %d lines of its context that were stored after the scan read their group",
@@ -173,6 +196,27 @@ TOP_TEST(top_replaced_frame_flush, 200000) {
       }
   }
   full_flush(env);
+
+  // Every owned line reached home once, by the completion, with its bytes
+  int astray = 0;
+  for (const auto& entry : owned) {
+    const auto found = writes.find(entry.first);
+    const size_t count = found == writes.end() ? 0 : found->second.size();
+    if (count != 1) {
+      if (++astray <= 4) env.error("owned line %#" PRIx64 " reached its home %zu times", entry.first, count);
+      continue;
+    }
+    if (found->second.front() > pass_end && ++astray <= 4)
+      env.error("owned line %#" PRIx64 " reached its home at %" PRIu64 ", after the release completed at %" PRIu64,
+                entry.first, found->second.front(), pass_end);
+    const std::vector<uint8_t> bytes = pattern(64, entry.second.seed);
+    const auto& home = env.home[static_cast<size_t>(home_link(entry.first))];
+    for (int offset = 0; offset < kLineBytes; ++offset)
+      if (home->read_byte(entry.first * kLineBytes + static_cast<uint64_t>(offset)) != bytes[static_cast<size_t>(offset)]) {
+        if (++astray <= 4) env.error("home byte %d of owned line %#" PRIx64 " is not the stored one", offset, entry.first);
+        break;
+      }
+  }
 }
 
 }  // namespace tb
