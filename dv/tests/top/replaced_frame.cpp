@@ -157,7 +157,8 @@ TOP_TEST(top_replaced_frame_flush, 200000) {
     for (Cycle time : found->second)
       if (time <= pass_end) ++written_early[entry.second.set % 2];
   }
-  env.note("%zu store misses went to sets of owned frames, and the pass wrote %d new lines of its context and %d of the other",
+  env.note("%zu store misses went to sets of owned frames, and the pass wrote %d new lines of its context and %d of "
+           "the other",
            misses.size(), written_early[0], written_early[1]);
   if (written_early[0])
     env.error("the release of ctx %d wrote %d lines of its context that were stored after the scan read their group",
@@ -211,11 +212,14 @@ TOP_TEST(top_replaced_frame_flush, 200000) {
                 entry.first, found->second.front(), pass_end);
     const std::vector<uint8_t> bytes = pattern(64, entry.second.seed);
     const auto& home = env.home[static_cast<size_t>(home_link(entry.first))];
-    for (int offset = 0; offset < kLineBytes; ++offset)
-      if (home->read_byte(entry.first * kLineBytes + static_cast<uint64_t>(offset)) != bytes[static_cast<size_t>(offset)]) {
-        if (++astray <= 4) env.error("home byte %d of owned line %#" PRIx64 " is not the stored one", offset, entry.first);
+    for (int offset = 0; offset < kLineBytes; ++offset) {
+      const uint64_t addr = entry.first * kLineBytes + static_cast<uint64_t>(offset);
+      if (home->read_byte(addr) != bytes[static_cast<size_t>(offset)]) {
+        if (++astray <= 4)
+          env.error("home byte %d of owned line %#" PRIx64 " is not the stored one", offset, entry.first);
         break;
       }
+    }
   }
 }
 
