@@ -165,7 +165,7 @@ module formal_link_track
       assert (((u_track.read_release & ~read_busy_q) | (write_release & ~write_busy_q)) == '0);
       assert (u_track.read_free_q == ~read_busy_q);
       assert (u_track.write_free_q == ~write_busy_q);
-      assert (u_track.lookup_live_q == fetch_owned_q);
+      assert (u_track.fetched_q.live == fetch_owned_q);
     end
   end
 

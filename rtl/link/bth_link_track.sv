@@ -60,6 +60,15 @@ module bth_link_track
   localparam int READ_ENTRY_W = $bits(read_entry_t);
   localparam int WRITE_ENTRY_W = $bits(write_entry_t);
 
+  // A fetch as its lookup sees it in the next cycle
+  typedef struct packed {
+    logic                 live;
+    logic                 answered;
+    logic                 read_table;
+    logic                 write_table;
+    logic [TRACKER_W-1:0] index;
+  } fetch_state_t;
+
   // Tracker state
   logic            [ TRACKERS-1:0] read_free_q;
   logic            [ TRACKERS-1:0] write_free_q;
@@ -83,14 +92,10 @@ module bth_link_track
   logic                            fetch_live;
   logic                            fetch_answered;
   logic                            fetch_freed;
-  logic                            lookup_live_q;
-  logic                            lookup_answered_q;
+  fetch_state_t                    fetched_q;
   logic                            lookup_write;
   logic            [TRACKER_W-1:0] lookup_index;
   logic                            lookup_release;
-  logic                            read_fetched_q;
-  logic                            write_fetched_q;
-  logic            [TRACKER_W-1:0] fetched_index_q;
   logic                            read_pick_looked_up;
   logic                            write_pick_looked_up;
   logic            [ TRACKERS-1:0] read_release;
@@ -190,39 +195,29 @@ module bth_link_track
   assign fetch_read_table = cmp_track_fetch_valid && !fetch_write && fetch_live && !fetch_answered;
   assign fetch_write_table = cmp_track_fetch_valid && fetch_write && fetch_live && !fetch_answered;
 
+  // The table flags say which table the fetch read and last one cycle. The
+  // rest holds until the next fetch.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lookup_live_q     <= 1'b0;
-      lookup_answered_q <= 1'b0;
-    end else if (cmp_track_fetch_valid) begin
-      lookup_live_q     <= fetch_live && !fetch_freed;
-      lookup_answered_q <= fetch_answered;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_fetched_q  <= 1'b0;
-      write_fetched_q <= 1'b0;
+      fetched_q <= '0;
     end else begin
-      read_fetched_q  <= fetch_read_table;
-      write_fetched_q <= fetch_write_table;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cmp_track_fetch_valid) begin
-      fetched_index_q <= fetch_index;
+      fetched_q.read_table  <= fetch_read_table;
+      fetched_q.write_table <= fetch_write_table;
+      if (cmp_track_fetch_valid) begin
+        fetched_q.live     <= fetch_live && !fetch_freed;
+        fetched_q.answered <= fetch_answered;
+        fetched_q.index    <= fetch_index;
+      end
     end
   end
 
   assign lookup_write = cmp_track_lookup_tag[LINK_TAG_W-1];
   assign lookup_index = cmp_track_lookup_tag[TRACKER_W-1:0];
-  assign track_cmp_lookup_live = lookup_live_q;
-  assign track_cmp_lookup_answered = lookup_answered_q;
+  assign track_cmp_lookup_live = fetched_q.live;
+  assign track_cmp_lookup_answered = fetched_q.answered;
 
   // Every answer to a live tracker frees it, a late one included
-  assign lookup_release = cmp_track_lookup_valid && lookup_live_q;
+  assign lookup_release = cmp_track_lookup_valid && fetched_q.live;
 
   always_comb begin
     read_release  = '0;
@@ -268,8 +263,8 @@ module bth_link_track
   // lookup, which answers it, so an engine that picks it waits a cycle. The
   // pick is compared rather than masked out of the search, which keeps the
   // high fan-out of a decoded tag off the search.
-  assign read_pick_looked_up = read_fetched_q && read_expired_index == fetched_index_q;
-  assign write_pick_looked_up = write_fetched_q && write_expired_index == fetched_index_q;
+  assign read_pick_looked_up = fetched_q.read_table && read_expired_index == fetched_q.index;
+  assign write_pick_looked_up = fetched_q.write_table && write_expired_index == fetched_q.index;
 
   // A far atomic is answered as a fill, like a read, so the two engines
   // take turns when both want the fill path in one cycle
