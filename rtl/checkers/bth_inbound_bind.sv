@@ -33,10 +33,10 @@ bind bth_inbound bth_inbound_chk #(
     .read_id_free_q   (read_id_free_q),
     .write_take       (write_take),
     .read_take        (read_take),
-    .write_skid_load  (write_skid_load),
+    .write_skid_load  (write_take && !write_stage_free),
     .write_stage_load (write_stage_load),
-    .read_skid_valid_q(read_skid_valid_q),
-    .read_skid_load   (read_skid_load),
+    .read_skid_valid_q(!read_skid_ready),
+    .read_skid_load   (read_take && !intake_open),
     .intake_load      (intake_load),
     .intake_valid_q   (intake_valid_q),
     .intake_parks     (intake_parks),
@@ -46,4 +46,29 @@ bind bth_inbound bth_inbound_chk #(
     .wait_blocker_q   (wait_blocker_q),
     .ar_issue         (ar_issue),
     .ar_line          (ar_chosen.line_addr)
+);
+
+// The skid register sits in front of the inbound unit's write stage and read
+// intake only
+bind bth_skid bth_skid_chk #(
+    .WIDTH(WIDTH)
+) u_bth_skid_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_valid(push_valid),
+    .push_ready(push_ready),
+    .push_data (push_data),
+    .pop_valid (pop_valid),
+    .pop_ready (pop_ready),
+    .pop_data  (pop_data)
+);
+
+bind bth_skid bth_handshake_chk #(
+    .WIDTH(WIDTH)
+) u_pop_handshake_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (pop_valid),
+    .ready  (pop_ready),
+    .payload(pop_data)
 );

@@ -12,6 +12,7 @@ rtl/checkers/bth_xbar_lreq_slice_chk.sv
 rtl/checkers/bth_xbar_fill_chk.sv
 rtl/checkers/bth_link_bind.sv
 rtl/checkers/bth_inbound_chk.sv
+rtl/checkers/bth_skid_chk.sv
 rtl/checkers/bth_inbound_bind.sv
 rtl/checkers/bth_scope_chk.sv
 rtl/checkers/bth_slice_tag_chk.sv

@@ -5,3 +5,4 @@ rtl/common/bth_ram_sp.sv
 rtl/common/bth_ram_1r1w.sv
 rtl/common/bth_ram_queue.sv
 rtl/common/bth_fifo.sv
+rtl/common/bth_skid.sv

@@ -106,7 +106,9 @@ module bth_inbound
   logic        [  NUM_LINKS-1:0] head_other;
   logic        [  NUM_LINKS-1:0] read_grant;
   logic        [  NUM_LINKS-1:0] write_grant;
+  logic                          read_offer;
   logic                          read_take;
+  logic                          write_offer;
   logic                          write_take;
   // A read leaves its data and mask behind, and both drop the opcode
   /* verilator lint_off UNUSEDSIGNAL */
@@ -132,9 +134,9 @@ module bth_inbound
 
   // Write skid and write stage, AW and W
   host_write_t                   write_taken;
-  logic                          write_skid_valid_q;
-  host_write_t                   write_skid_q;
-  logic                          write_skid_load;
+  logic                          write_skid_ready;
+  logic                          write_skid_valid;
+  host_write_t                   write_skid_data;
   logic                          write_stage_valid_q;
   logic                          aw_sent_q;
   logic                          w_sent_q;
@@ -147,9 +149,9 @@ module bth_inbound
 
   // Read skid, intake and wait slots
   host_read_t                    read_taken;
-  logic                          read_skid_valid_q;
-  host_read_t                    read_skid_q;
-  logic                          read_skid_load;
+  logic                          read_skid_ready;
+  logic                          read_skid_valid;
+  host_read_t                    read_skid_data;
   logic                          intake_valid_q;
   host_read_t                    intake_q;
   logic                          intake_open;
@@ -275,31 +277,27 @@ module bth_inbound
           mask: write_head.mask,
           data: write_head.data
       };
-  assign write_take = head_write != '0 && !write_skid_valid_q
-      && outstanding_q < COUNT_W'(OUTSTANDING);
+  assign write_offer = head_write != '0 && outstanding_q < COUNT_W'(OUTSTANDING);
+  assign write_take = write_offer && write_skid_ready;
 
   assign aw_fire = bth_gmem_awvalid && gmem_bth_awready;
   assign aw_done = aw_sent_q || gmem_bth_awready;
   assign w_done = w_sent_q || gmem_bth_wready;
   assign write_stage_free = !write_stage_valid_q || (aw_done && w_done);
-  assign write_stage_load = write_stage_free && (write_skid_valid_q || write_take);
-  assign write_skid_load = write_take && !write_stage_free;
+  assign write_stage_load = write_stage_free && write_skid_valid;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_skid_valid_q <= 1'b0;
-    end else if (write_skid_load) begin
-      write_skid_valid_q <= 1'b1;
-    end else if (write_stage_free) begin
-      write_skid_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (write_skid_load) begin
-      write_skid_q <= write_taken;
-    end
-  end
+  bth_skid #(
+      .WIDTH($bits(host_write_t))
+  ) u_write_skid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(write_offer),
+      .push_ready(write_skid_ready),
+      .push_data (write_taken),
+      .pop_valid (write_skid_valid),
+      .pop_ready (write_stage_free),
+      .pop_data  (write_skid_data)
+  );
 
   // The stage reloads in the cycle both of its halves are taken
   always_ff @(posedge clk or negedge rst_n) begin
@@ -319,7 +317,7 @@ module bth_inbound
 
   always_ff @(posedge clk) begin
     if (write_stage_load) begin
-      write_stage_q <= write_skid_valid_q ? write_skid_q : write_taken;
+      write_stage_q <= write_skid_data;
     end
   end
 
@@ -429,26 +427,23 @@ module bth_inbound
           requester: '{link: read_head_link, tag: read_head.tag},
           line_addr: read_head.line_addr
       };
-  assign read_take = head_read != '0 && !read_skid_valid_q;
+  assign read_offer = head_read != '0;
+  assign read_take = read_offer && read_skid_ready;
   assign intake_open = !intake_valid_q || intake_leaving;
-  assign intake_load = intake_open && (read_skid_valid_q || read_take);
-  assign read_skid_load = read_take && !intake_open;
+  assign intake_load = intake_open && read_skid_valid;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_skid_valid_q <= 1'b0;
-    end else if (read_skid_load) begin
-      read_skid_valid_q <= 1'b1;
-    end else if (intake_open) begin
-      read_skid_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_skid_load) begin
-      read_skid_q <= read_taken;
-    end
-  end
+  bth_skid #(
+      .WIDTH($bits(host_read_t))
+  ) u_read_skid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(read_offer),
+      .push_ready(read_skid_ready),
+      .push_data (read_taken),
+      .pop_valid (read_skid_valid),
+      .pop_ready (intake_open),
+      .pop_data  (read_skid_data)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -460,7 +455,7 @@ module bth_inbound
 
   always_ff @(posedge clk) begin
     if (intake_load) begin
-      intake_q <= read_skid_valid_q ? read_skid_q : read_taken;
+      intake_q <= read_skid_data;
     end
   end
 
