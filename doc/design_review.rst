@@ -182,7 +182,7 @@ A second review, again by a reader who had no part in the design and saw only th
      - Two error reports arise in one cycle on one link, and their order in ERR_INFO is not stated.
      - low
      - The interface specification now gives the order: an error answer, a report held from the cycle before, a write tracker's timeout, a read tracker's timeout, the expiry of an unsent read or far atomic, and the expiry of an unsent write.
-     - top_ctrl_error_same_cycle covers reports of two links in one cycle. No test yet has two reports of one link in one cycle.
+     - top_ctrl_error_same_cycle covers reports of two links in one cycle. link_large_error_order_1 and link_small_error_order_1 bring errors of one link together in one cycle, sweeping an ERR answer cycle by cycle across each kind of timeout and across two write timeouts in a row, and check every report against the stated order. Every pair of sources meets except a read tracker timeout with an unsent read expiry, which the link never answers in one cycle, and the two unsent expiries meet only on the large build, where they come from two slices.
    * - T14
      - A device atomic to a line marked poisoned is not listed in the Responses table.
      - medium

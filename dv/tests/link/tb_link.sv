@@ -116,6 +116,7 @@ module tb_link
     output logic [NUM_LINKS-1:0]                   err_valid,
     output logic [NUM_LINKS-1:0][             3:0] err_type,
     output logic [NUM_LINKS-1:0][             1:0] err_status,
+    output logic [NUM_LINKS-1:0][       CTX_W-1:0] err_ctx,
     output logic [NUM_LINKS-1:0][ LINE_ADDR_W-1:0] err_line,
     output logic [NUM_LINKS-1:0][DROP_COUNT_W-1:0] drop_count
 );
@@ -305,6 +306,7 @@ module tb_link
 
     assign err_type[link] = err.type_code;
     assign err_status[link] = err.status;
+    assign err_ctx[link] = err.ctx;
     assign err_line[link] = err.line_addr;
 
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_head

@@ -13,6 +13,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -2042,6 +2043,476 @@ bool make_scenario(const std::string& name, Scenario& s) {
   return false;
 }
 
+// -----------------------------------------------------------------------------
+// Order of error reports
+// -----------------------------------------------------------------------------
+// Directed cases in which two or more errors of link 0 arise in one cycle.
+// Each error has an answer seen at the ports (the ERR that the home sends, a
+// write answer or a fill with timeout status), and the report of a lone error
+// follows that answer by a fixed number of cycles for each source. The
+// specification gives no such latency, so the smallest seen in the run is
+// taken for each source. Every report of every step is then checked against
+// the order of the interface specification (Timeouts): one report per cycle,
+// the first of the cycle's errors in it, the second held for the next cycle,
+// and the rest merged.
+enum Source : int {
+  kSrcAnswer = 0,
+  kSrcHeld = 1,
+  kSrcWriteTimeout = 2,
+  kSrcReadTimeout = 3,
+  kSrcReadExpiry = 4,
+  kSrcWriteExpiry = 5,
+  kSources = 6
+};
+const char* kSourceName[kSources] = {"error answer",       "held report",        "write tracker timeout",
+                                     "read tracker timeout", "unsent read expiry", "unsent write expiry"};
+
+struct OrderRequest {
+  Kind kind = kRead;
+  uint64_t line = 0;
+  int ctx = 0;
+  int issue_at = 0;     // cycles after the link is up
+  int answer_at = -1;   // ERR from the home at this cycle after the link is up, or never answered
+  int slice = 0;
+};
+
+struct OrderStep {
+  std::vector<OrderRequest> requests;
+};
+
+// What one step showed at the ports
+struct OrderRecord {
+  bool pushed = false;
+  int64_t sent = -1;
+  int tag = -1;
+  int64_t answer_cycle = -1;  // ERR on the wire, or the timeout answer
+  int source = -1;
+  int64_t report_cycle = -1;
+  int reports = 0;
+};
+
+struct OrderReport {
+  int64_t cycle;
+  int request;
+  bool operator==(const OrderReport& other) const { return cycle == other.cycle && request == other.request; }
+};
+
+struct OrderRun {
+  std::string name;
+  OrderStep step;
+  std::vector<OrderRecord> records;
+  std::vector<OrderReport> reports;
+};
+
+class OrderBench {
+ public:
+  explicit OrderBench(VerilatedContext* context) : context_(context) {
+    dut_ = std::make_unique<Vtb_link>(context);
+  }
+  int run();
+
+ private:
+  static constexpr uint32_t kTimeoutCycles = 256;
+  static constexpr int kStepCycles = 600;
+
+  void tick();
+  void clear_inputs();
+  OrderRun run_step(const std::string& name, const OrderStep& step);
+  std::vector<OrderReport> predict(const OrderRun& run, const std::array<int64_t, kSources>& latency,
+                                   std::set<std::pair<int, int>>* met) const;
+  uint64_t line_of(int index, int slice = 0) const {
+    return line_for_slice(0x40000ull + uint64_t(index) * 0x100, slice);
+  }
+
+  VerilatedContext* context_;
+  std::unique_ptr<Vtb_link> dut_;
+  int64_t local_ = 0;  // cycles since the link came up
+};
+
+void OrderBench::tick() {
+  Vtb_link& dut = *dut_;
+  dut.clk = 1;
+  dut.eval();
+  context_->timeInc(1);
+  dut.clk = 0;
+  dut.eval();
+  g_cycle++;
+  local_++;
+}
+
+void OrderBench::clear_inputs() {
+  Vtb_link& dut = *dut_;
+  dut.req_valid = 0;
+  dut.fill_ready = field_mask(kSlices);
+  dut.cfg_timeout = kTimeoutCycles;
+  dut.cfg_map_split = 0;
+  dut.cfg_ilv_bit = 6;
+  dut.cfg_split_page = 0;
+  dut.hreq_valid = 0;
+  dut.hcmp_credit = 0;
+  dut.inb_hreq_ready = 0;
+  dut.inb_hcmp_valid = 0;
+  dut.rd_credit = 0;
+  dut.wr_credit = 0;
+  dut.cmp_valid = 0;
+}
+
+OrderRun OrderBench::run_step(const std::string& name, const OrderStep& step) {
+  Vtb_link& dut = *dut_;
+  OrderRun run;
+  run.name = name;
+  run.step = step;
+  run.records.resize(step.requests.size());
+
+  // Reset, then the link reset handshake with 8 credits of each channel
+  clear_inputs();
+  dut.rst_n = 0;
+  dut.init_done = 0;
+  for (int cycle = 0; cycle < 4; ++cycle) tick();
+  dut.rst_n = 1;
+  int64_t lrst_at = -1;
+  int seq = 0;
+  for (int cycle = 0; cycle < 200 && !get_bits(dut.link_up, 0, 1); ++cycle) {
+    clear_inputs();
+    dut.init_done = cycle >= 8;
+    if (lrst_at >= 0 && cycle == lrst_at + 3) {
+      Line grants{};
+      grants[0] = 8;
+      grants[1] = 8;
+      grants[2] = 6;
+      grants[3] = uint8_t(seq);
+      dut.cmp_valid = 1;
+      set_bits(dut.cmp_op, 0, 4, kMsgLrstAck);
+      set_bits(dut.cmp_tag, 0, 8, 0);
+      set_line(dut.cmp_data, 0, grants);
+    }
+    dut.eval();
+    if (get_bits(dut.rd_valid, 0, 1) && get_bits(dut.rd_op, 0, 4) == kMsgLrst) {
+      lrst_at = cycle;
+      seq = int(get_bits(dut.rd_data_low, 0, 32) >> 24);
+    }
+    tick();
+  }
+  if (!get_bits(dut.link_up, 0, 1)) {
+    fail("%s: link 0 did not come up", name.c_str());
+    return run;
+  }
+
+  local_ = 0;
+  for (; local_ < kStepCycles;) {
+    clear_inputs();
+    dut.init_done = 1;
+
+    // Each slice offers its requests in order
+    std::array<int, kSlices> offer;
+    offer.fill(-1);
+    for (size_t index = 0; index < step.requests.size(); ++index) {
+      const OrderRequest& request = step.requests[index];
+      int slice = request.slice;
+      if (run.records[index].pushed || offer[slice] >= 0) continue;
+      offer[slice] = int(index);
+      if (request.issue_at > local_) continue;
+      set_bits(dut.req_valid, slice, 1, 1);
+      set_bits(dut.req_kind, slice * 2, 2, request.kind);
+      set_bits(dut.req_line, slice * kLineAddrBits, kLineAddrBits, request.line);
+      set_bits(dut.req_mask, slice * 64, 64, request.kind == kWrite ? ~0ull : 0);
+      set_line(dut.req_data, slice, Line{});
+      set_bits(dut.req_poison, slice, 1, 0);
+      set_bits(dut.req_ctx, slice * 4, 4, request.ctx);
+      set_bits(dut.req_acct, slice * 6, 6, index + 1);
+      set_bits(dut.req_mshr, slice * 7, 7, index + 1);
+      set_bits(dut.req_atom_op, slice * 4, 4, 0);
+      set_bits(dut.req_atom_wide, slice, 1, 0);
+      set_bits(dut.req_atom_offset, slice * 6, 6, 0);
+    }
+
+    // The home sends ERR for a request at its cycle
+    for (size_t index = 0; index < step.requests.size(); ++index) {
+      if (step.requests[index].answer_at != local_) continue;
+      OrderRecord& record = run.records[index];
+      if (record.tag < 0) {
+        fail("%s: request %zu not sent by the cycle of its answer", name.c_str(), index);
+        continue;
+      }
+      dut.cmp_valid = 1;
+      set_bits(dut.cmp_op, 0, 4, kMsgErr);
+      set_bits(dut.cmp_tag, 0, 8, record.tag);
+      set_line(dut.cmp_data, 0, Line{});
+      record.answer_cycle = local_;
+      record.source = kSrcAnswer;
+    }
+    dut.eval();
+
+    for (int slice = 0; slice < kSlices; ++slice) {
+      if (get_bits(dut.req_valid, slice, 1) && get_bits(dut.req_ready, slice, 1)) {
+        run.records[offer[slice]].pushed = true;
+      }
+    }
+
+    // Requests on the wire, matched by kind and line in issue order
+    for (int channel = 0; channel < 2; ++channel) {
+      bool valid = channel == 0 ? get_bits(dut.rd_valid, 0, 1) : get_bits(dut.wr_valid, 0, 1);
+      if (!valid) continue;
+      int op = int(channel == 0 ? get_bits(dut.rd_op, 0, 4) : get_bits(dut.wr_op, 0, 4));
+      int tag = int(channel == 0 ? get_bits(dut.rd_tag, 0, 8) : get_bits(dut.wr_tag, 0, 8));
+      uint64_t line = channel == 0 ? get_bits(dut.rd_line, 0, kLineAddrBits) : get_bits(dut.wr_line, 0, kLineAddrBits);
+      Kind kind = channel == 0 ? kRead : kWrite;
+      if (op != (channel == 0 ? kMsgRd : kMsgWr)) {
+        fail("%s: opcode %d on the %s channel", name.c_str(), op, channel == 0 ? "rd" : "wr");
+        continue;
+      }
+      int found = -1;
+      for (size_t index = 0; index < step.requests.size() && found < 0; ++index) {
+        if (step.requests[index].kind == kind && step.requests[index].line == line && run.records[index].sent < 0
+            && run.records[index].pushed) {
+          found = int(index);
+        }
+      }
+      if (found < 0) {
+        fail("%s: %s of line %011" PRIx64 " that was not asked for", name.c_str(), channel == 0 ? "read" : "write", line);
+        continue;
+      }
+      run.records[found].sent = local_;
+      run.records[found].tag = tag;
+    }
+
+    // Answers
+    auto answered = [&](int index, int status) {
+      OrderRecord& record = run.records[index];
+      const OrderRequest& request = step.requests[index];
+      if (request.answer_at >= 0) {
+        if (status != kLinkErr) fail("%s: request %d failed with ERR answered %s", name.c_str(), index, kStatusName[status]);
+        return;
+      }
+      if (record.answer_cycle >= 0) fail("%s: request %d answered twice", name.c_str(), index);
+      if (status != kTimeout) fail("%s: request %d answered %s, expected timeout", name.c_str(), index, kStatusName[status]);
+      record.answer_cycle = local_;
+      if (request.kind == kWrite) {
+        record.source = record.sent >= 0 ? kSrcWriteTimeout : kSrcWriteExpiry;
+      } else {
+        record.source = record.sent >= 0 ? kSrcReadTimeout : kSrcReadExpiry;
+      }
+    };
+    if (get_bits(dut.ack_valid, 0, 1)) {
+      int index = int(get_bits(dut.ack_acct, 0, 6)) - 1;
+      if (index < 0 || index >= int(step.requests.size()) || step.requests[index].kind != kWrite) {
+        fail("%s: write answer for counter %d", name.c_str(), index + 1);
+      } else {
+        answered(index, int(get_bits(dut.ack_status, 0, 2)));
+      }
+    }
+    for (int slice = 0; slice < kSlices; ++slice) {
+      if (!get_bits(dut.fill_valid, slice, 1)) continue;
+      int index = int(get_bits(dut.fill_mshr, slice * 7, 7)) - 1;
+      if (index < 0 || index >= int(step.requests.size()) || step.requests[index].kind != kRead
+          || step.requests[index].slice != slice) {
+        fail("%s: fill for slice %d MSHR %d", name.c_str(), slice, index + 1);
+      } else {
+        answered(index, int(get_bits(dut.fill_status, slice * 2, 2)));
+      }
+    }
+
+    // Reports
+    for (int link = 0; link < kLinks; ++link) {
+      if (!get_bits(dut.err_valid, link, 1)) continue;
+      int type = int(get_bits(dut.err_type, link * 4, 4));
+      int status = int(get_bits(dut.err_status, link * 2, 2));
+      int ctx = int(get_bits(dut.err_ctx, link * 4, 4));
+      uint64_t line = get_bits(dut.err_line, link * kLineAddrBits, kLineAddrBits);
+      int found = -1;
+      for (size_t index = 0; index < step.requests.size(); ++index) {
+        if (step.requests[index].ctx == ctx && step.requests[index].line == line) found = int(index);
+      }
+      if (link != 0 || found < 0) {
+        fail("%s: link %d report type %d for context %d line %011" PRIx64 " of no request", name.c_str(), link, type,
+             ctx, line);
+        continue;
+      }
+      bool failed = step.requests[found].answer_at >= 0;
+      if (type != (failed ? kErrAnswer : kErrTimeout) || status != (failed ? kLinkErr : kTimeout)) {
+        fail("%s: report of request %d with type %d status %d", name.c_str(), found, type, status);
+      }
+      run.records[found].reports++;
+      run.records[found].report_cycle = local_;
+      run.reports.push_back({local_, found});
+    }
+    tick();
+  }
+
+  for (size_t index = 0; index < step.requests.size(); ++index) {
+    if (run.records[index].answer_cycle < 0) fail("%s: request %zu never answered", name.c_str(), index);
+    if (run.records[index].reports > 1) fail("%s: request %zu reported %d times", name.c_str(), index, run.records[index].reports);
+  }
+  return run;
+}
+
+// Reports that the specification's order gives, with each error arising at
+// its answer plus the latency of its source
+std::vector<OrderReport> OrderBench::predict(const OrderRun& run, const std::array<int64_t, kSources>& latency,
+                                             std::set<std::pair<int, int>>* met) const {
+  std::map<int64_t, std::vector<std::pair<int, int>>> arising;  // cycle -> (source, request)
+  for (size_t index = 0; index < run.records.size(); ++index) {
+    const OrderRecord& record = run.records[index];
+    if (record.source < 0 || record.answer_cycle < 0) continue;
+    arising[record.answer_cycle + latency[record.source]].push_back({record.source, int(index)});
+  }
+  std::vector<OrderReport> reports;
+  if (arising.empty()) return reports;
+  int held = -1;
+  for (int64_t cycle = arising.begin()->first; cycle <= arising.rbegin()->first + 1; ++cycle) {
+    std::vector<std::pair<int, int>> candidates;
+    if (held >= 0) candidates.push_back({kSrcHeld, held});
+    auto found = arising.find(cycle);
+    if (found != arising.end()) candidates.insert(candidates.end(), found->second.begin(), found->second.end());
+    std::stable_sort(candidates.begin(), candidates.end(),
+                     [](const std::pair<int, int>& a, const std::pair<int, int>& b) { return a.first < b.first; });
+    for (size_t first = 0; met && first < candidates.size(); ++first) {
+      for (size_t second = first + 1; second < candidates.size(); ++second) {
+        met->insert({candidates[first].first, candidates[second].first});
+      }
+    }
+    held = candidates.size() > 1 ? candidates[1].second : -1;
+    if (!candidates.empty()) reports.push_back({cycle, candidates[0].second});
+  }
+  return reports;
+}
+
+int OrderBench::run() {
+  std::vector<OrderRun> runs;
+  const uint64_t line_x = line_of(9);
+
+  auto request = [](Kind kind, uint64_t line, int ctx, int issue_at, int answer_at = -1, int slice = 0) {
+    OrderRequest r;
+    r.slice = slice;
+    r.kind = kind;
+    r.line = line;
+    r.ctx = ctx;
+    r.issue_at = issue_at;
+    r.answer_at = answer_at;
+    return r;
+  };
+
+  // Sweep an ERR answer across the report of one request: a first step with
+  // the ERR far ahead gives both lone reports, and the sweep then moves the
+  // ERR one cycle at a time across the target
+  auto sweep = [&](const std::string& name, std::vector<OrderRequest> requests, int target, int early, int from, int to) {
+    std::vector<int> failing;
+    for (size_t index = 0; index < requests.size(); ++index) {
+      if (requests[index].answer_at >= 0) failing.push_back(int(index));
+    }
+    OrderStep probe{requests};
+    for (int index : failing) probe.requests[index].answer_at += early;
+    OrderRun first = run_step(name + " probe", probe);
+    runs.push_back(first);
+    const OrderRecord& lead = first.records[failing[0]];
+    const OrderRecord& aim = first.records[target];
+    if (lead.report_cycle < 0 || aim.report_cycle < 0) {
+      fail("%s: probe step gave no report to aim at", name.c_str());
+      return;
+    }
+    int64_t answer = aim.report_cycle - (lead.report_cycle - lead.answer_cycle);
+    for (int offset = from; offset <= to; ++offset) {
+      OrderStep step{requests};
+      for (int index : failing) step.requests[index].answer_at = int(answer + offset + requests[index].answer_at);
+      runs.push_back(run_step(name + " offset " + std::to_string(offset), step));
+    }
+  };
+
+  // An answer error against each timeout source. answer_at here is the
+  // failing request's place in the pair of ERRs, which are one cycle apart.
+  sweep("answer vs write timeout", {request(kWrite, line_of(1), 1, 0), request(kRead, line_of(2), 2, 100, 0)}, 0, 130, -3, 3);
+  sweep("answer vs read timeout", {request(kRead, line_of(1), 1, 0), request(kWrite, line_of(2), 2, 100, 0)}, 0, 130, -3, 3);
+  sweep("answers vs held and write timeouts",
+        {request(kWrite, line_of(1), 1, 0), request(kWrite, line_of(2), 2, 1), request(kRead, line_of(3), 3, 100, 0),
+         request(kRead, line_of(4), 4, 101, 1)},
+        0, 130, -3, 3);
+  sweep("answer vs unsent read expiry",
+        {request(kWrite, line_x, 1, 0), request(kRead, line_x, 2, 40), request(kRead, line_of(2), 3, 140, 0)}, 1, 170, -3, 3);
+  sweep("answer vs unsent write expiry",
+        {request(kWrite, line_x, 1, 0), request(kWrite, line_x, 2, 40), request(kRead, line_of(2), 3, 140, 0)}, 1, 170, -3, 3);
+
+  // Timeouts of requests that enter a few cycles apart, so that some expire
+  // on the same age tick. Requests to line_x wait behind the first write,
+  // which is never answered, and expire unsent. Unsent requests of one class
+  // are discarded one per cycle, so a second one meets the timeout of a sent
+  // request one cycle later.
+  for (int gap = 0; gap <= 3; ++gap) {
+    std::string suffix = " gap " + std::to_string(gap);
+    runs.push_back(run_step("write vs read timeout" + suffix,
+                            {{request(kWrite, line_of(1), 1, 0), request(kRead, line_of(2), 2, gap + 1)}}));
+    runs.push_back(run_step("read timeout vs unsent write expiries" + suffix,
+                            {{request(kWrite, line_x, 1, 0), request(kRead, line_of(2), 2, 40 - gap),
+                              request(kWrite, line_x, 3, 40), request(kWrite, line_x, 4, 41)}}));
+    runs.push_back(run_step("write timeout vs unsent read expiries" + suffix,
+                            {{request(kWrite, line_x, 1, 0), request(kWrite, line_of(2), 2, 40 - gap),
+                              request(kRead, line_x, 3, 40), request(kRead, line_x, 4, 41)}}));
+    runs.push_back(run_step("unsent read vs unsent write expiry" + suffix,
+                            {{request(kWrite, line_x, 1, 0), request(kRead, line_x, 2, 40),
+                              request(kWrite, line_x, 3, 41 + gap)}}));
+    runs.push_back(run_step("unsent write vs unsent read expiry" + suffix,
+                            {{request(kWrite, line_x, 1, 0), request(kWrite, line_x, 2, 40),
+                              request(kRead, line_x, 3, 41 + gap)}}));
+    runs.push_back(run_step("unsent reads vs unsent write expiry" + suffix,
+                            {{request(kWrite, line_x, 1, 0), request(kRead, line_x, 2, 40),
+                              request(kRead, line_x, 3, 41), request(kWrite, line_x, 4, 42 + gap)}}));
+    if (kSlices > 1) {
+      const uint64_t line_y = line_of(10, 1);
+      runs.push_back(run_step("unsent read vs unsent write expiry, two slices" + suffix,
+                              {{request(kWrite, line_x, 1, 0), request(kWrite, line_y, 2, 0, -1, 1),
+                                request(kRead, line_x, 3, 40), request(kWrite, line_y, 4, 40 + gap, -1, 1)}}));
+    }
+  }
+  if (g_errors) return 1;
+
+  // The latency of each source, from its answer to its report, is the least
+  // seen in the run, and must be seen on a lone error
+  std::array<int64_t, kSources> latency;
+  latency.fill(INT64_MAX);
+  for (const OrderRun& run : runs) {
+    for (const OrderRecord& record : run.records) {
+      if (record.source >= 0 && record.report_cycle >= 0) {
+        latency[record.source] = std::min(latency[record.source], record.report_cycle - record.answer_cycle);
+      }
+    }
+  }
+  for (int source = 0; source < kSources; ++source) {
+    if (source == kSrcHeld) continue;
+    if (latency[source] == INT64_MAX) {
+      fail("no report of a %s was seen", kSourceName[source]);
+      return 1;
+    }
+    std::printf("%s: report %+" PRId64 " cycles from its answer\n", kSourceName[source], latency[source]);
+  }
+
+  std::set<std::pair<int, int>> met;
+  for (const OrderRun& run : runs) {
+    std::vector<OrderReport> expected = predict(run, latency, &met);
+    std::string seen, wanted;
+    for (const OrderReport& report : run.reports) seen += " " + std::to_string(report.request) + "@" + std::to_string(report.cycle);
+    for (const OrderReport& report : expected) wanted += " " + std::to_string(report.request) + "@" + std::to_string(report.cycle);
+    std::printf("%-48s reports%s\n", run.name.c_str(), seen.c_str());
+    if (run.reports != expected) fail("%s: reports%s, expected%s", run.name.c_str(), seen.c_str(), wanted.c_str());
+  }
+
+  // Every pair of sources that the link can bring together in one cycle
+  // must have met. A read timeout and an unsent read expiry never meet,
+  // because both answer through the fill path, and the unsent requests of
+  // one slice's queue leave one per cycle, so an unsent read and an unsent
+  // write meet only on two slices.
+  std::vector<std::pair<int, int>> wanted = {
+      {kSrcAnswer, kSrcHeld},           {kSrcAnswer, kSrcWriteTimeout},     {kSrcAnswer, kSrcReadTimeout},
+      {kSrcAnswer, kSrcReadExpiry},     {kSrcAnswer, kSrcWriteExpiry},      {kSrcHeld, kSrcWriteTimeout},
+      {kSrcWriteTimeout, kSrcReadTimeout}, {kSrcWriteTimeout, kSrcReadExpiry}, {kSrcReadTimeout, kSrcWriteExpiry}
+  };
+  if (kSlices > 1) wanted.push_back({kSrcReadExpiry, kSrcWriteExpiry});
+  for (const auto& pair : met) std::printf("met in one cycle: %s, %s\n", kSourceName[pair.first], kSourceName[pair.second]);
+  for (const auto& pair : wanted) {
+    if (!met.count(pair)) fail("no step brought a %s and a %s together", kSourceName[pair.first], kSourceName[pair.second]);
+  }
+  std::printf("%zu steps\n", runs.size());
+  return g_errors ? 1 : 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2054,6 +2525,16 @@ int main(int argc, char** argv) {
     std::string argument = argv[index];
     if (argument.rfind("+test=", 0) == 0) test = argument.substr(6);
     if (argument.rfind("+seed=", 0) == 0) seed = std::strtoull(argument.c_str() + 6, nullptr, 0);
+  }
+  if (test == "error_order") {
+    std::printf("test %s, %d slices, %d links\n", test.c_str(), kSlices, kLinks);
+    OrderBench bench(context.get());
+    int status = bench.run();
+#if VM_COVERAGE
+    context->coveragep()->write(context->coverageFilename());
+#endif
+    std::printf("%s\n", status ? "FAIL" : "PASS");
+    return status;
   }
   Scenario scenario;
   if (!make_scenario(test, scenario)) {
