@@ -96,6 +96,7 @@ checker                     cover points                                        
 ``bth_ctrl_chk``            ``c_second_error_kept``, ``c_reports_same_cycle``                                   error capture with later and simultaneous reports
 ``bth_inbound_chk``         ``c_outstanding_full``, ``c_read_ids_exhausted``                                    every host transaction or read ID in use
 ``bth_inbound_chk``         ``c_request_parks``, ``c_wait_slots_full``                                          host reads waiting behind writes to their line
+``bth_skid_chk``            ``c_park``                                                                          a host request parked in a skid register
 ``bth_port_chk``            ``c_wrap_read``, ``c_fixed_read``, ``c_longest_read``                               WRAP, FIXED and 256-beat bursts
 ``bth_port_chk``            ``c_atomic_write``, ``c_read_slverr``, ``c_read_decerr``, ``c_write_slverr``        atomics and error responses at a port
 ``bth_port_chk``            ``c_request_stalled``, ``c_r_stalled``                                              backpressure from the crossbar and from the GPU
