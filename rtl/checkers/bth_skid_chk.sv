@@ -35,6 +35,11 @@ module bth_skid_chk #(
   ))
   else $error("skid: push refused by the consumer not parked");
 
+  a_pass_leaves_empty :
+  assert property (@(posedge clk) disable iff (checks_off)
+      push_valid && push_ready && pop_ready |=> push_ready)
+  else $error("skid: push passed on and parked as well");
+
   a_pop_empties :
   assert property (@(posedge clk) disable iff (checks_off) !push_ready && pop_ready |=> push_ready)
   else $error("skid: entry still parked after it left");
