@@ -61,20 +61,22 @@ module bth_link_chk
       && !(bth_link_rd_valid && bth_link_rd_msg.op != MSG_LRST))
   else $error("link %0d: request sent before the reset acknowledgement", LINK_ID);
 
-  // The acknowledgement taken names the latest link reset sent
-  logic [7:0] sent_seq_q;
+  // The LRST waits out the answer bound after reset
+  logic [QUIET_W-1:0] since_reset_q;
 
-  always_ff @(posedge clk) begin
-    if (bth_link_rd_valid && bth_link_rd_msg.op == MSG_LRST) begin
-      sent_seq_q <= bth_link_rd_msg.data[31:24];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_reset_q <= '0;
+    end else if (since_reset_q != QUIET_W'(LRST_ANSWER_BOUND)) begin
+      since_reset_q <= since_reset_q + QUIET_W'(1);
     end
   end
 
-  a_ack_sequence :
+  a_reset_after_quiet :
   assert property (@(posedge clk) disable iff (checks_off)
-      cmp_reset_ack_valid |-> link_bth_cmp_msg.op == MSG_LRST_ACK
-      && link_bth_cmp_msg.data[31:24] == sent_seq_q)
-  else $error("link %0d: reset acknowledgement taken with a stale sequence number", LINK_ID);
+      bth_link_rd_valid && bth_link_rd_msg.op == MSG_LRST
+      |-> since_reset_q == QUIET_W'(LRST_ANSWER_BOUND))
+  else $error("link %0d: link reset message sent inside the answer bound after reset", LINK_ID);
 
   a_ack_only_when_waiting :
   assert property (@(posedge clk) disable iff (checks_off)

@@ -75,7 +75,8 @@ module bth_link
   localparam logic [7:0] HREQ_GRANT = 8'(HREQ_DEPTH);
 
   link_state_e                      link_state_q;
-  logic            [           7:0] reset_seq_q;
+  logic            [   QUIET_W-1:0] quiet_count_q;
+  logic                             quiet_done;
   logic                             link_running;
   logic                             issue_reset_sent;
   logic                             cmp_reset_ack_valid;
@@ -138,7 +139,7 @@ module bth_link
     end else begin
       unique case (link_state_q)
         LINK_INIT: begin
-          if (init_done) begin
+          if (init_done && quiet_done) begin
             link_state_q <= LINK_SEND_RST;
           end
         end
@@ -159,12 +160,17 @@ module bth_link
     end
   end
 
-  // The sequence number is not reset, because it must differ from the one of
-  // the handshake before the reset; an acknowledgement of that one may still
-  // be on its way. Any power-up value serves.
-  always_ff @(posedge clk) begin
-    if (issue_reset_sent) begin
-      reset_seq_q <= reset_seq_q + 8'd1;
+  // Quiet period
+  // The LRST waits until the answer bound has passed since reset, so an
+  // LRST_ACK of an LRST sent before the reset has arrived by then and has
+  // been dropped like a completion.
+  assign quiet_done = quiet_count_q == QUIET_W'(LRST_ANSWER_BOUND);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_count_q <= '0;
+    end else if (!quiet_done) begin
+      quiet_count_q <= quiet_count_q + QUIET_W'(1);
     end
   end
 
@@ -204,7 +210,6 @@ module bth_link
       .link_running             (link_running),
       .link_reset_due           (link_state_q == LINK_SEND_RST),
       .link_reset_grants        ({HREQ_GRANT, CMP_GRANT}),
-      .link_reset_seq           (reset_seq_q + 8'd1),
       .issue_reset_sent         (issue_reset_sent),
       .read_credit_available    (read_credit_q != '0),
       .write_credit_available   (write_credit_q != '0),
@@ -287,7 +292,6 @@ module bth_link
       .clk                      (clk),
       .rst_n                    (rst_n),
       .link_state               (link_state_q),
-      .link_reset_seq           (reset_seq_q),
       .link_bth_cmp_valid       (link_bth_cmp_valid),
       .link_bth_cmp_msg         (link_bth_cmp_msg),
       .bth_link_cmp_credit      (bth_link_cmp_credit),

@@ -14,10 +14,9 @@ module bth_link_cmp
     parameter  int CMP_DEPTH = 16,
     localparam int ENTRY_W   = $clog2(CMP_DEPTH)
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input link_state_e       link_state,
-    input logic        [7:0] link_reset_seq,
+    input logic        clk,
+    input logic        rst_n,
+    input link_state_e link_state,
 
     // Wire
     input  logic      link_bth_cmp_valid,
@@ -178,10 +177,10 @@ module bth_link_cmp
       || arrival_op == MSG_ERR || arrival_op == MSG_POISON;
   assign arrival_has_data = arrival_op == MSG_DATA || arrival_op == MSG_POISON;
 
-  // The acknowledgement of our latest link reset is taken here and goes no
-  // further. One with another sequence number is dropped like a completion.
+  // The acknowledgement of our link reset is taken here and goes no further.
+  // One that arrives before the LRST is sent is dropped like a completion.
   assign cmp_reset_ack_valid = link_bth_cmp_valid && link_state == LINK_WAIT_ACK
-      && arrival_op == MSG_LRST_ACK && link_bth_cmp_msg.data[31:24] == link_reset_seq;
+      && arrival_op == MSG_LRST_ACK;
   assign cmp_reset_ack_grants = link_bth_cmp_msg.data[23:0];
 
   bth_ffs #(

@@ -18,7 +18,6 @@ module bth_link_issue
     input  logic        link_running,
     input  logic        link_reset_due,
     input  logic [15:0] link_reset_grants,
-    input  logic [ 7:0] link_reset_seq,
     output logic        issue_reset_sent,
     input  logic        read_credit_available,
     input  logic        write_credit_available,
@@ -508,9 +507,8 @@ module bth_link_issue
   always_comb begin
     bth_link_rd_msg = '0;
     if (link_reset_due) begin
-      bth_link_rd_msg.op          = MSG_LRST;
-      bth_link_rd_msg.data[15:0]  = link_reset_grants;
-      bth_link_rd_msg.data[31:24] = link_reset_seq;
+      bth_link_rd_msg.op         = MSG_LRST;
+      bth_link_rd_msg.data[15:0] = link_reset_grants;
     end else begin
       bth_link_rd_msg.op        = MSG_RD;
       bth_link_rd_msg.tag       = {1'b0, track_issue_read_index};

@@ -40,7 +40,12 @@ package bth_link_pkg;
   // Smallest timeout the link honours, in cycles
   localparam int unsigned TIMEOUT_MIN = 64;
 
-  // Link reset handshake
+  // Link reset handshake. The socket answers an LRST within the bound, and
+  // the first LRST after reset waits as long, so that an acknowledgement of
+  // an LRST from before the reset arrives while it is still dropped.
+  localparam int unsigned LRST_ANSWER_BOUND = 512;
+  localparam int unsigned QUIET_W = $clog2(LRST_ANSWER_BOUND + 1);
+
   typedef enum logic [1:0] {
     LINK_INIT     = 2'd0,
     LINK_SEND_RST = 2'd1,
