@@ -40,6 +40,9 @@ constexpr int kLinks = 2;
 constexpr int kTrackers = 128;
 constexpr int kCmpGrant = 16;
 constexpr int kHreqGrant = 32;
+// The socket answers an LRST within this many cycles, and the bridge sends
+// its first LRST no earlier than this many cycles after reset
+constexpr int64_t kLrstAnswerBound = 512;
 constexpr int kLineBits = 512;
 constexpr int kLineAddrBits = 42;
 
@@ -264,6 +267,9 @@ struct Scenario {
 
   // Resets in mid-traffic
   int resets = 0;
+  // Resets timed from the latest LRST (an offset of 0 or more) or from the
+  // end of the reset before (a negative offset), in place of the ones above
+  std::vector<int64_t> reset_offsets;
   uint64_t init_delay = 40;
 
   // Checks
@@ -371,6 +377,7 @@ class Bench {
     Request* request = nullptr;
     bool stale = false;
     bool replay = false;  // an old LRST_ACK
+    bool cut_ack = false; // the LRST_ACK of a handshake that a reset cut short
   };
 
   struct LineState {
@@ -408,9 +415,10 @@ class Bench {
     bool repeat_valid = false;     // an answer to send again in this cycle
     Answer repeat;
     uint64_t repeats_sent = 0;
-    bool seq_known = false;
-    int lrst_seq = 0;              // sequence number of the latest LRST
+    bool lrst_seen = false;        // an LRST since power-up
     bool replay_pending = false;   // an old LRST_ACK still to be sent
+    uint64_t cut_acks_sent = 0;
+    uint64_t cut_acks_lost = 0;    // due while the bridge was in reset
     // Host channels
     int hreq_credits = 0;          // host requests the home may still send
     int hcmp_credits = 0;          // host completions the bridge may still send
@@ -424,6 +432,8 @@ class Bench {
     int next_host_tag = 0;
     uint64_t drops_expected = 0;  // since the last reset
     uint64_t drops_total = 0;
+    std::deque<int64_t> recent_drops;  // cycles of the last drops
+    uint64_t drops_cut_by_reset = 0;   // reported only if reset came late enough
     // Measurement
     int64_t first_write = -1;
     int64_t last_write = -1;
@@ -501,6 +511,8 @@ class Bench {
   bool reset_asserted_ = true;
   bool offer_now_ = false;
   int64_t init_done_at_ = -1;
+  int64_t released_at_ = 0;
+  int64_t last_lrst_ = -1;       // on link 0
   uint64_t resets_done_ = 0;
   uint64_t timeouts_seen_ = 0;
   uint64_t edge_answers_ = 0;    // answers in the last three cycles before T
@@ -666,7 +678,15 @@ void Bench::drive() {
     set_bits(dut.hcmp_credit, link, 1, 0);
     set_bits(dut.inb_hreq_ready, link, 1, 0);
     set_bits(dut.inb_hcmp_valid, link, 1, 0);
-    if (reset_asserted_) continue;
+    if (reset_asserted_) {
+      // An old LRST_ACK that comes due now meets the bridge in reset
+      auto lost = std::remove_if(home.answers.begin(), home.answers.end(), [](const Answer& answer) {
+        return answer.cut_ack && answer.due <= int64_t(g_cycle);
+      });
+      home.cut_acks_lost += uint64_t(home.answers.end() - lost);
+      home.answers.erase(lost, home.answers.end());
+      continue;
+    }
 
     bool stalled = g_cycle >= s_.stall_start && g_cycle < s_.stall_start + s_.stall_length;
     bool credit_now = !random_.percent(s_.credit_stall_pct) && !stalled;
@@ -686,6 +706,24 @@ void Bench::drive() {
     // Link reset acknowledgement, once the stale answers are out
     drive_host(link, stalled);
 
+    // The acknowledgement of a handshake cut short by a reset leaves when it
+    // is due, as the answer bound requires
+    auto cut = std::find_if(home.answers.begin(), home.answers.end(), [](const Answer& answer) {
+      return answer.cut_ack && answer.due <= int64_t(g_cycle);
+    });
+    if (cut != home.answers.end()) {
+      set_bits(dut.cmp_valid, link, 1, 1);
+      set_bits(dut.cmp_op, link * 4, 4, kMsgLrstAck);
+      set_bits(dut.cmp_tag, link * 8, 8, 0);
+      set_line(dut.cmp_data, link, cut->data);
+      home.answers.erase(cut);
+      home.cut_acks_sent++;
+      home.drops_expected++;
+      home.drops_total++;
+      home.recent_drops.push_back(int64_t(g_cycle));
+      continue;
+    }
+
     if (home.state == kAckPending && int64_t(g_cycle) >= home.ack_due && home.stale_left == 0
         && !home.replay_pending) {
       set_bits(dut.cmp_valid, link, 1, 1);
@@ -695,7 +733,6 @@ void Bench::drive() {
       grants[0] = uint8_t(s_.rd_grant);
       grants[1] = uint8_t(s_.wr_grant);
       grants[2] = uint8_t(s_.hcmp_grant);
-      grants[3] = uint8_t(home.lrst_seq);
       set_line(dut.cmp_data, link, grants);
       home.hcmp_credits = s_.hcmp_grant;
       home.hcmp_returns.clear();
@@ -764,6 +801,7 @@ void Bench::drive() {
       if (home.stale_left > 0) home.stale_left--;
       home.drops_expected++;
       home.drops_total++;
+      home.recent_drops.push_back(int64_t(g_cycle));
       continue;
     }
     home.cmp_credits--;
@@ -1026,12 +1064,20 @@ void Bench::home_receive_read(int link, int op, int tag, uint64_t line, int ctx,
     if (((data_low >> 8) & 0xff) != kHreqGrant) {
       fail("link %d: LRST grants %u host-request credits", link, (data_low >> 8) & 0xff);
     }
-    int seq = int(data_low >> 24);
-    if (home.seq_known && seq != ((home.lrst_seq + 1) & 0xff)) {
-      fail("link %d: LRST sequence %d after %d", link, seq, home.lrst_seq);
+    if ((data_low >> 16) != 0) fail("link %d: LRST carries %#x in data[31:16], which is zero", link, data_low >> 16);
+    // No earlier than the answer bound after reset, and as soon as the init
+    // walk and the bound allow
+    const int64_t earliest = released_at_ + kLrstAnswerBound;
+    const int64_t due = std::max(earliest, init_done_at_);
+    if (int64_t(g_cycle) < earliest) {
+      fail("link %d: LRST %" PRId64 " cycles after reset, inside the %" PRId64 "-cycle answer bound", link,
+           int64_t(g_cycle) - released_at_, kLrstAnswerBound);
     }
-    home.seq_known = true;
-    home.lrst_seq = seq;
+    if (int64_t(g_cycle) > due + 4) {
+      fail("link %d: LRST %" PRId64 " cycles after it was due", link, int64_t(g_cycle) - due);
+    }
+    home.lrst_seen = true;
+    if (link == 0) last_lrst_ = int64_t(g_cycle);
     home.hreq_credits = int((data_low >> 8) & 0xff);
     home.state = kAckPending;
     home.cmp_credits = int(data_low & 0xff);
@@ -1506,6 +1552,7 @@ void Bench::sample_and_update() {
 void Bench::apply_reset(bool asserted) {
   reset_asserted_ = asserted;
   if (!asserted) {
+    released_at_ = int64_t(g_cycle);
     init_done_at_ = int64_t(g_cycle + s_.init_delay);
     // Every slice offers a request in the first cycle after the reset
     offer_now_ = true;
@@ -1533,6 +1580,23 @@ void Bench::apply_reset(bool asserted) {
     for (auto& queue : book.queues) queue.clear();
     for (auto& list : book.writes_by_acct) list.clear();
     Home& home = homes_[link];
+    // A drop reaches the error output two cycles after it arrives, and a
+    // reset before then clears its report
+    for (int64_t cycle : home.recent_drops) home.drops_cut_by_reset += cycle + 2 >= int64_t(g_cycle);
+    home.recent_drops.clear();
+    // The home still answers the LRST it holds, at the time it meant to
+    if (home.state == kAckPending) {
+      Answer answer;
+      answer.order = answer_order_++;
+      answer.op = kMsgLrstAck;
+      answer.data[0] = uint8_t(s_.rd_grant);
+      answer.data[1] = uint8_t(s_.wr_grant);
+      answer.data[2] = uint8_t(s_.hcmp_grant);
+      answer.due = home.ack_due;
+      answer.stale = true;
+      answer.cut_ack = true;
+      home.answers.push_back(answer);
+    }
     home.state = kWaitLrst;
     home.cmp_credits = 0;
     home.bridge_rd_credits = 0;
@@ -1547,32 +1611,34 @@ void Bench::apply_reset(bool asserted) {
     home.hcmp_in_link.clear();
     int stale = 0;
     for (Answer& answer : home.answers) {
+      if (answer.cut_ack) continue;
       answer.stale = true;
       stale++;
     }
     // The acknowledgement of the handshake before the reset, once more, while
     // the bridge waits for the new one
-    if (s_.replay_reset_ack && home.seq_known) {
+    if (s_.replay_reset_ack && home.lrst_seen) {
       Answer answer;
       answer.order = answer_order_++;
       answer.op = kMsgLrstAck;
       answer.data[0] = uint8_t(s_.rd_grant);
       answer.data[1] = uint8_t(s_.wr_grant);
       answer.data[2] = uint8_t(s_.hcmp_grant);
-      answer.data[3] = uint8_t(home.lrst_seq);
       answer.due = int64_t(g_cycle) + int64_t(s_.init_delay) + 25;
       answer.stale = true;
       answer.replay = true;
       home.answers.push_back(answer);
       home.replay_pending = true;
     }
-    // The home also repeats a few old answers after the reset
+    // The home also repeats a few old answers after the reset, half of them
+    // before the new LRST and half between it and its LRST_ACK
     for (int extra = 0; extra < s_.stale_per_reset; ++extra) {
       Answer answer;
       answer.order = answer_order_++;
       answer.op = kMsgAck;
       answer.tag = 0x80 | int(random_.below(128));
       answer.due = int64_t(g_cycle) + int64_t(s_.init_delay) + 20 + extra;
+      if (extra % 2) answer.due = int64_t(g_cycle) + kLrstAnswerBound + 20 + extra;
       answer.stale = true;
       home.answers.push_back(answer);
       stale++;
@@ -1665,14 +1731,28 @@ int Bench::run() {
   apply_reset(false);
 
   std::vector<uint64_t> reset_at;
-  for (int index = 0; index < s_.resets; ++index) {
-    reset_at.push_back(3000 + uint64_t(index + 1) * (s_.max_cycles / 4) / (s_.resets + 1) + random_.below(500));
+  if (s_.reset_offsets.empty()) {
+    for (int index = 0; index < s_.resets; ++index) {
+      reset_at.push_back(3000 + uint64_t(index + 1) * (s_.max_cycles / 4) / (s_.resets + 1) + random_.below(500));
+    }
   }
+  const size_t reset_count = s_.reset_offsets.empty() ? reset_at.size() : s_.reset_offsets.size();
   size_t next_reset = 0;
   uint64_t quiet_since = 0;
 
   while (g_cycle < s_.max_cycles) {
-    if (next_reset < reset_at.size() && g_cycle == reset_at[next_reset]) {
+    int64_t reset_due = -1;
+    if (next_reset < reset_count && s_.reset_offsets.empty()) {
+      reset_due = int64_t(reset_at[next_reset]);
+    } else if (next_reset < reset_count) {
+      const int64_t offset = s_.reset_offsets[next_reset];
+      if (offset < 0) {
+        reset_due = released_at_ - offset;
+      } else if (last_lrst_ >= released_at_) {
+        reset_due = last_lrst_ + offset;
+      }
+    }
+    if (reset_due >= 0 && int64_t(g_cycle) == reset_due) {
       apply_reset(true);
       int length = 1 + int(random_.below(6));
       for (int cycle = 0; cycle < length; ++cycle) tick();
@@ -1683,7 +1763,7 @@ int Bench::run() {
     tick();
     if ((g_cycle & 63) == 0) check_deadlines();
 
-    if (issued_ >= s_.requests && next_reset >= reset_at.size()) {
+    if (issued_ >= s_.requests && next_reset >= reset_count) {
       if (drain_phase_ == 0) drain_phase_ = 1;
       if (quiet()) {
         if (drain_phase_ == 1) {
@@ -1765,9 +1845,18 @@ int Bench::run() {
     if (home.hreq_sent == 0 || home.hcmp_seen == 0) fail("link %d: no host traffic", link);
     std::printf("link %d: host requests %" PRIu64 " sent, %" PRIu64 " taken, %" PRIu64 " answers on the wire\n",
                 link, home.hreq_sent, home.hreq_taken, home.hcmp_seen);
-    if (book.err_events[kErrBeforeAck] != homes_[link].drops_total) {
-      fail("link %d: %" PRIu64 " before-ack reports for %" PRIu64 " drops", link, book.err_events[kErrBeforeAck],
-           homes_[link].drops_total);
+    if (!s_.reset_offsets.empty()) {
+      std::printf("link %d: %" PRIu64 " acknowledgements of cut handshakes dropped, %" PRIu64 " lost in a reset\n",
+                  link, homes_[link].cut_acks_sent, homes_[link].cut_acks_lost);
+      if (homes_[link].cut_acks_sent == 0 || homes_[link].cut_acks_lost == 0) {
+        fail("link %d: the resets cut no handshake whose acknowledgement %s", link,
+             homes_[link].cut_acks_sent == 0 ? "reached the bridge" : "met the reset");
+      }
+    }
+    if (book.err_events[kErrBeforeAck] > homes_[link].drops_total
+        || book.err_events[kErrBeforeAck] + homes_[link].drops_cut_by_reset < homes_[link].drops_total) {
+      fail("link %d: %" PRIu64 " before-ack reports for %" PRIu64 " drops, %" PRIu64 " of them just before a reset",
+           link, book.err_events[kErrBeforeAck], homes_[link].drops_total, homes_[link].drops_cut_by_reset);
     }
   }
   report();
@@ -1912,6 +2001,19 @@ bool make_scenario(const std::string& name, Scenario& s) {
     s.max_cycles = 400000;
     return true;
   }
+  if (name == "reset_edges") {
+    // Resets placed around the handshake: one, two, 300, 509 and 512 cycles
+    // after an LRST, so that its acknowledgement, sent at the end of the
+    // answer bound, reaches the bridge late in the next quiet period, early
+    // in it, or in reset; resets inside the quiet period; and resets with the
+    // link up
+    s.ack_delay = kLrstAnswerBound;
+    s.reset_offsets = {1, -100, 300, 512, -505, 2, 700, 509, -1, 1, 3000};
+    s.requests = 4000;
+    s.stale_per_reset = 4;
+    s.max_cycles = 400000;
+    return true;
+  }
   if (name == "trackers_held") {
     // Every write is answered only after 1.5 T, so the write trackers stay
     // held past their timeouts and later writes wait for a tracker until
@@ -1933,11 +2035,11 @@ bool make_scenario(const std::string& name, Scenario& s) {
     return true;
   }
   if (name == "no_reset_ack") {
-    // The socket answers the link reset late, so waiting requests expire
-    // unsent
+    // The socket answers the link reset at the end of the answer bound, so
+    // waiting requests expire unsent
     s.unique_acct = true;
     s.timeout = 400;
-    s.ack_delay = 1500;
+    s.ack_delay = kLrstAnswerBound;
     s.requests = 3000;
     s.strict_timeout = true;
     s.fill_ready_pct = 100;
