@@ -257,7 +257,7 @@ code  message   direction  use
 0x1   RD        out        coherent read of a whole line, answered by DATA, POISON or ERR
 0x2   WR        out        masked write of the bytes in mask, answered by ACK, POISON or ERR
 0x3   ATOM      out        far atomic, answered by DATA (old value at the operand bytes) or ERR
-0x4   LRST      out        link reset, data[7:0] cmp credits and data[15:8] hreq credits granted, data[31:24] sequence
+0x4   LRST      out        link reset, data[7:0] cmp credits and data[15:8] hreq credits granted
 0x5   HRD_DATA  out        host read data, tag of the HRD, mask all ones
 0x6   HWR_ACK   out        host write done, tag of the HWR
 0x7   HERR      out        host access failed, tag of the host request, data[1:0] the AXI response
@@ -265,7 +265,7 @@ code  message   direction  use
 0x9   DATA      in         read data or far-atomic old value
 0xA   ERR       in         request failed, nothing returned (a WR may or may not be applied)
 0xB   POISON    in         read data that is poisoned, or a write applied to a poisoned line
-0xC   LRST_ACK  in         reset done, data[7:0] rd, data[15:8] wr, data[23:16] hcmp credits, data[31:24] sequence
+0xC   LRST_ACK  in         reset done, data[7:0] rd, data[15:8] wr, data[23:16] hcmp credits
 0xD   HRD       in         host read of one line of GPU memory (line_addr), host tag
 0xE   HWR       in         host write of the masked bytes of one line, host tag
 ====  ========  =========  ============================================================================================
@@ -285,9 +285,11 @@ Timeout answers of reads and far atomics leave as fills, and those of writes as 
 Link reset
 ----------
 
-After reset the bridge holds its outbound credits at zero. Once its cache arrays are initialised, it sends LRST on the rd channel, granting its inbound credits. The socket answers LRST_ACK once it has finished or discarded every message older than the LRST, granting its own credits, and sends it behind every earlier completion on the cmp channel. Completions that arrive before LRST_ACK are dropped and counted in the DROP_COUNT register. The link then runs normally, and the socket may send host requests from the cycle after its LRST_ACK.
+After reset the bridge holds its outbound credits at zero. Once its cache arrays are initialised, and no earlier than 512 cycles after ``rst_n`` is deasserted, it sends LRST on the rd channel, granting its inbound credits. The socket answers LRST_ACK once it has finished or discarded every message older than the LRST, granting its own credits, and sends it behind every earlier completion on the cmp channel. Completions that arrive before LRST_ACK are dropped and counted in the DROP_COUNT register. The link then runs normally, and the socket may send host requests from the cycle after its LRST_ACK.
 
-An LRST carries an 8-bit sequence number, and the socket echoes it in its LRST_ACK. The bridge takes only an LRST_ACK with the sequence number of the LRST it is waiting on. Before the link runs, an LRST_ACK that arrives before that LRST is sent, or with another sequence number, is dropped like a completion (counted in DROP_COUNT and reported as error type 5), so an acknowledgement left over from a handshake before a reset is never taken for the current one. The sequence number is kept through reset and goes up by one with every LRST, so that it differs from the one of the handshake before. Its value after power-up is arbitrary.
+The socket must deliver the LRST_ACK of every LRST to the bridge's cmp input at most 512 cycles after that LRST left the bridge. We call this the answer bound. A socket meets it by answering at once and discarding the requests it still holds where finishing them would take longer. The bridge may be reset alone at any time, also while the socket holds an LRST it has not answered, and the socket sees no reset. Because the first LRST after a reset waits out the answer bound, the acknowledgement of any LRST sent before the reset arrives before the new LRST leaves. Until then the bridge drops every LRST_ACK like a completion (counted in DROP_COUNT and reported as error type 5), so an old acknowledgement is never taken for the current one. One that arrives while the bridge is in reset is lost and not counted. For example, if the bridge sends LRST in cycle 1,000 and is reset from cycle 1,001 to cycle 1,003, the answer to that LRST arrives by cycle 1,512, and the new LRST leaves no earlier than cycle 1,516.
+
+LRST carries no sequence number, and the bridge ignores data[31:24] of LRST_ACK. It does not check the bound either: an acknowledgement that comes later than the bound, after a reset of the bridge, would be taken for the new handshake.
 
 Home agent
 ----------

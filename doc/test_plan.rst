@@ -31,7 +31,7 @@ Link messages, credits and trackers   ``link_``, ``top_random_backpressure``
 Same-line rule                        ``link_large_same_line_1``, ``top_link_write_after_read``, ``top_s3_lost_ack_same_line``
 Timeouts                              ``link_large_timeout_1``, ``link_large_mass_expiry_1``, ``top_random_lost_answers``, ``top_ctrl_timeout_change``, ``top_r5_late_write_answer``
 Error and poison answers              ``top_random_link_errors``, ``top_poison_during_flush``, ``slice_fill_errors``, ``top_spurious_completions``
-Link reset                            ``link_large_reset_1``, ``link_large_no_reset_ack_1``, ``link_large_stale_reset_ack_1``, ``top_regs_drop_count``, ``top_host_lrst_replay``
+Link reset                            ``link_large_reset_1``, ``link_large_no_reset_ack_1``, ``link_large_stale_reset_ack_1``, ``link_large_reset_edges_1``, ``top_regs_drop_count``, ``top_host_lrst_replay``, ``top_reset_stale_acks``
 Host-access master                    ``top_host_``, ``top_host_read_ids_all_used``
 Registers and commands                ``top_ctrl_``, ``top_regs_command_release``
 Errors and interrupt                  ``top_ctrl_errors``, ``top_ctrl_interrupt``, ``top_regs_error_capture``, ``top_ctrl_error_same_cycle_large``
