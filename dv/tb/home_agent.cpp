@@ -66,7 +66,7 @@ void HomeAgent::send_spurious(int op, int tag) {
 
 void HomeAgent::bridge_reset() {
   awaiting_lrst_ = true;
-  stale_pending_ = config.stale_ack == 1 && have_seq_;
+  stale_pending_ = config.stale_ack && lrst_seen_;
   stale_due_ = env_.now + kInitCycles / 4;
 }
 
@@ -93,7 +93,6 @@ void HomeAgent::drive(Pins& pins) {
     cmp_msg_.data[0] = static_cast<uint8_t>(config.rd_credits);
     cmp_msg_.data[1] = static_cast<uint8_t>(config.wr_credits);
     cmp_msg_.data[2] = static_cast<uint8_t>(config.hcmp_credits);
-    cmp_msg_.data[3] = static_cast<uint8_t>(awaiting_lrst_ ? lrst_seq_ : previous_seq_);
     cmp_kind_ = kCmpStaleAck;
   } else if (lrst_pending_) {
     // LRST_ACK takes no completion credit either
@@ -103,7 +102,6 @@ void HomeAgent::drive(Pins& pins) {
       cmp_msg_.data[0] = static_cast<uint8_t>(config.rd_credits);
       cmp_msg_.data[1] = static_cast<uint8_t>(config.wr_credits);
       cmp_msg_.data[2] = static_cast<uint8_t>(config.hcmp_credits);
-      cmp_msg_.data[3] = static_cast<uint8_t>(lrst_seq_);
       cmp_kind_ = kCmpLrstAck;
     }
   } else if (cmp_credits_ > 0) {
@@ -252,16 +250,15 @@ void HomeAgent::arrive(const LinkMsg& msg, int channel) {
     if (now < env_.reset_released + kInitCycles)
       env_.error("link %d: LRST %" PRIu64 " cycles after reset, before the 512-cycle initialisation", link_,
                  now - env_.reset_released);
-    const int seq = msg.data[3];
-    if (have_seq_ && seq != ((lrst_seq_ + 1) & 0xFF))
-      env_.error("link %d: LRST sequence %d after %d, it goes up by one with every LRST", link_, seq, lrst_seq_);
-    previous_seq_ = have_seq_ ? lrst_seq_ : -1;
-    lrst_seq_ = seq;
-    have_seq_ = true;
-    if (config.stale_ack == 2 && previous_seq_ >= 0) {
-      stale_pending_ = true;
-      stale_due_ = now + 2;
-    }
+    if (now < env_.reset_released + kLrstAnswerBound)
+      env_.error("link %d: LRST %" PRIu64 " cycles after reset, inside the %d-cycle answer bound", link_,
+                 now - env_.reset_released, kLrstAnswerBound);
+    if (msg.data[2] != 0 || msg.data[3] != 0) env_.error("link %d: LRST with data[31:16] not zero", link_);
+    // The socket's side of the rule: every LRST is answered within the bound
+    if (config.lrst_ack_delay > kLrstAnswerBound)
+      env_.error("link %d: home model set to answer LRST after %d cycles, past the answer bound", link_,
+                 config.lrst_ack_delay);
+    lrst_seen_ = true;
     cmp_grant_ = msg.data[0];
     if (cmp_grant_ == 0) env_.error("link %d: LRST grants no completion credit", link_);
     cmp_credits_ = cmp_grant_;

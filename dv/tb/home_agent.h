@@ -27,10 +27,10 @@ struct HomeConfig {
   int hcmp_credits = 8;
   int credit_pct = 100;       // chance per cycle that a freed credit goes back
   int hcmp_credit_pct = 100;  // the same for the CPU's host-completion buffer
-  int lrst_ack_delay = 16;
-  // A stale LRST_ACK, with the sequence of the handshake before the last
-  // reset: 1 while the bridge initialises, 2 just after its new LRST
-  int stale_ack = 0;
+  int lrst_ack_delay = 16;  // at most the answer bound
+  // A repeat of the latest LRST_ACK, sent while the bridge initialises after
+  // a reset
+  bool stale_ack = false;
   // Injected faults, in parts per thousand of requests
   int rd_err_permille = 0;
   int rd_poison_permille = 0;
@@ -90,6 +90,7 @@ class HomeAgent : public Agent {
   uint64_t stale_acks_sent = 0;
   uint64_t cut_acks_sent = 0;  // LRST_ACKs of a handshake cut short by a bridge reset
   bool handshake_open() const { return lrst_pending_ && !awaiting_lrst_; }
+  Cycle lrst_ack_due() const { return lrst_ack_due_; }  // of the open handshake
   Cycle lrst_ack_sent = kNever;  // of the latest handshake
 
  private:
@@ -130,9 +131,7 @@ class HomeAgent : public Agent {
   int credit_backlog_[3] = {};  // freed buffer slots not yet returned
   bool credit_out_[3] = {};
   enum CmpKind { kCmpNone, kCmpLrstAck, kCmpSpurious, kCmpAnswer, kCmpStaleAck };
-  bool have_seq_ = false;
-  int lrst_seq_ = 0;        // of the latest LRST
-  int previous_seq_ = -1;   // of the LRST before it
+  bool lrst_seen_ = false;
   bool stale_pending_ = false;
   Cycle stale_due_ = 0;
   bool cmp_out_ = false;

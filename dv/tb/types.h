@@ -29,6 +29,9 @@ constexpr int kSets = 512;
 constexpr int kWays = 8;
 constexpr int kFramesPerSlice = kSets * kWays;
 constexpr int kInitCycles = 512;
+// The socket answers an LRST within this many cycles, and the bridge sends
+// its first LRST no earlier than this many cycles after reset
+constexpr int kLrstAnswerBound = 512;
 constexpr int kResetSyncEdges = 2;
 constexpr int kEmptyReleaseLimit = 24;
 constexpr int kHitLatencyLimit = 8;

@@ -68,7 +68,8 @@ $(foreach test,$(TOP_RANDOM_TESTS),$(eval $(call top_test,$(test)_seed2_large,to
 TOP_LATER_TESTS := \
   top_t2_sys_atomic_pending_fill top_t5_mass_expiry_one_link top_t6_answer_near_timeout \
   top_t10_device_release_owed_failure top_t11_merged_releases_shared_failure top_t15_status_during_init \
-  top_t17_load_after_failed_write top_t18_compare_swap_lanes top_t19_merged_all_releases_earlier_failure top_reset_phases
+  top_t17_load_after_failed_write top_t18_compare_swap_lanes top_t19_merged_all_releases_earlier_failure top_reset_phases \
+  top_reset_stale_acks
 
 $(foreach test,$(TOP_LATER_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test))))
 $(foreach test,$(TOP_LATER_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))

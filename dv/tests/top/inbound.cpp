@@ -365,7 +365,9 @@ TOP_TEST(top_host_stray_answers, 200000) {
   env.note("%llu stray answers taken", static_cast<unsigned long long>(env.gmem.strays_taken));
 }
 
-// An LRST_ACK left over from the handshake before a reset is never taken
+// An LRST_ACK left over from the handshake before a reset is never taken:
+// a repeat of the last one while the bridge initialises, and the one of a
+// handshake that a reset cut short, sent at the end of the answer bound
 TOP_TEST(top_host_lrst_replay, 200000) {
   env.start();
   busy_memory(env);
@@ -377,16 +379,34 @@ TOP_TEST(top_host_lrst_replay, 200000) {
   host_traffic(env, 40, lines);
   for (int mode = 1; mode <= 2; ++mode) {
     env.run(3000);
+    uint64_t stale_before = 0;
+    uint64_t cut_before = 0;
     for (auto& agent : env.home) {
-      agent->config.stale_ack = mode;
-      agent->config.lrst_ack_delay = 300;
+      stale_before += agent->stale_acks_sent;
+      cut_before += agent->cut_acks_sent;
+      agent->config.stale_ack = mode == 1;
+      agent->config.lrst_ack_delay = mode == 1 ? 300 : kLrstAnswerBound;
     }
-    env.note("reset, then a stale LRST_ACK %s", mode == 1 ? "during initialisation" : "just after the new LRST");
+    env.note("reset, then %s", mode == 1 ? "a stale LRST_ACK during initialisation"
+                                         : "a reset one cycle after the new LRST, whose LRST_ACK comes at the bound");
 
     host_stop(env);
     for (auto& agent : env.host) agent->drop_queue();
     env.assert_reset();
     env.run(3);
+    if (mode == 2) {
+      env.release_reset();
+      env.run_until(
+          [&] {
+            for (auto& agent : env.home)
+              if (!agent->handshake_open()) return false;
+            return true;
+          },
+          kInitCycles + 200, "LRST at every home");
+      env.run(1);
+      env.assert_reset();
+      env.run(3);
+    }
 
     // Loads that miss wait for the rd credits of the handshake, so a taken
     // stale acknowledgement would let an RD out before the real one
@@ -397,13 +417,21 @@ TOP_TEST(top_host_lrst_replay, 200000) {
     env.release_reset();
     env.run_until([&] { return env.links_up(); }, kInitCycles + 2000, "link reset handshake after reset");
     env.wait_all(loads, 20000);
+    uint64_t stale = 0;
+    uint64_t cut = 0;
     for (auto& agent : env.home) {
-      if (agent->stale_acks_sent != static_cast<uint64_t>(mode))
-        env.error("the home sent %llu stale LRST_ACKs, expected %d",
-                  static_cast<unsigned long long>(agent->stale_acks_sent), mode);
-      agent->config.stale_ack = 0;
+      stale += agent->stale_acks_sent;
+      cut += agent->cut_acks_sent;
+      agent->config.stale_ack = false;
       agent->config.lrst_ack_delay = 16;
     }
+    const uint64_t expected = static_cast<uint64_t>(kLinks);
+    if (mode == 1 && stale - stale_before != expected)
+      env.error("the homes sent %llu repeated LRST_ACKs, expected %llu",
+                static_cast<unsigned long long>(stale - stale_before), static_cast<unsigned long long>(expected));
+    if (mode == 2 && cut - cut_before != expected)
+      env.error("the homes sent %llu LRST_ACKs of the cut handshake, expected %llu",
+                static_cast<unsigned long long>(cut - cut_before), static_cast<unsigned long long>(expected));
     host_traffic(env, 40, lines);
   }
   env.run(3000);

@@ -186,4 +186,74 @@ TOP_TEST(top_reset_phases, 300000) {
   full_flush(env);
 }
 
+// LRST_ACKs of handshakes that a reset cut short, each sent at the end of
+// the answer bound: one that reaches the bridge late in its next quiet
+// period, one that meets the bridge in reset, and one that crosses a second
+// reset. Each is dropped and counted when it arrives out of reset, and the
+// link runs only after the acknowledgement of its own LRST.
+TOP_TEST(top_reset_stale_acks, 300000) {
+  env.start();
+  env.ctrl.check_pready = true;
+  env.apb.hold_through_reset = true;
+  for (auto& agent : env.home) agent->config.lrst_ack_delay = kLrstAnswerBound;
+
+  const auto wait_handshake = [&] {
+    env.run_until(
+        [&] {
+          for (auto& agent : env.home)
+            if (!agent->handshake_open()) return false;
+          return true;
+        },
+        kInitCycles + 200, "LRST at every home");
+  };
+  const char* const names[] = {"one cycle after LRST", "as its LRST_ACK comes due", "twice, in its quiet period too"};
+  for (int round = 0; round < 3; ++round) {
+    env.assert_reset();
+    env.run(3);
+    env.release_reset();
+    wait_handshake();
+    uint64_t cut_before = 0;
+    uint64_t counted_before = 0;
+    for (auto& agent : env.home) {
+      cut_before += agent->cut_acks_sent;
+      counted_before += agent->drops_counted;
+    }
+    if (round == 1) {
+      const Cycle due = env.home[0]->lrst_ack_due();
+      for (auto& agent : env.home)
+        if (agent->lrst_ack_due() != due) env.error("the links sent their LRSTs in different cycles");
+      if (due > env.now + 1) env.run(due - 1 - env.now);
+    } else {
+      env.run(1);
+    }
+    if (round == 2) {
+      env.assert_reset();
+      env.run(2);
+      env.release_reset();
+      env.run(100);
+    }
+    env.note("reset %s", names[round]);
+    FirstAccesses first;
+    reset_with_accesses(env, first, round);
+    check_first_accesses(env, first, names[round]);
+
+    uint64_t cut = 0;
+    uint64_t counted = 0;
+    for (auto& agent : env.home) {
+      cut += agent->cut_acks_sent;
+      counted += agent->drops_counted;
+    }
+    if (cut - cut_before != static_cast<uint64_t>(kLinks))
+      env.error("reset %s: %llu acknowledgements of the cut handshake were sent, expected %d", names[round],
+                static_cast<unsigned long long>(cut - cut_before), kLinks);
+    // The model counts a drop only when it reaches the bridge out of reset
+    if (round == 1 && counted != counted_before)
+      env.error("reset %s: %llu drops counted by the home model, none expected", names[round],
+                static_cast<unsigned long long>(counted - counted_before));
+    if (round != 1 && counted == counted_before)
+      env.error("reset %s: the acknowledgement of the cut handshake was not counted as a drop", names[round]);
+  }
+  full_flush(env);
+}
+
 }  // namespace tb
