@@ -319,11 +319,12 @@ module bth_gls_tb;
   endfunction
 
   // Home agent
-  // It answers each LRST with an LRST_ACK that echoes the LRST's sequence
-  // byte, as a socket does, and grants HOME_CREDITS in every class. Each RD
-  // is answered with DATA of the home image below, one at a time.
+  // It answers each LRST with an LRST_ACK that grants HOME_CREDITS in every
+  // class. Each RD is answered with DATA of the home image below, one at a
+  // time.
+  localparam int unsigned LRST_ANSWER_BOUND = 512;
+  int unsigned  released_cycle;
   int           lrst_count    [NUM_LINKS];
-  logic [  7:0] lrst_sequence [NUM_LINKS];
   int           ack_cycle     [NUM_LINKS] = '{default: -1};
   int           read_count    [NUM_LINKS];
   int           data_cycle    [NUM_LINKS] = '{default: -1};
@@ -340,10 +341,11 @@ module bth_gls_tb;
       link_bth_cmp_valid[link] <= 1'b0;
       if (rst_n && bth_link_rd_valid[link] === 1'b1 && bth_link_rd_msg[link].op === MSG_LRST) begin
         lrst_count[link]++;
-        lrst_sequence[link] = bth_link_rd_msg[link].data[31:24];
         ack_cycle[link] = cycle + ACK_DELAY;
-        $display("cycle %0d: link %0d sends LRST, sequence %b, grants %b", cycle, link, lrst_sequence[link],
-                 bth_link_rd_msg[link].data[15:0]);
+        $display("cycle %0d: link %0d sends LRST, grants %b", cycle, link, bth_link_rd_msg[link].data[15:0]);
+        if (cycle < released_cycle + LRST_ANSWER_BOUND)
+          check(1'b0, $sformatf("link %0d: LRST %0d cycles after reset, inside the answer bound", link,
+                                cycle - released_cycle));
       end
       if (rst_n && bth_link_rd_valid[link] === 1'b1 && bth_link_rd_msg[link].op === MSG_RD) begin
         read_count[link]++;
@@ -361,7 +363,7 @@ module bth_gls_tb;
         link_bth_cmp_valid[link] <= 1'b1;
         link_bth_cmp_msg[link] <= '0;
         link_bth_cmp_msg[link].op <= MSG_LRST_ACK;
-        link_bth_cmp_msg[link].data[31:0] <= {lrst_sequence[link], 8'(HOME_CREDITS), 8'(HOME_CREDITS), 8'(HOME_CREDITS)};
+        link_bth_cmp_msg[link].data[23:0] <= {8'(HOME_CREDITS), 8'(HOME_CREDITS), 8'(HOME_CREDITS)};
       end else if (data_cycle[link] == int'(cycle)) begin
         link_bth_cmp_valid[link] <= 1'b1;
         link_bth_cmp_msg[link] <= data_msg[link];
@@ -464,6 +466,7 @@ module bth_gls_tb;
       end
     end
     @(negedge clk) rst_n = 1'b1;
+    released_cycle = cycle;
     $display("cycle %0d: reset released", cycle);
 
     repeat (RUN_CYCLES) @(posedge clk);
