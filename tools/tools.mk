@@ -130,9 +130,9 @@ tools-check:
 # The small build's netlist runs in Poppy from unknown values, with the
 # platform's cell models (functional, no timing) and our macro models. The
 # testbench checks every control output from reset on, and then a load, a
-# store and a load on GPU port 0. GLS_POWER_UP=1 gives the RAM macros random
-# contents and the LRST sequence flops a value at power-up, the two places
-# where the design reads state that no reset sets; without it nothing is set.
+# store and a load on GPU port 0. Every flop is reset, and nothing else gets a
+# value. GLS_POWER_UP=1 gives the RAM macros random contents on the run's seed
+# in place of x.
 GLS_BUILD ?= small
 GLS_POWER_UP ?=
 GLS_SEED ?= 1
@@ -142,8 +142,8 @@ GLS_DEFINES = $(shell sed -n -E 's,^[[:space:]]*(\+define\+[^[:space:]]+).*,\1,p
 ASAP7_CELL_MODEL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_CELL_MODELS := $(wildcard $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v) $(ASAP7_CELL_MODEL_DIR)/empty.v
 GLS_TESTBENCH := dv/gls/bth_gls_tb.sv
-GLS_POWER_UP_FILES = $(if $(GLS_POWER_UP),dv/gls/bth_gls_power_up.sv $(GLS_DIR)/sequence_power_up.sv)
-GLS_TOPS = --top bth_gls_tb $(if $(GLS_POWER_UP),--top bth_gls_sequence_power_up)
+GLS_POWER_UP_FILES = $(if $(GLS_POWER_UP),dv/gls/bth_gls_power_up.sv)
+GLS_TOPS = --top bth_gls_tb
 
 .PHONY: gls gls-run
 gls: synth-$(GLS_BUILD)
@@ -154,7 +154,6 @@ gls-run:
 	@mkdir -p $(GLS_DIR)
 	@[ -f $(GLS_NETLIST) ] || { echo "gls: $(GLS_NETLIST) is missing"; exit 1; }
 	@[ $(words $(ASAP7_CELL_MODELS)) -eq 6 ] || { echo "gls: ASAP7 cell models missing in $(ASAP7_CELL_MODEL_DIR)"; exit 1; }
-	$(if $(GLS_POWER_UP),@tools/gls_sequence_power_up.sh $(GLS_NETLIST) $(GLS_SEED) $(GLS_DIR)/sequence_power_up.sv)
 	@echo "gls $(GLS_BUILD)$(if $(GLS_POWER_UP), with power-up values): log in $(GLS_DIR)/run.log"
 	@start=$$(date +%s); \
 	poppy sim -nospecify $(GLS_DEFINES) rtl/common/bth_pkg.sv $(ASAP7_CELL_MODELS) -f $(MODEL_LIST) \
@@ -163,6 +162,42 @@ gls-run:
 	grep -E '^(cycle|in reset|FAIL|PASS|FATAL)' $(GLS_DIR)/run.log; \
 	grep -q '^PASS' $(GLS_DIR)/run.log || status=1; \
 	echo "gls $(GLS_BUILD): exit $$status after $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+# Top-level tests on the netlist, outside CI
+# poppy verilate builds the netlist of make gls, the cell models and our macro
+# models with the C++ harness of dv/tb (reference model and home agents), and
+# runs tests of the top-level suite on it. Flops and memories start from
+# random values, as in the RTL runs; the run from x is make gls. A test passes
+# when it exits 0 and prints its PASS line.
+GLS_HARNESS_TESTS ?= top_smoke top_litmus_gpu_to_cpu top_reset_stale_acks
+GLS_HARNESS_DIR = $(BUILD_DIR)/gls/$(GLS_BUILD)_harness
+GLS_HARNESS_OPTIONS = --cc --exe --build -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+  --output-split 20000 --output-split-cfuncs 1000 -CFLAGS -I$(CURDIR)/dv -CFLAGS -I$(CURDIR)/dv/tb \
+  $(if $(filter small,$(GLS_BUILD)),-CFLAGS -DBTH_TB_SMALL) --top-module $(TOP) -o sim --Mdir $(GLS_HARNESS_DIR)
+
+.PHONY: gls-harness gls-harness-run
+gls-harness: synth-$(GLS_BUILD)
+	@$(MAKE) --no-print-directory gls-harness-run
+
+gls-harness-run:
+	@mkdir -p $(GLS_HARNESS_DIR)
+	@[ -f $(GLS_NETLIST) ] || { echo "gls-harness: $(GLS_NETLIST) is missing"; exit 1; }
+	@[ $(words $(ASAP7_CELL_MODELS)) -eq 6 ] || { echo "gls-harness: ASAP7 cell models missing in $(ASAP7_CELL_MODEL_DIR)"; exit 1; }
+	@echo "gls-harness $(GLS_BUILD): build, log in $(GLS_HARNESS_DIR)/build.log"
+	@start=$$(date +%s); \
+	poppy verilate $(GLS_HARNESS_OPTIONS) $(ASAP7_CELL_MODELS) -f $(MODEL_LIST) $(GLS_NETLIST) $(TOP_HARNESS) \
+	  > $(GLS_HARNESS_DIR)/build.log 2>&1 || { tail -n 40 $(GLS_HARNESS_DIR)/build.log; exit 1; }; \
+	echo "gls-harness $(GLS_BUILD): built in $$(( $$(date +%s) - start )) s"
+	@status=0; \
+	for test in $(GLS_HARNESS_TESTS); do \
+	  start=$$(date +%s); \
+	  $(GLS_HARNESS_DIR)/sim +verilator+rand+reset+2 +verilator+seed+1 +test=$$test > $(GLS_HARNESS_DIR)/$$test.log 2>&1; \
+	  result=$$?; \
+	  grep -q "^PASS $$test\$$" $(GLS_HARNESS_DIR)/$$test.log || result=1; \
+	  echo "gls-harness $$test: exit $$result, $$(grep -h '^cycles:' $(GLS_HARNESS_DIR)/$$test.log), $$(( $$(date +%s) - start )) s"; \
+	  [ $$result -eq 0 ] || status=1; \
+	done; \
 	exit $$status
 
 # Equivalence of one unit's netlist with its RTL, outside CI
