@@ -2273,8 +2273,7 @@ OrderRun OrderBench::run_step(const std::string& name, const OrderStep& step) {
   for (int cycle = 0; cycle < 4; ++cycle) tick();
   dut.rst_n = 1;
   int64_t lrst_at = -1;
-  int seq = 0;
-  for (int cycle = 0; cycle < 200 && !get_bits(dut.link_up, 0, 1); ++cycle) {
+  for (int cycle = 0; cycle < kLrstAnswerBound + 200 && !get_bits(dut.link_up, 0, 1); ++cycle) {
     clear_inputs();
     dut.init_done = cycle >= 8;
     if (lrst_at >= 0 && cycle == lrst_at + 3) {
@@ -2282,7 +2281,6 @@ OrderRun OrderBench::run_step(const std::string& name, const OrderStep& step) {
       grants[0] = 8;
       grants[1] = 8;
       grants[2] = 6;
-      grants[3] = uint8_t(seq);
       dut.cmp_valid = 1;
       set_bits(dut.cmp_op, 0, 4, kMsgLrstAck);
       set_bits(dut.cmp_tag, 0, 8, 0);
@@ -2291,7 +2289,6 @@ OrderRun OrderBench::run_step(const std::string& name, const OrderStep& step) {
     dut.eval();
     if (get_bits(dut.rd_valid, 0, 1) && get_bits(dut.rd_op, 0, 4) == kMsgLrst) {
       lrst_at = cycle;
-      seq = int(get_bits(dut.rd_data_low, 0, 32) >> 24);
     }
     tick();
   }
