@@ -49,6 +49,8 @@ module bth_slice_tag_lookup
   tag_entry_t                   store_entry;
   tag_entry_t                   inv_entry;
   s3_cmd_t                      base_cmd;
+  s3_cmd_t                      wait_cmd;
+  s3_cmd_t                      victim_cmd;
   s3_cmd_t                      fetch_cmd;
   line_addr_t                   inv_way_line;
   logic                         inv_target;
@@ -145,41 +147,67 @@ module bth_slice_tag_lookup
     base_cmd.tag_write.plru = plru;
   end
 
-  // Fetch of a load or device atomic. On a hit it fetches into the frame and
-  // the dirty bytes become the keep mask. Otherwise it takes a victim, which
-  // is written back first if dirty.
+  // Wait in the retry queue for the release of the frame's MSHR
   always_comb begin
-    fetch_cmd = base_cmd;
-    fetch_cmd.mshr_alloc = 1'b1;
-    fetch_cmd.mshr_framed = 1'b1;
-    fetch_cmd.mshr = mshr_free_index;
-    fetch_cmd.read_request = 1'b1;
-    fetch_cmd.stamp_gen = 1'b1;
-    fetch_cmd.tag_write.enable = 1'b1;
-    fetch_cmd.tag_write.plru_enable = 1'b1;
-    if (hit) begin
-      fetch_cmd.way = hit_way;
-      fetch_cmd.data_read = hit_entry.dirty;
-      fetch_cmd.keep_from_mask = hit_entry.dirty;
-      fetch_cmd.tag_write.way_enable = way_bit(hit_way);
-      fetch_cmd.tag_write.entry = fetch_entry;
-      fetch_cmd.tag_write.field_mask = FIELD_FETCH;
-      fetch_cmd.tag_write.plru = plru_touch(plru, hit_way);
+    wait_cmd = base_cmd;
+    wait_cmd.way = hit_way;
+    wait_cmd.mshr = hit_mshr;
+    wait_cmd.retry = 1'b1;
+    wait_cmd.retry_wait_release = 1'b1;
+  end
+
+  // Take the victim for a new line, writing it back first if dirty
+  always_comb begin
+    victim_cmd = base_cmd;
+    victim_cmd.way = victim_way;
+    victim_cmd.data_read = victim_dirty;
+    victim_cmd.writeback = victim_dirty;
+    victim_cmd.writeback_line = line_from_tag(victim_entry.tag, set);
+    victim_cmd.poison = victim_entry.poison;
+    victim_cmd.acct_shared = victim_entry.shared;
+    victim_cmd.acct_ctx = victim_entry.owner;
+    victim_cmd.old_dirty = victim_dirty;
+    victim_cmd.old_owner = victim_entry.owner;
+    victim_cmd.old_shared = victim_entry.shared;
+    victim_cmd.tag_write.enable = 1'b1;
+    victim_cmd.tag_write.way_enable = way_bit(victim_way);
+    victim_cmd.tag_write.field_mask = FIELD_ALL;
+    victim_cmd.tag_write.plru_enable = 1'b1;
+    victim_cmd.tag_write.plru = plru_touch(plru, victim_way);
+  end
+
+  // Fetch of a load or device atomic that found no usable frame. A pinned
+  // frame waits for its MSHR. Otherwise, with an MSHR and a pin to spare, it
+  // fetches into the frame on a hit, and the dirty bytes become the keep
+  // mask, or into a victim on a miss.
+  always_comb begin
+    if (hit && hit_pinned) begin
+      fetch_cmd = wait_cmd;
+    end else if (!mshr_free_found || !pin_room) begin
+      fetch_cmd = base_cmd;
+      fetch_cmd.retry = 1'b1;
+      fetch_cmd.retry_wait_mshr = !mshr_free_found;
     end else begin
-      fetch_cmd.way = victim_way;
-      fetch_cmd.data_read = victim_dirty;
-      fetch_cmd.writeback = victim_dirty;
-      fetch_cmd.writeback_line = line_from_tag(victim_entry.tag, set);
-      fetch_cmd.poison = victim_entry.poison;
-      fetch_cmd.acct_shared = victim_entry.shared;
-      fetch_cmd.acct_ctx = victim_entry.owner;
-      fetch_cmd.old_dirty = victim_dirty;
-      fetch_cmd.old_owner = victim_entry.owner;
-      fetch_cmd.old_shared = victim_entry.shared;
-      fetch_cmd.tag_write.way_enable = way_bit(victim_way);
-      fetch_cmd.tag_write.entry = alloc_load_entry;
-      fetch_cmd.tag_write.field_mask = FIELD_ALL;
-      fetch_cmd.tag_write.plru = plru_touch(plru, victim_way);
+      if (hit) begin
+        fetch_cmd = base_cmd;
+        fetch_cmd.way = hit_way;
+        fetch_cmd.data_read = hit_entry.dirty;
+        fetch_cmd.keep_from_mask = hit_entry.dirty;
+        fetch_cmd.tag_write.enable = 1'b1;
+        fetch_cmd.tag_write.way_enable = way_bit(hit_way);
+        fetch_cmd.tag_write.entry = fetch_entry;
+        fetch_cmd.tag_write.field_mask = FIELD_FETCH;
+        fetch_cmd.tag_write.plru_enable = 1'b1;
+        fetch_cmd.tag_write.plru = plru_touch(plru, hit_way);
+      end else begin
+        fetch_cmd = victim_cmd;
+        fetch_cmd.tag_write.entry = alloc_load_entry;
+      end
+      fetch_cmd.mshr_alloc = 1'b1;
+      fetch_cmd.mshr_framed = 1'b1;
+      fetch_cmd.mshr = mshr_free_index;
+      fetch_cmd.read_request = 1'b1;
+      fetch_cmd.stamp_gen = 1'b1;
     end
   end
 
@@ -195,10 +223,7 @@ module bth_slice_tag_lookup
           cmd_s2.mshr_append = 1'b1;
         end else if (hit && hit_pending) begin
           // The fetch predates the generation, so look up again after its fill
-          cmd_s2.way = hit_way;
-          cmd_s2.mshr = hit_mshr;
-          cmd_s2.retry = 1'b1;
-          cmd_s2.retry_wait_release = 1'b1;
+          cmd_s2 = wait_cmd;
         end else if (hit && hit_entry.poison) begin
           cmd_s2.way = hit_way;
           cmd_s2.respond = 1'b1;
@@ -216,28 +241,13 @@ module bth_slice_tag_lookup
           cmd_s2.data_read = 1'b1;
           cmd_s2.partial_check = 1'b1;
           cmd_s2.respond_data = 1'b1;
-        end else if (hit && hit_pinned) begin
-          // A pinned frame already has its MSHR; wait for it to finish
-          cmd_s2.way = hit_way;
-          cmd_s2.mshr = hit_mshr;
-          cmd_s2.retry = 1'b1;
-          cmd_s2.retry_wait_release = 1'b1;
-        end else if (!mshr_free_found || !pin_room) begin
-          cmd_s2.retry = 1'b1;
-          cmd_s2.retry_wait_mshr = !mshr_free_found;
         end else begin
           cmd_s2 = fetch_cmd;
-          cmd_s2.alloc_waiter = 1'b1;
+          cmd_s2.alloc_waiter = fetch_cmd.mshr_alloc;
         end
       end
 
       OP_STORE: begin
-        cmd_s2.respond = 1'b1;
-        cmd_s2.data_write = 1'b1;
-        cmd_s2.mark = 1'b1;
-        cmd_s2.tag_write.enable = 1'b1;
-        cmd_s2.tag_write.plru_enable = 1'b1;
-        cmd_s2.new_dirty = 1'b1;
         if (hit) begin
           cmd_s2.way = hit_way;
           cmd_s2.data_read = 1'b1;
@@ -248,36 +258,27 @@ module bth_slice_tag_lookup
           cmd_s2.new_shared = store_entry.shared;
           cmd_s2.mshr_gather = hit_pinned;
           cmd_s2.mshr = hit_mshr;
+          cmd_s2.tag_write.enable = 1'b1;
           cmd_s2.tag_write.way_enable = way_bit(hit_way);
           cmd_s2.tag_write.entry = store_entry;
           cmd_s2.tag_write.field_mask = FIELD_DIRTY_STATE;
+          cmd_s2.tag_write.plru_enable = 1'b1;
           cmd_s2.tag_write.plru = plru_touch(plru, hit_way);
         end else begin
-          cmd_s2.way = victim_way;
-          cmd_s2.data_read = victim_dirty;
-          cmd_s2.writeback = victim_dirty;
-          cmd_s2.writeback_line = line_from_tag(victim_entry.tag, set);
-          cmd_s2.poison = victim_entry.poison;
-          cmd_s2.acct_shared = victim_entry.shared;
-          cmd_s2.acct_ctx = victim_entry.owner;
-          cmd_s2.old_dirty = victim_dirty;
-          cmd_s2.old_owner = victim_entry.owner;
-          cmd_s2.old_shared = victim_entry.shared;
+          cmd_s2 = victim_cmd;
           cmd_s2.new_owner = op_s2.ctx;
           cmd_s2.stamp_gen = 1'b1;
-          cmd_s2.tag_write.way_enable = way_bit(victim_way);
           cmd_s2.tag_write.entry = alloc_store_entry;
-          cmd_s2.tag_write.field_mask = FIELD_ALL;
-          cmd_s2.tag_write.plru = plru_touch(plru, victim_way);
         end
+        cmd_s2.respond = 1'b1;
+        cmd_s2.data_write = 1'b1;
+        cmd_s2.mark = 1'b1;
+        cmd_s2.new_dirty = 1'b1;
       end
 
       OP_SYS_LOAD: begin
         if (hit && hit_pinned) begin
-          cmd_s2.way = hit_way;
-          cmd_s2.mshr = hit_mshr;
-          cmd_s2.retry = 1'b1;
-          cmd_s2.retry_wait_release = 1'b1;
+          cmd_s2 = wait_cmd;
         end else if (hit && hit_entry.dirty && hit_entry.poison) begin
           cmd_s2.way = hit_way;
           cmd_s2.respond = 1'b1;
@@ -334,10 +335,7 @@ module bth_slice_tag_lookup
           cmd_s2.respond = 1'b1;
           cmd_s2.status  = RSP_SLVERR;
         end else if (hit && hit_pending) begin
-          cmd_s2.way = hit_way;
-          cmd_s2.mshr = hit_mshr;
-          cmd_s2.retry = 1'b1;
-          cmd_s2.retry_wait_release = 1'b1;
+          cmd_s2 = wait_cmd;
         end else if (hit && hit_entry.poison) begin
           cmd_s2.way = hit_way;
           cmd_s2.respond = 1'b1;
@@ -365,19 +363,12 @@ module bth_slice_tag_lookup
           cmd_s2.tag_write.field_mask = FIELD_DIRTY_STATE;
           cmd_s2.tag_write.plru_enable = 1'b1;
           cmd_s2.tag_write.plru = plru_touch(plru, hit_way);
-        end else if (hit && hit_pinned) begin
-          cmd_s2.way = hit_way;
-          cmd_s2.mshr = hit_mshr;
-          cmd_s2.retry = 1'b1;
-          cmd_s2.retry_wait_release = 1'b1;
-        end else if (!mshr_free_found || !pin_room) begin
-          cmd_s2.retry = 1'b1;
-          cmd_s2.retry_wait_mshr = !mshr_free_found;
         end else begin
-          // No waiting list: it replays once its own fill releases the MSHR
+          // No waiting list: after its own fetch it waits in the retry queue
+          // for that MSHR's release, as it does for a pinned frame
           cmd_s2 = fetch_cmd;
           cmd_s2.retry = 1'b1;
-          cmd_s2.retry_wait_release = 1'b1;
+          cmd_s2.retry_wait_release = fetch_cmd.retry_wait_release || fetch_cmd.mshr_alloc;
         end
       end
 
@@ -385,10 +376,7 @@ module bth_slice_tag_lookup
       // operation; the far atomic follows the write on the link
       OP_SYS_ATOMIC: begin
         if (hit && hit_pinned) begin
-          cmd_s2.way = hit_way;
-          cmd_s2.mshr = hit_mshr;
-          cmd_s2.retry = 1'b1;
-          cmd_s2.retry_wait_release = 1'b1;
+          cmd_s2 = wait_cmd;
         end else if (hit && hit_entry.dirty && hit_entry.poison) begin
           cmd_s2.way = hit_way;
           cmd_s2.respond = 1'b1;
