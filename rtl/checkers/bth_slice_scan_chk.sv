@@ -17,8 +17,12 @@ module bth_slice_scan_chk
     input dirty_upd_t                                        tag_scan_upd,
     input logic                                              tag_scan_mark_valid,
     input summary_mark_t                                     tag_scan_mark,
+    input logic                                              tag_scan_replace_valid,
+    input set_t                                              tag_scan_replace_set,
+    input way_t                                              tag_scan_replace_way,
     input logic                                              scan_tag_flush_valid,
     input flush_op_t                                         scan_tag_flush,
+    input logic                                              scan_tag_flush_replaced,
     input logic                                              tag_scan_flush_ready,
     input logic                                              tag_scan_flush_done_valid,
     input scope_slice_t                                      scope_slice_ctl,
@@ -86,6 +90,10 @@ module bth_slice_scan_chk
   logic          [          GROUPS-1:0]             groups_read_q;
   logic          [FRAMES_PER_GROUP-1:0]             qualified_q            [ GROUPS];
   logic          [FRAMES_PER_GROUP-1:0]             issued_q               [ GROUPS];
+  logic          [FRAMES_PER_GROUP-1:0]             replaced_q             [ GROUPS];
+  group_t                                           replace_group;
+  logic          [FRAMES_PER_GROUP-1:0]             replace_bits;
+  logic                                             flush_replace_now;
   logic          [FRAMES_PER_GROUP-1:0]             awaiting_q             [ GROUPS];
   logic                                             read_upd_hit_q;
   logic          [FRAME_IN_GROUP_W-1:0]             read_upd_frame_q;
@@ -384,6 +392,36 @@ module bth_slice_scan_chk
     end
   end
 
+  // Frames replaced after their row was read. A replacement heard in the
+  // cycle a row arrives counts for that row, because the row was read in the
+  // cycle before.
+  assign replace_group = set_group(tag_scan_replace_set);
+  assign replace_bits = tag_scan_replace_valid ? (FRAMES_PER_GROUP'(1) << frame_in_group(
+      tag_scan_replace_set, tag_scan_replace_way
+  )) : '0;
+  assign flush_replace_now = tag_scan_replace_valid && tag_scan_replace_set == scan_tag_flush.set
+      && tag_scan_replace_way == scan_tag_flush.way;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        replaced_q[group] <= '0;
+      end
+    end else if (scope_slice_ctl.pass_start) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        replaced_q[group] <= '0;
+      end
+    end else begin
+      if (issue_row_valid_p1) begin
+        replaced_q[issue_row_group_p1] <= (replace_group == issue_row_group_p1) ? replace_bits : '0;
+      end
+      if (tag_scan_replace_valid && !(issue_row_valid_p1 && replace_group == issue_row_group_p1))
+          begin
+        replaced_q[replace_group] <= replaced_q[replace_group] | replace_bits;
+      end
+    end
+  end
+
   // Frames that a row read found in the pass and that no update has touched
   // since. Only these may be missing from the vectors once their group is
   // read, because their flush operations are still to come.
@@ -473,6 +511,21 @@ module bth_slice_scan_chk
       flush_fire |-> !issued_q[flush_group][flush_frame])
   else $error("second flush of frame %0d.%0d in one pass", flush_group, flush_frame);
 
+  // A flush operation leaving after its frame was replaced is marked, and
+  // only such a one
+  a_flush_replaced_marked :
+  assert property (@(posedge clk) disable iff (checks_off)
+      flush_fire && (replaced_q[flush_group][flush_frame] || flush_replace_now)
+      |-> scan_tag_flush_replaced)
+  else $error("flush of frame %0d.%0d after its replacement, not marked", flush_group, flush_frame);
+
+  a_flush_marked_replaced :
+  assert property (@(posedge clk) disable iff (checks_off)
+      flush_fire && scan_tag_flush_replaced
+      |-> replaced_q[flush_group][flush_frame] || flush_replace_now)
+  else
+    $error("flush of frame %0d.%0d marked replaced, with no replacement", flush_group, flush_frame);
+
   a_flush_done_issued :
   assert property (@(posedge clk) disable iff (checks_off)
       tag_scan_flush_done_valid |-> flushes_open_q != '0)
@@ -490,7 +543,7 @@ module bth_slice_scan_chk
   function automatic logic issued_all();
     logic all_issued = 1'b1;
     for (int group = 0; group < GROUPS; group++) begin
-      all_issued &= (qualified_q[group] & ~issued_q[group]) == '0;
+      all_issued &= (qualified_q[group] & ~issued_q[group] & ~replaced_q[group]) == '0;
     end
     return all_issued;
   endfunction
@@ -671,8 +724,12 @@ bind bth_slice_scan bth_slice_scan_chk #(
     .tag_scan_upd             (tag_scan_upd),
     .tag_scan_mark_valid      (tag_scan_mark_valid),
     .tag_scan_mark            (tag_scan_mark),
+    .tag_scan_replace_valid   (tag_scan_replace_valid),
+    .tag_scan_replace_set     (tag_scan_replace_set),
+    .tag_scan_replace_way     (tag_scan_replace_way),
     .scan_tag_flush_valid     (scan_tag_flush_valid),
     .scan_tag_flush           (scan_tag_flush),
+    .scan_tag_flush_replaced  (scan_tag_flush_replaced),
     .tag_scan_flush_ready     (tag_scan_flush_ready),
     .tag_scan_flush_done_valid(tag_scan_flush_done_valid),
     .scope_slice_ctl          (scope_slice_ctl),

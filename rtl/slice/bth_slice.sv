@@ -44,6 +44,7 @@ module bth_slice
   logic                                 init_done;
   logic                                 arb_pipe_valid;
   slice_op_t                            arb_pipe_op;
+  logic                                 arb_pipe_flush_replaced;
   logic                                 pipe_arb_ready;
   logic            [               1:0] pipe_loads_inflight;
   logic            [               1:0] pipe_inv_inflight;
@@ -59,6 +60,10 @@ module bth_slice
   // Flush, range walk, retry
   logic                                 scan_tag_flush_valid;
   flush_op_t                            scan_tag_flush;
+  logic                                 scan_tag_flush_replaced;
+  logic                                 tag_scan_replace_valid;
+  set_t                                 tag_scan_replace_set;
+  way_t                                 tag_scan_replace_way;
   logic                                 tag_scan_flush_ready;
   logic                                 tag_scan_flush_done_valid;
   logic                                 tag_scan_upd_valid;
@@ -230,40 +235,42 @@ module bth_slice
 
   // Arbitration
   bth_slice_tag_arb u_arb (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .init_done           (init_done),
-      .scope_slice_ctl     (scope_slice_ctl),
-      .gen                 (gen),
-      .xbar_slice_req_valid(xbar_slice_req_valid),
-      .xbar_slice_req      (xbar_slice_req),
-      .slice_xbar_req_ready(slice_xbar_req_ready),
-      .stage_write_enable  (stage_write_enable),
-      .stage_write_slot    (stage_write_slot),
-      .stage_write_data    (stage_write_data),
-      .stage_release       (stage_release),
-      .scan_tag_flush_valid(scan_tag_flush_valid),
-      .scan_tag_flush      (scan_tag_flush),
-      .tag_scan_flush_ready(tag_scan_flush_ready),
-      .inv_issue_valid     (inv_issue_valid),
-      .inv_issue           (inv_issue),
-      .inv_issue_ready     (inv_issue_ready),
-      .retry_pop_valid     (retry_pop_valid),
-      .retry_pop_data      (retry_pop_data),
-      .retry_pop_wait      (retry_pop_wait),
-      .retry_pop_ready     (retry_pop_ready),
-      .retry_rotate        (retry_rotate),
-      .retry_push_busy     (retry_push_maybe),
-      .retry_push_room     (retry_push_room),
-      .retry_count         (retry_count),
-      .mshr_free_found     (mshr_free_found),
-      .arb_pipe_valid      (arb_pipe_valid),
-      .arb_pipe_op         (arb_pipe_op),
-      .pipe_arb_ready      (pipe_arb_ready),
-      .pipe_loads_inflight (pipe_loads_inflight),
-      .scrub_wrap          (scrub_wrap),
-      .stat_scrub_wrap     (stat_scrub_wrap),
-      .stat_scrub_gen      (stat_scrub_gen)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (init_done),
+      .scope_slice_ctl        (scope_slice_ctl),
+      .gen                    (gen),
+      .xbar_slice_req_valid   (xbar_slice_req_valid),
+      .xbar_slice_req         (xbar_slice_req),
+      .slice_xbar_req_ready   (slice_xbar_req_ready),
+      .stage_write_enable     (stage_write_enable),
+      .stage_write_slot       (stage_write_slot),
+      .stage_write_data       (stage_write_data),
+      .stage_release          (stage_release),
+      .scan_tag_flush_valid   (scan_tag_flush_valid),
+      .scan_tag_flush         (scan_tag_flush),
+      .scan_tag_flush_replaced(scan_tag_flush_replaced),
+      .tag_scan_flush_ready   (tag_scan_flush_ready),
+      .inv_issue_valid        (inv_issue_valid),
+      .inv_issue              (inv_issue),
+      .inv_issue_ready        (inv_issue_ready),
+      .retry_pop_valid        (retry_pop_valid),
+      .retry_pop_data         (retry_pop_data),
+      .retry_pop_wait         (retry_pop_wait),
+      .retry_pop_ready        (retry_pop_ready),
+      .retry_rotate           (retry_rotate),
+      .retry_push_busy        (retry_push_maybe),
+      .retry_push_room        (retry_push_room),
+      .retry_count            (retry_count),
+      .mshr_free_found        (mshr_free_found),
+      .arb_pipe_valid         (arb_pipe_valid),
+      .arb_pipe_op            (arb_pipe_op),
+      .arb_pipe_flush_replaced(arb_pipe_flush_replaced),
+      .pipe_arb_ready         (pipe_arb_ready),
+      .pipe_loads_inflight    (pipe_loads_inflight),
+      .scrub_wrap             (scrub_wrap),
+      .stat_scrub_wrap        (stat_scrub_wrap),
+      .stat_scrub_gen         (stat_scrub_gen)
   );
 
   // Store data waits here from acceptance to the commit stage
@@ -340,6 +347,7 @@ module bth_slice
       .init_done               (tag_init_done),
       .arb_pipe_valid          (arb_pipe_valid),
       .arb_pipe_op             (arb_pipe_op),
+      .arb_pipe_flush_replaced (arb_pipe_flush_replaced),
       .pipe_arb_ready          (pipe_arb_ready),
       .pipe_loads_inflight     (pipe_loads_inflight),
       .pipe_inv_inflight       (pipe_inv_inflight),
@@ -367,6 +375,9 @@ module bth_slice
       .commit_final_s3         (commit_final_s3),
       .commit_intended_write_s3(commit_intended_write_s3),
       .commit_tag_write_s3     (commit_tag_write_s3),
+      .tag_scan_replace_valid  (tag_scan_replace_valid),
+      .tag_scan_replace_set    (tag_scan_replace_set),
+      .tag_scan_replace_way    (tag_scan_replace_way),
       .stage_read_slot         (stage_read_slot),
       .bank_lookup_read        (bank_lookup_read),
       .bank_lookup_bank        (bank_lookup_bank),
@@ -660,8 +671,12 @@ module bth_slice
       .tag_scan_upd             (tag_scan_upd),
       .tag_scan_mark_valid      (tag_scan_mark_valid),
       .tag_scan_mark            (tag_scan_mark),
+      .tag_scan_replace_valid   (tag_scan_replace_valid),
+      .tag_scan_replace_set     (tag_scan_replace_set),
+      .tag_scan_replace_way     (tag_scan_replace_way),
       .scan_tag_flush_valid     (scan_tag_flush_valid),
       .scan_tag_flush           (scan_tag_flush),
+      .scan_tag_flush_replaced  (scan_tag_flush_replaced),
       .tag_scan_flush_ready     (tag_scan_flush_ready),
       .tag_scan_flush_done_valid(tag_scan_flush_done_valid),
       .scope_slice_ctl          (scope_slice_ctl),

@@ -187,7 +187,9 @@ module bth_slice_data_commit
       new_dirty  = sys_store_dirty;
       new_shared = sys_store_dirty && cmd.old_shared;
     end
-    upd_changed = (cmd.old_dirty || new_dirty) && ((cmd.old_dirty != new_dirty)
+    // A replacement always reports, even where the dirty state looks the
+    // same, so that the scan keeps the row of the new line's dirty frame
+    upd_changed = (cmd.old_dirty || new_dirty) && (cmd.replace || (cmd.old_dirty != new_dirty)
         || (cmd.old_owner != new_owner) || (cmd.old_shared != new_shared));
 
     tag_scan_upd = '0;

@@ -177,6 +177,7 @@ package bth_slice_pkg;
     logic        retry_wait_mshr;
     logic        retry_wait_release;
     logic        revisit;
+    logic        replace;             // a new line goes into the frame
     logic        flush_done;
     logic        atomic_perform;
     logic        alloc_waiter;

@@ -6,7 +6,9 @@
 // drained and a two-entry queue) cover the one-cycle read, so groups follow
 // each other without a bubble when the tag pipeline takes every flush. The
 // operations leave through a two-entry buffer, so the tag pipeline's ready,
-// which arrives late in the cycle, never steers the row slots.
+// which arrives late in the cycle, never steers the row slots. A frame that
+// takes a new line after its row was read is dropped from the row slots, or
+// marked as replaced once its flush operation has left them.
 module bth_slice_scan_issue
   import bth_pkg::*;
 #(
@@ -32,9 +34,14 @@ module bth_slice_scan_issue
     // Flush operations
     output logic                             scan_tag_flush_valid,
     output flush_op_t                        scan_tag_flush,
+    output logic                             scan_tag_flush_replaced,
     input  logic                             tag_scan_flush_ready,
     input  logic                             tag_scan_flush_done_valid,
     output logic      [   OUTSTANDING_W-1:0] issue_outstanding,
+    // Frame replacements
+    input  logic                             tag_scan_replace_valid,
+    input  set_t                             tag_scan_replace_set,
+    input  way_t                             tag_scan_replace_way,
     // Pass end
     output logic                             slice_scope_pass_done
 );
@@ -44,7 +51,6 @@ module bth_slice_scan_issue
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned SLOT_COUNT_W = $clog2(ROW_SLOTS + 2);
   localparam int unsigned FLUSH_DEPTH = 2;
-  localparam int unsigned FLUSH_COUNT_W = $clog2(FLUSH_DEPTH + 1);
 
   typedef struct packed {
     logic shared;
@@ -60,6 +66,11 @@ module bth_slice_scan_issue
     set_t set;
     way_t way;
   } flush_frame_t;
+
+  typedef struct packed {
+    flush_frame_t frame;
+    logic         replaced;
+  } flush_entry_t;
 
   // Pass registers
   logic                                pass_active_q;
@@ -81,15 +92,24 @@ module bth_slice_scan_issue
   logic                                row_live_p1;
   row_t                                row_entry_p1;
 
-  // Row queue
+  // Replacement
+  group_t                              replace_group;
+  logic         [FRAMES_PER_GROUP-1:0] replace_frame_bits;
+  logic         [FRAMES_PER_GROUP-1:0] row_kept_p1;
+
+  // Row queue, head in slot 0
   logic                                queue_push_valid;
   logic                                queue_push_ready;
   logic                                queue_pop_valid;
   logic                                queue_pop_ready;
   row_t                                queue_pop_entry;
   logic         [   QUEUE_COUNT_W-1:0] queue_count;
-  logic                                queue_full;
   logic                                queue_empty;
+  logic         [     QUEUE_DEPTH-1:0] queue_valid_q;
+  row_t         [     QUEUE_DEPTH-1:0] queue_entry_q;
+  logic         [     QUEUE_DEPTH-1:0] queue_valid_next;
+  row_t         [     QUEUE_DEPTH-1:0] queue_entry_next;
+  logic                                queue_load;
 
   // Issue stage
   logic                                current_valid_q;
@@ -101,18 +121,25 @@ module bth_slice_scan_issue
   logic                                current_last_p2;
   logic                                issue_fire_p2;
   flush_frame_t                        issue_frame_p2;
+  logic         [FRAMES_PER_GROUP-1:0] current_next_p2;
   logic                                current_free_p2;
   logic                                current_load_queue_p2;
   logic                                current_load_row_p2;
 
-  // Flush buffer
+  // Flush buffer, head in slot 0
+  logic                                buffer_push_valid;
   logic                                buffer_push_ready;
+  flush_entry_t                        buffer_push_entry;
   logic                                buffer_valid;
-  flush_frame_t                        buffer_head;
-  logic         [   FLUSH_COUNT_W-1:0] buffer_count;
-  logic                                buffer_full;
+  flush_entry_t                        buffer_head;
   logic                                buffer_empty;
   logic                                flush_fire;
+  logic         [     FLUSH_DEPTH-1:0] buffer_valid_q;
+  flush_entry_t [     FLUSH_DEPTH-1:0] buffer_entry_q;
+  flush_entry_t [     FLUSH_DEPTH-1:0] buffer_marked;
+  logic         [     FLUSH_DEPTH-1:0] buffer_valid_next;
+  flush_entry_t [     FLUSH_DEPTH-1:0] buffer_entry_next;
+  logic                                buffer_load;
 
   // Completion
   logic         [   OUTSTANDING_W-1:0] outstanding_q;
@@ -195,29 +222,101 @@ module bth_slice_scan_issue
     end
   end
 
-  assign row_live_p1 = row_valid_q && (row_frames_p1 != '0);
-  assign issue_row_settled_p1 = (ram_issue_leaf_row_p1 & ~row_frames_p1) == '0;
-  assign row_entry_p1 = '{group: row_group_q, frames: row_frames_p1};
-
-  // Row queue
-  bth_fifo #(
-      .WIDTH($bits(row_t)),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_row_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(queue_push_valid),
-      .push_ready(queue_push_ready),
-      .push_data (row_entry_p1),
-      .pop_valid (queue_pop_valid),
-      .pop_ready (queue_pop_ready),
-      .pop_data  (queue_pop_entry),
-      .count     (queue_count),
-      .full      (queue_full),
-      .empty     (queue_empty)
+  // A replacement reported now was missed by every row read up to the last
+  // cycle, so its frame leaves the rows read by then. Rows read from now on
+  // see the new line's dirty state.
+  assign replace_group = set_group(tag_scan_replace_set);
+  assign replace_frame_bits = FRAMES_PER_GROUP'(1) << frame_in_group(
+      tag_scan_replace_set, tag_scan_replace_way
   );
 
-  // Issue stage
+  function automatic logic [FRAMES_PER_GROUP-1:0] kept_frames(
+      group_t group, logic [FRAMES_PER_GROUP-1:0] frames, logic replace_valid,
+      group_t replace_group_in, logic [FRAMES_PER_GROUP-1:0] replace_bits);
+    return (replace_valid && group == replace_group_in) ? (frames & ~replace_bits) : frames;
+  endfunction
+
+  function automatic logic replaced_frame(flush_frame_t frame, logic replace_valid,
+                                          set_t replace_set, way_t replace_way);
+    return replace_valid && frame.set == replace_set && frame.way == replace_way;
+  endfunction
+
+  assign row_kept_p1 = kept_frames(
+      row_group_q, row_frames_p1, tag_scan_replace_valid, replace_group, replace_frame_bits
+  );
+  assign row_live_p1 = row_valid_q && (row_kept_p1 != '0);
+  assign issue_row_settled_p1 = (ram_issue_leaf_row_p1 & ~row_frames_p1) == '0;
+  assign row_entry_p1 = '{group: row_group_q, frames: row_kept_p1};
+
+  // Row queue. A push is taken only while the queue has room before the pop,
+  // as in the common FIFO, and an entry reaches the head the cycle after its
+  // push.
+  assign queue_push_ready = !queue_valid_q[QUEUE_DEPTH-1];
+  assign queue_pop_valid = queue_valid_q[0];
+  assign queue_empty = !queue_valid_q[0];
+  assign queue_count = QUEUE_COUNT_W'(queue_valid_q[0]) + QUEUE_COUNT_W'(queue_valid_q[1]);
+  assign queue_pop_entry = '{
+          group: queue_entry_q[0].group,
+          frames:
+          kept_frames
+          (
+              queue_entry_q[0].group,
+              queue_entry_q[0].frames,
+              tag_scan_replace_valid,
+              replace_group,
+              replace_frame_bits
+          )
+      };
+
+  always_comb begin
+    queue_valid_next = queue_valid_q;
+    queue_entry_next = queue_entry_q;
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      queue_entry_next[slot].frames = kept_frames(
+        queue_entry_q[slot].group,
+        queue_entry_q[slot].frames,
+        tag_scan_replace_valid,
+        replace_group,
+        replace_frame_bits
+      );
+    end
+    if (queue_pop_valid && queue_pop_ready) begin
+      queue_valid_next[0] = queue_valid_q[1];
+      queue_entry_next[0] = queue_entry_next[1];
+      queue_valid_next[1] = 1'b0;
+    end
+    if (queue_push_valid && queue_push_ready) begin
+      if (!queue_valid_next[0]) begin
+        queue_valid_next[0] = 1'b1;
+        queue_entry_next[0] = row_entry_p1;
+      end else begin
+        queue_valid_next[1] = 1'b1;
+        queue_entry_next[1] = row_entry_p1;
+      end
+    end
+  end
+
+  assign queue_load = (queue_pop_valid && queue_pop_ready) || (queue_push_valid && queue_push_ready)
+      || tag_scan_replace_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_valid_q <= '0;
+    end else begin
+      queue_valid_q <= queue_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_entry_q <= '0;
+    end else if (queue_load) begin
+      queue_entry_q <= queue_entry_next;
+    end
+  end
+
+  // Issue stage. A row whose frames were all replaced leaves without an
+  // operation.
   bth_ffs #(
       .N(FRAMES_PER_GROUP)
   ) u_frame_ffs (
@@ -230,8 +329,9 @@ module bth_slice_scan_issue
   // than the borrow chain of a 64-bit decrement
   assign current_rest_p2 = current_frames_q & ~(FRAMES_PER_GROUP'(1) << current_frame_p2);
   assign current_last_p2 = current_rest_p2 == '0;
-  assign issue_fire_p2 = current_valid_q && buffer_push_ready;
-  assign current_free_p2 = !current_valid_q || (issue_fire_p2 && current_last_p2);
+  assign issue_fire_p2 = current_valid_q && current_found_p2 && buffer_push_ready;
+  assign current_free_p2 = !current_valid_q || !current_found_p2
+      || (issue_fire_p2 && current_last_p2);
 
   // The queue head goes first; a new row skips the queue only when it is empty
   assign current_load_queue_p2 = current_free_p2 && queue_pop_valid;
@@ -247,6 +347,14 @@ module bth_slice_scan_issue
     end
   end
 
+  assign current_next_p2 = kept_frames(
+      current_group_q,
+      issue_fire_p2 ? current_rest_p2 : current_frames_q,
+      tag_scan_replace_valid,
+      replace_group,
+      replace_frame_bits
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       current_group_q  <= '0;
@@ -257,44 +365,90 @@ module bth_slice_scan_issue
     end else if (current_load_row_p2) begin
       current_group_q  <= row_entry_p1.group;
       current_frames_q <= row_entry_p1.frames;
-    end else if (issue_fire_p2) begin
-      current_frames_q <= current_rest_p2;
+    end else if (issue_fire_p2 || tag_scan_replace_valid) begin
+      current_frames_q <= current_next_p2;
     end
   end
 
   // Flush buffer. The issue stage sees only the room the buffer had at the
   // start of the cycle, and one entry in flow still passes one operation per
-  // cycle.
+  // cycle. An entry is marked when its frame is replaced while it waits.
   assign issue_frame_p2 = '{
           set: {current_group_q, current_frame_p2[FRAME_IN_GROUP_W-1:WAY_W]},
           way: current_frame_p2[WAY_W-1:0]
       };
 
-  bth_fifo #(
-      .WIDTH($bits(flush_frame_t)),
-      .DEPTH(FLUSH_DEPTH)
-  ) u_flush_buffer (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(current_valid_q),
-      .push_ready(buffer_push_ready),
-      .push_data (issue_frame_p2),
-      .pop_valid (buffer_valid),
-      .pop_ready (tag_scan_flush_ready),
-      .pop_data  (buffer_head),
-      .count     (buffer_count),
-      .full      (buffer_full),
-      .empty     (buffer_empty)
-  );
+  assign buffer_push_valid = current_valid_q && current_found_p2;
+  assign buffer_push_ready = !buffer_valid_q[FLUSH_DEPTH-1];
+  assign buffer_push_entry = '{
+          frame: issue_frame_p2,
+          replaced:
+          replaced_frame
+          (
+              issue_frame_p2, tag_scan_replace_valid, tag_scan_replace_set, tag_scan_replace_way
+          )
+      };
+  assign buffer_valid = buffer_valid_q[0];
+  assign buffer_empty = !buffer_valid_q[0];
+
+  always_comb begin
+    for (int slot = 0; slot < FLUSH_DEPTH; slot++) begin
+      buffer_marked[slot] = buffer_entry_q[slot];
+      buffer_marked[slot].replaced = buffer_entry_q[slot].replaced || replaced_frame(
+        buffer_entry_q[slot].frame,
+        tag_scan_replace_valid,
+        tag_scan_replace_set,
+        tag_scan_replace_way
+      );
+    end
+
+    buffer_valid_next = buffer_valid_q;
+    buffer_entry_next = buffer_marked;
+    if (flush_fire) begin
+      buffer_valid_next[0] = buffer_valid_q[1];
+      buffer_entry_next[0] = buffer_marked[1];
+      buffer_valid_next[1] = 1'b0;
+    end
+    if (buffer_push_valid && buffer_push_ready) begin
+      if (!buffer_valid_next[0]) begin
+        buffer_valid_next[0] = 1'b1;
+        buffer_entry_next[0] = buffer_push_entry;
+      end else begin
+        buffer_valid_next[1] = 1'b1;
+        buffer_entry_next[1] = buffer_push_entry;
+      end
+    end
+  end
+
+  assign buffer_head = buffer_marked[0];
+  assign buffer_load = flush_fire || (buffer_push_valid && buffer_push_ready)
+      || tag_scan_replace_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_valid_q <= '0;
+    end else begin
+      buffer_valid_q <= buffer_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_entry_q <= '0;
+    end else if (buffer_load) begin
+      buffer_entry_q <= buffer_entry_next;
+    end
+  end
 
   // Flush operation
   assign scan_tag_flush_valid = buffer_valid;
   assign scan_tag_flush = '{
-          set: buffer_head.set,
-          way: buffer_head.way,
+          set: buffer_head.frame.set,
+          way: buffer_head.frame.way,
           pass_ctx: pass_ctx_q,
           pass_all: pass_all_q
       };
+  assign scan_tag_flush_replaced = buffer_head.replaced;
   assign flush_fire = buffer_valid && tag_scan_flush_ready;
 
   // Flush operations still in the tag pipeline
@@ -324,9 +478,5 @@ module bth_slice_scan_issue
 
   assign slice_scope_pass_done = pass_done_q;
 
-  // Queue status used only by the checkers
-  logic unused_queue_status;
-  assign unused_queue_status = ^{queue_push_ready, queue_full, current_found_p2, buffer_count,
-                                 buffer_full};
 
 endmodule

@@ -24,6 +24,7 @@ module bth_slice_tag_arb
     // Flush operations
     input  logic                                scan_tag_flush_valid,
     input  flush_op_t                           scan_tag_flush,
+    input  logic                                scan_tag_flush_replaced,
     output logic                                tag_scan_flush_ready,
     // Range walk
     input  logic                                inv_issue_valid,
@@ -42,6 +43,7 @@ module bth_slice_tag_arb
     // Pipeline
     output logic                                arb_pipe_valid,
     output slice_op_t                           arb_pipe_op,
+    output logic                                arb_pipe_flush_replaced,
     input  logic                                pipe_arb_ready,
     input  logic            [              1:0] pipe_loads_inflight,
     // Scrub pass
@@ -341,6 +343,8 @@ module bth_slice_tag_arb
     retry_op.requester = retry_pop_data.requester;
     retry_op.force_fetch = retry_pop_data.force_fetch;
   end
+
+  assign arb_pipe_flush_replaced = grant_flush && scan_tag_flush_replaced;
 
   always_comb begin
     arb_pipe_valid = grant_any;

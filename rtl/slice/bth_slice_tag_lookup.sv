@@ -17,6 +17,7 @@ module bth_slice_tag_lookup
     input  mshr_id_t              mshr_free_index,
     input  line_addr_t            inv_base,
     input  line_addr_t            inv_limit,
+    input  logic                  flush_replaced_s2,
     output s3_cmd_t               cmd_s2
 );
 
@@ -160,6 +161,7 @@ module bth_slice_tag_lookup
   always_comb begin
     victim_cmd = base_cmd;
     victim_cmd.way = victim_way;
+    victim_cmd.replace = 1'b1;
     victim_cmd.data_read = victim_dirty;
     victim_cmd.writeback = victim_dirty;
     victim_cmd.writeback_line = line_from_tag(victim_entry.tag, set);
@@ -413,8 +415,10 @@ module bth_slice_tag_lookup
         cmd_s2.way = op_s2.way;
         cmd_s2.flush_done = 1'b1;
         cmd_s2.from_pass = 1'b1;
-        if (dirty_ways[op_s2.way] && (op_s2.pass_all || entries[op_s2.way].shared
-            || op_s2.pass_ctx[entries[op_s2.way].owner])) begin
+        // A frame that took a new line after the scan read it is left alone,
+        // because that line is not the one the scan found dirty
+        if (!flush_replaced_s2 && dirty_ways[op_s2.way] && (op_s2.pass_all
+            || entries[op_s2.way].shared || op_s2.pass_ctx[entries[op_s2.way].owner])) begin
           cmd_s2.data_read = 1'b1;
           cmd_s2.writeback = 1'b1;
           cmd_s2.writeback_line = line_from_tag(entries[op_s2.way].tag, set);

@@ -17,6 +17,7 @@ module bth_slice_tag_pipe
     // Arbitration stage
     input  logic                    arb_pipe_valid,
     input  slice_op_t               arb_pipe_op,
+    input  logic                    arb_pipe_flush_replaced,
     output logic                    pipe_arb_ready,
     output logic         [     1:0] pipe_loads_inflight,
     output logic         [     1:0] pipe_inv_inflight,
@@ -47,6 +48,10 @@ module bth_slice_tag_pipe
     input  logic                    commit_final_s3,
     input  tag_write_t              commit_intended_write_s3,
     input  tag_write_t              commit_tag_write_s3,
+    // Frames that took a new line, for the scan
+    output logic                    tag_scan_replace_valid,
+    output set_t                    tag_scan_replace_set,
+    output way_t                    tag_scan_replace_way,
     // Store data staging read
     output stage_slot_t             stage_read_slot,
     // Data banks
@@ -86,6 +91,8 @@ module bth_slice_tag_pipe
   logic                   s3_valid_q;
   logic                   s3_phase_q;
   s3_cmd_t                s3_cmd_q;
+  logic                   s1_replaced_q;
+  logic                   s2_replaced_q;
 
   gen_t                   gen_q;
   logic                   init_done_q;
@@ -115,6 +122,15 @@ module bth_slice_tag_pipe
   tag_write_t             init_write;
   tag_write_t             fill_write_granted;
   tag_write_t             tag_port_write;
+  logic                   replace_commit;
+  logic                   replace_valid_q;
+  set_t                   replace_set_q;
+  way_t                   replace_way_q;
+  logic                   s1_replace_hit;
+  logic                   s2_replace_hit;
+  logic                   s3_replace_hit;
+  logic                   s1_replaced;
+  logic                   s2_replaced;
 
   // Generation
   always_ff @(posedge clk or negedge rst_n) begin
@@ -306,6 +322,55 @@ module bth_slice_tag_pipe
   assign commit_phase_s3 = s3_phase_q;
   assign commit_cmd_s3   = s3_cmd_q;
 
+  // Frame replacements. The commit stage writes a replacing tag in its first
+  // step, and the scan hears of it in the next cycle. A flush operation
+  // already past the scan's row masks is marked instead: in compare while the
+  // replacement waits in the commit stage, and in the tag read and compare
+  // stages from the cycle the scan hears of it.
+  assign replace_commit  = commit_step_s3 && !s3_phase_q && s3_cmd_q.replace;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replace_valid_q <= 1'b0;
+    end else begin
+      replace_valid_q <= replace_commit;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replace_set_q <= '0;
+      replace_way_q <= '0;
+    end else if (replace_commit) begin
+      replace_set_q <= s3_set;
+      replace_way_q <= s3_cmd_q.way;
+    end
+  end
+
+  assign tag_scan_replace_valid = replace_valid_q;
+  assign tag_scan_replace_set = replace_set_q;
+  assign tag_scan_replace_way = replace_way_q;
+
+  assign s1_replace_hit = replace_valid_q && line_set(
+      s1_op_q.line_addr
+  ) == replace_set_q && s1_op_q.way == replace_way_q;
+  assign s2_replace_hit = replace_valid_q && s2_set == replace_set_q
+      && s2_op_q.way == replace_way_q;
+  assign s3_replace_hit = s3_valid_q && !s3_phase_q && s3_cmd_q.replace && s3_set == s2_set
+      && s3_cmd_q.way == s2_op_q.way;
+  assign s1_replaced = s1_replaced_q || s1_replace_hit;
+  assign s2_replaced = s2_replaced_q || s2_replace_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_replaced_q <= 1'b0;
+      s2_replaced_q <= 1'b0;
+    end else begin
+      s1_replaced_q <= pipe_arb_ready ? (arb_pipe_valid && arb_pipe_flush_replaced) : s1_replaced;
+      s2_replaced_q <= s1_advance ? s1_replaced : s2_replaced;
+    end
+  end
+
   // Operations in flight that may still push into the retry or revisit queues
   function automatic logic may_retry(slice_op_e kind);
     return kind == OP_LOAD || kind == OP_SYS_LOAD || kind == OP_ATOMIC || kind == OP_SYS_ATOMIC;
@@ -370,17 +435,18 @@ module bth_slice_tag_pipe
   assign lookup_set_s2 = s2_set;
 
   bth_slice_tag_lookup u_lookup (
-      .op_s2          (s2_op_q),
-      .tag_view_s2    (tag_view_s2),
-      .gen            (gen_q),
-      .cam_pinned_s2  (lookup_pinned_s2),
-      .cam_pending_s2 (lookup_pending_s2),
-      .cam_index_s2   (lookup_index_s2),
-      .mshr_free_found(mshr_free_found),
-      .mshr_free_index(mshr_free_index),
-      .inv_base       (inv_base),
-      .inv_limit      (inv_limit),
-      .cmd_s2         (cmd_s2)
+      .op_s2            (s2_op_q),
+      .tag_view_s2      (tag_view_s2),
+      .gen              (gen_q),
+      .cam_pinned_s2    (lookup_pinned_s2),
+      .cam_pending_s2   (lookup_pending_s2),
+      .cam_index_s2     (lookup_index_s2),
+      .mshr_free_found  (mshr_free_found),
+      .mshr_free_index  (mshr_free_index),
+      .inv_base         (inv_base),
+      .inv_limit        (inv_limit),
+      .flush_replaced_s2(s2_replaced || s3_replace_hit),
+      .cmd_s2           (cmd_s2)
   );
 
   // MSHR allocation commits with the compare stage

@@ -596,6 +596,8 @@ class Harness {
     if (!((pass.reads >> group_of(frame)) & 1u))
       error("flush of frame %d in group %d, a row the pass did not read", frame, group_of(frame));
     if (pass.flushed[frame]) error("second flush of frame %d in one pass", frame);
+    // This testbench replaces no frame, so no flush may be marked replaced
+    if (top_.flush_replaced) error("flush of frame %d marked replaced, with no replacement sent", frame);
     // A row read at cycle r sees updates before r, and its first flush leaves
     // at r + 2, so the frame must have qualified three cycles ago at the latest
     if (!pass.seen[frame] || pass.seen_cycle[frame] + 3 > g_cycle)
