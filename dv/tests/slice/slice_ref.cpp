@@ -931,6 +931,7 @@ void Model::process_write(uint64_t t, const Inc& inc, const WriteObs& w) {
   if (!lreq.mask) report_.error(t, where + ": empty byte mask");
   if (lreq.poison && ls.poison_t >= t) report_.error(t, where + ": poison set, but no fill of the line was poisoned");
   if (inc.from_pass && !pass_.active) report_.error(t, where + ": increment marked from_pass outside a pass");
+  if (inc.from_pass && pass_.active) check_scan_saw(t, lreq.line, where);
   if (inc.from_inv) {
     bool covered = false;
     for (const auto& inv : invs_) covered |= inv.op.covers(lreq.line);
@@ -1080,7 +1081,30 @@ void Model::match_dirty_write(uint64_t t, const Inc& inc, const WriteObs& w, Lin
   written(t, lreq.line, lreq.mask, inc.from_pass, !inc.from_pass);
 }
 
+// The scan reads each group once in a pass, before the first flush of any of
+// its frames, and a flush writes back only the line its frame held at that
+// read. So the flushed line was dirty at the pass start, or a store or atomic
+// to it was accepted during the pass before the group's first flush. A line
+// that a store brings into a frame after the read is left to a later release.
+void Model::check_scan_saw(uint64_t t, Line l, const std::string& where) {
+  const uint64_t read_by = pass_.group_read_by.emplace(set_group(line_set(l)), t).first->second;
+  if (pass_.dirty_at_start.count(l)) return;
+  const LineState& ls = line(l);
+  for (const StoreRec& st : ls.stores) {
+    const uint64_t t_in = st.t_req ? std::min(st.t_req, st.t_acc) : st.t_acc;
+    if (t_in < read_by && st.t_rspv >= pass_.t_start) return;
+  }
+  for (const AtomicSpan& span : ls.atomic_spans)
+    if (span.scope == kDev && span.t_acc < read_by && span.t_done >= pass_.t_start) return;
+  report_.error(t, where + fmt(": flushed by the pass started cycle %llu, but the line was clean at its start and "
+                               "first stored at or after cycle %llu, when the scan had read its group",
+                               (unsigned long long)pass_.t_start, (unsigned long long)read_by));
+}
+
 void Model::written(uint64_t t, Line l, Mask mask, bool from_pass, bool drops) {
+  if (pass_.active && !from_pass && drops && pass_.required.count(l) &&
+      !(pass_.flushed.count(l) && pass_.flushed.at(l) > 0))
+    pass_.written_by_other.insert(l);
   if (pass_.active) {
     auto it = pass_.need.find(l);
     if (it != pass_.need.end()) {
@@ -1149,8 +1173,17 @@ void Model::start_pass(const CycleRec& rec) {
   pass_.all = rec.pass_all;
   for (Line l : dirty_lines_) {
     const DirtyState& s = lines_[l].committed;
-    if (rec.pass_all || s.shared || ((rec.pass_ctx >> s.owner) & 1)) pass_.need[l] = s.dirty;
+    if (rec.pass_all || s.shared || ((rec.pass_ctx >> s.owner) & 1)) {
+      pass_.need[l] = s.dirty;
+      pass_.required.insert(l);
+    }
+    pass_.dirty_at_start.insert(l);
   }
+  // An atomic whose result may equal its old value leaves its bytes optional
+  // though the slice holds them dirty, and an answered store or atomic may
+  // still wait to be settled
+  for (const auto& [l, ls] : lines_)
+    if (ls.committed.optional || ls.settled < ls.stores.size()) pass_.dirty_at_start.insert(l);
 }
 
 void Model::end_pass(uint64_t t) {

@@ -177,6 +177,10 @@ struct PassRec {
   std::map<Line, Mask> need;
   std::map<Line, int> flushed;
   std::set<Line> dropped;
+  std::set<Line> dirty_at_start;
+  std::set<Line> required;         // lines of the pass dirty at its start
+  std::set<Line> written_by_other;  // of those, written first by an eviction or another drop
+  std::map<int, uint64_t> group_read_by;  // the first flush of each group, which its row read precedes
   int flushes = 0;
   uint64_t first_flush = kNever;
   uint64_t last_flush = 0;
@@ -269,6 +273,7 @@ class Model {
   bool match_write_through(uint64_t t, const Inc& inc, const WriteObs& w, LineState& ls);
   void match_dirty_write(uint64_t t, const Inc& inc, const WriteObs& w, LineState& ls);
   void written(uint64_t t, Line l, Mask mask, bool from_pass, bool drops);
+  void check_scan_saw(uint64_t t, Line l, const std::string& where);
   void check_stat(uint64_t t, const Stat& stat);
   void start_pass(const CycleRec& rec);
   void end_pass(uint64_t t);

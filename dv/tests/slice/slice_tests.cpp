@@ -473,6 +473,66 @@ void test_release(Env& env, const Args&) {
   figure("flush ops per cycle with the scrub due", text("%.3f", q.flushes ? double(q.flushes) / double(q.last_flush - q.first_flush + 1) : 0));
 }
 
+// A store miss whose victim is a dirty frame that the running pass has read
+// but not yet flushed. The scan reads a group's row once, and its flushes of
+// the group leave one per cycle in frame order, so a group with seven full
+// sets ahead of the last one gives the store 56 flushes' time to land. The
+// store is sent once the group's first flush has shown, so the scan has read
+// the group before it. The victim is written back as an eviction, and the
+// new line is left dirty for a later release, whichever context stores it.
+void replaced_frame_case(Env& env, int group, int store_ctx, int pass_ctx, bool pass_all) {
+  const std::string where = pass_all ? text("group %d, new line of ctx %d, pass of all", group, store_ctx)
+                                     : text("group %d, new line of ctx %d, pass of ctx %d", group, store_ctx, pass_ctx);
+  std::vector<Line> lines;
+  for (int s = group * 8; s < group * 8 + 8; ++s)
+    for (int k = 0; k < kWays; ++k) lines.push_back(pool_line(s, 40 + k));
+  std::vector<int> tags;
+  for (Line l : lines) tags.push_back(env.store(l, kFull, pass_ctx));
+  wait_all(env, tags, 40000);
+  env.drain(20000);
+
+  const uint64_t evictions = env.model.fig.evictions;
+  const size_t writes_at_start = env.write_log.size();
+  env.start_pass(pass_all ? 0 : 1u << pass_ctx, pass_all);
+  env.wait_for([&] { return env.write_log.size() > writes_at_start; }, 2000, "first flush of the group");
+  const Line fresh = pool_line(group * 8 + 7, 90 + store_ctx);
+  int tag = env.store(fresh, range_mask(8, 16), store_ctx);
+  env.wait_tag(tag);
+  const bool before_done = env.pass_running();
+  env.wait_for([&] { return !env.pass_running(); }, 20000, "pass");
+  env.drain(20000);
+
+  // The pass's own record: every line dirty at its start, less those an
+  // eviction wrote first
+  const PassRec& p = env.model.last_pass();
+  const size_t expected = p.required.size() - p.written_by_other.size();
+  figure(where + ": flushes", text("%d, expected %zu (%zu dirty at the start, %zu evicted first)", p.flushes,
+                                   expected, p.required.size(), p.written_by_other.size()));
+  env.expect(before_done, where + ": the store answered after the pass was done");
+  env.expect(env.model.fig.evictions == evictions + 1,
+             where + text(": %llu evictions during the pass, expected one",
+                          (unsigned long long)(env.model.fig.evictions - evictions)));
+  env.expect(p.flushes >= 0 && size_t(p.flushes) == expected,
+             where + text(": the pass flushed %d lines, its record gives %zu", p.flushes, expected));
+  env.expect(env.model.dirty_of(fresh) == range_mask(8, 16),
+             where + text(": new line %s has dirty bytes %s after the pass, expected those of its store",
+                          hex_line(fresh).c_str(), hex_mask(env.model.dirty_of(fresh)).c_str()));
+
+  // The next release of the storing context writes it
+  env.start_pass(1u << store_ctx, false);
+  env.drain(20000);
+  env.expect(env.model.dirty_of(fresh) == 0,
+             where + text(": new line %s still dirty after the next pass of ctx %d", hex_line(fresh).c_str(), store_ctx));
+}
+
+void test_flush_replaced(Env& env, const Args&) {
+  if (!env.wait_init()) return;
+  env.knobs.scrub_due = false;
+  replaced_frame_case(env, 5, 1, 1, false);
+  replaced_frame_case(env, 9, 2, 1, false);
+  replaced_frame_case(env, 13, 2, 1, true);
+}
+
 // ---------------------------------------------------------------------------
 // Acquire and generation
 // ---------------------------------------------------------------------------
@@ -1538,6 +1598,7 @@ const TestEntry kTests[] = {
     {"mshr_full", test_mshr_full}, {"mshr_status", test_mshr_status}, {"random", test_random},
     {"retry_order", test_retry_order},     {"atomic_refetch", test_atomic_refetch},
     {"retry_full", test_retry_full},       {"sys_atomic_pending", test_sys_atomic_pending},
+    {"flush_replaced", test_flush_replaced},
 };
 
 }  // namespace
