@@ -480,9 +480,12 @@ void test_release(Env& env, const Args&) {
 // store is sent once the group's first flush has shown, so the scan has read
 // the group before it. The victim is written back as an eviction, and the
 // new line is left dirty for a later release, whichever context stores it.
-void replaced_frame_case(Env& env, int group, int store_ctx, int pass_ctx, bool pass_all) {
-  const std::string where = pass_all ? text("group %d, new line of ctx %d, pass of all", group, store_ctx)
-                                     : text("group %d, new line of ctx %d, pass of ctx %d", group, store_ctx, pass_ctx);
+// With by_load a load miss takes the victim, and the store then hits the
+// new line while its fetch is still outstanding.
+void replaced_frame_case(Env& env, int group, int store_ctx, int pass_ctx, bool pass_all, bool by_load) {
+  std::string where = pass_all ? text("group %d, new line of ctx %d, pass of all", group, store_ctx)
+                               : text("group %d, new line of ctx %d, pass of ctx %d", group, store_ctx, pass_ctx);
+  if (by_load) where += ", taken by a load";
   std::vector<Line> lines;
   for (int s = group * 8; s < group * 8 + 8; ++s)
     for (int k = 0; k < kWays; ++k) lines.push_back(pool_line(s, 40 + k));
@@ -496,9 +499,11 @@ void replaced_frame_case(Env& env, int group, int store_ctx, int pass_ctx, bool 
   env.start_pass(pass_all ? 0 : 1u << pass_ctx, pass_all);
   env.wait_for([&] { return env.write_log.size() > writes_at_start; }, 2000, "first flush of the group");
   const Line fresh = pool_line(group * 8 + 7, 90 + store_ctx);
+  int load_tag = by_load ? env.load(fresh, kFull, store_ctx) : -1;
   int tag = env.store(fresh, range_mask(8, 16), store_ctx);
   env.wait_tag(tag);
   const bool before_done = env.pass_running();
+  if (by_load) env.wait_tag(load_tag);
   env.wait_for([&] { return !env.pass_running(); }, 20000, "pass");
   env.drain(20000);
 
@@ -528,9 +533,10 @@ void replaced_frame_case(Env& env, int group, int store_ctx, int pass_ctx, bool 
 void test_flush_replaced(Env& env, const Args&) {
   if (!env.wait_init()) return;
   env.knobs.scrub_due = false;
-  replaced_frame_case(env, 5, 1, 1, false);
-  replaced_frame_case(env, 9, 2, 1, false);
-  replaced_frame_case(env, 13, 2, 1, true);
+  replaced_frame_case(env, 5, 1, 1, false, false);
+  replaced_frame_case(env, 9, 2, 1, false, false);
+  replaced_frame_case(env, 13, 2, 1, true, false);
+  replaced_frame_case(env, 17, 1, 1, false, true);
 }
 
 // ---------------------------------------------------------------------------
