@@ -114,7 +114,7 @@ A release pass starts in every slice together. In its first cycle each slice loa
 
 The scan then picks the lowest group left in the pass vector with a find-first, so a clean group costs no cycle, reads the leaf and owner rows, keeps the frames that are dirty and owned by a context of the pass or shared, and feeds one flush operation per cycle into the tag pipeline while it prefetches the next group. The operations pass through a two-entry buffer, and the scan moves on whenever the buffer had room at the start of the cycle, so the tag pipeline's ready, which is known late in the cycle, drives only the buffer. The buffer costs one cycle per pass. The flush checks the tag again, because the line may have changed since the row was read, then reads data and mask, clears the dirty state and sends one masked write. In the same cycle it sends a counter increment to the scope engine.
 
-A frame can also take a new line after its row was read, when a store miss or a fetch takes it as a victim. Its flush must then leave it alone, because the new line was stored after the scan read the group and belongs to a later release. The tag pipeline reports every replacement to the scan one cycle after the commit stage writes the new tag, which is also the first cycle whose row read sees the new dirty state. The scan drops the frame from the rows it read before that (the row just read, the two queued rows and the row being drained). A flush operation that has already left them is marked as replaced in the flush buffer or in the tag read and compare stages, and the compare stage also marks a flush of the frame that a replacement in the commit stage is about to write. A marked flush writes nothing. The old line leaves as an eviction, charged to its owner, so the release still waits for it, but it is not one of the pass's masked writes and does not count in its lines. This costs about 15 flops per slice and no search of the rows. The slice test flush_replaced builds the case with the new line of a pass context, of another context, and in a pass of all contexts.
+A frame can also take a new line after its row was read, when a store miss or a fetch takes it as a victim. Its flush must then leave it alone, because the new line was stored after the scan read the group and belongs to a later release. The tag pipeline reports every replacement to the scan one cycle after the commit stage writes the new tag, which is also the first cycle whose row read sees the new dirty state. The scan drops the frame from the rows it read before that (the row just read, the two queued rows and the row being drained). A flush operation that has already left them is marked as replaced in the flush buffer or in the tag read and compare stages, and the compare stage also marks a flush of the frame that a replacement in the commit stage is about to write. A marked flush writes nothing. The old line leaves as an eviction, charged to its owner, so the release still waits for it, but it is not one of the pass's masked writes and does not count in its lines. This costs about 15 flops per slice and no search of the rows. The slice test flush_replaced builds the case with the new line of a pass context, of another context, and in a pass of all contexts, and with a load miss that takes the victim before a store hits the new line.
 
 We take the snapshot when the pass starts, not when the release is accepted. A store marks its summary in the cycle it dirties the frame, before its response leaves the slice, so every store whose response returned before acceptance is in the snapshot, even when the release waited behind another pass. Stores that land between acceptance and pass start are written back early, which the interface allows. A store during the pass marks the live summary. If its group is still ahead of the scan, the row read sees the frame and this pass writes it as well. If the scan has passed the group (a line rewritten behind the scan pointer), the frame waits for the next release of its context, whose snapshot holds the bit.
 
