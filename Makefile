@@ -68,7 +68,7 @@ include dv/runner.mk
 # proof fails the target.
 FORMAL_DIR := dv/formal
 FORMAL_JOBS := fifo:flop fifo:ram ram_queue:flop ram_queue:macro rr_arb:four rr_arb:five \
-  port_order:bmc port_order:cover link_track xbar_rsp
+  port_order:bmc port_order:cover port_walk link_track xbar_rsp
 formal_name = $(subst :,_,$(1))
 FORMAL_OUT := $(BUILD_DIR)/formal
 

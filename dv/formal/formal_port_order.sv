@@ -136,9 +136,9 @@ module formal_port_order
 
   // The tail walk after reset takes 256 cycles, far past this proof's depth,
   // so the script cuts the walk's done flag free and we take the walk as done
-  // from the first cycle out of reset. The tail RAM then starts with any
-  // contents, which the table must accept as well as the empty rows that the
-  // walk leaves.
+  // from the first cycle out of reset. The walk proof shows that the walk
+  // ends with every other register at its reset value and every tail row
+  // empty, and here the tail RAM starts with any contents, which covers that.
   always_comb begin
     if (checks_on) begin
       assume (u_order.walk_done_q);

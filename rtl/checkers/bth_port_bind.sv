@@ -96,7 +96,10 @@ bind bth_port_order bth_port_order_chk u_bth_port_order_chk (
     .stale_owner(!stage_b_q.owner_known && !stage_b_owner_match && live_tail_q[stage_b_q.previous]),
     .issue_id(port_order_issue_id),
     .issue_hold(port_order_issue_hold),
-    .walk_done(walk_done_q)
+    .walk_done(walk_done_q),
+    .tail_write_enable(tail_write_enable),
+    .tail_write_address(tail_write_address),
+    .tail_write_valid(tail_write_data.valid)
 );
 
 bind bth_port_queue bth_fifo_chk #(

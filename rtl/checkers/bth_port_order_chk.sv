@@ -39,8 +39,14 @@ module bth_port_order_chk
     input logic                stale_owner,
     input logic [AXI_ID_W-1:0] issue_id,
     input logic                issue_hold,
-    input logic                walk_done
+    input logic                walk_done,
+    input logic                tail_write_enable,
+    input logic [AXI_ID_W-1:0] tail_write_address,
+    input logic                tail_write_valid
 );
+
+  localparam int unsigned IDS = 1 << AXI_ID_W;
+  localparam int unsigned WALK_CYCLE_W = AXI_ID_W + 1;
 
   // Disable through a local net, because Verilator reports SYNCASYNCNET when
   // an asynchronous reset is read directly in disable iff
@@ -107,6 +113,34 @@ module bth_port_order_chk
   assert property (@(posedge clk) disable iff (checks_off) walk_done |=> walk_done)
   else $error("order table: init walk started again without a reset");
 
+  // Walk: row N written empty in cycle N after reset, and nothing listed
+  logic [WALK_CYCLE_W-1:0] walk_cycle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_cycle_q <= '0;
+    end else if (!walk_cycle_q[AXI_ID_W]) begin
+      walk_cycle_q <= walk_cycle_q + WALK_CYCLE_W'(1);
+    end
+  end
+
+  a_walk_length :
+  assert property (@(posedge clk) disable iff (checks_off)
+      walk_done == (walk_cycle_q >= WALK_CYCLE_W'(IDS)))
+  else $error("order table: init walk done after %0d cycles, not %0d", walk_cycle_q, IDS);
+
+  a_walk_rows :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !walk_done |-> tail_write_enable && !tail_write_valid
+      && tail_write_address == walk_cycle_q[AXI_ID_W-1:0])
+  else $error("order table: init walk cycle %0d does not write its tail row empty", walk_cycle_q);
+
+  a_walk_quiet :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !walk_done |-> heads == '0 && live_tail == '0 && !stage_b_valid && !pick_valid
+      && !successor_waiting && !advance_valid && offered == '0)
+  else $error("order table: slots listed during the init walk");
+
   // Same-cycle cases
   c_forward_from_a :
   cover property (@(posedge clk) disable iff (checks_off) issue_valid && forward_from_a);
@@ -134,7 +168,6 @@ module bth_port_order_chk
   // Lists in issue order, against a model that numbers the slots of each ID
   // as they are issued and counts those taken. The next slot of an ID to
   // leave is the live one whose number equals that count.
-  localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam int ORDINAL_W = 16;
   localparam int HEAD_LATENCY = 2;
   localparam int WAIT_W = $clog2(HEAD_LATENCY + 2);
