@@ -6,7 +6,7 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test coverage elab formal synth pnr model mutants mutants-ci clean
+.PHONY: ci lint test coverage elab formal formal-long synth pnr model mutants mutants-ci clean
 
 ci: lint coverage elab formal mutants-ci
 
@@ -68,15 +68,21 @@ include dv/runner.mk
 # proof fails the target.
 FORMAL_DIR := dv/formal
 FORMAL_JOBS := fifo:flop fifo:ram ram_queue:flop ram_queue:macro rr_arb:four rr_arb:five \
-  port_order:bmc port_order:cover port_walk link_track xbar_rsp
+  port_order:bmc port_order:cover port_walk link_track xbar_rsp scope_counter:context \
+  scope_counter:shared
+# Bounded proofs that take minutes, outside CI
+FORMAL_LONG_JOBS := mshr:bound
+FORMAL_TIMEOUT := 300
+FORMAL_LONG_TIMEOUT := 1200
 formal_name = $(subst :,_,$(1))
 FORMAL_OUT := $(BUILD_DIR)/formal
 
-formal:
-	@rm -f $(foreach job,$(FORMAL_JOBS),$(FORMAL_OUT)/$(call formal_name,$(job)).result)
-	-@$(MAKE) -s --no-print-directory -k $(TEST_JOBS) $(foreach job,$(FORMAL_JOBS),$(FORMAL_OUT)/$(call formal_name,$(job)).result)
+formal formal-long: formal_selected = $(if $(filter formal-long,$@),$(FORMAL_LONG_JOBS),$(FORMAL_JOBS))
+formal formal-long:
+	@rm -f $(foreach job,$(formal_selected),$(FORMAL_OUT)/$(call formal_name,$(job)).result)
+	-@$(MAKE) -s --no-print-directory -k $(TEST_JOBS) $(foreach job,$(formal_selected),$(FORMAL_OUT)/$(call formal_name,$(job)).result)
 	@status=0; \
-	for job in $(FORMAL_JOBS); do \
+	for job in $(formal_selected); do \
 	  name=$$(echo $$job | tr : _); \
 	  result=$$(cat $(FORMAL_OUT)/$$name.result 2>/dev/null || echo "no result"); \
 	  echo "formal $$name: $$result"; \
@@ -87,14 +93,15 @@ formal:
 define formal_rule
 $(FORMAL_OUT)/$(call formal_name,$(1)).result: FORCE
 	@mkdir -p $$(@D)
-	@(cd $(FORMAL_DIR) && TMPDIR=/tmp timeout 300 sby -f -d $$(abspath $(FORMAL_OUT)/$(call formal_name,$(1))) \
+	@(cd $(FORMAL_DIR) && TMPDIR=/tmp timeout $(2) sby -f -d $$(abspath $(FORMAL_OUT)/$(call formal_name,$(1))) \
 	  $(word 1,$(subst :, ,$(1))).sby $(word 2,$(subst :, ,$(1)))) > $(FORMAL_OUT)/$(call formal_name,$(1)).log 2>&1; \
 	status=$$$$?; \
 	if [ $$$$status -eq 0 ]; then echo PASS; elif [ $$$$status -eq 124 ]; then echo timeout; \
 	else echo "exit $$$$status, $$$$(grep -o 'DONE (.*' $(FORMAL_OUT)/$(call formal_name,$(1)).log | tail -n 1)"; fi > $$@
 endef
 
-$(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rule,$(job))))
+$(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rule,$(job),$(FORMAL_TIMEOUT))))
+$(foreach job,$(FORMAL_LONG_JOBS),$(eval $(call formal_rule,$(job),$(FORMAL_LONG_TIMEOUT))))
 
 # Protocol models, outside CI
 model:
