@@ -37,6 +37,8 @@ module bth_scope_chk
     // Counters
     input logic       [ NUM_COUNTERS-1:0] count_epoch,
     input logic       [SCOPE_COUNT_W-1:0] count_value                [NUM_COUNTERS][2],
+    input logic                           slice_scope_inc_valid_p1   [  NUM_SLICES],
+    input acct_inc_t                      slice_scope_inc_p1         [  NUM_SLICES],
     // Release groups
     input logic       [      NUM_CTX-1:0] release_slots_ctx_start,
     input logic                           release_slots_all_start,
@@ -160,6 +162,25 @@ module bth_scope_chk
     a_flip_after_drain :
     assert property (@(posedge clk) disable iff (checks_off) flip_seen[x] |-> drained_q[x])
     else $error("counter %0d flipped before its old epoch drained", x);
+
+    // An increment of the old epoch arrives only before that epoch drains
+    logic late_increment;
+
+    always_comb begin
+      late_increment = 1'b0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (slice_scope_inc_valid_p1[s]
+            && (x == SHARED_INDEX ? slice_scope_inc_p1[s].acct.shared
+                : !slice_scope_inc_p1[s].acct.shared && 32'(slice_scope_inc_p1[s].acct.ctx) == x)
+            && slice_scope_inc_p1[s].acct.epoch != count_epoch[x]) begin
+          late_increment = 1'b1;
+        end
+      end
+    end
+
+    a_no_late_increment :
+    assert property (@(posedge clk) disable iff (checks_off) late_increment |-> !drained_now[x])
+    else $error("counter %0d took an increment of its old epoch after it drained", x);
   end
 
   // Release groups. From its flush point (the start of a group that skips
@@ -413,6 +434,8 @@ bind bth_scope bth_scope_chk #(
     .slice_scope_shared_clean_p1(slice_scope_shared_clean_p1),
     .count_epoch                (count_epoch),
     .count_value                (count_value),
+    .slice_scope_inc_valid_p1   (slice_scope_inc_valid_p1),
+    .slice_scope_inc_p1         (slice_scope_inc_p1),
     .release_slots_ctx_start    (release_slots_ctx_start),
     .release_slots_all_start    (release_slots_all_start),
     .release_slots_done_valid   (release_slots_done_valid),
