@@ -102,7 +102,8 @@ SIM_RESERVED_NAMES := poppy
 # Unit tests whose bound checkers carry the properties that make formal
 # proves, run once on Poppy as the requirements ask. Outside CI.
 POPPY_CHECKER_TESTS := common_units link_large_random_1 link_small_random_1 \
-  link_large_trackers_held_1 port_unit
+  link_large_trackers_held_1 port_unit scope_large_random_seed1 scope_small_random_seed1 \
+  slice_random_seed1
 
 .PHONY: poppy-checkers
 poppy-checkers:
