@@ -71,7 +71,7 @@ FORMAL_JOBS := fifo:flop fifo:ram ram_queue:flop ram_queue:macro rr_arb:four rr_
   port_order:bmc port_order:cover port_walk link_track xbar_rsp scope_counter:context \
   scope_counter:shared
 # Bounded proofs that take minutes, outside CI
-FORMAL_LONG_JOBS := mshr:bound
+FORMAL_LONG_JOBS := mshr:bound scope
 FORMAL_TIMEOUT := 300
 FORMAL_LONG_TIMEOUT := 1200
 formal_name = $(subst :,_,$(1))

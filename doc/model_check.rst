@@ -406,12 +406,32 @@ What is proved
      - 128 slots and 256 IDs, with issues to slots 0 to 3 and IDs 0 and 1
      - Every taken line, head, waiting successor and successor read from the link RAM is the oldest live slot of its ID, and a successor has the ID of the slot taken before it. A successor is never a head, and an issued slot is in no list. Only live slots are listed or offered, and only live slots are live tails, except a successor taken in the previous cycle. The pick is an answered head. An oldest slot that is not listed is in the link pipeline, is the successor being read, or is a slot whose link was undone. It is listed within 2 cycles, and a held one is shown within 2 cycles once a younger slot of its ID follows it or its hold is clear.
      - bounded, 10 steps from reset (``smtbmc bitwuzla``), with a cover run
+   * - ``bth_port_order``, init walk
+     - 128 slots and 256 IDs, the RAMs' read data free
+     - From reset, row N of the tail RAM is written empty in cycle N, and nothing else writes the tail RAM until the walk ends. The walk ends exactly 256 cycles after reset and stays ended, and when it ends every other register still holds its reset value and nothing is offered. The port issues nothing before the walk ends, and answers are free.
+     - unbounded, ``abc pdr``
+   * - ``bth_xbar_rsp``
+     - 2 slices and 2 ports, the response cut to its port, status, the slice and a 2-bit tag
+     - A port shows only its own responses, and shows one exactly while one is in flight to it. Order and integrity of each slice-to-port stream by two tracked responses, so nothing is lost, duplicated or changed. A waiting port keeps what it shows, ready is raised only with a response, and a slice holds at most two.
+     - unbounded, ``abc pdr``
+   * - ``bth_scope_counter``
+     - one slice and one link, behind the engine's input register, for a context and for the shared lines
+     - Only the current epoch and the one before it hold writes. When the old epoch tests drained it holds no write, and no write stamped with it can still arrive.
+     - unbounded, k-induction (``smtbmc yices``)
+   * - ``bth_slice_mshr`` with ``bth_slice_mshr_fill``
+     - 128 MSHRs, two of them tracked, the payload RAM's read data free
+     - The live flag follows the model. No MSHR is allocated while live, unless it is released in that cycle. An MSHR is released, and marked filled, only while its fill is in the engine, so it is released once. The commit stage sees an MSHR live only while it holds the commit's frame, and two live MSHRs never hold one frame. With the bank, tag port and response port granting at once, a fill releases its MSHR within 12 cycles of its acceptance.
+     - bounded, 20 steps from reset (``abc bmc3``), ``make formal-long``
+   * - ``bth_scope``
+     - 2 contexts, one slice and one link, command queue idle, tags cut to 3 bits
+     - Every completion belongs to an operation in flight, and only the current epoch of each counter and the one before hold writes. The harness also states the order, drain and empty-release rules (below), which these steps do not reach.
+     - bounded, 10 steps from reset (``abc bmc3``), ``make formal-long``
 
 The order table's harness takes at most one slot a cycle, the pick or the successor only while it is offered, and a head by name only while it is offered and is not the pick, because the engine names the head whose answer arrives in that cycle. A slot is issued again no sooner than two cycles after its take, since it is released from the read or retire stage and then reserved, and an answered live slot stays answered. A successor waiting in its register counts as a listed and shown slot, as in the bound checker. The bound of 2 cycles is what the link pipeline gives. A slot is live in the model from the cycle after its issue and is linked or made a head two cycles later, when it leaves stage B. A link undone by a successor take in the same cycle makes the slot a head one cycle after it becomes the oldest, and a waiting successor that is passed over goes back to the heads in the next cycle. A held head loses its live-tail flag when the younger slot leaves stage B, two cycles after that slot is live.
 
 The arbiter's bound counts accepted grants, because a consumer that never accepts keeps the grant where it is. The FIFO and queue latencies are tighter than the older checker rules, which allowed two cycles.
 
-The times below were measured with ``make formal JOBS=2`` on the shared 8-core machine while other builds ran (load average 7 to 9), in two runs where the order table's jobs differed. With the jobs in parallel the target takes little more than the order table's bounded proof.
+The times below were measured with ``make formal JOBS=2`` on the shared 8-core machine while other builds ran (load average 7 to 9), in two runs where the order table's jobs differed. The walk, response crossbar and counter jobs were added later and timed alone and in a third run of the whole target, at a load average of 9 to 13, in which the order table's bounded proof took 93 seconds. With more jobs in parallel the target takes little more than that proof.
 
 .. list-table::
    :header-rows: 1
@@ -428,13 +448,23 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
      - 12
    * - ``port_order_bmc``, ``port_order_cover``
      - 55 to 72, 16 to 20
+   * - ``port_walk``
+     - 29 to 32
+   * - ``xbar_rsp``
+     - 16 to 21
+   * - ``scope_counter_context``, ``scope_counter_shared``
+     - 2 to 3 each
    * - whole target
-     - 71 to 91
+     - 71 to 91 before the last four jobs, 139 with them
+
+Two bounded proofs take minutes and run in ``make formal-long``, outside CI, because CI has no time to spare for them: ``mshr_bound`` took 151 to 253 seconds and ``scope`` 92 to 119 seconds on the loaded machine, over two runs of each. A release of a tracked MSHR after its fill is reached from step 4 on, as a run of a copy of the harness that asserts it never happens showed. A bounded proof passes when no property fails within its depth, and the depth is part of its result.
 
 What is not proved
 ------------------
 
-- The order table's slot and ID counts are package constants, so it cannot be built small. Its harness issues to four slots and two IDs, but the table's three RAMs keep their full depth with arbitrary contents, and ``abc pdr`` did not finish. The proof is therefore bounded at ten steps, because a run at eleven steps (the job with its depth raised, run by hand) took 143 seconds on the loaded machine, and ``abc bmc3`` needed over eight minutes for nine steps. A slot lost after a late case would break the 2-cycle bound only after the tenth step, so the harness also checks directly that an oldest slot which is not listed is on its way to a list. A cover run of the same harness (``port_order_cover``) shows what fits in the ten steps: a successor taken at once (step 6) and after waiting in its register (step 7), a waiting successor sent back to the heads (step 8), a link undone by a successor take in the same cycle (step 7), and a taken slot issued again behind a live slot of its ID (step 6). Longer histories, such as a list of three slots or a slot reused twice, may not fit and are left to simulation. After reset the table writes its 256 tail rows empty before the port takes a transfer, which is far past ten steps, so the script cuts the walk's done flag free and the harness takes the walk as done from the first cycle out of reset. The tail RAM then starts with any contents, a harder start than the empty rows, and the walk itself is checked only by the bound checker in simulation. The bound checker runs the same properties at full size in the port's unit tests and in every top-level test, except the no-loss check, which reads the link pipeline and is proved only. The checker also allows any slot taken in the previous cycle to remain a live tail, while the proof allows it only for a taken successor.
+- The order table's slot and ID counts are package constants, so it cannot be built small. Its harness issues to four slots and two IDs, but the table's three RAMs keep their full depth with arbitrary contents, and ``abc pdr`` did not finish. The proof is therefore bounded at ten steps, because a run at eleven steps (the job with its depth raised, run by hand) took 143 seconds on the loaded machine, and ``abc bmc3`` needed over eight minutes for nine steps. A slot lost after a late case would break the 2-cycle bound only after the tenth step, so the harness also checks directly that an oldest slot which is not listed is on its way to a list. A cover run of the same harness (``port_order_cover``) shows what fits in the ten steps: a successor taken at once (step 6) and after waiting in its register (step 7), a waiting successor sent back to the heads (step 8), a link undone by a successor take in the same cycle (step 7), and a taken slot issued again behind a live slot of its ID (step 6). Longer histories, such as a list of three slots or a slot reused twice, may not fit and are left to simulation. After reset the table writes its 256 tail rows empty before the port takes a transfer, which is far past ten steps, so the script cuts the walk's done flag free and the harness takes the walk as done from the first cycle out of reset. The tail RAM then starts with any contents, a harder start than the empty rows. The walk has a proof of its own (``port_walk``), which shows that the walk leaves every other register at its reset value and every tail row empty, so the two proofs together cover the table from reset. The walk proof frees the RAMs' read data, because it reads none of their contents, and takes 30 seconds where the RAM models made it twice as long. The bound checker runs the same properties at full size in the port's unit tests and in every top-level test, except the no-loss check, which reads the link pipeline and is proved only. The checker also allows any slot taken in the previous cycle to remain a live tail, while the proof allows it only for a taken successor.
 - The link trackers are proved at their full count, because the count is a package constant, and only for allocation and release. Their ages, timeout engines and tables are not proved.
 - The FIFOs and queues are proved at 2 bits of data and the depths above. A wider word adds no behaviour, because the data is only stored and moved, but a depth that is not tried (a RAM body split over several macro rows, for example) is covered by simulation only.
-- The crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above. A harness of the response crossbar at two slices and two ports did not close, neither with ``abc pdr`` in five minutes nor by k-induction, and was left out.
+- The response crossbar is proved at two slices and two ports. An earlier harness that carried the whole response did not close, neither with ``abc pdr`` in five minutes nor by k-induction. The response is now cut to the fields that the properties read (the port, the status, the slice in the slot's low bit and a 2-bit tag above it), and ``abc pdr`` closes in about 16 seconds. The other fields are only stored and moved with these. The request and fill crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above.
+- The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close: ``abc pdr`` had not finished after ten minutes, and ``abc bmc3`` takes about two minutes for ten steps and several times as long for each step more, so ``scope`` is a bounded proof of ten steps (reset and nine cycles) in ``make formal-long``. Those steps are too few for a system-scope release to complete, because its old epoch is tested only after the settle time, seven cycles after its flip. So the bounded proof checks the completion of device-scope operations against the operations in flight and the two live epochs of each counter, but never reaches a completion of a tracked release, and the order, drain and empty-release properties are not proved by it. They stay in the harness for a deeper run: two system-scope releases of one context complete in acceptance order, a tracked release completes once, at its completion no write of its context or of the shared lines is outstanding in an epoch up to the one current at its acceptance (or at the end of the first pass of its context that started after it), and a release accepted while the engine holds no operation, both counters are empty and the lines are clean completes within 24 cycles. The engine-level rules are checked in simulation by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_flip_after_drain``, ``a_no_late_increment``) and by the scope unit test ``empty_latency`` for the 24-cycle bound. The command queue is tied idle in the harness, so range invalidations and commands from the control unit are not in the proof.
+- The MSHR table and the fill engine are proved together only to 20 steps from reset (``mshr_bound``, ``make formal-long``), which covers allocation, a fill and its release for the two tracked MSHRs, but not long histories. Neither ``abc pdr`` nor k-induction with the engine's invariants finished within ten minutes on the unbounded form. The compare and commit stages are modelled by the rules the tag lookup and the commit stage follow (allocate the offered MSHR on an unpinned way, commit each allocation once, append only to a live MSHR of the frame with room), and the link answers each fetch once. So the proof shows that the table and the fill engine keep the MSHR rules given those neighbours. That a secondary miss joins only the MSHR of its own line also depends on the tag lookup keeping a pinned frame's tag, which is not proved. The retry queue's bound on the wait for a free MSHR depends on the tag arbiter and the starvation count in the slice, and is not proved either. Both rules are checked in simulation by the MSHR and retry bound checkers.

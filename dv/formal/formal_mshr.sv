@@ -4,7 +4,6 @@ module formal_mshr
   import bth_pkg::*;
   import bth_slice_pkg::*;
 #(
-    parameter bit CHECK_BOUND = 1'b0,
     localparam int RELEASE_BOUND = 12,
     localparam int AGE_W = 4
 ) (
@@ -307,15 +306,15 @@ module formal_mshr
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
-  // Invariants for the induction: the fill engine's issue step holds
-  // exactly the tracked MSHR in its filling state, and its result step is
-  // busy only with a fill in the issue step
+  // The fill engine's issue step holds exactly the tracked MSHR in its
+  // filling state, and its result step is busy only with a fill in the
+  // issue step
   always_comb begin
     if (checks_on) begin
       for (int j = 0; j < 2; j++) begin
         assert ((state_q[j] == ENTRY_FILLING)
                 == (u_fill.issue_valid_q && u_fill.issue_mshr_q == tracked[j]));
-        if (CHECK_BOUND && state_q[j] == ENTRY_FILLING && prompt_q[j]) begin
+        if (state_q[j] == ENTRY_FILLING && prompt_q[j]) begin
           assert (age_q[j] <= AGE_W'(RELEASE_BOUND));
         end
       end
@@ -345,7 +344,7 @@ module formal_mshr
 
         // With prompt grants from its fill on, a filled MSHR is released
         // within the bound
-        if (CHECK_BOUND && state_q[j] == ENTRY_FILLING && prompt_q[j] && prompt) begin
+        if (state_q[j] == ENTRY_FILLING && prompt_q[j] && prompt) begin
           assert (age_q[j] < AGE_W'(RELEASE_BOUND) || release_here[j]);
         end
 
