@@ -51,10 +51,13 @@ synth-%:
 # unit by unit (PNR_UNIT=bth_link, bth_port, bth_scope ..).
 PNR_UNIT ?= bth_link
 PNR_BUILD ?= large
-PNR_DIR ?= $(BUILD_DIR)/pnr
+PNR_DIR ?= $(BUILD_DIR)/pnr/$(PNR_UNIT)
 PNR_TARGET ?= finish
 PNR_WORK = $(abspath $(PNR_DIR))
+
+# pnr_signoff.tcl writes the figures by corner that make pnr-report reads
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  POST_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_signoff.tcl \
   FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(PNR_WORK) DESIGN_NAME=$(PNR_UNIT) NUM_CORES=$(JOBS) \
   SYNTH_NETLIST_FILES=$(PNR_WORK)/$(PNR_UNIT)/netlist.v OPENROAD_EXE=$(shell command -v laypnr)
 
@@ -66,6 +69,16 @@ pnr: pnr-synth
 	status=$$?; \
 	tail -n 20 $(PNR_DIR)/$(PNR_UNIT)/flow.log; \
 	exit $$status
+
+# Sign-off table of the units laid out in their own folders, from the flow's
+# reports and pnr_signoff.tcl's figures. A missing report or an unreadable
+# line fails the target, and so does a unit that misses.
+PNR_UNITS := bth_port bth_xbar_req bth_xbar_rsp bth_xbar_lreq bth_xbar_fill bth_slice \
+  bth_link bth_scope bth_inbound bth_ctrl
+
+.PHONY: pnr-report
+pnr-report:
+	@python3 tools/pnr_report.py $(foreach unit,$(PNR_UNITS),$(unit)=$(BUILD_DIR)/pnr/$(unit))
 
 pnr-synth:
 	@mkdir -p $(PNR_DIR)/$(PNR_UNIT)
