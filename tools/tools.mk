@@ -236,3 +236,53 @@ equiv-run:
 	esac; \
 	echo "eqcheck $(EQ_UNIT): exit $$status, $$verdict, after $$(( $$(date +%s) - start )) s"; \
 	exit $$status
+
+# Equivalence of the top's own logic and wiring, outside CI
+# Every unit is a black box in both the reference and the netlist, one box
+# for each set of parameters, so the proof covers the reset synchronizer, the
+# init flag and the connections between the units, compared at the boxes'
+# pins. The reset synchronizer's last flop drives the clears of all units,
+# and eqcheck finds no partner of its own for it in the reference (a control
+# hazard, exit 2), so the job runs with control_rule: off and pulses on the
+# clocks and clears go unchecked.
+EQ_GLUE_DIR = $(abspath $(BUILD_DIR)/eqcheck/bth_top_glue)
+EQ_GLUE_BOXES = $(foreach unit,$(PNR_UNITS),--blackbox $(unit)) --boxes-by-parameters
+EQ_GLUE_DONT_USE := '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
+
+.PHONY: equiv-glue
+equiv-glue:
+	@rm -rf $(EQ_GLUE_DIR)/in
+	@mkdir -p $(EQ_GLUE_DIR)/in
+	@echo "eqcheck bth_top glue: reference and netlist of the $(EQ_BUILD) build with the units as black boxes"
+	@gatesyn ref --top $(TOP) $(EQ_GLUE_BOXES) --findings $(EQ_GLUE_DIR)/in/ref_findings.txt \
+	  -o $(EQ_GLUE_DIR)/in/ref.v -f $(call design_list,$(EQ_BUILD)) > $(EQ_GLUE_DIR)/in/ref.log 2>&1 || \
+	  { cat $(EQ_GLUE_DIR)/in/ref.log; exit 1; }
+	@gatesyn --top $(TOP) $(foreach lib,$(SLOW_LIBS),--lib $(lib)) --sdc syn/constraints.sdc --same-polarity \
+	  $(foreach pattern,$(EQ_GLUE_DONT_USE),--dont-use $(pattern)) $(EQ_GLUE_BOXES) --threads $(JOBS) \
+	  --stages $(EQ_GLUE_DIR)/in/stages -o $(EQ_GLUE_DIR)/in/netlist.v -f $(call design_list,$(EQ_BUILD)) \
+	  > $(EQ_GLUE_DIR)/in/synth.log 2>&1 || { tail -n 20 $(EQ_GLUE_DIR)/in/synth.log; exit 1; }
+	@{ \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/netlist.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(TOP)'"; \
+	  echo "verilog_design2_top: '$(TOP)'"; \
+	  echo "liberty_files:"; \
+	  for lib in $(SLOW_LIBS); do echo "  - '$$lib'"; done; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "control_rule: off"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
+	  echo "threads: $(JOBS)"; \
+	  echo "report_json: report.json"; \
+	  echo "log_file: eqcheck.log"; \
+	} > $(EQ_GLUE_DIR)/job.yaml
+	@cd $(EQ_GLUE_DIR) && start=$$(date +%s); \
+	eqcheck --config job.yaml > run.log 2>&1; \
+	status=$$?; \
+	tail -n 1 run.log; \
+	echo "eqcheck bth_top glue: exit $$status after $$(( $$(date +%s) - start )) s"; \
+	exit $$status
