@@ -28,13 +28,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# The register-file macros have every signal pin on one side edge, on M4,
-# with the macro's own M4 supply straps ending 24 nm (128x64) to 72 nm from
-# them, and M1 to M4 blocked over the whole macro. Where the placer faced that
-# edge to another macro 2 um away, the router could not reach the pins
-# without spacing faults against the straps, so the halo is 5 um beside the
-# pin edges and 2 um above and below.
-export MACRO_PLACE_HALO = 5 2
+export MACRO_PLACE_HALO = 2 2
 
 # The units have wide ports (a link has over 6,500 pins), so pins take every
 # track rather than every second one.
