@@ -77,8 +77,12 @@ def unit_row(unit, work):
     logs = work / "logs" / PLATFORM / unit / VARIANT
     reports = work / "reports" / PLATFORM / unit / VARIANT
     results = work / "results" / PLATFORM / unit / VARIANT
-    row = read_metrics(logs / "6_report.json", METRICS)
-    row.update(read_metrics(logs / "5_2_route.json", {"drc": DRC_METRIC}))
+    drc = read_metrics(logs / "5_2_route.json", {"drc": DRC_METRIC})
+    try:
+        row = read_metrics(logs / "6_report.json", METRICS)
+    except ReportError as error:
+        raise ReportError(f"{error} (router DRC violations: {drc['drc']})") from error
+    row.update(drc)
     drc_report = reports / "5_route_drc.rpt"
     if not drc_report.is_file():
         raise ReportError(f"{drc_report} is missing")
