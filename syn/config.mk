@@ -27,7 +27,6 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
-
 export MACRO_PLACE_HALO = 2 2
 
 # The units have wide ports (a link has over 6,500 pins), so pins take every
