@@ -51,10 +51,13 @@ synth-%:
 # unit by unit (PNR_UNIT=bth_link, bth_port, bth_scope ..).
 PNR_UNIT ?= bth_link
 PNR_BUILD ?= large
-PNR_DIR ?= $(BUILD_DIR)/pnr
+PNR_DIR ?= $(BUILD_DIR)/pnr/$(PNR_UNIT)
 PNR_TARGET ?= finish
 PNR_WORK = $(abspath $(PNR_DIR))
+
+# pnr_signoff.tcl writes the figures by corner that make pnr-report reads
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  POST_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_signoff.tcl \
   FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(PNR_WORK) DESIGN_NAME=$(PNR_UNIT) NUM_CORES=$(JOBS) \
   SYNTH_NETLIST_FILES=$(PNR_WORK)/$(PNR_UNIT)/netlist.v OPENROAD_EXE=$(shell command -v laypnr)
 
@@ -66,6 +69,16 @@ pnr: pnr-synth
 	status=$$?; \
 	tail -n 20 $(PNR_DIR)/$(PNR_UNIT)/flow.log; \
 	exit $$status
+
+# Sign-off table of the units laid out in their own folders, from the flow's
+# reports and pnr_signoff.tcl's figures. A missing report or an unreadable
+# line fails the target, and so does a unit that misses.
+PNR_UNITS := bth_port bth_xbar_req bth_xbar_rsp bth_xbar_lreq bth_xbar_fill bth_slice \
+  bth_link bth_scope bth_inbound bth_ctrl
+
+.PHONY: pnr-report
+pnr-report:
+	@python3 tools/pnr_report.py $(foreach unit,$(PNR_UNITS),$(unit)=$(BUILD_DIR)/pnr/$(unit))
 
 pnr-synth:
 	@mkdir -p $(PNR_DIR)/$(PNR_UNIT)
@@ -258,4 +271,54 @@ equiv-run:
 	  *) verdict="refused or could not run, a failure";; \
 	esac; \
 	echo "eqcheck $(EQ_UNIT): exit $$status, $$verdict, after $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+# Equivalence of the top's own logic and wiring, outside CI
+# Every unit is a black box in both the reference and the netlist, one box
+# for each set of parameters, so the proof covers the reset synchronizer, the
+# init flag and the connections between the units, compared at the boxes'
+# pins. The reset synchronizer's last flop drives the clears of all units,
+# and eqcheck finds no partner of its own for it in the reference (a control
+# hazard, exit 2), so the job runs with control_rule: off and pulses on the
+# clocks and clears go unchecked.
+EQ_GLUE_DIR = $(abspath $(BUILD_DIR)/eqcheck/bth_top_glue)
+EQ_GLUE_BOXES = $(foreach unit,$(PNR_UNITS),--blackbox $(unit)) --boxes-by-parameters
+EQ_GLUE_DONT_USE := '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
+
+.PHONY: equiv-glue
+equiv-glue:
+	@rm -rf $(EQ_GLUE_DIR)/in
+	@mkdir -p $(EQ_GLUE_DIR)/in
+	@echo "eqcheck bth_top glue: reference and netlist of the $(EQ_BUILD) build with the units as black boxes"
+	@gatesyn ref --top $(TOP) $(EQ_GLUE_BOXES) --findings $(EQ_GLUE_DIR)/in/ref_findings.txt \
+	  -o $(EQ_GLUE_DIR)/in/ref.v -f $(call design_list,$(EQ_BUILD)) > $(EQ_GLUE_DIR)/in/ref.log 2>&1 || \
+	  { cat $(EQ_GLUE_DIR)/in/ref.log; exit 1; }
+	@gatesyn --top $(TOP) $(foreach lib,$(SLOW_LIBS),--lib $(lib)) --sdc syn/constraints.sdc --same-polarity \
+	  $(foreach pattern,$(EQ_GLUE_DONT_USE),--dont-use $(pattern)) $(EQ_GLUE_BOXES) --threads $(JOBS) \
+	  --stages $(EQ_GLUE_DIR)/in/stages -o $(EQ_GLUE_DIR)/in/netlist.v -f $(call design_list,$(EQ_BUILD)) \
+	  > $(EQ_GLUE_DIR)/in/synth.log 2>&1 || { tail -n 20 $(EQ_GLUE_DIR)/in/synth.log; exit 1; }
+	@{ \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/netlist.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(TOP)'"; \
+	  echo "verilog_design2_top: '$(TOP)'"; \
+	  echo "liberty_files:"; \
+	  for lib in $(SLOW_LIBS); do echo "  - '$$lib'"; done; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "control_rule: off"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
+	  echo "threads: $(JOBS)"; \
+	  echo "report_json: report.json"; \
+	  echo "log_file: eqcheck.log"; \
+	} > $(EQ_GLUE_DIR)/job.yaml
+	@cd $(EQ_GLUE_DIR) && start=$$(date +%s); \
+	eqcheck --config job.yaml > run.log 2>&1; \
+	status=$$?; \
+	tail -n 1 run.log; \
+	echo "eqcheck bth_top glue: exit $$status after $$(( $$(date +%s) - start )) s"; \
 	exit $$status
