@@ -6,7 +6,7 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test coverage elab formal synth pnr model mutants mutants-ci clean
+.PHONY: ci lint test coverage elab formal synth pnr model mutants mutants-ci sweep clean
 
 ci: lint coverage elab formal mutants-ci
 
@@ -61,6 +61,9 @@ FLIP_FLOP_BUDGET.small := 45000
 
 # Tests
 include dv/runner.mk
+
+# Seed sweep of the random tests, outside CI
+include dv/sweep.mk
 
 # Formal proofs
 # Each job is a .sby file of dv/formal, with its task after a colon. A job

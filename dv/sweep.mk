@@ -1,0 +1,66 @@
+# Seed sweep of the random tests, outside CI
+#
+# make sweep runs every random top-level test on both builds over
+# SWEEP_TOP_SEEDS seeds and the slice's random tests over SWEEP_SLICE_SEEDS,
+# on the simulator builds of the registered tests, and lists every seed whose
+# run did not pass with the first error line of its log. Seed N also seeds
+# the simulator's random initial state. Runs are ordered seed by seed, so that
+# a sweep cut short has given every test about the same number of seeds.
+#
+# A case is NAME:BUILD:ARGS, with commas for the spaces of ARGS.
+
+SWEEP_TOP_SEEDS ?= 100
+SWEEP_SLICE_SEEDS ?= 200
+SWEEP_FIRST_SEED ?= 1
+SWEEP_OUT := $(BUILD_DIR)/sweep
+
+SWEEP_TOP_TESTS := $(TOP_RANDOM_TESTS) top_ctrl_random_commands top_host_random
+SWEEP_TOP_CASES := $(foreach test,$(SWEEP_TOP_TESTS),$(test):top_smoke:+test=$(test) \
+  $(test)_large:top_smoke_large:+test=$(test))
+SWEEP_SLICE_CASES := \
+  slice_random:slice_init:+test=random,+cycles=200000,+resets=3 \
+  slice_random_hot:slice_init:+test=random,+cycles=150000,+resets=2,+sets=3,+tags=12 \
+  slice1_random:slice1_init:+test=random,+cycles=150000,+resets=2 \
+  slice_small_random:slice_small_init:+test=random,+cycles=150000,+resets=2
+
+sweep_field = $(word $(2),$(subst :, ,$(1)))
+sweep_name = $(call sweep_field,$(1),1)
+
+# One run of a case, with the seed as the stem
+define sweep_run_rule
+$(SWEEP_OUT)/$(call sweep_name,$(1))/%/result: $(TEST_OUT)/$(call sweep_field,$(1),2)/sim
+	@mkdir -p $$(@D)
+	@rm -f $$@
+	@timeout $(TEST_TIMEOUT) $(TEST_OUT)/$(call sweep_field,$(1),2)/sim +verilator+rand+reset+2 +verilator+seed+$$* \
+	  $(subst $(comma), ,$(call sweep_field,$(1),3)) +seed=$$* > $$(@D)/run.log 2>&1; \
+	status=$$$$?; \
+	if [ $$$$status -eq 0 ]; then echo pass; elif [ $$$$status -eq 124 ]; then echo timeout; \
+	else echo "exit $$$$status"; fi > $$@
+endef
+comma := ,
+
+$(foreach case,$(SWEEP_TOP_CASES) $(SWEEP_SLICE_CASES),$(eval $(call sweep_run_rule,$(case))))
+
+# Seed s of the top-level cases runs beside seeds 2s-1 and 2s of the slice's
+SWEEP_RUNS := $(shell awk -v first=$(SWEEP_FIRST_SEED) -v top=$(SWEEP_TOP_SEEDS) -v slice=$(SWEEP_SLICE_SEEDS) \
+  -v top_cases="$(foreach case,$(SWEEP_TOP_CASES),$(call sweep_name,$(case)))" \
+  -v slice_cases="$(foreach case,$(SWEEP_SLICE_CASES),$(call sweep_name,$(case)))" \
+  'BEGIN { n = split(top_cases, t, " "); m = split(slice_cases, c, " "); \
+    for (s = 0; s < top || 2 * s < slice; ++s) { \
+      if (s < top) for (i = 1; i <= n; ++i) print t[i] "/" first + s; \
+      for (k = 2 * s; k < 2 * s + 2 && k < slice; ++k) for (i = 1; i <= m; ++i) print c[i] "/" first + k } }')
+SWEEP_CASES ?= $(sort $(foreach case,$(SWEEP_TOP_CASES) $(SWEEP_SLICE_CASES),$(call sweep_name,$(case))))
+SWEEP_SELECTED := $(filter $(addsuffix /%,$(SWEEP_CASES)),$(SWEEP_RUNS))
+
+.PHONY: sweep sweep-runs sweep-report
+
+sweep:
+	@rm -f $(SWEEP_SELECTED:%=$(SWEEP_OUT)/%/result)
+	-@$(MAKE) -s --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(TEST_JOBS) sweep-runs
+	@$(MAKE) -s --no-print-directory -f $(firstword $(MAKEFILE_LIST)) sweep-report
+
+sweep-runs: $(SWEEP_SELECTED:%=$(SWEEP_OUT)/%/result)
+
+# A run without a result, or with anything but pass, is a failing seed
+sweep-report:
+	@sh dv/sweep_report.sh $(SWEEP_OUT) $(SWEEP_SELECTED)
