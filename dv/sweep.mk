@@ -26,9 +26,11 @@ SWEEP_SLICE_CASES := \
 sweep_field = $(word $(2),$(subst :, ,$(1)))
 sweep_name = $(call sweep_field,$(1),1)
 
-# One run of a case, with the seed as the stem
+# One run of a case, with the seed as the stem. Runs do not depend on their
+# build, which sweep makes first, so that make starts them in list order and
+# sweep-runs alone resumes a sweep that was stopped.
 define sweep_run_rule
-$(SWEEP_OUT)/$(call sweep_name,$(1))/%/result: $(TEST_OUT)/$(call sweep_field,$(1),2)/sim
+$(SWEEP_OUT)/$(call sweep_name,$(1))/%/result:
 	@mkdir -p $$(@D)
 	@rm -f $$@
 	@timeout $(TEST_TIMEOUT) $(TEST_OUT)/$(call sweep_field,$(1),2)/sim +verilator+rand+reset+2 +verilator+seed+$$* \
@@ -52,12 +54,18 @@ SWEEP_RUNS := $(shell awk -v first=$(SWEEP_FIRST_SEED) -v top=$(SWEEP_TOP_SEEDS)
 SWEEP_CASES ?= $(sort $(foreach case,$(SWEEP_TOP_CASES) $(SWEEP_SLICE_CASES),$(call sweep_name,$(case))))
 SWEEP_SELECTED := $(filter $(addsuffix /%,$(SWEEP_CASES)),$(SWEEP_RUNS))
 
-.PHONY: sweep sweep-runs sweep-report
+.PHONY: sweep sweep-builds sweep-runs sweep-report
+
+SWEEP_BUILDS := $(sort $(foreach case,$(SWEEP_TOP_CASES) $(SWEEP_SLICE_CASES), \
+  $(if $(filter $(addsuffix /%,$(call sweep_name,$(case))),$(SWEEP_SELECTED)),$(call sweep_field,$(case),2))))
 
 sweep:
 	@rm -f $(SWEEP_SELECTED:%=$(SWEEP_OUT)/%/result)
+	@$(MAKE) -s --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(TEST_JOBS) sweep-builds
 	-@$(MAKE) -s --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(TEST_JOBS) sweep-runs
 	@$(MAKE) -s --no-print-directory -f $(firstword $(MAKEFILE_LIST)) sweep-report
+
+sweep-builds: $(SWEEP_BUILDS:%=$(TEST_OUT)/%/sim)
 
 sweep-runs: $(SWEEP_SELECTED:%=$(SWEEP_OUT)/%/result)
 
