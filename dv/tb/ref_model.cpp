@@ -112,6 +112,8 @@ void Model::bridge_reset(Cycle time) {
     ctx_stores_[ctx].clear();
   }
   must_report_.clear();
+  open_releases_.clear();
+  release_results_.clear();
   reports_.clear();
   acquires_.clear();
   open_writes_.clear();
@@ -422,8 +424,19 @@ void Model::read_beat(AxiTxn& txn, int beat) {
     }
     // A write of the byte may have expired unsent in a link held up by lost or
     // late answers, before the cache gave the byte up, and the release that
-    // reports it may still be to come
-    if (!use_home && unsent_writes_possible(home_link(line), rbeat.time)) use_home = true;
+    // reports it may still be to come. Such a write aged T in its queue after
+    // the store whose value it carried was accepted.
+    if (!use_home && unsent_writes_possible(home_link(line), rbeat.time)) {
+      Cycle newest = 0;
+      Cycle earliest = kNever;
+      for (const StorePtr& store : rec->stores)
+        if (!store->failed && ((store->mask >> offset) & 1) && store->done < txn.accepted)
+          newest = std::max(newest, store->accepted);
+      for (const StorePtr& store : rec->stores)
+        if (!store->failed && ((store->mask >> offset) & 1) && store->done < txn.accepted && store->done >= newest)
+          earliest = std::min(earliest, store->accepted);
+      if (earliest == kNever || rbeat.time >= earliest + timeout_floor(earliest, rbeat.time)) use_home = true;
+    }
     if (use_home) home_values(*rec, line, offset, window_start, rbeat.time, allowed);
     ++figures.bytes_checked;
     const uint8_t seen = rbeat.data[lane];
@@ -567,7 +580,9 @@ void Model::sop_accepted(SopTxn& op) {
     if (!op.op.all && ctx != op.op.ctx) continue;
     const LastRelease& last = last_release_[ctx];
     Cycle from = last.accepted;
-    if (last.open && last.all == op.op.all) from = std::min(from, last.from);
+    const bool may_join = last.open && last.all == op.op.all && last.from < last.accepted;
+    if (may_join) from = last.from;
+    snap.joins.push_back({may_join ? last.serial : 0, last.accepted, from});
     snap.previous_accept = std::min(snap.previous_accept, from);
   }
   if (snap.previous_accept == kNever) snap.previous_accept = reset_time_;
@@ -582,6 +597,9 @@ void Model::sop_accepted(SopTxn& op) {
   // The order of the two sources is not judged, because a record's pop time
   // says nothing of when it was posted
   if (!op.op.all && !op.command) open_release_order_[op.op.ctx].push_back({op.serial, op.op.op});
+  uint32_t contexts = 0;
+  for (int ctx : snap.contexts) contexts |= uint32_t{1} << ctx;
+  open_releases_[op.serial] = {env_.now, contexts};
 }
 
 void Model::sop_completed(SopTxn& op) {
@@ -603,6 +621,7 @@ void Model::sop_completed(SopTxn& op) {
     return;
   }
   ++figures.releases_checked;
+  open_releases_.erase(op.serial);
   const ReleaseSnap& snap = op.snap;
   for (LastRelease& last : last_release_)
     if (last.serial == op.serial) last.open = false;
@@ -625,8 +644,19 @@ void Model::sop_completed(SopTxn& op) {
       }
   }
 
-  // Status
-  if (cmpl.status != kStatusOk && !status_allowed(cmpl.status, snap.previous_accept, env_.now))
+  // Status. Releases that joined complete with the same status and lines, so
+  // a release whose candidate completed with others did not join it, and its
+  // window opens at that release's acceptance.
+  release_results_[op.serial] = {cmpl.status, cmpl.lines};
+  Cycle status_from = kNever;
+  for (const ReleaseSnap::JoinCandidate& join : snap.joins) {
+    const auto result = release_results_.find(join.serial);
+    const bool joined = join.serial != 0 && (result == release_results_.end() ||
+                                             result->second == std::make_pair(int{cmpl.status}, int{cmpl.lines}));
+    status_from = std::min(status_from, joined ? join.from : join.accepted);
+  }
+  if (status_from == kNever) status_from = snap.previous_accept;
+  if (cmpl.status != kStatusOk && !status_allowed(cmpl.status, status_from, env_.now))
     env_.error("%s of ctx %d%s tag %d: status %d, and no write failed that way since the previous release", name,
                op.op.ctx, op.op.all ? " (all)" : "", cmpl.tag, cmpl.status);
 
@@ -642,9 +672,11 @@ void Model::sop_completed(SopTxn& op) {
       // release of a shared line.
       std::set<int> allowed;
       bool wildcard = false;
+      Cycle earliest = store->accepted;
       for (const StorePtr& other : rec.stores) {
         if (other->failed || !((other->mask >> offset) & 1)) continue;
         if (other->done < store->accepted || other->accepted > env_.now) continue;
+        earliest = std::min(earliest, other->accepted);
         if (!other->value_known)
           wildcard = true;
         else
@@ -671,8 +703,10 @@ void Model::sop_completed(SopTxn& op) {
       }
       // So do writes queued behind other requests of a link held up that way,
       // and the release that drains them reports a timeout, this one or an
-      // earlier one
+      // earlier one. Such a write aged T in its queue after the store whose
+      // value it carried was accepted.
       if (unsent_writes_possible(link, env_.now) &&
+          env_.now >= earliest + timeout_floor(earliest, env_.now) &&
           (cmpl.status == kStatusTimeout || failure_reported_after(store->accepted))) {
         ++figures.excused_bytes;
         rec.degraded[offset] = std::max(rec.degraded[offset], store->accepted);
@@ -805,10 +839,16 @@ void Model::check_fault_reports(const SopTxn& op) {
       item = must_report_.erase(item);
       continue;
     }
-    if (covered(item->ctx) && item->due_after < op.accepted) {
-      env_.error("a write of ctx %d failed with status %d at %" PRIu64
+    // An earlier release of the context that is still open (a REL_ACQ whose
+    // acquire runs on) may have drained the write, and reports it when it
+    // completes, so the item waits for that completion or a later release
+    bool earlier_open = false;
+    for (const auto& entry : open_releases_)
+      if (entry.second.accepted < op.accepted && ((entry.second.contexts >> item->ctx) & 1)) earlier_open = true;
+    if (covered(item->ctx) && item->due_after < op.accepted && !earlier_open) {
+      env_.error("a write of ctx %d line %#" PRIx64 " failed with status %d at %" PRIu64
                  ", and release tag %d of the context completed without reporting it",
-                 item->ctx, item->severity, item->fault_time, op.cmpl.tag);
+                 item->ctx, item->line, item->severity, item->fault_time, op.cmpl.tag);
       item = must_report_.erase(item);
       continue;
     }
@@ -883,6 +923,7 @@ void Model::fault(const Fault& fault) {
   PendingReport item;
   item.ctx = fault.ctx & 15;
   item.severity = severity_of(fault.kind);
+  item.line = fault.line;
   switch (fault.kind) {
     case FaultKind::kErr:
     case FaultKind::kPoison:

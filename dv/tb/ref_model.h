@@ -87,6 +87,14 @@ struct ReleaseSnap {
   std::vector<int> contexts;
   std::vector<StorePtr> obligations;
   Cycle previous_accept = 0;
+  // Per context, the open release this one may have joined (serial 0 for
+  // none), the acceptance of that release and the start of its window
+  struct JoinCandidate {
+    uint64_t serial;
+    Cycle accepted;
+    Cycle from;
+  };
+  std::vector<JoinCandidate> joins;
 };
 
 struct Figures {
@@ -182,10 +190,19 @@ class Model {
   struct PendingReport {
     int ctx;
     int severity;
+    uint64_t line;
     Cycle fault_time;
     Cycle due_after;  // a release of ctx accepted after this must find it reported
   };
   std::vector<PendingReport> must_report_;
+  // System releases accepted and not yet completed, by serial: acceptance and contexts
+  struct OpenRelease {
+    Cycle accepted;
+    uint32_t contexts;
+  };
+  std::map<uint64_t, OpenRelease> open_releases_;
+  // Status and lines of every completed release, by serial
+  std::map<uint64_t, std::pair<int, int>> release_results_;
 
   // Acquires, as acceptance and completion times
   std::vector<std::pair<Cycle, Cycle>> acquires_;

@@ -72,3 +72,8 @@ TOP_LATER_TESTS := \
 
 $(foreach test,$(TOP_LATER_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test))))
 $(foreach test,$(TOP_LATER_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))
+
+# Seeds found by the seed sweep (make sweep)
+# A poisoned write answered while a REL_ACQ of all contexts was open, reported
+# by that REL_ACQ after a later release of the context completed
+$(eval $(call top_test,top_random_link_errors_seed3,top_smoke,top_random_link_errors,+seed=3 +verilator+seed+3))
