@@ -1,6 +1,7 @@
 // Host-access reference model
 #include "host_model.h"
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstring>
 
@@ -59,14 +60,39 @@ void HostModel::mem_read_issued(uint64_t line) {
   rec.reads_waiting.pop_front();
 }
 
-// An ARID comes back only after the answer of its previous read has left. The
-// answer is known by line only, so any answer for that line since the R will do.
+// An ARID comes back only after the answer of its previous read has left.
+// Answers are known by line only, so every read of a line whose ID came back
+// must own a different answer of that line, between its R and the reuse. We
+// check that such an assignment exists, taking reads by reuse time and giving
+// each the earliest free answer it may own.
 void HostModel::read_id_reused(int id, uint64_t line, Cycle r_time) {
-  auto found = read_answered_.find(line);
-  if (found == read_answered_.end() || found->second < r_time)
-    env_.error("gmem: ARID %d reused before the answer of its read of line %#" PRIx64 " (R at cycle %" PRIu64
-               ") left on hcmp",
-               id, line, r_time);
+  std::vector<std::pair<Cycle, Cycle>>& reads = reused_reads_[line];
+  std::vector<Cycle>& answers = read_answers_[line];
+  reads.push_back({r_time, env_.now});
+  if (reads.size() > 256) {
+    reads.erase(reads.begin(), reads.begin() + 128);
+    Cycle first = kNever;
+    for (const auto& read : reads) first = std::min(first, read.first);
+    answers.erase(answers.begin(), std::lower_bound(answers.begin(), answers.end(), first));
+  }
+  std::vector<bool> taken(answers.size(), false);
+  for (const auto& read : reads) {
+    bool owned = false;
+    for (size_t index = std::lower_bound(answers.begin(), answers.end(), read.first) - answers.begin();
+         index < answers.size() && answers[index] <= read.second; ++index)
+      if (!taken[index]) {
+        taken[index] = true;
+        owned = true;
+        break;
+      }
+    if (!owned) {
+      env_.error("gmem: ARID %d reused before the answer of its read of line %#" PRIx64 " (R at cycle %" PRIu64
+                 ") left on hcmp",
+                 id, line, r_time);
+      reads.pop_back();
+      return;
+    }
+  }
 }
 
 void HostModel::check_fields(const HostReq& req, const LinkMsg& msg) {
@@ -182,7 +208,7 @@ void HostModel::answered(const HostReqPtr& ptr, const LinkMsg& msg) {
     env_.error("link %d: %s answers HRD tag %#x", req.link, link_op_name(msg.op), req.tag);
     return;
   }
-  read_answered_[req.line] = env_.now;
+  read_answers_[req.line].push_back(env_.now);
   if (bad_line != (msg.op == kMsgHerr)) {
     env_.error("link %d: %s for %s tag %#x of line %#" PRIx64 ", whose memory answers %d", req.link,
                link_op_name(msg.op), what, req.tag, req.line, env_.gmem.answer_for(req.line));

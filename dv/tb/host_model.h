@@ -55,7 +55,10 @@ class HostModel {
   std::map<std::pair<int, uint64_t>, HostReqPtr> last_write_;  // by link and line
   std::unordered_map<uint64_t, HostReqPtr> last_acked_;        // by line
   std::unordered_map<uint64_t, HostReqPtr> issued_;            // by serial
-  std::unordered_map<uint64_t, Cycle> read_answered_;          // by line, latest HRD answer
+  // By line: the times of its HRD answers, and for each read whose ARID came
+  // back, its R and the AR that reused the ID
+  std::unordered_map<uint64_t, std::vector<Cycle>> read_answers_;
+  std::unordered_map<uint64_t, std::vector<std::pair<Cycle, Cycle>>> reused_reads_;
 };
 
 }  // namespace tb
