@@ -644,15 +644,21 @@ void Model::sop_completed(SopTxn& op) {
       }
   }
 
-  // Status. Releases that joined complete with the same status and lines, so
-  // a release whose candidate completed with others did not join it, and its
-  // window opens at that release's acceptance.
-  release_results_[op.serial] = {cmpl.status, cmpl.lines};
+  // Status. Releases that joined one pass complete with its lines, and two
+  // plain releases of one pass also with the same status (a REL_ACQ completes
+  // later, after its acquire, and may add a shared failure that came in
+  // between). A release whose candidate completed with other figures did not
+  // join it, and its window opens at that release's acceptance.
+  release_results_[op.serial] = {op.op.op, cmpl.status, cmpl.lines};
   Cycle status_from = kNever;
   for (const ReleaseSnap::JoinCandidate& join : snap.joins) {
     const auto result = release_results_.find(join.serial);
-    const bool joined = join.serial != 0 && (result == release_results_.end() ||
-                                             result->second == std::make_pair(int{cmpl.status}, int{cmpl.lines}));
+    bool joined = join.serial != 0;
+    if (joined && result != release_results_.end()) {
+      const ReleaseResult& other = result->second;
+      const bool plain = other.op == kSopRel && op.op.op == kSopRel;
+      joined = other.lines == cmpl.lines && (!plain || other.status == cmpl.status);
+    }
     status_from = std::min(status_from, joined ? join.from : join.accepted);
   }
   if (status_from == kNever) status_from = snap.previous_accept;

@@ -201,8 +201,13 @@ class Model {
     uint32_t contexts;
   };
   std::map<uint64_t, OpenRelease> open_releases_;
-  // Status and lines of every completed release, by serial
-  std::map<uint64_t, std::pair<int, int>> release_results_;
+  // Op, status and lines of every completed release, by serial
+  struct ReleaseResult {
+    int op;
+    int status;
+    int lines;
+  };
+  std::map<uint64_t, ReleaseResult> release_results_;
 
   // Acquires, as acceptance and completion times
   std::vector<std::pair<Cycle, Cycle>> acquires_;
