@@ -19,7 +19,7 @@ for run in "$@"; do
   failed=$((failed + 1))
   first=""
   if [ -f "$dir/run.log" ]; then
-    first=$(grep -m 1 -E '^ERROR|%Error|%Fatal|Assertion failed|watchdog' "$dir/run.log")
+    first=$(grep -m 1 -E '^ERROR|%Error|%Fatal|Assertion failed' "$dir/run.log")
     [ -n "$first" ] || first=$(tail -n 1 "$dir/run.log")
   fi
   echo "FAIL  ${run%/*} seed ${run##*/} ($outcome): $first"

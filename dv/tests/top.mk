@@ -79,3 +79,5 @@ $(foreach test,$(TOP_LATER_TESTS),$(eval $(call top_test,$(test)_large,top_smoke
 $(eval $(call top_test,top_random_link_errors_seed3,top_smoke,top_random_link_errors,+seed=3 +verilator+seed+3))
 # The same on seed 8, for ctx 6 and a link error
 $(eval $(call top_test,top_random_link_errors_seed8,top_smoke,top_random_link_errors,+seed=8 +verilator+seed+8))
+# And on seed 23, for ctx 7 and a link error
+$(eval $(call top_test,top_random_link_errors_seed23,top_smoke,top_random_link_errors,+seed=23 +verilator+seed+23))
