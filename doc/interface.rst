@@ -275,10 +275,19 @@ Tags
 
 Each link has 128 read and 128 write trackers. A read uses a read tracker. A write and a far atomic use a write tracker. An answer names the tag of its request, and answers may return in any order. The socket may reorder freely. A request for a line waits while a write or far atomic to that line is outstanding on that link, so a write is never passed by a later request. Reads of one line may be outstanding together, and a write or far atomic may be sent while reads of its line are outstanding. The socket may then serve such a read before or after the write, and either order is correct, because the bytes of that write are dirty or newer in the bridge and the fill never overwrites them (the MSHR keep mask). The same-line check compares a 20-bit hash of the line address, so a request can also wait behind a write to another line with the same hash.
 
+Waiting requests and other lines
+--------------------------------
+
+Requests that wait for the same-line rule hold up no request of a line that has nothing to wait for, as long as there is room for them aside. Each slice sends its requests for a link through one queue in its own order, and every line belongs to one slice. A request at the front of that queue that must wait stands aside, and so does every later request of the same line hash while a request of that hash stands aside, so a request never passes an older request of its line. Requests of other lines go on past them. Requests aside are sent or discarded in the order they stood aside, so one of them may also wait for an older one of another line.
+
+Per slice and link, at most 32 requests of at most 4 line hashes stand aside. When the request at the front must wait and finds no room there (32 requests aside, or 4 other line hashes), it waits at the front and holds the requests behind it until it is sent or room frees. A request that has expired stands aside like any other if a request of its line hash stands aside, and is discarded from there in its turn.
+
+The bound below can be checked at the ports. H is the largest number of cycles the home agent takes from a request's arrival to the departure of its answer. A system-scope load, or a system-scope atomic, is answered on R within 32 + j (H + 16) + n cycles of its AR or AW handshake. Here j counts the request itself and the writes and far atomics of its line that are outstanding or waiting ahead of it on its link, its own writeback included, and n counts the messages sent on its channel of that link (rd for a load, wr for an atomic) from its handshake to its own message. For a line with nothing outstanding and nothing waiting, j is 1 and the bound is H + 48 + n. The bound holds while its slice has a free MSHR, the link has credits and trackers free, no earlier response of its ID is pending at its port, R is ready, and the storage aside of its slice and link has room as stated above. A request that stands aside behind a request of another line is answered no later than one cycle after that request's bound, if that is the later of the two.
+
 Timeouts
 --------
 
-A request is aged from the cycle it enters the link's queue for its slice, whether it is waiting behind older requests of that queue, for the same-line rule, for a tracker or for a credit, or is on the wire. It expires between T and 1.25 T + 16 cycles after that, where T is the TIMEOUT register. An answer that reaches the link before T has passed always ends its request with its own status, however long its fill then waits in the link. An expired request that was not sent is discarded and answered inside the bridge: a read with SLVERR to the GPU, a write with timeout status to its counter. An expired request on the wire is answered the same way, but its tracker and its same-line entry stay held until the late answer arrives, which is then dropped. A tracker whose answer never comes stays held until reset.
+A request is aged from the cycle it enters the link's queue for its slice, whether it is waiting behind older requests of that queue, for the same-line rule at the front of the queue or aside, for a tracker or for a credit, or is on the wire. It expires between T and 1.25 T + 16 cycles after that, where T is the TIMEOUT register. An answer that reaches the link before T has passed always ends its request with its own status, however long its fill then waits in the link. An expired request that was not sent is discarded and answered inside the bridge: a read with SLVERR to the GPU, a write with timeout status to its counter. An expired request on the wire is answered the same way, but its tracker and its same-line entry stay held until the late answer arrives, which is then dropped. A tracker whose answer never comes stays held until reset.
 
 Timeout answers of reads and far atomics leave as fills, and those of writes as write answers, one of each per cycle, and a timeout fill goes ahead of completion fills waiting in the link. To keep requests that expire together inside the bound, a link takes the requests of each of these two classes into its queues at most T/8 - 4 ahead of one per cycle, and a slice whose request is held back waits. Error reports leave one per cycle. When two errors arise in one cycle, the second is reported in the next cycle. The order is: an error answer of a completion, a report held from the cycle before, a write tracker's timeout, a read tracker's timeout, the expiry of an unsent read or far atomic, and the expiry of an unsent write. Timeout reports beyond that are merged, so a timeout in a mass expiry does not always get a report of its own, but a completion error is always reported.
 
@@ -415,6 +424,7 @@ atomics to one location                                 Performed one at a time 
 store, atomic and load of one location                  An atomic accepted after a store's B returns works on the stored bytes, and a load accepted after the atomic's B returns sees its result
 same ID                                                 R in AR order, B in AW order
 reads and writes of one line on a link                  Nothing is sent behind an outstanding write or far atomic to its line. A write may pass outstanding reads
+request behind one that waits for its line              A request of another line passes it, and one of the same line hash stands aside behind it (see Waiting requests and other lines)
 read after write on the host master                     A read waits for the B of an outstanding write to its line
 full response buffer or MSHRs                           The port or slice stops accepting requests until an entry frees
 full trackers                                           Requests wait in their slice's link queue. Other slices' requests are unaffected

@@ -133,6 +133,11 @@ The table gives what the wrappers select for the arrays of the plan, per instanc
      - 1r1w
      - ``fakeregfile_32x46``
      - 1 x 15
+   * - slice-to-link aside queue
+     - 32 x 662
+     - 1r1w
+     - ``fakeregfile_32x46``
+     - 1 x 15
    * - port response buffer
      - 128 x 256
      - sp
