@@ -282,7 +282,7 @@ Requests that wait for the same-line rule hold up no request of a line that has 
 
 Per slice and link, at most 32 requests of at most 4 line hashes stand aside. When the request at the front must wait and finds no room there (32 requests aside, or 4 other line hashes), it waits at the front and holds the requests behind it until it is sent or room frees. A request that has expired stands aside like any other if a request of its line hash stands aside, and is discarded from there in its turn.
 
-The bound below can be checked at the ports. H is the largest number of cycles the home agent takes from a request's arrival to the departure of its answer. A system-scope load, or a system-scope atomic, is answered on R within 32 + j (H + 16) + n cycles of its AR or AW handshake. Here j counts the request itself and the writes and far atomics of its line that are outstanding or waiting ahead of it on its link, its own writeback included, and n counts the messages sent on its channel of that link (rd for a load, wr for an atomic) from its handshake to its own message. For a line with nothing outstanding and nothing waiting, j is 1 and the bound is H + 48 + n. The bound holds while its slice has a free MSHR, the link has credits and trackers free, no earlier response of its ID is pending at its port, R is ready, and the storage aside of its slice and link has room as stated above. A request that stands aside behind a request of another line is answered no later than one cycle after that request's bound, if that is the later of the two.
+The bound below can be checked at the ports. H is the largest number of cycles the home agent takes from a request's arrival to the departure of its answer. A system-scope load, or a system-scope atomic, is answered on R within 32 + j (H + 16) + n cycles of its AR or AW handshake. Here j counts the request itself and the writes and far atomics of its line that are outstanding or waiting ahead of it on its link, its own writeback included, and n counts the messages sent on the rd and wr channels of that link from its handshake to its own message. For a line with nothing outstanding and nothing waiting, j is 1 and the bound is H + 48 + n. The bound holds while its slice has a free MSHR, the link has credits and trackers free, no earlier response of its ID is pending at its port, R is ready, and the storage aside of its slice and link has room as stated above. A request that stands aside behind a request of another line is answered no later than one cycle after that request's bound, if that is the later of the two.
 
 Timeouts
 --------
