@@ -57,6 +57,33 @@ bind bth_link_issue bth_link_issue_chk #(
     .stamp_expired_q          (stamp_expired_q)
 );
 
+bind bth_link_aside bth_link_aside_chk u_bth_link_aside_chk (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .issue_aside_head_valid    (issue_aside_head_valid),
+    .issue_aside_head          (issue_aside_head),
+    .issue_aside_head_hash     (issue_aside_head_hash),
+    .issue_aside_head_moved    (issue_aside_head_moved),
+    .issue_aside_head_left     (issue_aside_head_left),
+    .issue_aside_head_sent     (issue_aside_head_sent),
+    .issue_aside_head_discarded(issue_aside_head_discarded),
+    .aside_issue_head_slot_hit (aside_issue_head_slot_hit),
+    .issue_aside_sent          (issue_aside_sent),
+    .issue_aside_discarded     (issue_aside_discarded),
+    .queue_push_ready          (queue_push_ready),
+    .aside_valid               (aside_valid),
+    .aside_row                 (aside_row),
+    .push_row                  ({join_index, issue_aside_head_stamp, issue_aside_head}),
+    .slot_head_match           (slot_head_match),
+    .slot_live                 (slot_live),
+    .slot_hash_q               (slot_hash_q),
+    .slot_entries_q            (slot_entries_q),
+    .head_fence_q              (head_fence_q),
+    .aside_fence_q             (aside_fence_q),
+    .head_guard_left           (head_guard_left),
+    .aside_guard_left          (aside_guard_left)
+);
+
 bind bth_link_track bth_link_track_chk u_bth_link_track_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),

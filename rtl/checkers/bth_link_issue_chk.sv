@@ -21,7 +21,7 @@ module bth_link_issue_chk
     input line_hash_t                       issue_track_write_hash,
     input logic            [ TRACKER_W-1:0] track_issue_write_index,
     input logic            [  TRACKERS-1:0] track_issue_write_release,
-    input logic            [  TRACKERS-1:0] track_issue_head_match       [NUM_SLICES],
+    input logic            [  TRACKERS-1:0] track_issue_head_match       [2*NUM_SLICES],
     input logic            [NUM_SLICES-1:0] head_sent,
     input logic            [NUM_SLICES-1:0] aside_sent,
     input logic            [NUM_SLICES-1:0] head_moved,

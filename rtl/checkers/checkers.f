@@ -5,6 +5,7 @@ rtl/checkers/bth_common_bind.sv
 rtl/checkers/bth_slice_scan_chk.sv
 rtl/checkers/bth_link_chk.sv
 rtl/checkers/bth_link_issue_chk.sv
+rtl/checkers/bth_link_aside_chk.sv
 rtl/checkers/bth_link_track_chk.sv
 rtl/checkers/bth_link_cmp_chk.sv
 rtl/checkers/bth_xbar_lreq_chk.sv

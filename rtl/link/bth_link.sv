@@ -102,8 +102,8 @@ module bth_link
   write_entry_t                     issue_track_write_entry;
   logic                             track_issue_write_free;
   logic            [ TRACKER_W-1:0] track_issue_write_index;
-  line_hash_t                       issue_track_head_hash     [NUM_SLICES];
-  logic            [  TRACKERS-1:0] track_issue_head_match    [NUM_SLICES];
+  line_hash_t                       issue_track_head_hash     [2*NUM_SLICES];
+  logic            [  TRACKERS-1:0] track_issue_head_match    [2*NUM_SLICES];
   logic            [  TRACKERS-1:0] track_issue_write_release;
   logic            [  TRACKERS-1:0] track_issue_write_failed;
   logic                             cmp_track_lookup_ack;
@@ -244,7 +244,7 @@ module bth_link
   );
 
   bth_link_track #(
-      .NUM_SLICES(NUM_SLICES)
+      .NUM_SLICES(2 * NUM_SLICES)
   ) u_track (
       .clk                      (clk),
       .rst_n                    (rst_n),

@@ -1,10 +1,10 @@
 // Request side of one link. Each slice queue head is checked against the
-// write trackers' line hashes; a blocked head moves to its slice's aside slot,
-// where it waits for the trackers it matched, so that requests to other lines
-// can pass it, while a later head of the same hash waits behind it. Aside
-// requests and heads go round-robin over the slices onto the rd and wr
-// channels, each taking a tracker and a credit, and an expired request that
-// was never sent is handed to the answer side instead.
+// write trackers' line hashes. A head that must wait stands aside into its
+// slice's aside queue, with every later head of the same line hash, so that
+// requests to other lines can pass. Aside heads and slice heads go
+// round-robin over the slices onto the rd and wr channels, each taking a
+// tracker and a credit, and an expired request that was never sent is handed
+// to the answer side instead.
 module bth_link_issue
   import bth_pkg::*;
   import bth_link_pkg::*;
@@ -45,8 +45,8 @@ module bth_link_issue
     output write_entry_t                 issue_track_write_entry,
     input  logic                         track_issue_write_free,
     input  logic         [TRACKER_W-1:0] track_issue_write_index,
-    output line_hash_t                   issue_track_head_hash    [NUM_SLICES],
-    input  logic         [ TRACKERS-1:0] track_issue_head_match   [NUM_SLICES],
+    output line_hash_t                   issue_track_head_hash    [2*NUM_SLICES],
+    input  logic         [ TRACKERS-1:0] track_issue_head_match   [2*NUM_SLICES],
     input  logic         [ TRACKERS-1:0] track_issue_write_release,
     input  logic         [ TRACKERS-1:0] track_issue_write_failed,
 
@@ -71,10 +71,12 @@ module bth_link_issue
   logic            [NUM_SLICES-1:0] head_send_ok;
   logic            [NUM_SLICES-1:0] head_blocked;
   age_t                             head_age_next         [NUM_SLICES];
+  logic            [NUM_SLICES-1:0] head_discardable;
   logic            [NUM_SLICES-1:0] aside_expired;
   logic            [NUM_SLICES-1:0] aside_send_ok;
   age_t                             aside_age_next        [NUM_SLICES];
   slice_link_req_t                  aside_request         [NUM_SLICES];
+  stamp_t                           aside_stamp           [NUM_SLICES];
 
   logic            [NUM_SLICES-1:0] read_request;
   logic            [NUM_SLICES-1:0] read_from_aside;
@@ -145,7 +147,7 @@ module bth_link_issue
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Heads and aside slots
+  // Heads and aside queues
   // ---------------------------------------------------------------------------
   // The expiry of a new head is looked up by its stamp rather than computed
   // from it, to keep the stamp arithmetic off the queue pop. A tick moves
@@ -163,22 +165,24 @@ module bth_link_issue
   assign link_xbar_lreq_stamp = stamp_q;
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
-    slice_link_req_t                head;
-    line_hash_t                     head_hash;
-    logic                           head_seen_q;
-    age_t                           head_age_q;
-    age_t                           head_age;
-    logic                           head_late;
-    logic                           head_match_tracker;
-    logic                           head_match_aside;
-    logic                           aside_valid_q;
-    slice_link_req_t                aside_q;
-    age_t                           aside_age_q;
-    stamp_t                         aside_stamp_q;
-    logic                           aside_fill;
-    logic                           head_fill;
-    logic            [TRACKERS-1:0] aside_blocker_q;
-    logic                           aside_leaving;
+    slice_link_req_t head;
+    line_hash_t      head_hash;
+    logic            head_seen_q;
+    age_t            head_age_q;
+    age_t            head_age;
+    logic            head_late;
+    logic            head_match_tracker;
+    logic            head_slot_hit;
+    logic            head_room;
+    logic            head_fenced;
+    logic            head_left;
+    logic            aside_valid;
+    slice_link_req_t aside_head;
+    logic            aside_late;
+    logic            aside_fenced;
+    logic            aside_blocked;
+    logic            aside_fill;
+    logic            head_fill;
 
     assign head = xbar_link_lreq[slice];
     assign head_valid[slice] = xbar_link_lreq_valid[slice];
@@ -197,7 +201,6 @@ module bth_link_issue
     end
 
     assign head_elapsed[slice] = stamp_q - xbar_link_lreq_stamp[slice];
-    assign aside_elapsed[slice] = stamp_q - aside_stamp_q;
     assign head_age = head_seen_q ? head_age_q : elapsed_age(head_elapsed[slice]);
     assign head_age_next[slice] = age_advance(head_age, track_issue_tick);
     assign head_late = head_seen_q ? head_age_q == AGE_EXPIRED
@@ -211,118 +214,61 @@ module bth_link_issue
       end
     end
 
-    logic                       fence_valid_q;
-    logic                       fence_failed_q;
-    line_hash_t                 fence_hash_q;
-    logic       [TRACKER_W-1:0] fence_tracker_q;
-    logic                       head_guard;
-    logic                       aside_guard;
-    logic                       guard_sent;
-    logic                       guard_discarded;
-    logic                       head_fenced;
-    logic                       aside_fenced;
-    logic                       fenced_atomic_left;
-    line_hash_t                 aside_hash;
-
-    // Same-line check
+    // Same-line check. A head whose hash has requests aside follows them,
+    // expired or not, so that one line's requests leave in order. Otherwise
+    // an expired head is discarded, and one that matches a live write
+    // tracker claims a line slot.
     assign head_match_tracker = track_issue_head_match[slice] != '0;
-    assign head_match_aside = aside_valid_q && line_hash(aside_q.line_addr) == head_hash;
     assign head_expired[slice] = head_valid[slice] && (head_late || head_fenced);
-    assign head_blocked[slice] = head_match_tracker || head_match_aside;
+    assign head_blocked[slice] = head_match_tracker || head_slot_hit;
     assign head_send_ok[slice] = head_valid[slice] && !head_expired[slice] && !head_blocked[slice];
+    assign head_discardable[slice] = head_expired[slice] && !head_slot_hit;
+    assign head_moved[slice] = head_valid[slice] && head_room
+        && (head_slot_hit || (!head_expired[slice] && head_match_tracker));
+    assign head_left = head_sent[slice] || head_moved[slice] || head_discarded[slice];
 
-    // Aside slot
-    assign aside_request[slice] = aside_q;
-    assign aside_expired[slice] = aside_valid_q && (aside_age_q == AGE_EXPIRED || aside_fenced);
-    assign aside_send_ok[slice] = aside_valid_q && !aside_expired[slice] && aside_blocker_q == '0;
-    assign aside_age_next[slice] = age_advance(aside_age_q, track_issue_tick);
-    assign aside_leaving = aside_sent[slice] || aside_discarded[slice];
+    bth_link_aside u_aside (
+        .clk                       (clk),
+        .rst_n                     (rst_n),
+        .issue_aside_stamp         (stamp_q),
+        .issue_aside_stamp_expired (stamp_expired_q),
+        .issue_aside_tick          (track_issue_tick),
+        .issue_aside_head_valid    (head_valid[slice]),
+        .issue_aside_head          (head),
+        .issue_aside_head_stamp    (xbar_link_lreq_stamp[slice]),
+        .issue_aside_head_hash     (head_hash),
+        .aside_issue_head_slot_hit (head_slot_hit),
+        .aside_issue_head_room     (head_room),
+        .aside_issue_head_fenced   (head_fenced),
+        .issue_aside_head_moved    (head_moved[slice]),
+        .issue_aside_head_left     (head_left),
+        .aside_issue_valid         (aside_valid),
+        .aside_issue_request       (aside_head),
+        .aside_issue_stamp         (aside_stamp[slice]),
+        .aside_issue_age_next      (aside_age_next[slice]),
+        .aside_issue_late          (aside_late),
+        .aside_issue_fenced        (aside_fenced),
+        .aside_issue_blocked       (aside_blocked),
+        .issue_aside_sent          (aside_sent[slice]),
+        .issue_aside_discarded     (aside_discarded[slice]),
+        .issue_aside_head_sent     (head_sent[slice]),
+        .issue_aside_head_discarded(head_discarded[slice]),
+        .aside_issue_hash          (issue_track_head_hash[NUM_SLICES+slice]),
+        .issue_aside_match         (track_issue_head_match[NUM_SLICES+slice]),
+        .issue_aside_write_index   (track_issue_write_index),
+        .issue_aside_write_release (track_issue_write_release),
+        .issue_aside_write_failed  (track_issue_write_failed)
+    );
 
-    // A head blocked only by trackers takes the slot, also in the cycle the
-    // slot empties. One blocked by the aside request itself must wait.
-    assign head_moved[slice] = head_valid[slice] && !head_expired[slice] && head_match_tracker
-        && !head_match_aside && (!aside_valid_q || aside_leaving);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        aside_valid_q <= 1'b0;
-      end else if (head_moved[slice] || aside_leaving) begin
-        aside_valid_q <= head_moved[slice];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (head_moved[slice]) begin
-        aside_q       <= head;
-        aside_stamp_q <= xbar_link_lreq_stamp[slice];
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        aside_age_q <= AGE_NEW;
-      end else if (head_moved[slice]) begin
-        aside_age_q <= head_age_next[slice];
-      end else if (aside_valid_q) begin
-        aside_age_q <= aside_age_next[slice];
-      end
-    end
-
-    // The slot waits for exactly the trackers it matched on entry
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        aside_blocker_q <= '0;
-      end else if (head_moved[slice]) begin
-        aside_blocker_q <= track_issue_head_match[slice] & ~track_issue_write_release;
-      end else if (aside_valid_q) begin
-        aside_blocker_q <= aside_blocker_q & ~track_issue_write_release;
-      end
-    end
-
-    // Far-atomic fence. The slice marks the writeback ahead of a far atomic
-    // with the atomic's op. We watch that write until it is acknowledged; if
-    // it is answered otherwise, times out or expires unsent, the far atomic
-    // behind it is handed to the answer side as expired instead of being sent.
-    assign aside_hash = line_hash(aside_q.line_addr);
-    assign head_guard = head.kind == LREQ_WRITE && head.atom_op != ATOM_NONE;
-    assign aside_guard = aside_q.kind == LREQ_WRITE && aside_q.atom_op != ATOM_NONE;
-    assign guard_sent = (head_sent[slice] && head_guard) || (aside_sent[slice] && aside_guard);
-    assign guard_discarded = (head_discarded[slice] && head_guard)
-        || (aside_discarded[slice] && aside_guard);
-    assign head_fenced = fence_valid_q && fence_failed_q && head.kind == LREQ_ATOMIC
-        && head_hash == fence_hash_q;
-    assign aside_fenced = fence_valid_q && fence_failed_q && aside_q.kind == LREQ_ATOMIC
-        && aside_hash == fence_hash_q;
-    assign fenced_atomic_left = ((head_sent[slice] || head_discarded[slice])
-        && head.kind == LREQ_ATOMIC && head_hash == fence_hash_q)
-        || ((aside_sent[slice] || aside_discarded[slice]) && aside_q.kind == LREQ_ATOMIC
-        && aside_hash == fence_hash_q);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        fence_valid_q   <= 1'b0;
-        fence_failed_q  <= 1'b0;
-        fence_hash_q    <= '0;
-        fence_tracker_q <= '0;
-      end else if (guard_sent || guard_discarded) begin
-        fence_valid_q <= 1'b1;
-        fence_failed_q <= guard_discarded;
-        fence_hash_q    <= (head_guard && (head_sent[slice] || head_discarded[slice])) ? head_hash : aside_hash;
-        fence_tracker_q <= track_issue_write_index;
-      end else if (fence_valid_q) begin
-        if (fenced_atomic_left) begin
-          fence_valid_q <= 1'b0;
-        end else if (!fence_failed_q && track_issue_write_failed[fence_tracker_q]) begin
-          fence_failed_q <= 1'b1;
-        end else if (!fence_failed_q && track_issue_write_release[fence_tracker_q]) begin
-          fence_valid_q <= 1'b0;
-        end
-      end
-    end
+    // Aside head
+    assign aside_request[slice] = aside_head;
+    assign aside_elapsed[slice] = stamp_q - aside_stamp[slice];
+    assign aside_expired[slice] = aside_valid && (aside_late || aside_fenced);
+    assign aside_send_ok[slice] = aside_valid && !aside_expired[slice] && !aside_blocked;
 
     // Channel candidates, the older aside request first
-    assign read_from_aside[slice] = aside_send_ok[slice] && aside_q.kind == LREQ_READ;
-    assign write_from_aside[slice] = aside_send_ok[slice] && aside_q.kind != LREQ_READ;
+    assign read_from_aside[slice] = aside_send_ok[slice] && aside_head.kind == LREQ_READ;
+    assign write_from_aside[slice] = aside_send_ok[slice] && aside_head.kind != LREQ_READ;
     assign read_request[slice] = read_from_aside[slice]
         || (head_send_ok[slice] && head.kind == LREQ_READ);
     assign write_request[slice] = write_from_aside[slice]
@@ -334,15 +280,16 @@ module bth_link_issue
         || (write_go && write_grant[slice] && !write_from_aside[slice]);
 
     // Discard candidates, the older aside request first within a class
-    assign aside_fill = aside_q.kind != LREQ_WRITE;
+    assign aside_fill = aside_head.kind != LREQ_WRITE;
     assign head_fill = head.kind != LREQ_WRITE;
     assign fill_candidate_aside[slice] = aside_expired[slice] && aside_fill;
-    assign fill_candidate[slice] = fill_candidate_aside[slice] || (head_expired[slice] && head_fill);
+    assign fill_candidate[slice] = fill_candidate_aside[slice]
+        || (head_discardable[slice] && head_fill);
     assign fill_elapsed[slice] = fill_candidate_aside[slice] ? aside_elapsed[slice]
         : head_elapsed[slice];
     assign write_candidate_aside[slice] = aside_expired[slice] && !aside_fill;
     assign write_candidate[slice] = write_candidate_aside[slice]
-        || (head_expired[slice] && !head_fill);
+        || (head_discardable[slice] && !head_fill);
     assign write_elapsed[slice] = write_candidate_aside[slice] ? aside_elapsed[slice]
         : head_elapsed[slice];
 
@@ -356,7 +303,6 @@ module bth_link_issue
     assign link_xbar_lreq_ready[slice] = head_sent[slice] || head_moved[slice]
         || head_discarded[slice];
   end
-
   // ---------------------------------------------------------------------------
   // Channel arbitration
   // ---------------------------------------------------------------------------

@@ -37,6 +37,19 @@ package bth_link_pkg;
     return elapsed_age(now - stamp);
   endfunction
 
+  // Far-atomic fence: the write tracker of a marked writeback, and whether
+  // that write failed, timed out or expired unsent
+  typedef struct packed {
+    logic                 valid;
+    logic                 failed;
+    logic [TRACKER_W-1:0] tracker;
+  } fence_t;
+
+  // Line slots of the requests standing aside, per slice and link
+  localparam int unsigned ASIDE_SLOTS = 4;
+  localparam int unsigned ASIDE_SLOT_W = 2;
+  localparam int unsigned ASIDE_DEPTH = 32;
+
   // Smallest timeout the link honours, in cycles
   localparam int unsigned TIMEOUT_MIN = 64;
 
