@@ -132,28 +132,34 @@ Each link has 128 read and 128 write trackers with tag-only tables in 1R1W macro
 Requests that wait
 ------------------
 
-A hot line (a counter that every port increments with system-scope atomics, or a line written back again while its first writeback is outstanding) gives a chain of requests that each wait a round trip for the one before. We keep such chains out of the way of other lines with an aside queue per slice and link pair. Every request that fails the head check, and every later request of the same line hash while that hash has requests aside, moves from the head into the aside queue, and the head goes on with the next request. The aside queue is in order. Only its front entry (the aside head) is checked against the write trackers, and it is sent or discarded like a head. Requests of up to four line hashes share it, so a chain holds up the blocked requests of other lines that stood aside behind it, but never a request of a line with nothing outstanding while the queue has room.
+A hot line (a counter that every port increments with system-scope atomics, or a line written back again while its first writeback is outstanding) gives a chain of requests that each wait a round trip for the one before. We keep such chains out of the way of other lines with an aside queue per slice and link pair (``bth_link_aside``). Every request that fails the head check, and every later request of the same line hash while that hash has requests aside, moves from the head into the aside queue, and the head goes on with the next request. The aside queue is in order. Only its front entry (the aside head) is checked against the write trackers, and it is sent or discarded like a head. Requests of up to four line hashes share it, so a chain holds up the blocked requests of other lines that stood aside behind it, but never a request of a line with nothing outstanding while the queue has room.
 
 ==================  =========================================================================================================  ============================
 part                contents                                                                                                   cost per slice and link pair
 ==================  =========================================================================================================  ============================
 aside rows          32 rows of request (654 bits), stamp (6) and line slot (2), a ``bth_ram_queue`` in register-file macros    15 ``fakeregfile_32x46``
-aside head          the queue's head register, with the age and first-cycle flag of the slice queue's head                     669 flip-flops
-queue control       pointers and counts of ``bth_ram_queue``                                                                   about 27 flip-flops
-line table          4 slots of valid, 20-bit hash and 6-bit count                                                              108 flip-flops
-far-atomic fences   one for the head and one per line slot: valid, failed and write tracker (the head's also keeps its hash)   65 flip-flops
-aside check         the aside head's hash against the 128 write tracker hashes, as for the head                                logic only
+aside head          the queue's head register (662), with the age (5) and first-cycle flag of a slice queue head               668 flip-flops
+queue control       pointers and counts of ``bth_ram_queue``                                                                   27 flip-flops
+line table          4 slots of 20-bit hash and 6-bit count (a slot is live while its count is not zero)                        104 flip-flops
+far-atomic fences   one at the slice head, one at the aside head and one per line slot: valid, failed and write tracker (7)    54 flip-flops
+aside check         the aside head's hash against the 128 write tracker hashes, in compare rows of the tracker unit            logic only
 ==================  =========================================================================================================  ============================
 
-These are estimates from the widths, not synthesis results. Against the one-request aside slot they replace (794 flip-flops with its 128-bit blocker set, and a 29-bit fence), a pair gains about 45 flip-flops and 15 macros of 6.08 x 16.80 um (1,532 um2, or 3,145 um2 with the placement halo). The large build has four pairs and gains about 180 flip-flops and 60 macros (395 to 455), the small build one pair, 45 flip-flops and 15 macros (185 to 200). The rows fill 15 macro columns (690 bits) whatever their width between 645 and 690 bits, and 32 is the smallest macro depth, so a shallower queue would cost the same.
+Against the one-request aside slot they replace (794 flip-flops with its 128-bit blocker set, and a 29-bit fence), a pair gains 30 flip-flops and 15 macros of 6.08 x 16.80 um (1,532 um2, or 3,145 um2 with the placement halo). The large build has four pairs and gains 120 flip-flops and 60 macros, the small build one pair, 30 flip-flops and 15 macros. The counts above are from the widths, and the synthesis figures are in the README. The rows fill 15 macro columns (690 bits) whatever their width between 645 and 690 bits, and 32 is the smallest macro depth, so a shallower queue would cost the same. The one new logic cost is a second row of 128 hash compares per pair.
 
-A head that must wait joins the slot of its hash if the line table has one, and otherwise takes a free slot. It stays at the head when the aside queue is full or all four slots hold other hashes, and then holds the queue behind it as before. A slot counts its entries. It goes up when a request stands aside and down when the aside head leaves, by the slot number stored in the row, and the slot frees at zero. The table and the count are read from flops, so a slot that frees can be taken from the next cycle. A head whose hash has a slot stands aside even when no tracker holds it back and even when it has expired, because an older request of its line is still aside. Such an expired head is discarded in its turn from the aside head. Requests stand aside in queue order, so their stamps rise from the aside head back, and the aside head is the oldest unsent request of its slice and link. It goes first within its slice, both to the channels and to the discard slots, and the discard order by stamp is kept.
+A head that must wait joins the slot of its hash if the line table has one, and otherwise takes a free slot. It stays at the head when the aside queue is full or all four slots hold other hashes, and then holds the queue behind it as before. A slot counts its entries. The count goes up when a request stands aside and down when the aside head leaves, by the slot number stored in the row, and the slot frees at zero. The table and the count are read from flops, so a slot that frees can be taken from the next cycle. A head whose hash has a slot stands aside even when no tracker holds it back and even when it has expired, because an older request of its line is still aside. Such an expired head is discarded in its turn from the aside head. Requests stand aside in queue order, so their stamps rise from the aside head back, and the aside head is the oldest unsent request of its slice and link. It goes first within its slice, both to the channels and to the discard slots, and the discard order by stamp is kept.
 
-The aside head is checked against every write tracker's hash in each cycle, so it waits for the writes its own predecessors sent from the aside queue as well as for those it found on entry. That compare is the one cost in logic. It replaces the 128-bit blocker set that the aside slot kept from the head check. The aside head is sent in the cycle after the answer that frees its last matching tracker, as the slot was.
+The aside head is compared with every write tracker's hash in each cycle, so it waits for the writes its own predecessors sent from the aside queue as well as for those it found on entry. The tracker unit is built with one compare row per slice head and one per aside head. The aside head is sent in the cycle after the answer that frees its last matching tracker, as the slot was.
 
-The far-atomic fence follows the atomic. A system-scope atomic's writeback and its far atomic are adjacent in their slice's queue, so when the write is sent the atomic is the next request at the same place. A write sent from the head sets the head's fence, and the atomic takes that fence into its line slot when it stands aside. A write sent from the aside head sets the fence of its own slot, or the head's fence when it was the slot's last entry, because its atomic has not stood aside yet. A failed write marks the fence, and the next far atomic of that slot (or of that hash at the head) is discarded instead of sent. The single fence per slice that the slot design kept could be overwritten by the writeback of a second line while the first far atomic waited aside. The slot fences remove that case.
+The far-atomic fence follows the position of the atomic. A system-scope atomic's writeback and its far atomic are pushed back to back into their slice's queue and are of one line, so when the write leaves (sent or discarded) the atomic is the next request to leave the place the write left from. We keep three kinds of fence, each holding the write's tracker and whether the write failed.
 
-The pipeline keeps every macro read behind a register. The head check reads only flops (the head register, the tracker hashes and the line table). A head that stands aside is written into the aside rows in the cycle of its check, with the write data from the head register and the enable from the check. A request that stands aside into an empty queue goes to the aside head register and is checked in the next cycle, and one behind others waits in the rows, whose output always holds the oldest stored row and is loaded into the aside head register in the cycle the aside head leaves. So the aside head sends or discards one request per cycle, and no macro read data reaches a macro address in one cycle. The aside pop reaches the RAM's read address through the head check and the channel grant, the same path as the slice queue's pop, which is the worst path of the plain timing report today. If the link's synthesis shows it failing, the aside's read address will be taken from flops, at one aside pop per two cycles.
+* A write that leaves the slice head sets the head fence. The next request to leave the slice head is its atomic. If the atomic stands aside, it claims a new slot (its line had nothing aside when the write was sent) and the fence moves into that slot's fence.
+* A write that leaves the aside head sets the aside fence when its atomic is aside behind it or stands aside in that same cycle (its slot then counts more than the write), and the head fence otherwise.
+* A slot fence applies to the atomic that claimed the slot, which is the slot's first entry.
+
+Each fence watches its tracker. An ACK ends it, and any other answer or a timeout marks it failed, as does a write discarded unsent. A far atomic with a failed fence is discarded instead of sent, and the request that a fence applies to ends it whichever way it leaves. So a fence never outlives its atomic, a later atomic of the line cannot take it over, and a reused tracker cannot mark it.
+
+The pipeline keeps every macro read behind a register. The head check reads only flops (the head register, the tracker hashes and the line table). A head that stands aside is written into the aside rows in the cycle of its check, with the write data from the head register and the enable from the check, which does not depend on the channel grant. A request that stands aside into an empty queue goes to the aside head register and is checked in the next cycle. One behind others waits in the rows, whose output holds the oldest stored row and is loaded into the aside head register in the cycle the aside head leaves, so the aside head sends or discards one request per cycle. A row written in the cycle before the aside head leaves is not yet on the RAM output, because the RAM returns old contents for a row read and written in one cycle. ``bth_ram_queue`` counts such a row as stored only from the next cycle, so the aside head stays empty for one cycle and then loads it. The aside pop reaches the RAM's read address through the head check and the channel grant, where it only selects between two addresses, the same path as the slice queue's pop.
 
 Nothing else changes. The aside rows hold only requests the slice has already pushed, so the intake limit counts pushes into the slice queues as before, and a request aside keeps the stamp of its push. Credits and trackers are taken when a request is sent, from the head or the aside head alike, and a request aside holds neither. Reset empties the aside queue, the line table and the fences. Until the link runs no write tracker is live, so nothing stands aside before the handshake ends, and the rows are never read before they are written.
 

@@ -208,3 +208,58 @@ A second review, again by a reader who had no part in the design and saw only th
      - low
      - The interface specification now places a compare-swap's old value at the compare value's lanes on R and at atom_offset in DATA, with the upper half undefined.
      - top_t18_compare_swap_lanes
+
+Review of the aside queue
+=========================
+
+A third review, by a reader who had no part in the design and saw only the requirements and the specification, worked cases through the aside queue for requests that wait on their line (the interface specification, Waiting requests and other lines) before it was built. It reported the cases A1 to A8. The reader also worked same-line order as a slot empties, a full aside, hash collisions, ageing and discard order, late answers, reset with requests aside, credits and trackers running out, the flip-flop and macro estimates, the read-miss and release targets and the timing of the pop, and found no fault there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A1
+     - The aside head register loads the rows' RAM output. When the next row to be read was written in the cycle before the aside head leaves, the RAM returns that row's old contents, because a read and a write of one row in one cycle read the old data. The aside head then holds a request that left long before (sent again, with old write data) or unknown bits, and the new request is lost.
+     - high
+     - The rows are a ``bth_ram_queue``, which counts a row as stored only from the cycle after its write. In this case the aside head stays empty for one cycle and loads the new row in the next. No flip-flops are added.
+     - link_large_aside_ack_sweep_1 and link_small_aside_ack_sweep_1 (the ACK of the write that holds the aside head moves over 20 cycles across the stand-aside of the next request, with the macro models' unknown read data), and the copy of the rows in the aside checker
+   * - A2
+     - A marked write leaves the aside head in the cycle its far atomic stands aside. The write counted as its slot's last entry and set the head fence, while the atomic took the old head fence into its slot, so a failed writeback no longer stopped the atomic.
+     - high
+     - The fence follows the position of the atomic. A write that leaves the aside head fences the next aside head when its slot holds more than the write or its atomic stands aside in that cycle, and the slice head otherwise (the architecture note, Requests that wait). The checker asserts that every fence is taken by a far atomic.
+     - link_large_aside_fence_race_1 and link_small_aside_fence_race_1 (the atomic reaches the head from 1 to 24 cycles after its writeback, across the writeback's departure from the aside head, with the writeback answered ERR in every other round: the atomic must never be sent then, and must be sent in the other rounds). The message model does not yet include standing aside.
+   * - A3
+     - A later far atomic of the line that stands aside overwrote the slot fence of an earlier atomic still waiting, so the earlier one was sent after its failed writeback.
+     - high
+     - Only the atomic that claims a slot while the slice head fence is set writes the slot fence, and the fence ends with that atomic. A later atomic of the line carries no fence.
+     - link_large_aside_fence_race_1 and link_large_aside_fence_once_1 on both builds. The top-level hot-counter test with a failed writeback is not written yet.
+   * - A4
+     - A marked write that expires unsent at the aside head set no fence, so its far atomic, which expires up to one age tick later, was sent when the line freed in between.
+     - high
+     - A marked write discarded unsent sets a failed fence, at the slice head or the aside head alike.
+     - link_large_aside_fence_tick_1 and link_small_aside_fence_tick_1 (writeback and atomic pushed in consecutive cycles at every phase of the age tick, behind a far atomic answered between 250 and 280 cycles at T = 256, 64 rounds)
+   * - A5
+     - No rule cleared a fence, so a fence left from a failed writeback refused a later far atomic of the line, or of a line with the same hash, that had no writeback.
+     - medium
+     - Each fence applies to exactly the next request to leave its place and ends when that request leaves, or when its write is acknowledged. The interface specification now says that the refusal belongs to that one far atomic.
+     - link_large_aside_fence_once_1 and link_small_aside_fence_once_1 (after each refusal, far atomics of the same line and of a line with the same hash must be sent and answered, with the writeback leaving the slice head in even rounds and the aside head in odd ones)
+   * - A6
+     - The fallback of one aside pop per two cycles, with the intake limit unchanged, answers expired requests after the timeout bound at T = 64.
+     - medium
+     - No fallback. The aside head leaves at up to one request per cycle, as the interface specification now states, and its pop selects the RAM's read address as the slice queue's pop does.
+     - link_large_aside_expiry_1 and link_small_aside_expiry_1 (T = 64, four lines whose writes are never answered and a read of them every cycle from each slice, so every read expires aside, every answer within 1.25 T + 16 and 8 cycles)
+   * - A7
+     - The latency bound could not be checked. j counted writes of the line while the wait is by hash, other responses on R, other fills of the slice and release passes were not excluded, and a request behind another line aside was bounded by that request's bound, which a write does not have.
+     - medium
+     - j counts the writes and far atomics of the line hash. The conditions exclude other responses waiting for R, other fills of its slice and release or acquire passes. Behind requests of other hashes aside, the bound counts from the cycle the last of them leaves the aside.
+     - top_atomic_latency_other_lines and top_atomic_latency_other_lines_large check H + 48 + n for free lines behind a chain (j = 1). No test yet measures a request with j above 1 or behind 31 requests aside.
+   * - A8
+     - The line hash was not defined, so a testbench could not pick four lines of distinct hashes, a fifth, or two that collide. The row in Where requests meet did not say that a request passes only while there is room aside.
+     - low
+     - The interface specification, Tags, gives the hash (L[19:0] xor L[39:20] xor L[41:40]) and a pair that collides, and the row now says "while there is room aside".
+     - link_large_aside_full_1 and link_small_aside_full_1 (four held hashes fill the slots and the 32 rows and a fifth waits at the head, and lines of other hashes pushed while there is room must be sent within 8 cycles), link_large_aside_reset_1 (the same with resets), and the colliding lines of the A5 tests

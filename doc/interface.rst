@@ -273,16 +273,18 @@ code  message   direction  use
 Tags
 ----
 
-Each link has 128 read and 128 write trackers. A read uses a read tracker. A write and a far atomic use a write tracker. An answer names the tag of its request, and answers may return in any order. The socket may reorder freely. A request for a line waits while a write or far atomic to that line is outstanding on that link, so a write is never passed by a later request. Reads of one line may be outstanding together, and a write or far atomic may be sent while reads of its line are outstanding. The socket may then serve such a read before or after the write, and either order is correct, because the bytes of that write are dirty or newer in the bridge and the fill never overwrites them (the MSHR keep mask). The same-line check compares a 20-bit hash of the line address, so a request can also wait behind a write to another line with the same hash.
+Each link has 128 read and 128 write trackers. A read uses a read tracker. A write and a far atomic use a write tracker. An answer names the tag of its request, and answers may return in any order. The socket may reorder freely. A request for a line waits while a write or far atomic to that line is outstanding on that link, so a write is never passed by a later request. Reads of one line may be outstanding together, and a write or far atomic may be sent while reads of its line are outstanding. The socket may then serve such a read before or after the write, and either order is correct, because the bytes of that write are dirty or newer in the bridge and the fill never overwrites them (the MSHR keep mask). The same-line check compares a 20-bit hash of the line address, so a request can also wait behind a write to another line with the same hash. For a line address L (bits 41 to 0) the hash is L[19:0] xor L[39:20] xor L[41:40], the last zero-extended. So two lines whose addresses differ only in bits 19 to 0 always hash apart, and L collides with L xor (k << 20) xor k for any k below 2^20 (for example 0x100000 and 0x000001 with k = 1, against 0x000000).
 
 Waiting requests and other lines
 --------------------------------
 
-Requests that wait for the same-line rule hold up no request of a line that has nothing to wait for, as long as there is room for them aside. Each slice sends its requests for a link through one queue in its own order, and every line belongs to one slice. A request at the front of that queue that must wait stands aside, and so does every later request of the same line hash while a request of that hash stands aside, so a request never passes an older request of its line. Requests of other lines go on past them. Requests aside are sent or discarded in the order they stood aside, so one of them may also wait for an older one of another line.
+Requests that wait for the same-line rule hold up no request of a line that has nothing to wait for, as long as there is room for them aside. Each slice sends its requests for a link through one queue in its own order, and every line belongs to one slice. A request at the front of that queue that must wait stands aside, and so does every later request of the same line hash while a request of that hash stands aside, so a request never passes an older request of its line. Requests of other lines go on past them. Requests aside leave (sent or discarded) in the order they stood aside, at up to one per cycle for each slice and link, so one of them may also wait for an older one of another line.
 
 Per slice and link, at most 32 requests of at most 4 line hashes stand aside. When the request at the front must wait and finds no room there (32 requests aside, or 4 other line hashes), it waits at the front and holds the requests behind it until it is sent or room frees. A request that has expired stands aside like any other if a request of its line hash stands aside, and is discarded from there in its turn.
 
-The bound below can be checked at the ports. H is the largest number of cycles the home agent takes from a request's arrival to the departure of its answer. A system-scope load, or a system-scope atomic, is answered on R within 32 + j (H + 16) + n cycles of its AR or AW handshake. Here j counts the request itself and the writes and far atomics of its line that are outstanding or waiting ahead of it on its link, its own writeback included, and n counts the messages sent on the rd and wr channels of that link from its handshake to its own message. For a line with nothing outstanding and nothing waiting, j is 1 and the bound is H + 48 + n. The bound holds while its slice has a free MSHR, the link has credits and trackers free, no earlier response of its ID is pending at its port, R is ready, and the storage aside of its slice and link has room as stated above. A request that stands aside behind a request of another line is answered no later than one cycle after that request's bound, if that is the later of the two.
+A system-scope atomic to a dirty line sends its writeback ahead of its far atomic (see Where requests meet). The far atomic is refused, never sent and answered SLVERR, exactly when that writeback is answered with anything but ACK, times out, or expires before it is sent, wherever either of them waits. The refusal belongs to that one far atomic. A later far atomic of the same line, or of another line with the same hash, is sent as usual.
+
+The bound below can be checked at the ports. H is the largest number of cycles the home agent takes from a request's arrival to the departure of its answer. A system-scope load, or a system-scope atomic, is answered on R within 32 + j (H + 16) + n cycles of its start, which is its AR or AW handshake. Here j counts the request itself and the writes and far atomics of its line hash on its link that are outstanding at the start or wait ahead of it in its slice and link's queue or aside, its own writeback included. n counts the messages sent on the rd and wr channels of that link from the start to its own message. For a line hash with nothing outstanding and nothing waiting, j is 1 and the bound is H + 48 + n (192 + n at H = 144). The bound holds while its slice has a free MSHR and takes no fill other than its own, no release or acquire pass runs, the link has credits and trackers free, no other response is waiting for R on its port and R is ready, and the aside of its slice and link has room as stated above. When requests of other line hashes stand aside ahead of it, its start is instead the cycle in which the last of them leaves the aside, if that is later than its handshake, and j and n are counted from there.
 
 Timeouts
 --------
@@ -424,7 +426,7 @@ atomics to one location                                 Performed one at a time 
 store, atomic and load of one location                  An atomic accepted after a store's B returns works on the stored bytes, and a load accepted after the atomic's B returns sees its result
 same ID                                                 R in AR order, B in AW order
 reads and writes of one line on a link                  Nothing is sent behind an outstanding write or far atomic to its line. A write may pass outstanding reads
-request behind one that waits for its line              A request of another line passes it, and one of the same line hash stands aside behind it (see Waiting requests and other lines)
+request behind one that waits for its line              A request of another line hash passes it while there is room aside, and one of the same line hash stands aside behind it (see Waiting requests and other lines)
 read after write on the host master                     A read waits for the B of an outstanding write to its line
 full response buffer or MSHRs                           The port or slice stops accepting requests until an entry frees
 full trackers                                           Requests wait in their slice's link queue. Other slices' requests are unaffected
