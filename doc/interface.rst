@@ -280,7 +280,7 @@ Waiting requests and other lines
 
 Requests that wait for the same-line rule hold up no request of a line that has nothing to wait for, as long as there is room for them aside. Each slice sends its requests for a link through one queue in its own order, and every line belongs to one slice. A request at the front of that queue that must wait stands aside, and so does every later request of the same line hash while a request of that hash stands aside, so a request never passes an older request of its line. Requests of other lines go on past them. Requests aside leave (sent or discarded) in the order they stood aside, at up to one per cycle for each slice and link, so one of them may also wait for an older one of another line.
 
-Per slice and link, at most 32 requests of at most 4 line hashes stand aside. When the request at the front must wait and finds no room there (32 requests aside, or 4 other line hashes), it waits at the front and holds the requests behind it until it is sent or room frees. A request that has expired stands aside like any other if a request of its line hash stands aside, and is discarded from there in its turn.
+Per slice and link, at most 32 requests of at most 4 line hashes stand aside. A request of a line hash that has nothing aside stands aside only while no other line hash has more than one request aside, so that it never waits behind a chain of another line. When the request at the front must wait and finds no room (32 requests aside, 4 other line hashes, or another line hash with two or more requests aside), it waits at the front and holds the requests behind it until it is sent or room frees. A request that has expired stands aside like any other if a request of its line hash stands aside, and is discarded from there in its turn.
 
 A system-scope atomic to a dirty line sends its writeback ahead of its far atomic (see Where requests meet). The far atomic is refused, never sent and answered SLVERR, exactly when that writeback is answered with anything but ACK, times out, or expires before it is sent, wherever either of them waits. The refusal belongs to that one far atomic. A later far atomic of the same line, or of another line with the same hash, is sent as usual.
 

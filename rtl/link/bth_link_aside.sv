@@ -66,6 +66,8 @@ module bth_link_aside
   logic       [ ASIDE_SLOTS-1:0] slot_free_pick;
   logic       [ ASIDE_SLOTS-1:0] slot_join;
   logic       [ASIDE_SLOT_W-1:0] join_index;
+  logic       [ ASIDE_SLOTS-1:0] chain_live;
+  logic                          slot_chain;
   logic                          slot_claim;
 
   // Queue
@@ -115,6 +117,7 @@ module bth_link_aside
     slot_free_pick = '0;
     for (int slot = ASIDE_SLOTS - 1; slot >= 0; slot--) begin
       slot_live[slot] = slot_entries_q[slot] != '0;
+      chain_live[slot] = slot_entries_q[slot] > ENTRY_W'(1);
       slot_head_match[slot] = slot_live[slot] && slot_hash_q[slot] == issue_aside_head_hash;
     end
     for (int slot = ASIDE_SLOTS - 1; slot >= 0; slot--) begin
@@ -126,8 +129,13 @@ module bth_link_aside
   end
 
   assign aside_issue_head_slot_hit = slot_head_match != '0;
+  // A head of a new hash claims a slot only while no hash has more than one
+  // request aside. Behind a longer chain it would wait for that chain's
+  // round trips as well as its own, so it waits at the head instead, for one
+  // round trip at most when its own line frees.
+  assign slot_chain = chain_live != '0;
   assign aside_issue_head_room = queue_push_ready
-      && (aside_issue_head_slot_hit || slot_free_pick != '0);
+      && (aside_issue_head_slot_hit || (slot_free_pick != '0 && !slot_chain));
   assign slot_claim = issue_aside_head_moved && !aside_issue_head_slot_hit;
   assign slot_join = aside_issue_head_slot_hit ? slot_head_match : slot_free_pick;
 

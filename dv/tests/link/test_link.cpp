@@ -272,6 +272,11 @@ struct Scenario {
   bool measure_throughput = false;
   int bogus_answers = 8;        // completions for free tags at the end
   int repeat_pct = 0;           // answers sent again in the next cycle
+
+  // Directed sequences: the slices push the requests of a script instead of
+  // random ones, and the home answers each as the script says
+  std::string script;
+  int rounds = 0;
 };
 
 // -----------------------------------------------------------------------------
@@ -309,6 +314,29 @@ struct Request {
   bool abandoned = false;
   int64_t done_cycle = -1;
   int answer_status = -1;
+
+  // Directed requests
+  bool marked = false;            // writeback ahead of a far atomic
+  const Request* guard = nullptr; // the marked writeback ahead of this far atomic
+  int forced_op = -1;             // home answer, or -1 for a random one
+  int forced_delay = 0;
+  bool forced_lost = false;
+  bool prompt = false;            // must be sent within a few cycles of entry
+  int64_t bound = 0;              // cycles from entry to its answer at most, if set
+};
+
+// One request of a script, offered from cycle at on
+struct Step {
+  int64_t at = 0;
+  int slice = 0;
+  Kind kind = kRead;
+  uint64_t line = 0;
+  bool marked = false;
+  int op = -1;
+  int delay = 20;
+  bool lost = false;
+  bool prompt = false;
+  int64_t bound = 0;
 };
 
 int expected_status(Kind kind, int op) {
@@ -453,6 +481,10 @@ class Bench {
   void drive();
   void sample_and_update();
   void generate(int slice);
+  void generate_step(const Step& step);
+  void build_script();
+  bool guard_failed(const Request* guard) const;
+  bool guard_ok(const Request* guard) const;
   uint64_t pick_line(int slice);
   void apply_reset(bool asserted);
   void home_receive_read(int link, int op, int tag, uint64_t line, int ctx, uint32_t data_low);
@@ -495,6 +527,9 @@ class Bench {
   std::deque<uint32_t> stream_hashes_;
   std::unordered_map<uint32_t, int> stream_hash_count_;
   std::unordered_map<uint64_t, LineState> memory_;
+  std::array<std::deque<Step>, kSlices> script_;
+  std::array<Request*, kSlices> last_pushed_{};
+  uint64_t refused_atomics_ = 0;
   uint64_t issued_ = 0;
   uint64_t next_id_ = 1;
   uint64_t answer_order_ = 0;
@@ -619,6 +654,187 @@ void Bench::generate(int slice) {
 }
 
 // -----------------------------------------------------------------------------
+// Directed scripts
+// -----------------------------------------------------------------------------
+// A marked writeback has failed for its far atomic once the home answered
+// it in time with anything but ACK, it was lost, or it can only have expired
+bool Bench::guard_failed(const Request* guard) const {
+  if (guard->done && !guard->abandoned) return guard->answer_status != kOk;
+  if (guard->lost || guard->forced_lost) return true;
+  const int64_t timeout = int64_t(cfg_.timeout);
+  if (guard->home_answer_cycle >= 0 && guard->home_answer_cycle < guard->entry_cycle + timeout) {
+    return guard->home_op != kMsgAck;
+  }
+  return guard->entry_cycle >= 0 && int64_t(g_cycle) >= guard->entry_cycle + int64_t(bound_high());
+}
+
+// Acknowledged in time: its far atomic must be sent
+bool Bench::guard_ok(const Request* guard) const {
+  if (guard->done && !guard->abandoned) return guard->answer_status == kOk;
+  const int64_t timeout = int64_t(cfg_.timeout);
+  return guard->home_answer_cycle >= 0 && guard->home_answer_cycle < guard->entry_cycle + timeout
+         && guard->home_op == kMsgAck;
+}
+
+void Bench::generate_step(const Step& step) {
+  Slice& fake = slices_[step.slice];
+  auto request = std::make_unique<Request>();
+  request->id = next_id_++;
+  request->slice = step.slice;
+  request->line = step.line;
+  request->link = home_link(cfg_, request->line);
+  request->kind = step.kind;
+  request->ctx = int(random_.below(16));
+  request->data = random_.line();
+  request->forced_op = step.op;
+  request->forced_delay = step.delay;
+  request->forced_lost = step.lost;
+  request->prompt = step.prompt;
+  request->bound = step.bound;
+  if (request->kind != kWrite) {
+    if (fake.free_mshrs.empty()) {
+      fail("script: slice %d has no MSHR free", step.slice);
+      return;
+    }
+    request->mshr = fake.free_mshrs.front();
+    fake.free_mshrs.pop_front();
+    fake.reads_in_flight[request->line]++;
+    fake.by_mshr[request->mshr] = request.get();
+  }
+  if (request->kind == kWrite) {
+    request->acct = int(random_.below(64));
+    request->mask = random_.next() | 1;
+    if (step.marked) {
+      // A marked writeback carries the op of the far atomic behind it
+      request->marked = true;
+      request->atom_op = 1;
+    }
+  } else if (request->kind == kAtomic) {
+    request->atom_op = 1;
+    request->atom_wide = false;
+    request->atom_offset = 4 * int(random_.below(16));
+    request->mask = field_mask(4) << request->atom_offset;
+    const Request* before = last_pushed_[step.slice];
+    if (before && before->marked && before->line == request->line) {
+      request->guard = before;
+    }
+  } else {
+    request->mask = ~0ull;
+  }
+  request->seq = next_seq_[request->line]++;
+  fake.pending = request.get();
+  store_.push_back(std::move(request));
+}
+
+void Bench::build_script() {
+  const int64_t start = 600;
+  auto add = [&](int64_t at, int slice, Kind kind, uint64_t line, int op, int delay) -> Step& {
+    Step step;
+    step.at = at;
+    step.slice = slice;
+    step.kind = kind;
+    step.line = line_for_slice(line, slice);
+    step.op = op;
+    step.delay = delay;
+    script_[slice].push_back(step);
+    return script_[slice].back();
+  };
+  const std::string& name = s_.script;
+  for (int round = 0; round < s_.rounds; ++round) {
+    const uint64_t line = 0x300000ull + uint64_t(round) * 16;
+    if (name == "aside_ack_sweep") {
+      // The aside head waits on a write and a second request of its line
+      // stands aside into the empty rows, while the write's ACK moves from
+      // well before to well after that cycle
+      const int64_t at = start + round * 300;
+      add(at, 0, kWrite, line, kMsgAck, 10 + round % 20);
+      add(at + 1, 0, kRead, line, kMsgData, 20);
+      add(at + 12, 0, kWrite, line, kMsgAck, 20);
+      add(at + 13, 0, kRead, line + 2, kMsgData, 20).prompt = true;
+    } else if (name == "aside_fence_race") {
+      // A far atomic of the line is outstanding, and a marked writeback waits
+      // aside for it. Its far atomic reaches the head from one cycle after
+      // the writeback to well after the writeback leaves the aside head.
+      // Even rounds answer the writeback ERR, odd ones ACK.
+      const int64_t at = start + round * 300;
+      const int gap = 1 + (round / 2) % 24;
+      add(at, 0, kAtomic, line, kMsgData, 12);
+      add(at + 4, 0, kWrite, line, round % 2 ? kMsgAck : kMsgErr, 20).marked = true;
+      add(at + 4 + gap, 0, kAtomic, line, kMsgData, 20);
+    } else if (name == "aside_fence_tick") {
+      // A marked writeback and its far atomic pushed on both sides of an age
+      // tick (every 16 cycles at T = 256), behind a far atomic whose answer
+      // comes after the writeback's expiry and before the atomic's
+      const int64_t at = start + round * 1201;
+      add(at, 0, kAtomic, line, kMsgData, 250 + 2 * ((round * 7) % 16));
+      add(at + 2, 0, kWrite, line, kMsgAck, 20).marked = true;
+      add(at + 3, 0, kAtomic, line, kMsgData, 20);
+    } else if (name == "aside_fence_once") {
+      // A far atomic refused after its failed writeback, then far atomics of
+      // the same line and of a colliding line, which must be sent. Odd
+      // rounds send the writeback from the aside head.
+      const int64_t at = start + round * 400;
+      const uint64_t twin = line ^ (2ull << 20) ^ 2;
+      if (round % 2) add(at - 4, 0, kWrite, line, kMsgAck, 30);
+      add(at, 0, kWrite, line, kMsgErr, 20).marked = true;
+      add(at + 1, 0, kAtomic, line, kMsgData, 20);
+      add(at + 150, 0, kAtomic, line, kMsgData, 20);
+      add(at + 151, 0, kAtomic, twin, kMsgData, 20);
+    } else if (name == "aside_full" || name == "aside_reset") {
+      // Four lines of distinct hashes hold their writes on the wire, 40
+      // requests to them fill the aside (32 rows), and a fifth hash then
+      // waits at the head. Lines with nothing outstanding pass while there
+      // is room aside.
+      const int64_t at = start + round * 2000;
+      const int delay = name == "aside_full" ? 700 : 900;
+      for (int slice = 0; slice < kSlices; ++slice) {
+        for (int held = 0; held < 5; ++held) {
+          add(at + held, slice, kWrite, line + uint64_t(held) * 2, kMsgAck, delay);
+        }
+        for (int index = 0; index < 40; ++index) {
+          Kind kind = index % 3 == 2 ? kWrite : kRead;
+          add(at + 8 + index, slice, kind, line + uint64_t(index % 4) * 2, kind == kRead ? kMsgData : kMsgAck, 20);
+          if (index < 24 && index % 4 == 0) {
+            add(at + 8 + index, slice, kRead, line + 0x80 + uint64_t(index) * 2, kMsgData, 20).prompt = true;
+          }
+        }
+        add(at + 60, slice, kRead, line + 8, kMsgData, 20);
+        for (int index = 0; index < 8; ++index) {
+          add(at + 61 + index, slice, kRead, line + 0x100 + uint64_t(index) * 2, kMsgData, 20);
+        }
+      }
+    } else if (name == "aside_chains") {
+      // Far atomic chains of 1 to 4 on four lines, the second atomics pushed
+      // out of line order. Each atomic waits only for its own line's
+      // atomics, one round trip each, also when a chain of another line is
+      // aside ahead of it.
+      const int64_t at = start + round * 1500;
+      const int order[10][2] = {{0, 1}, {1, 1}, {2, 1}, {3, 1}, {2, 2}, {1, 2}, {2, 3}, {3, 2}, {3, 3}, {3, 4}};
+      for (int index = 0; index < 10; ++index) {
+        const int chain = (order[index][0] + round) % 4;
+        const int position = order[index][1];
+        add(at + index, 0, kAtomic, line + uint64_t(chain) * 2, kMsgData, 144).bound = position * (144 + 24) + 16;
+      }
+    } else if (name == "aside_expiry") {
+      // Four lines whose writes the home never answers, and a read of one of
+      // them every cycle, so that every read waits aside and expires there,
+      // at the smallest timeout
+      const int64_t at = start + round * 1500;
+      for (int slice = 0; slice < kSlices; ++slice) {
+        for (int held = 0; held < 4; ++held) {
+          add(at + held, slice, kWrite, line + uint64_t(held) * 2, -1, 0).lost = true;
+        }
+        for (int index = 0; index < 100; ++index) {
+          add(at + 6 + index, slice, kRead, line + uint64_t(index % 4) * 2, kMsgData, 20);
+        }
+      }
+    }
+  }
+  s_.requests = 0;
+  for (auto& steps : script_) s_.requests += steps.size();
+}
+
+// -----------------------------------------------------------------------------
 // Drive inputs
 // -----------------------------------------------------------------------------
 void Bench::drive() {
@@ -633,9 +849,18 @@ void Bench::drive() {
   // Slices
   for (int slice = 0; slice < kSlices; ++slice) {
     Slice& fake = slices_[slice];
-    bool offer = issued_ < s_.requests && !reset_asserted_ && drain_phase_ == 0
-                 && (s_.stream || offer_now_ || random_.percent(s_.request_pct));
-    if (!fake.pending && offer) generate(slice);
+    if (!s_.script.empty()) {
+      auto& steps = script_[slice];
+      if (!fake.pending && !reset_asserted_ && init_done_at_ >= 0 && !steps.empty()
+          && steps.front().at <= int64_t(g_cycle)) {
+        generate_step(steps.front());
+        steps.pop_front();
+      }
+    } else {
+      bool offer = issued_ < s_.requests && !reset_asserted_ && drain_phase_ == 0
+                   && (s_.stream || offer_now_ || random_.percent(s_.request_pct));
+      if (!fake.pending && offer) generate(slice);
+    }
     Request* request = fake.pending;
     set_bits(dut.req_valid, slice, 1, request != nullptr);
     if (!request) continue;
@@ -957,6 +1182,14 @@ void Bench::home_answer(Home& home, Request* request, int tag, LineState& state)
   bool wrong = !error && !poison && int(roll) < (threshold += s_.wrong_permille);
   bool lost = !error && !poison && !wrong && int(roll) < (threshold += s_.lost_permille);
   bool late = !error && !poison && !wrong && !lost && int(roll) < (threshold += s_.late_permille);
+  if (request->forced_op >= 0 || request->forced_lost) {
+    error = request->forced_op == kMsgErr;
+    poison = false;
+    wrong = false;
+    lost = request->forced_lost;
+    late = false;
+    answer.due = int64_t(g_cycle) + request->forced_delay;
+  }
 
   Line old = state.bytes;
   if (request->kind == kRead) {
@@ -1124,6 +1357,10 @@ void Bench::home_receive_write(int link) {
       fail("link %d: far atomic message fields differ from the request", link);
     }
   }
+  if (request->kind == kAtomic && request->guard && guard_failed(request->guard)) {
+    fail("link %d: far atomic %" PRIu64 " sent although its writeback %" PRIu64 " failed", link, request->id,
+         request->guard->id);
+  }
   request->send_cycle = int64_t(g_cycle);
   request->tag = tag;
   book.sent_writes++;
@@ -1150,6 +1387,10 @@ void Bench::home_receive_write(int link) {
 // Scoreboard
 // -----------------------------------------------------------------------------
 void Bench::finish_request(Request* request, int status) {
+  if (request->bound && int64_t(g_cycle) - request->entry_cycle > request->bound) {
+    fail("request %" PRIu64 " (line %011" PRIx64 ") answered %" PRId64 " cycles after entry, bound %" PRId64,
+         request->id, request->line, int64_t(g_cycle) - request->entry_cycle, request->bound);
+  }
   request->done = true;
   request->done_cycle = int64_t(g_cycle);
   request->answer_status = status;
@@ -1195,7 +1436,7 @@ void Bench::check_timeout_answer(Request* request, int status, int64_t cycle) {
     fail("request %" PRIu64 " timed out although its answer arrived %" PRId64 " cycles after entry",
          request->id, request->home_answer_cycle - request->entry_cycle);
   }
-  if (request->send_cycle < 0) check_unsent_timeout(request);
+  if (request->send_cycle < 0 && !(request->guard && !guard_ok(request->guard))) check_unsent_timeout(request);
   if (s_.strict_timeout && elapsed > int64_t(bound_high())) {
     fail("request %" PRIu64 " (kind %d, %s) timeout answer %" PRId64 " cycles after entry, bound %" PRIu64,
          request->id, request->kind, request->send_cycle < 0 ? "unsent" : "sent", elapsed, bound_high());
@@ -1256,7 +1497,17 @@ void Bench::check_fill(int slice) {
     return;
   }
   Request* request = found->second;
-  if (status == kTimeout) {
+  bool refused = status == kTimeout && request->kind == kAtomic && request->guard && request->send_cycle < 0
+                 && int64_t(g_cycle) - request->entry_cycle < int64_t(cfg_.timeout);
+  if (refused) {
+    // A far atomic whose writeback failed is answered unsent, before its own
+    // timeout
+    if (guard_ok(request->guard)) {
+      fail("slice %d MSHR %d: far atomic %" PRIu64 " refused although its writeback %" PRIu64 " did not fail",
+           slice, mshr, request->id, request->guard->id);
+    }
+    refused_atomics_++;
+  } else if (status == kTimeout) {
     check_timeout_answer(request, status, int64_t(g_cycle));
   } else if (request->home_answer_cycle < 0) {
     fail("slice %d MSHR %d: %s fill before the home answered", slice, mshr, kStatusName[status]);
@@ -1405,7 +1656,19 @@ void Bench::sample_and_update() {
       }
     }
     slices_[slice].pending = nullptr;
+    last_pushed_[slice] = request;
     issued_++;
+  }
+
+  for (auto& stored : store_) {
+    if (s_.script.empty()) break;
+    Request* request = stored.get();
+    if (!request->prompt || request->done || request->send_cycle >= 0 || request->entry_cycle < 0) continue;
+    if (int64_t(g_cycle) > request->entry_cycle + 8) {
+      fail("request %" PRIu64 " (line %011" PRIx64 ") with nothing to wait for not sent within 8 cycles", request->id,
+           request->line);
+      request->prompt = false;
+    }
   }
 
   // Queue heads: departures
@@ -1659,6 +1922,7 @@ void Bench::report() {
 }
 
 int Bench::run() {
+  if (!s_.script.empty()) build_script();
   // Power-on reset
   reset_asserted_ = true;
   for (int cycle = 0; cycle < 5; ++cycle) tick();
@@ -1771,6 +2035,7 @@ int Bench::run() {
     }
   }
   report();
+  if (!s_.script.empty()) std::printf("far atomics refused after a failed writeback: %" PRIu64 "\n", refused_atomics_);
   std::printf("%s: %" PRIu64 " cycles, %" PRIu64 " requests, %" PRIu64 " answered, %" PRIu64 " resets, %" PRIu64
               " late answers dropped, %d errors\n",
               s_.name.c_str(), g_cycle, issued_, answered, resets_done_, late_drops_expected_, g_errors);
@@ -1958,6 +2223,42 @@ bool make_scenario(const std::string& name, Scenario& s) {
     s.lost_permille = 0;
     s.late_permille = 4;
     s.timeout = 3000;
+    return true;
+  }
+  if (name == "aside_ack_sweep" || name == "aside_fence_race" || name == "aside_fence_tick"
+      || name == "aside_fence_once" || name == "aside_full" || name == "aside_reset" || name == "aside_expiry"
+      || name == "aside_chains") {
+    // Directed cases of the aside queue, every line on link 0
+    s.script = name;
+    s.one_link = true;
+    s.rounds = 40;
+    s.rd_grant = 32;
+    s.wr_grant = 32;
+    s.credit_delay = 1;
+    s.credit_jitter = 0;
+    s.credit_stall_pct = 0;
+    s.cmp_idle_pct = 0;
+    s.fill_ready_pct = 100;
+    s.reorder = false;
+    s.max_cycles = 200000;
+    if (name == "aside_fence_race") s.rounds = 48;
+    if (name == "aside_fence_tick") {
+      s.timeout = 256;
+      s.rounds = 64;
+    }
+    if (name == "aside_full") s.rounds = 8;
+    if (name == "aside_reset") {
+      s.rounds = 24;
+      s.resets = 3;
+    }
+    if (name == "aside_expiry") {
+      s.timeout = 64;
+      s.init_delay = 8;
+      s.ack_delay = 16;
+      s.rounds = 6;
+      s.rd_grant = 128;
+      s.strict_timeout = true;
+    }
     return true;
   }
   if (name == "write_stream") {
