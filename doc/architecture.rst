@@ -145,7 +145,7 @@ far-atomic fences   one at the slice head, one at the aside head and one per lin
 aside check         the aside head's hash against the 128 write tracker hashes, in compare rows of the tracker unit            logic only
 ==================  =========================================================================================================  ============================
 
-Against the one-request aside slot they replace (794 flip-flops with its 128-bit blocker set, and a 29-bit fence), a pair gains 30 flip-flops and 15 macros of 6.08 x 16.80 um (1,532 um2, or 3,145 um2 with the placement halo). The large build has four pairs and gains 120 flip-flops and 60 macros, the small build one pair, 30 flip-flops and 15 macros. The counts above are from the widths, and the synthesis figures are in the README. The rows fill 15 macro columns (690 bits) whatever their width between 645 and 690 bits, and 32 is the smallest macro depth, so a shallower queue would cost the same. The one new logic cost is a second row of 128 hash compares per pair.
+Against the one-request aside slot they replace (794 flip-flops with its 128-bit blocker set, and a 29-bit fence), a pair gains 30 flip-flops and 15 macros of 6.08 x 16.80 um (1,532 um2, or 3,145 um2 with the placement halo). The large build has four pairs and gains 120 flip-flops and 60 macros, the small build one pair, 30 flip-flops and 15 macros. The counts above are from the widths. Synthesis agrees (``make synth``): 67,221 flip-flops and 455 macros on the large build, 120 and 60 more than before, and 32,561 flip-flops and 200 macros on the small one, 36 and 15 more. The rows fill 15 macro columns (690 bits) whatever their width between 645 and 690 bits, and 32 is the smallest macro depth, so a shallower queue would cost the same. The one new logic cost is a second row of 128 hash compares per pair.
 
 A head that must wait joins the slot of its hash if the line table has one, and otherwise takes a free slot. It stays at the head when the aside queue is full, when all four slots hold other hashes, or when it would take a new slot while another slot counts two or more entries, and then holds the queue behind it as before. The last rule keeps short chains from queuing behind long ones. For example, with far atomics L2a2, L1a2 and L2a3 aside (the second and third of line L2 and the second of L1), the second atomic of L3 would leave only after L2a3, two round trips away, although its own line frees after one. It waits at the head instead and is sent from there when its line frees, and the third atomic of L3 then finds single entries aside and stands aside. A request that waits at the head this way holds the requests behind it until its own line frees or the chain ahead drains to one entry, whichever comes first. A slot counts its entries. The count goes up when a request stands aside and down when the aside head leaves, by the slot number stored in the row, and the slot frees at zero. The table and the count are read from flops, so a slot that frees can be taken from the next cycle. A head whose hash has a slot stands aside even when no tracker holds it back and even when it has expired, because an older request of its line is still aside. Such an expired head is discarded in its turn from the aside head. Requests stand aside in queue order, so their stamps rise from the aside head back, and the aside head is the oldest unsent request of its slice and link. It goes first within its slice, both to the channels and to the discard slots, and the discard order by stamp is kept.
 
@@ -159,7 +159,7 @@ The far-atomic fence follows the position of the atomic. A system-scope atomic's
 
 Each fence watches its tracker. An ACK ends it, and any other answer or a timeout marks it failed, as does a write discarded unsent. A far atomic with a failed fence is discarded instead of sent, and the request that a fence applies to ends it whichever way it leaves. So a fence never outlives its atomic, a later atomic of the line cannot take it over, and a reused tracker cannot mark it.
 
-The pipeline keeps every macro read behind a register. The head check reads only flops (the head register, the tracker hashes and the line table). A head that stands aside is written into the aside rows in the cycle of its check, with the write data from the head register and the enable from the check, which does not depend on the channel grant. A request that stands aside into an empty queue goes to the aside head register and is checked in the next cycle. One behind others waits in the rows, whose output holds the oldest stored row and is loaded into the aside head register in the cycle the aside head leaves, so the aside head sends or discards one request per cycle. A row written in the cycle before the aside head leaves is not yet on the RAM output, because the RAM returns old contents for a row read and written in one cycle. ``bth_ram_queue`` counts such a row as stored only from the next cycle, so the aside head stays empty for one cycle and then loads it. The aside pop reaches the RAM's read address through the head check and the channel grant, where it only selects between two addresses, the same path as the slice queue's pop.
+The pipeline keeps every macro read behind a register. The head check reads only flops (the head register, the tracker hashes and the line table). A head that stands aside is written into the aside rows in the cycle of its check, with the write data from the head register and the enable from the check, which does not depend on the channel grant. A request that stands aside into an empty queue goes to the aside head register and is checked in the next cycle. One behind others waits in the rows, whose output holds the oldest stored row and is loaded into the aside head register in the cycle the aside head leaves, so the aside head sends or discards one request per cycle. A row written in the cycle before the aside head leaves is not yet on the RAM output, because the RAM returns old contents for a row read and written in one cycle. ``bth_ram_queue`` counts such a row as stored only from the next cycle, so the aside head stays empty for one cycle and then loads it. The aside pop reaches the RAM's read address through the head check and the channel grant, where it only selects between two addresses, the same path as the slice queue's pop. It is one of the worst paths of the plain timing report of ``make synth`` on the large build (-331 ps, with the report's worst at -378 ps), and the estimate of the layout meets the clock with 118 ps to spare on the large build and 20 ps on the small one.
 
 Nothing else changes. The aside rows hold only requests the slice has already pushed, so the intake limit counts pushes into the slice queues as before, and a request aside keeps the stamp of its push. Credits and trackers are taken when a request is sent, from the head or the aside head alike, and a request aside holds neither. Reset empties the aside queue, the line table and the fences. Until the link runs no write tracker is live, so nothing stands aside before the handshake ends, and the rows are never read before they are written.
 
