@@ -329,6 +329,7 @@ struct Request {
   int forced_delay = 0;
   bool forced_lost = false;
   bool prompt = false;            // must be sent within a few cycles of entry
+  bool entered_down = false;      // pushed while its link was down
   int64_t bound = 0;              // cycles from entry to its answer at most, if set
 };
 
@@ -1691,6 +1692,7 @@ void Bench::sample_and_update() {
     if (!request || !get_bits(dut.req_ready, slice, 1)) continue;
     request->push_cycle = int64_t(g_cycle);
     request->entry_cycle = int64_t(g_cycle);
+    request->entered_down = !get_bits(dut.link_up, request->link, 1);
     LinkBook& book = books_[request->link];
     book.queues[slice].push_back(request);
     if (request->kind == kRead) {
@@ -1711,6 +1713,19 @@ void Bench::sample_and_update() {
     if (s_.script.empty()) break;
     Request* request = stored.get();
     if (!request->prompt || request->done || request->send_cycle >= 0 || request->entry_cycle < 0) continue;
+    // A request that enters while its link is down (in the reset
+    // handshake's quiet period, say), or behind requests that did, waits for
+    // the link and that backlog, so it has something to wait for
+    if (request->entry_cycle == int64_t(g_cycle)) {
+      bool behind_backlog = request->entered_down;
+      for (const Request* queued : books_[request->link].queues[request->slice]) {
+        behind_backlog = behind_backlog || (queued != request && queued->entered_down && queued->send_cycle < 0);
+      }
+      if (behind_backlog) {
+        request->prompt = false;
+        continue;
+      }
+    }
     if (int64_t(g_cycle) > request->entry_cycle + 8) {
       fail("request %" PRIu64 " (line %011" PRIx64 ") with nothing to wait for not sent within 8 cycles", request->id,
            request->line);
