@@ -33,6 +33,8 @@ Tiling
 
 The wrapper picks one macro type per array. For each candidate it counts the tiles in depth and width and adds up their footprint, taking the LEF size plus the 2 um placement halo on every side, so that a small macro pays for its halo. The smallest total wins, and a tie goes to the fewer tiles. The low address bits go to every tile, and the bits above them pick the tile row, which is enabled alone. The row of a read is registered and selects the read data in the next cycle. Unused bits of the last tile column are written as zero (single-port) or masked off (1R1W).
 
+The 1R1W wrapper does not use ``fakeregfile_128x64`` (8.36 x 33.60 um), although it would be the smallest for 128-deep arrays. Its signal pins are small M4 squares on one edge, and its own M4 supply straps lie only 24 nm from them (72 nm in the other register files). The router's pin access wires fall in that gap and break the M4 spacing rules, which no halo or blockage in the layout settings cured. A 128-deep array therefore takes two rows of ``fakeregfile_64x64``, at 187 um2 more macro area per replaced macro.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 20 20 30
@@ -61,10 +63,6 @@ The wrapper picks one macro type per array. For each candidate it counts the til
      - 128 x 64
      - single port
      - 16.72 x 21.60
-   * - ``fakeregfile_128x64``
-     - 128 x 64
-     - 1R1W, bit mask
-     - 8.36 x 33.60
    * - ``fakeregfile_64x64``
      - 64 x 64
      - 1R1W, bit mask
@@ -101,13 +99,13 @@ The table gives what the wrappers select for the arrays of the plan, per instanc
    * - tags, one array per slice
      - 512 x 368
      - 1r1w
-     - ``fakeregfile_128x64``
-     - 4 x 6
+     - ``fakeregfile_64x64``
+     - 8 x 6
    * - tags, one array per way
      - 512 x 46
      - 1r1w
-     - ``fakeregfile_128x64``
-     - 4 x 1
+     - ``fakeregfile_64x64``
+     - 8 x 1
    * - owner plane
      - 64 x 320
      - 1r1w
@@ -121,13 +119,13 @@ The table gives what the wrappers select for the arrays of the plan, per instanc
    * - MSHR keep masks
      - 128 x 64
      - 1r1w
-     - ``fakeregfile_128x64``
-     - 1 x 1
+     - ``fakeregfile_64x64``
+     - 2 x 1
    * - link tracker table
      - 128 x 64
      - 1r1w
-     - ``fakeregfile_128x64``
-     - 1 x 1
+     - ``fakeregfile_64x64``
+     - 2 x 1
    * - slice-to-link queue
      - 32 x 660
      - 1r1w
@@ -141,8 +139,8 @@ The table gives what the wrappers select for the arrays of the plan, per instanc
    * - port response buffer
      - 128 x 256
      - 1r1w
-     - ``fakeregfile_128x64``
-     - 1 x 4
+     - ``fakeregfile_64x64``
+     - 2 x 4
    * - command queue
      - 64 x 91
      - 1r1w
@@ -154,7 +152,7 @@ The table gives what the wrappers select for the arrays of the plan, per instanc
      - ``fakeregfile_64x64``
      - 1 x 1
 
-A tag array per way wastes 18 bits of every macro word, so eight of them take 32 macros where one 368-bit array takes 24. Because the register file has a bit mask, the single array can still write one way at a time.
+A tag array per way wastes 18 bits of every macro word, so eight of them take 64 macros where one 368-bit array takes 48. Because the register file has a bit mask, the single array can still write one way at a time.
 
 The leaf bitmap holds exactly 4,096 bits, which is flops by default. It would cost 4,096 flip-flops that way, so its instance sets ``FLOP_MAX_BITS`` to 0 to keep it in a macro within the flip-flop budget. The completion queue holds only 1,664 bits, but one macro takes less area than that many flops, so its instance does the same.
 

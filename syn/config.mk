@@ -10,7 +10,7 @@ export SYNTH_NETLIST_FILES ?= $(WORK_HOME)/$(DESIGN_NAME)/netlist.v
 
 # RAM macros, every one the RAM wrappers can pick
 MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
-  fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+  fakeram7_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

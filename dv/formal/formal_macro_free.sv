@@ -1,19 +1,6 @@
 // Register-file macros with their read data left undriven, for proofs that
 // read none of their contents: setundef then frees the data in every cycle
 
-module fakeregfile_128x64 (
-    input  logic        rclk,
-    input  logic        wclk,
-    output logic [63:0] rdata_out,
-    input  logic        wen_in,
-    input  logic        ren_in,
-    input  logic [ 6:0] raddr_in,
-    input  logic [ 6:0] waddr_in,
-    input  logic [63:0] wdata_in,
-    input  logic [63:0] wmask_in
-);
-endmodule
-
 module fakeregfile_64x64 (
     input  logic        rclk,
     input  logic        wclk,

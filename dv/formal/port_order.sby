@@ -18,7 +18,7 @@ depth 10
 smtbmc bitwuzla
 
 [script]
-read_slang bth_pkg.sv bth_port_pkg.sv bth_ffs.sv bth_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_port_order.sv formal_port_order.sv --top formal_port_order
+read_slang bth_pkg.sv bth_port_pkg.sv bth_ffs.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_port_order.sv formal_port_order.sv --top formal_port_order
 prep -top formal_port_order
 cutpoint formal_port_order/w:u_order.walk_done_q
 setundef -anyseq
@@ -28,7 +28,6 @@ setundef -anyseq
 ../../rtl/port/bth_port_pkg.sv
 ../../rtl/common/bth_ffs.sv
 ../../rtl/common/bth_ram_1r1w.sv
-../../rtl/common/macro_models/fakeregfile_128x64.sv
 ../../rtl/common/macro_models/fakeregfile_64x64.sv
 ../../rtl/common/macro_models/fakeregfile_32x46.sv
 ../../rtl/port/bth_port_order.sv

@@ -20,6 +20,5 @@
 `BTH_GLS_FILL(fakeram7_64x256, 256, 64)
 `BTH_GLS_FILL(fakeram_256x128, 128, 256)
 `BTH_GLS_FILL(fakeram_256x64, 64, 256)
-`BTH_GLS_FILL(fakeregfile_128x64, 64, 128)
 `BTH_GLS_FILL(fakeregfile_64x64, 64, 64)
 `BTH_GLS_FILL(fakeregfile_32x46, 46, 32)

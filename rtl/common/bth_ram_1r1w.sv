@@ -24,10 +24,13 @@ module bth_ram_1r1w #(
   // in flops and in macros alike, so the user must forward the new data.
 
   // Macro table
-  localparam int REGFILE_128X64 = 0;
-  localparam int REGFILE_64X64 = 1;
-  localparam int REGFILE_32X46 = 2;
-  localparam int MACRO_COUNT = 3;
+  //
+  // fakeregfile_128x64 is left out on purpose. Its own M4 supply straps lie
+  // 24 nm from its signal pins, and the router's pin access wires in that gap
+  // break M4 spacing, so 128-deep arrays take two rows of the 64x64 instead.
+  localparam int REGFILE_64X64 = 0;
+  localparam int REGFILE_32X46 = 1;
+  localparam int MACRO_COUNT = 2;
 
   // Footprints are the LEF sizes in units of 10 nm. We add the 2 um placement
   // halo on each side, so a small macro pays for its halo when compared.
@@ -35,17 +38,15 @@ module bth_ram_1r1w #(
 
   function automatic int macro_depth(int macro);
     case (macro)
-      REGFILE_128X64: return 128;
-      REGFILE_64X64:  return 64;
-      default:        return 32;
+      REGFILE_64X64: return 64;
+      default:       return 32;
     endcase
   endfunction
 
   function automatic int macro_width(int macro);
     case (macro)
-      REGFILE_128X64: return 64;
-      REGFILE_64X64:  return 64;
-      default:        return 46;
+      REGFILE_64X64: return 64;
+      default:       return 46;
     endcase
   endfunction
 
@@ -53,10 +54,6 @@ module bth_ram_1r1w #(
     longint size_x;
     longint size_y;
     case (macro)
-      REGFILE_128X64: begin
-        size_x = 836;
-        size_y = 3360;
-      end
       REGFILE_64X64: begin
         size_x = 836;
         size_y = 2800;
@@ -148,19 +145,7 @@ module bth_ram_1r1w #(
       assign row_write_enable[row] = write_enable && (write_row == ROW_WIDTH'(row));
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        if (MACRO == REGFILE_128X64) begin : g_regfile_128x64
-          fakeregfile_128x64 u_macro (
-              .rclk     (clk),
-              .wclk     (clk),
-              .rdata_out(row_read_data[row][column*TILE_WIDTH+:TILE_WIDTH]),
-              .wen_in   (row_write_enable[row]),
-              .ren_in   (row_read_enable[row]),
-              .raddr_in (tile_read_address),
-              .waddr_in (tile_write_address),
-              .wdata_in (padded_write_data[column*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in (padded_write_mask[column*TILE_WIDTH+:TILE_WIDTH])
-          );
-        end else if (MACRO == REGFILE_64X64) begin : g_regfile_64x64
+        if (MACRO == REGFILE_64X64) begin : g_regfile_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk),
               .wclk     (clk),
