@@ -98,3 +98,8 @@ slice_random_hot_seed99.args := +test=random +seed=99 +cycles=150000 +resets=2 +
 # widths, whose far atomics leave in the other order
 slice_random_hot_seed136.build := slice_init
 slice_random_hot_seed136.args := +test=random +seed=136 +cycles=150000 +resets=2 +sets=3 +tags=12
+# A system atomic refused on a dirty line that a poisoned fill marked while
+# it waited, whose dirty bytes an eviction took home before its answer
+TESTS += slice_random_hot_seed15
+slice_random_hot_seed15.build := slice_init
+slice_random_hot_seed15.args := +test=random +seed=15 +cycles=150000 +resets=2 +sets=3 +tags=12 +verilator+seed+15

@@ -516,6 +516,13 @@ void Model::check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
   bool dirty = ls.committed.dirty != 0;
   for (size_t i = ls.settled; i < ls.stores.size() && ls.stores[i].t_acc < t; ++i)
     dirty |= ls.stores[i].scope == kDev;
+  // An eviction may have taken those bytes home before the answer. A dirty
+  // write of the line that showed after both the mark and the acceptance
+  // means the line was dirty and marked while the atomic was outstanding.
+  if (ls.poison_t < t) {
+    auto write = ls.write_cuts.upper_bound(std::max(ls.poison_t, o.t_acc));
+    dirty |= write != ls.write_cuts.end() && write->first < t;
+  }
   if (rsp.status == kRspSlverr && performed == ls.far_atomics.end() && ls.poison_t < t && dirty) return;
   if (rsp.status != kRspOk && !refused) {
     report_.error(t, what + fmt(": status %d, and its far atomic was not answered with an error", rsp.status));
