@@ -189,7 +189,20 @@ module bth_ram_1r1w #(
         end
       end
 
-      assign read_data = row_read_data[read_row_q][WIDTH-1:0];
+      // We select each tile column on its own, so that a column whose data
+      // nobody reads loses its macros in synthesis and in the equivalence
+      // reference alike, as it does with one row.
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column_select
+        localparam int COLUMN_LOW = column * TILE_WIDTH;
+        localparam int COLUMN_BITS = (WIDTH - COLUMN_LOW < TILE_WIDTH) ? WIDTH - COLUMN_LOW : TILE_WIDTH;
+        logic [COLUMN_BITS-1:0] column_read_data[ROWS];
+
+        for (genvar row = 0; row < ROWS; row++) begin : g_row_data
+          assign column_read_data[row] = row_read_data[row][COLUMN_LOW+:COLUMN_BITS];
+        end
+
+        assign read_data[COLUMN_LOW+:COLUMN_BITS] = column_read_data[read_row_q];
+      end
     end else begin : g_single_row
       assign read_data = row_read_data[0][WIDTH-1:0];
     end
