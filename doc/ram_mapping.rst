@@ -156,6 +156,40 @@ A tag array per way wastes 18 bits of every macro word, so eight of them take 64
 
 The leaf bitmap holds exactly 4,096 bits, which is flops by default. It would cost 4,096 flip-flops that way, so its instance sets ``FLOP_MAX_BITS`` to 0 to keep it in a macro within the flip-flop budget. The completion queue holds only 1,664 bits, but one macro takes less area than that many flops, so its instance does the same.
 
+Macro counts
+============
+
+The table gives the macros of each build as ``make synth`` keeps them. The MSHR payload RAM (128 x 164) is tiled from 2 x 3 ``fakeregfile_64x64``, but nobody reads the bits of its third column, so synthesis drops those two macros in every slice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - macro
+     - LEF area (um2)
+     - large build
+     - small build
+   * - ``fakeram7_256x256``
+     - 2,793.00
+     - 64
+     - 32
+   * - ``fakeram_256x64``
+     - 702.24
+     - 32
+     - 16
+   * - ``fakeregfile_64x64``
+     - 234.08
+     - 281
+     - 143
+   * - ``fakeregfile_32x46``
+     - 102.14
+     - 150
+     - 60
+   * - total
+     -
+     - 527 (282,322 um2)
+     - 251 (140,214 um2)
+
 FIFOs in RAM
 ============
 
