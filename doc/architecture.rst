@@ -136,18 +136,18 @@ Requests that wait
 
 A hot line (a counter that every port increments with system-scope atomics, or a line written back again while its first writeback is outstanding) gives a chain of requests that each wait a round trip for the one before. We keep such chains out of the way of other lines with an aside queue per slice and link pair (``bth_link_aside``). Every request that fails the head check, and every later request of the same line hash while that hash has requests aside, moves from the head into the aside queue, and the head goes on with the next request. The aside queue is in order. Only its front entry (the aside head) is checked against the write trackers, and it is sent or discarded like a head. Requests of up to four line hashes share it. A blocked head of a new hash joins them only while every hash aside has a single request, so a blocked request never queues behind a chain of another line, and a chain never holds up a request of a line with nothing outstanding while the queue has room.
 
-==================  =========================================================================================================  ============================
-part                contents                                                                                                   cost per slice and link pair
-==================  =========================================================================================================  ============================
-aside rows          32 rows of request (654 bits), stamp (6) and line slot (2), a ``bth_ram_queue`` in register-file macros    15 ``fakeregfile_32x46``
-aside head          the queue's head register (662), with the age (5) and first-cycle flag of a slice queue head               668 flip-flops
-queue control       pointers and counts of ``bth_ram_queue``                                                                   27 flip-flops
-line table          4 slots of 20-bit hash and 6-bit count (a slot is live while its count is not zero)                        104 flip-flops
-far-atomic fences   one at the slice head, one at the aside head and one per line slot (valid, failed, write tracker)         54 flip-flops
-aside check         the aside head's hash against the 128 write tracker hashes, in compare rows of the tracker unit            logic only
-==================  =========================================================================================================  ============================
+=================  =======================================================================================================  ============================
+part               contents                                                                                                 cost per slice and link pair
+=================  =======================================================================================================  ============================
+aside rows         32 rows of request (654 bits), stamp (6) and line slot (2), a ``bth_ram_queue`` in register-file macros  15 ``fakeregfile_32x46``
+aside head         the queue's head register (662), with the age (5) and first-cycle flag of a slice queue head             668 flip-flops
+queue control      pointers and counts of ``bth_ram_queue``                                                                 27 flip-flops
+line table         4 slots of 20-bit hash and 6-bit count (a slot is live while its count is not zero)                      104 flip-flops
+far-atomic fences  one at the slice head, one at the aside head and one per line slot (valid, failed, write tracker)        54 flip-flops
+aside check        the aside head's hash against the 128 write tracker hashes, in compare rows of the tracker unit          logic only
+=================  =======================================================================================================  ============================
 
-Against the one-request aside slot they replace (794 flip-flops with its 128-bit blocker set, and a 29-bit fence), a pair gains 30 flip-flops and 15 macros of 6.08 x 16.80 um (1,532 um2, or 3,145 um2 with the placement halo). The large build has four pairs and gains 120 flip-flops and 60 macros, the small build one pair, 30 flip-flops and 15 macros. The counts above are from the widths. Synthesis agrees (``make synth``): 67,221 flip-flops and 455 macros on the large build, 120 and 60 more than before, and 32,561 flip-flops and 200 macros on the small one, 36 and 15 more. The rows fill 15 macro columns (690 bits) whatever their width between 645 and 690 bits, and 32 is the smallest macro depth, so a shallower queue would cost the same. The one new logic cost is a second row of 128 hash compares per pair.
+Against the one-request aside slot they replace (794 flip-flops with its 128-bit blocker set, and a 29-bit fence), a pair gains 30 flip-flops and 15 macros of 6.08 x 16.80 um (1,532 um2, or 3,145 um2 with the placement halo). The large build has four pairs and gains 120 flip-flops and 60 macros, the small build one pair, 30 flip-flops and 15 macros. The counts above are from the widths. Synthesis agreed (``make synth``, before the RAM wrapper stopped using ``fakeregfile_128x64``): 67,221 flip-flops and 455 macros on the large build, 120 and 60 more than before, and 32,561 flip-flops and 200 macros on the small one, 36 and 15 more. The rows fill 15 macro columns (690 bits) whatever their width between 645 and 690 bits, and 32 is the smallest macro depth, so a shallower queue would cost the same. The one new logic cost is a second row of 128 hash compares per pair.
 
 A head that must wait joins the slot of its hash if the line table has one, and otherwise takes a free slot. It stays at the head when the aside queue is full, when all four slots hold other hashes, or when it would take a new slot while another slot counts two or more entries, and then holds the queue behind it as before. The last rule keeps short chains from queuing behind long ones. For example, with far atomics L2a2, L1a2 and L2a3 aside (the second and third of line L2 and the second of L1), the second atomic of L3 would leave only after L2a3, two round trips away, although its own line frees after one. It waits at the head instead and is sent from there when its line frees, and the third atomic of L3 then finds single entries aside and stands aside. A request that waits at the head this way holds the requests behind it until its own line frees or the chain ahead drains to one entry, whichever comes first. A slot counts its entries. The count goes up when a request stands aside and down when the aside head leaves, by the slot number stored in the row, and the slot frees at zero. The table and the count are read from flops, so a slot that frees can be taken from the next cycle. A head whose hash has a slot stands aside even when no tracker holds it back and even when it has expired, because an older request of its line is still aside. Such an expired head is discarded in its turn from the aside head. Requests stand aside in queue order, so their stamps rise from the aside head back, and the aside head is the oldest unsent request of its slice and link. It goes first within its slice, both to the channels and to the discard slots, and the discard order by stamp is kept.
 
