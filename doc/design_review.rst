@@ -62,17 +62,17 @@ The plan was reviewed before design by readers who had no part in it, working co
      - With one output register per slice, the slice-to-link crossbar saturates near 75% per link, below both throughput targets.
      - high
      - One queue per slice and link pair, at least 32 deep, and at most 3 cycles from an acknowledgement to the next write.
-     - top_perf_release_busy_mixed_large (88.5% busy)
+     - top_perf_release_busy_mixed_large and top_perf_read_miss_large, which meet both targets (see the README)
    * - R11
      - Allocation and fill both write the tag, so misses cap at half a line per cycle per slice.
      - high
      - Full-valid and generation are written at allocation, and the fill writes only data.
-     - top_perf_read_miss and top_perf_read_miss_large, which miss their target (see the README)
+     - top_perf_read_miss and top_perf_read_miss_large, which meet the target (see the README)
    * - R12
      - MSHR life of about 157 cycles against a 160-cycle limit leaves no margin for the read-miss target.
      - medium
      - Crossbars registered once, trackers freed on acknowledgement without waiting for the table read, 12 cycles of bridge overhead per miss.
-     - top_perf_read_miss_large, which misses its target (see the README)
+     - top_perf_read_miss_large, which meets the target with little to spare (see the README)
    * - R13
      - A 42-bit compare per write tracker and crossbars registered on both sides exceed the unit flop budgets.
      - high
@@ -82,7 +82,7 @@ The plan was reviewed before design by readers who had no part in it, working co
      - INV_RANGE finds an evicted line absent and completes while that line's writeback is still in flight, so the old write lands on a reused page.
      - high
      - After its walk, INV_RANGE flips and drains the counters of every context and the shared counter, leaving their sticky status alone.
-     - scope_large_range_waits. The top-level test top_s1_inv_range_evicted fails until the control unit is built, and the protocol models (make model)
+     - scope_large_range_waits, top_s1_inv_range_evicted on both builds, and the protocol models (make model)
    * - S2
      - A system-scope store over another context's dirty bytes is counted only against the storing context, so the other context's release completes while the write is in flight.
      - high
@@ -122,7 +122,7 @@ A second review, again by a reader who had no part in the design and saw only th
      - A system-scope atomic's writeback is answered ERR, or times out and its late ACK frees the same-line entry, and the far atomic queued behind it is then sent.
      - high
      - The slice marks the writeback ahead of a far atomic, and the link discards the far atomic and answers it as a timeout when that write is answered other than ACK, times out or expires unsent.
-     - top_far_atomic_failed_writeback (its case with every write tracker held still fails and is listed)
+     - top_far_atomic_failed_writeback on both builds, whose third case holds every write tracker of the link
    * - T2
      - A system-scope atomic meets a pending fill of its line, the home serves the read before the ATOM, and the fill installs the old word, which a later device load returns.
      - high
@@ -182,7 +182,7 @@ A second review, again by a reader who had no part in the design and saw only th
      - Two error reports arise in one cycle on one link, and their order in ERR_INFO is not stated.
      - low
      - The interface specification now gives the order: an error answer, a report held from the cycle before, a write tracker's timeout, a read tracker's timeout, the expiry of an unsent read or far atomic, and the expiry of an unsent write.
-     - top_ctrl_error_same_cycle covers reports of two links in one cycle. link_large_error_order_1 and link_small_error_order_1 bring errors of one link together in one cycle, sweeping an ERR answer cycle by cycle across each kind of timeout and across two write timeouts in a row, and check every report against the stated order. Every pair of sources meets except a read tracker timeout with an unsent read expiry, which the link never answers in one cycle, and the two unsent expiries meet only on the large build, where they come from two slices.
+     - top_ctrl_error_same_cycle_large covers reports of two links in one cycle. link_large_error_order_1 and link_small_error_order_1 bring errors of one link together in one cycle, sweeping an ERR answer cycle by cycle across each kind of timeout and across two write timeouts in a row, and check every report against the stated order. Every pair of sources meets except a read tracker timeout with an unsent read expiry, which the link never answers in one cycle, and the two unsent expiries meet only on the large build, where they come from two slices.
    * - T14
      - A device atomic to a line marked poisoned is not listed in the Responses table.
      - medium
@@ -237,7 +237,7 @@ A third review, by a reader who had no part in the design and saw only the requi
      - A later far atomic of the line that stands aside overwrote the slot fence of an earlier atomic still waiting, so the earlier one was sent after its failed writeback.
      - high
      - Only the atomic that claims a slot while the slice head fence is set writes the slot fence, and the fence ends with that atomic. A later atomic of the line carries no fence.
-     - link_large_aside_fence_race_1 and link_large_aside_fence_once_1 on both builds. The top-level hot-counter test with a failed writeback is not written yet.
+     - link_large_aside_fence_race_1, link_small_aside_fence_race_1, link_large_aside_fence_once_1 and link_small_aside_fence_once_1. The top-level hot-counter test with a failed writeback is not written yet.
    * - A4
      - A marked write that expires unsent at the aside head set no fence, so its far atomic, which expires up to one age tick later, was sent when the line freed in between.
      - high
@@ -257,9 +257,9 @@ A third review, by a reader who had no part in the design and saw only the requi
      - The latency bound could not be checked. j counted writes of the line while the wait is by hash, other responses on R, other fills of the slice and release passes were not excluded, and a request behind another line aside was bounded by that request's bound, which a write does not have.
      - medium
      - j counts the writes and far atomics of the line hash. The conditions exclude other responses waiting for R, other fills of its slice and release or acquire passes. Behind requests of other hashes aside, the bound counts from the cycle the last of them leaves the aside.
-     - top_atomic_latency_other_lines and top_atomic_latency_other_lines_large check H + 48 + n for free lines behind a chain (j = 1). No test yet measures a request with j above 1 or behind 31 requests aside.
+     - top_atomic_latency_other_lines and top_atomic_latency_other_lines_large check the bound for free lines (j = 1) behind a chain of another line and behind writes of another line. top_atomic_latency_chains and top_atomic_latency_chains_large check it for chains of up to four far atomics of one line and for a far atomic behind its own writeback (j up to 4). No test yet measures a request behind more than one write of its line or behind 31 requests aside.
    * - A8
      - The line hash was not defined, so a testbench could not pick four lines of distinct hashes, a fifth, or two that collide. The row in Where requests meet did not say that a request passes only while there is room aside.
      - low
      - The interface specification, Tags, gives the hash (L[19:0] xor L[39:20] xor L[41:40]) and a pair that collides, and the row now says "while there is room aside".
-     - link_large_aside_full_1 and link_small_aside_full_1 (four held hashes fill the slots and the 32 rows and a fifth waits at the head, and lines of other hashes pushed while there is room must be sent within 8 cycles), link_large_aside_reset_1 (the same with resets), and the colliding lines of the A5 tests
+     - link_large_aside_full_1 and link_small_aside_full_1 (four held hashes fill the slots and the 32 rows and a fifth waits at the head, and lines of other hashes pushed while there is room must be sent within 8 cycles), link_large_aside_reset_1 and link_small_aside_reset_1 (the same with resets), and the colliding lines of the A5 tests
