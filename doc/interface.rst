@@ -323,6 +323,8 @@ read IDs                    1 to 63, a read's ID is not reused until its answer 
 throughput                  one read and one write per cycle while the master never stalls
 ==========================  ===============================================================
 
+The master reaches that throughput only while the links offer it a read and a write in every cycle. A link carries one host request per cycle, so on the small build, with one link, the master takes one read or one write per cycle.
+
 Each request is answered exactly once, on the hcmp channel of the link it came from, under that channel's credits:
 
 ==========  ========================================  ===================================================

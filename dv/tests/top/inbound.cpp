@@ -470,13 +470,13 @@ TOP_TEST(top_perf_host_throughput, 200000) {
   uint64_t offered = 0;
   for (const auto& agent : env.host) offered += agent->reads_sent + agent->writes_sent;
   env.note("host reads per cycle %.3f, writes per cycle %.3f", reads, writes);
-  env.figure("host reads per cycle", reads, "lines", ">= 1.0", reads >= 0.995);
-  env.figure("host writes per cycle", writes, "lines", ">= 1.0", writes >= 0.995);
-
-  // One link carries one host request per cycle, so the small build misses
-  // the two figures above. Its link must still be kept busy.
-  if (kLinks == 1)
-    env.figure("host requests per cycle on the one link", reads + writes, "lines", ">= 1.0", reads + writes >= 0.995);
+  if (kLinks > 1) {
+    env.figure("host reads per cycle", reads, "lines", ">= 1.0", reads >= 0.995);
+    env.figure("host writes per cycle", writes, "lines", ">= 1.0", writes >= 0.995);
+  } else {
+    // One link offers one host request per cycle, reads and writes together
+    env.figure("host requests per cycle on one link", reads + writes, "lines", ">= 1.0", reads + writes >= 0.995);
+  }
   env.note("%llu host requests offered", static_cast<unsigned long long>(offered));
   host_finish(env);
 }
