@@ -29,7 +29,7 @@ Sticky status                         ``top_r9_sticky_status``, ``top_s4_shared_
 Range invalidation                    ``top_ctrl_inv_range``, ``top_ctrl_inv_range_fields``, ``top_s1_inv_range_evicted``, ``slice_range_walk``, ``scope_large_range_walks``
 Link messages, credits and trackers   ``link_``, ``top_random_backpressure``
 Same-line rule                        ``link_large_same_line_1``, ``top_link_write_after_read``, ``top_s3_lost_ack_same_line``
-Waiting requests and other lines      ``top_atomic_latency_chains``, ``top_atomic_latency_other_lines``, ``top_atomic_latency_writes_ahead``, ``top_atomic_latency_full_aside``, ``top_atomic_latency_same_hash``
+Waiting requests and other lines      ``top_atomic_latency_chains``, ``top_atomic_latency_other_lines``, ``top_atomic_latency_writes_ahead``, ``top_atomic_latency_full_aside``, ``top_atomic_latency_same_hash``, ``top_atomic_latency_four_hashes``
 Timeouts                              ``link_large_timeout_1``, ``link_large_mass_expiry_1``, ``top_random_lost_answers``, ``top_ctrl_timeout_change``, ``top_r5_late_write_answer``
 Error and poison answers              ``top_random_link_errors``, ``top_poison_during_flush``, ``slice_fill_errors``, ``top_spurious_completions``
 Link reset                            ``link_large_reset_1``, ``link_large_no_reset_ack_1``, ``link_large_stale_reset_ack_1``, ``link_large_reset_edges_1``, ``top_regs_drop_count``, ``top_host_lrst_replay``, ``top_reset_stale_acks``

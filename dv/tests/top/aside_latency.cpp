@@ -102,6 +102,8 @@ struct Measured {
   uint64_t line;
   int requests;     // j as the stimulus builds it
   const char* what;
+  // Lines of other hashes whose last request stands aside ahead of it
+  std::vector<uint64_t> aside_ahead = {};
 };
 
 class Bench {
@@ -153,14 +155,14 @@ class Bench {
     env_.wait(request.txn, 20000);
     expect_okay(env_, request.txn, request.what);
     if (request.txn->beats.empty()) return 0;
-    const Cycle start = request.txn->accepted;
+    const Cycle handshake = request.txn->accepted;
     const Cycle answer = request.txn->beats[0].time;
     const uint32_t hash = line_hash(request.line);
     const std::vector<LinkLog::Sent>& sent = log_.sent();
 
     size_t own = sent.size();
     for (size_t index = 0; index < sent.size(); ++index)
-      if (sent[index].time >= start && sent[index].op == request.own_op && sent[index].line == request.line) {
+      if (sent[index].time >= handshake && sent[index].op == request.own_op && sent[index].line == request.line) {
         own = index;
         break;
       }
@@ -168,6 +170,19 @@ class Bench {
       env_.error("%s: no %s of line %#" PRIx64 " left on link %d", request.what, link_op_name(request.own_op),
                  request.line, link_);
       return 0;
+    }
+
+    // Requests of other line hashes aside ahead of it move its start to the
+    // cycle the last of them leaves
+    Cycle start = handshake;
+    for (uint64_t line : request.aside_ahead) {
+      Cycle left = kNever;
+      for (size_t index = 0; index < own; ++index)
+        if (sent[index].line == line) left = sent[index].time;
+      if (left == kNever)
+        env_.error("%s: line %#" PRIx64 " aside ahead of it had not left before it", request.what, line);
+      else
+        start = std::max(start, left);
     }
 
     // j: the request, and writes and far atomics of its line hash
@@ -192,8 +207,9 @@ class Bench {
       env_.error("slice %d, link %d, %s (line %#" PRIx64 ", j = %d, n = %d, H = %" PRIu64 "): %" PRIu64
                  " cycles from handshake to R, bound %" PRIu64,
                  slice_, link_, request.what, request.line, request.requests, messages, home, latency, limit);
-    env_.note("slice %d, link %d, %s: j = %d, n = %d, %" PRIu64 " cycles against a bound of %" PRIu64, slice_, link_,
-              request.what, request.requests, messages, latency, limit);
+    env_.note("slice %d, link %d, %s: j = %d, n = %d, %" PRIu64 " cycles against a bound of %" PRIu64
+              ", start %" PRIu64 " cycles after its handshake",
+              slice_, link_, request.what, request.requests, messages, latency, limit, start - handshake);
     return latency;
   }
 
@@ -346,6 +362,51 @@ void same_hash(Env& env, int slice, int link) {
   }
 }
 
+// Four line hashes aside with one request each, the most the aside takes.
+// An atomic of a fourth hash stands aside behind the other three, so its
+// start is the cycle the last of them leaves, although its own line frees
+// earlier. A free line then passes four hashes aside.
+void four_hashes(Env& env, int slice, int link) {
+  Bench bench(env, slice, link);
+  std::vector<uint64_t> lines = queue_lines(slice, link, 14);
+  size_t next_line = 0;
+
+  const uint64_t own = lines[next_line++];
+  bench.settle(bench.write_throughs(own, 1));
+  std::vector<uint64_t> ahead;
+  std::vector<TxnPtr> stores;
+  for (int index = 0; index < 3; ++index) {
+    ahead.push_back(lines[next_line++]);
+    for (const TxnPtr& store : bench.write_throughs(ahead.back(), 2)) stores.push_back(store);
+  }
+  bench.settle(stores);
+  Measured request = bench.atomic(own, 1, "atomic of a fourth hash aside behind three others");
+  request.aside_ahead = ahead;
+  bench.check(request);
+  bench.drain();
+
+  for (int round = 0; round < 2; ++round) {
+    std::vector<uint64_t> hot;
+    stores.clear();
+    for (int index = 0; index < 4; ++index) {
+      hot.push_back(lines[next_line++]);
+      for (const TxnPtr& store : bench.write_throughs(hot.back(), 2)) stores.push_back(store);
+    }
+    bench.settle(stores);
+    const uint64_t free_line = lines[next_line++];
+    const Measured passing = round ? bench.load(free_line, 1, "load of a free line behind four hashes aside")
+                                   : bench.atomic(free_line, 1, "atomic of a free line behind four hashes aside");
+    bench.check(passing);
+    int behind = 0;
+    for (uint64_t line : hot) behind += bench.waiting(line, passing, 2);
+    if (behind != 4)
+      env.error("slice %d, link %d: the free line started behind %d unsent writes of four hashes, 4 were meant to "
+                "stand aside",
+                slice, link, behind);
+    bench.drain();
+  }
+}
+
 // Each slice and link pair in turn
 void every_pair(Env& env, void (*phase)(Env&, int, int)) {
   env.start();
@@ -361,5 +422,7 @@ TOP_TEST(top_atomic_latency_writes_ahead, 400000) { every_pair(env, writes_ahead
 TOP_TEST(top_atomic_latency_full_aside, 400000) { every_pair(env, full_aside); }
 
 TOP_TEST(top_atomic_latency_same_hash, 400000) { every_pair(env, same_hash); }
+
+TOP_TEST(top_atomic_latency_four_hashes, 200000) { every_pair(env, four_hashes); }
 
 }  // namespace tb
