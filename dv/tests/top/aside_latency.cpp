@@ -368,7 +368,7 @@ void same_hash(Env& env, int slice, int link) {
 // earlier. A free line then passes four hashes aside.
 void four_hashes(Env& env, int slice, int link) {
   Bench bench(env, slice, link);
-  std::vector<uint64_t> lines = queue_lines(slice, link, 14);
+  std::vector<uint64_t> lines = queue_lines(slice, link, 16);
   size_t next_line = 0;
 
   const uint64_t own = lines[next_line++];
@@ -383,6 +383,17 @@ void four_hashes(Env& env, int slice, int link) {
   Measured request = bench.atomic(own, 1, "atomic of a fourth hash aside behind three others");
   request.aside_ahead = ahead;
   bench.check(request);
+  bench.drain();
+
+  // Its own line's second write and another hash's aside ahead of it
+  const uint64_t chained = lines[next_line++];
+  const uint64_t between = lines[next_line++];
+  stores = bench.write_throughs(chained, 2);
+  for (const TxnPtr& store : bench.write_throughs(between, 2)) stores.push_back(store);
+  bench.settle(stores);
+  Measured behind = bench.atomic(chained, 2, "atomic behind its line's write and another hash aside");
+  behind.aside_ahead = {between};
+  bench.check(behind);
   bench.drain();
 
   for (int round = 0; round < 2; ++round) {
