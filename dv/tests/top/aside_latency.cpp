@@ -18,9 +18,9 @@ constexpr int kCtx = 1;
 // Lines of one slice homed on one link, in different sets and with
 // different line hashes, so that they share one slice-to-link queue and one
 // aside
-std::vector<uint64_t> queue_lines(int slice, int link, int count) {
+std::vector<uint64_t> queue_lines(int slice, int link, int count, uint64_t first = 0xE40000) {
   std::vector<uint64_t> lines;
-  for (uint64_t line = 0xE40000; static_cast<int>(lines.size()) < count; ++line)
+  for (uint64_t line = first; static_cast<int>(lines.size()) < count; ++line)
     if (line_slice(line) == slice && home_link(line) == link) lines.push_back(line);
   return lines;
 }
@@ -66,7 +66,8 @@ class LinkLog {
   const std::vector<Sent>& sent() const { return sent_; }
 
   // H of the specification: the home's setting, or the longest answer it
-  // actually took if answers queued behind each other
+  // has taken so far on this link if answers queued behind each other on
+  // the cmp channel. Answers after a request's R cannot delay it.
   Cycle home_latency() const {
     Cycle longest = static_cast<Cycle>(home_.config.latency);
     for (const Sent& message : sent_)
@@ -211,6 +212,13 @@ class Bench {
               ", start %" PRIu64 " cycles after its handshake",
               slice_, link_, request.what, request.requests, messages, latency, limit, start - handshake);
     return latency;
+  }
+
+  // Device-scope read misses from a port of their own
+  std::vector<TxnPtr> loads(int port, const std::vector<uint64_t>& lines) {
+    std::vector<TxnPtr> txns;
+    for (uint64_t line : lines) txns.push_back(env_.load(port, line * kLineBytes, 64, kCtx, kScopeDevice, next_id()));
+    return txns;
   }
 
   // Writes of a line hash not yet sent at a request's start
@@ -418,6 +426,32 @@ void four_hashes(Env& env, int slice, int link) {
   }
 }
 
+// Free lines behind a burst of writes of other lines in their own queue,
+// and on the large build behind the other slice's read misses on the same
+// link, so that n counts the messages that take the channel first
+void busy_link(Env& env, int slice, int link) {
+  Bench bench(env, slice, link);
+  std::vector<uint64_t> lines = queue_lines(slice, link, 2 * (16 + 31 + 60 + 3), 0xE80000);
+  size_t next_line = 0;
+
+  static const int kBursts[] = {16, 31, 60};
+  for (int round = 0; round < 6; ++round) {
+    const int burst = kBursts[round % 3];
+    std::vector<TxnPtr> stores;
+    for (int index = 0; index < burst; ++index)
+      for (const TxnPtr& store : bench.write_throughs(lines[next_line++], 1)) stores.push_back(store);
+    std::vector<TxnPtr> others;
+    if (kSlices > 1 && round % 2)
+      others = bench.loads(2 % kPorts, queue_lines(1 - slice, link, 32, 0xEC0000 + static_cast<uint64_t>(round) * 0x1000));
+    env.run_until([&] { return stores.back()->accepted != kNever; }, 5000, "burst accepted");
+    const uint64_t free_line = lines[next_line++];
+    bench.check(round < 3 ? bench.atomic(free_line, 1, "atomic of a free line behind a burst of other lines")
+                          : bench.load(free_line, 1, "load of a free line behind a burst of other lines"));
+    env.wait_all(others, 5000);
+    bench.drain();
+  }
+}
+
 // Each slice and link pair in turn
 void every_pair(Env& env, void (*phase)(Env&, int, int)) {
   env.start();
@@ -435,5 +469,7 @@ TOP_TEST(top_atomic_latency_full_aside, 400000) { every_pair(env, full_aside); }
 TOP_TEST(top_atomic_latency_same_hash, 400000) { every_pair(env, same_hash); }
 
 TOP_TEST(top_atomic_latency_four_hashes, 200000) { every_pair(env, four_hashes); }
+
+TOP_TEST(top_atomic_latency_busy_link, 200000) { every_pair(env, busy_link); }
 
 }  // namespace tb
