@@ -206,7 +206,7 @@ class Bench {
     const Cycle latency = answer - start;
     if (latency > limit)
       env_.error("slice %d, link %d, %s (line %#" PRIx64 ", j = %d, n = %d, H = %" PRIu64 "): %" PRIu64
-                 " cycles from handshake to R, bound %" PRIu64,
+                 " cycles from its start to R, bound %" PRIu64,
                  slice_, link_, request.what, request.line, request.requests, messages, home, latency, limit);
     env_.note("slice %d, link %d, %s: j = %d, n = %d, %" PRIu64 " cycles against a bound of %" PRIu64
               ", start %" PRIu64 " cycles after its handshake",
