@@ -452,6 +452,49 @@ void busy_link(Env& env, int slice, int link) {
   }
 }
 
+// The bound scales with H: a few of the cases above with a home that takes
+// 400 cycles, on one slice and link pair
+void long_home(Env& env) {
+  env.start();
+  {
+    Bench bench(env, 0, 0);
+    for (auto& home : env.home) home->config.latency = 400;
+    std::vector<uint64_t> lines = queue_lines(0, 0, 12, 0xF00000);
+    size_t next_line = 0;
+
+    for (int writes = 1; writes <= 3; ++writes) {
+      const uint64_t line = lines[next_line++];
+      bench.settle(bench.write_throughs(line, writes));
+      bench.check(bench.atomic(line, writes + 1, "atomic behind writes of its line, slow home"));
+      bench.drain();
+    }
+    uint64_t line = lines[next_line++];
+    bench.settle(bench.write_throughs(line, 2));
+    bench.check(bench.load(line, 3, "load behind writes of its line, slow home"));
+    bench.drain();
+    line = lines[next_line++];
+    bench.make_dirty(line);
+    bench.settle(bench.write_throughs(line, 1));
+    bench.check(bench.atomic(line, 3, "atomic of a dirty line behind a write of its line, slow home"));
+    bench.drain();
+
+    const uint64_t hot = lines[next_line++];
+    bench.settle(bench.write_throughs(hot, 32));
+    for (int index = 0; index < 2; ++index) {
+      const uint64_t free_line = lines[next_line++];
+      const Measured request = index ? bench.load(free_line, 1, "load of a free line behind 31 aside, slow home")
+                                     : bench.atomic(free_line, 1, "atomic of a free line behind 31 aside, slow home");
+      bench.check(request);
+      if (index == 0 && bench.waiting(hot, request, 32) != 31)
+        env.error("the first free line started behind %d writes of the hot line, 31 were meant to stand aside",
+                  bench.waiting(hot, request, 32));
+    }
+    bench.drain();
+  }
+  four_hashes(env, 0, 0);
+  full_flush(env);
+}
+
 // Each slice and link pair in turn
 void every_pair(Env& env, void (*phase)(Env&, int, int)) {
   env.start();
@@ -471,5 +514,7 @@ TOP_TEST(top_atomic_latency_same_hash, 400000) { every_pair(env, same_hash); }
 TOP_TEST(top_atomic_latency_four_hashes, 200000) { every_pair(env, four_hashes); }
 
 TOP_TEST(top_atomic_latency_busy_link, 200000) { every_pair(env, busy_link); }
+
+TOP_TEST(top_atomic_latency_long_home, 200000) { long_home(env); }
 
 }  // namespace tb
