@@ -11,9 +11,9 @@ Features and tests
 
 The table follows the sections of the interface specification. Unit tests are named by their prefix, because each runs on several seeds, slices or builds.
 
-====================================  =================================================================================================================================================================================================================================================
+====================================  ===================================================================================================================================================================================================================================================================================
 feature (interface section)           tests
-====================================  =================================================================================================================================================================================================================================================
+====================================  ===================================================================================================================================================================================================================================================================================
 Builds, ID register                   ``top_regs_reset_values``, ``top_ctrl_register_map``
 Device-scope loads and stores         ``top_first_access``, ``top_random_device``, ``top_random_evict``, ``top_random_hot``, ``slice_load_store``, ``slice_evict``
 System-scope loads and stores         ``top_random_mixed``, ``top_s2_sys_store_over_dirty``, ``slice_system``
@@ -29,7 +29,7 @@ Sticky status                         ``top_r9_sticky_status``, ``top_s4_shared_
 Range invalidation                    ``top_ctrl_inv_range``, ``top_ctrl_inv_range_fields``, ``top_s1_inv_range_evicted``, ``slice_range_walk``, ``scope_large_range_walks``
 Link messages, credits and trackers   ``link_``, ``top_random_backpressure``
 Same-line rule                        ``link_large_same_line_1``, ``top_link_write_after_read``, ``top_s3_lost_ack_same_line``
-Waiting requests and other lines      ``top_atomic_latency_chains``, ``top_atomic_latency_other_lines``, ``top_atomic_latency_writes_ahead``, ``top_atomic_latency_full_aside``, ``top_atomic_latency_same_hash``, ``top_atomic_latency_four_hashes``, ``top_atomic_latency_busy_link``
+Waiting requests and other lines      ``top_atomic_latency_chains``, ``top_atomic_latency_other_lines``, ``top_atomic_latency_writes_ahead``, ``top_atomic_latency_full_aside``, ``top_atomic_latency_same_hash``, ``top_atomic_latency_four_hashes``, ``top_atomic_latency_busy_link``, ``top_atomic_latency_long_home``
 Timeouts                              ``link_large_timeout_1``, ``link_large_mass_expiry_1``, ``top_random_lost_answers``, ``top_ctrl_timeout_change``, ``top_r5_late_write_answer``
 Error and poison answers              ``top_random_link_errors``, ``top_poison_during_flush``, ``slice_fill_errors``, ``top_spurious_completions``
 Link reset                            ``link_large_reset_1``, ``link_large_no_reset_ack_1``, ``link_large_stale_reset_ack_1``, ``link_large_reset_edges_1``, ``top_regs_drop_count``, ``top_host_lrst_replay``, ``top_reset_stale_acks``
@@ -40,7 +40,7 @@ Where requests meet                   ``top_random_hot``, ``top_atomics_races``,
 Reset under traffic                   ``top_random_reset``, ``top_reset_during_flush``, ``top_r6_reset_with_answers_pending``, ``top_ctrl_reset``, ``top_host_reset``, ``scope_large_reset_midway``
 Limits and performance                ``top_perf_hit_latency``, ``top_perf_empty_release``, ``top_perf_release_busy``, ``top_perf_read_miss``, ``top_perf_host_throughput``, ``top_hot_counter_baseline``, ``top_atomic_latency_other_lines``, ``slice_hit_perf``
 RAM wrappers, FIFOs, synchronizer     ``common_units``
-====================================  =================================================================================================================================================================================================================================================
+====================================  ===================================================================================================================================================================================================================================================================================
 
 Coverage
 ========
