@@ -33,7 +33,8 @@ module bth_link_aside_chk
     input line_hash_t                        slot_hash_q               [ASIDE_SLOTS],
     input logic            [    ENTRY_W-1:0] slot_entries_q            [ASIDE_SLOTS],
     input logic                              head_guard_left,
-    input logic                              aside_guard_left
+    input logic                              aside_guard_left,
+    input logic                              atomic_follows_aside
 );
 
   localparam int REQ_W = $bits(slice_link_req_t);
@@ -89,6 +90,21 @@ module bth_link_aside_chk
     end
   end
 
+  // A row of the slice head's line hash in the shadow
+  function automatic logic hash_aside(line_hash_t hash);
+    // Only the line address of a row is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    slice_link_req_t row_request;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int index = 0; index < ASIDE_DEPTH; index++) begin
+      row_request = slice_link_req_t'(shadow_q[index][REQ_W-1:0]);
+      if (index < int'(shadow_count_q) && line_hash(row_request.line_addr) == hash) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Nothing lost, duplicated or reordered
   a_aside_row_in_order :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -142,6 +158,13 @@ module bth_link_aside_chk
   assert property (@(posedge clk) disable iff (checks_off) $onehot0(slot_head_match))
   else $error("two line slots hold one hash");
 
+  a_head_passes_no_row :
+  assert property (@(posedge clk) disable iff (checks_off)
+      issue_aside_head_sent || issue_aside_head_discarded |-> !hash_aside(
+      issue_aside_head_hash
+  ))
+  else $error("head of hash %h leaves while a request of its hash is aside", issue_aside_head_hash);
+
   a_head_follows_aside :
   assert property (@(posedge clk) disable iff (checks_off)
       issue_aside_head_valid && aside_issue_head_slot_hit
@@ -164,9 +187,37 @@ module bth_link_aside_chk
       head_fence_q.valid && issue_aside_head_moved |-> !aside_issue_head_slot_hit)
   else $error("fenced atomic joins a line slot instead of claiming one");
 
-  a_one_guard :
-  assert property (@(posedge clk) disable iff (checks_off) !(head_guard_left && aside_guard_left))
-  else $error("two marked writes leave one slice and link in one cycle");
+  // Each fence takes the status of its own write. Marked writes of two lines
+  // may leave the slice head and the aside head in one cycle, and the aside
+  // one's atomic is then aside behind it.
+  a_head_fence_own_write :
+  assert property (@(posedge clk) disable iff (checks_off)
+      head_guard_left |=> head_fence_q.valid
+      && head_fence_q.failed == $past(
+      issue_aside_head_discarded
+  ))
+  else $error("slice head fence does not take its write's status");
+
+  a_aside_fence_own_write :
+  assert property (@(posedge clk) disable iff (checks_off)
+      aside_guard_left && atomic_follows_aside |=> aside_fence_q.valid
+      && aside_fence_q.failed == $past(
+      issue_aside_discarded
+  ))
+  else $error("aside fence does not take its write's status");
+
+  a_head_fence_from_aside :
+  assert property (@(posedge clk) disable iff (checks_off)
+      aside_guard_left && !atomic_follows_aside |=> head_fence_q.valid
+      && head_fence_q.failed == $past(
+      issue_aside_discarded
+  ))
+  else $error("slice head fence does not take the aside write's status");
+
+  a_two_guards :
+  assert property (@(posedge clk) disable iff (checks_off)
+      head_guard_left && aside_guard_left |-> atomic_follows_aside)
+  else $error("two marked writes leave with the aside one's atomic at the slice head");
 
   // Cases the tests must reach
   c_aside_full :
@@ -181,5 +232,8 @@ module bth_link_aside_chk
 
   c_aside_fence :
   cover property (@(posedge clk) disable iff (checks_off) aside_guard_left);
+
+  c_two_guards :
+  cover property (@(posedge clk) disable iff (checks_off) head_guard_left && aside_guard_left);
 
 endmodule

@@ -81,7 +81,8 @@ bind bth_link_aside bth_link_aside_chk u_bth_link_aside_chk (
     .head_fence_q              (head_fence_q),
     .aside_fence_q             (aside_fence_q),
     .head_guard_left           (head_guard_left),
-    .aside_guard_left          (aside_guard_left)
+    .aside_guard_left          (aside_guard_left),
+    .atomic_follows_aside      (atomic_follows_aside)
 );
 
 bind bth_link_track bth_link_track_chk u_bth_link_track_chk (

@@ -87,7 +87,8 @@ module bth_link_aside
   fence_t                        aside_fence_q;
   fence_t                        slot_fence_q         [ASIDE_SLOTS];
   fence_t                        head_fence_watched;
-  fence_t                        guard_fence;
+  fence_t                        head_guard_fence;
+  fence_t                        aside_guard_fence;
   logic                          head_guard;
   logic                          aside_guard;
   logic                          head_guard_left;
@@ -233,6 +234,9 @@ module bth_link_aside
   // next head. One that leaves the aside head fences the next aside head when
   // its atomic is aside or stands aside in that cycle, and the slice head
   // otherwise. The head's fence moves into the slot its atomic claims.
+  // Marked writes of two lines can leave the aside head and the slice head in
+  // one cycle, one sent and the other discarded, so each fence takes the
+  // status of its own write.
   assign head_guard = issue_aside_head.kind == LREQ_WRITE && issue_aside_head.atom_op != ATOM_NONE;
   assign aside_guard = aside_row.request.kind == LREQ_WRITE
       && aside_row.request.atom_op != ATOM_NONE;
@@ -240,9 +244,14 @@ module bth_link_aside
   assign aside_guard_left = aside_left && aside_guard;
   assign atomic_follows_aside = slot_entries_q[aside_slot] > ENTRY_W'(1)
       || (issue_aside_head_moved && slot_join[aside_slot]);
-  assign guard_fence = '{
+  assign head_guard_fence = '{
           valid: 1'b1,
           failed: head_guard_left ? issue_aside_head_discarded : issue_aside_discarded,
+          tracker: issue_aside_write_index
+      };
+  assign aside_guard_fence = '{
+          valid: 1'b1,
+          failed: issue_aside_discarded,
           tracker: issue_aside_write_index
       };
   assign head_fence_watched = fence_watch(
@@ -253,7 +262,7 @@ module bth_link_aside
     if (!rst_n) begin
       head_fence_q <= '0;
     end else if (head_guard_left || (aside_guard_left && !atomic_follows_aside)) begin
-      head_fence_q <= guard_fence;
+      head_fence_q <= head_guard_fence;
     end else if (issue_aside_head_left) begin
       head_fence_q <= '0;
     end else begin
@@ -265,7 +274,7 @@ module bth_link_aside
     if (!rst_n) begin
       aside_fence_q <= '0;
     end else if (aside_guard_left && atomic_follows_aside) begin
-      aside_fence_q <= guard_fence;
+      aside_fence_q <= aside_guard_fence;
     end else if (aside_left) begin
       aside_fence_q <= '0;
     end else begin

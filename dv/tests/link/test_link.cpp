@@ -794,6 +794,19 @@ void Bench::build_script() {
       add(at + 1, 0, kAtomic, line, kMsgData, 20);
       add(at + 150, 0, kAtomic, line, kMsgData, 20);
       add(at + 151, 0, kAtomic, twin, kMsgData, 20);
+    } else if (name == "aside_fence_pair") {
+      // A marked writeback expires aside behind a far atomic of its line,
+      // while a marked writeback of another line reaches the head and is
+      // sent from there, in the same cycle in one of the rounds. The first
+      // writeback's atomic waits three ticks behind it and its line frees
+      // before that atomic expires, so it must still be refused.
+      const int64_t at = start + round * 1000;
+      const uint64_t other = line + 2;
+      add(at, 0, kAtomic, line, kMsgData, 290);
+      add(at + 2, 0, kWrite, line, kMsgAck, 20).marked = true;
+      add(at + 50, 0, kAtomic, line, kMsgData, 20);
+      add(at + 244 + round, 0, kWrite, other, kMsgAck, 20).marked = true;
+      add(at + 245 + round, 0, kAtomic, other, kMsgData, 20);
     } else if (name == "aside_full" || name == "aside_reset") {
       // Four lines of distinct hashes hold their writes on the wire, 40
       // requests to them fill the aside (32 rows), and a fifth hash then
@@ -2344,7 +2357,7 @@ bool make_scenario(const std::string& name, Scenario& s) {
     return true;
   }
   if (name == "aside_ack_sweep" || name == "aside_fence_race" || name == "aside_fence_tick"
-      || name == "aside_fence_once" || name == "aside_full" || name == "aside_reset" || name == "aside_expiry"
+      || name == "aside_fence_pair" || name == "aside_fence_once" || name == "aside_full" || name == "aside_reset" || name == "aside_expiry"
       || name == "aside_chains") {
     // Directed cases of the aside queue, every line on link 0
     s.script = name;
@@ -2361,6 +2374,10 @@ bool make_scenario(const std::string& name, Scenario& s) {
     s.max_cycles = 200000;
     if (name == "aside_fence_race") s.rounds = 48;
     if (name == "aside_fence_tick") {
+      s.timeout = 256;
+      s.rounds = 64;
+    }
+    if (name == "aside_fence_pair") {
       s.timeout = 256;
       s.rounds = 64;
     }
