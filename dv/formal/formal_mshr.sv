@@ -4,6 +4,9 @@ module formal_mshr
   import bth_pkg::*;
   import bth_slice_pkg::*;
 #(
+    parameter  int ENTRIES       = MSHRS,
+    parameter  bit TABLE_RULES   = 1'b1,
+    parameter  bit FRAME_RULE    = 1'b1,
     localparam int RELEASE_BOUND = 12,
     localparam int AGE_W = 4
 ) (
@@ -95,7 +98,9 @@ module formal_mshr
   always_comb assume (rst_n == started_q);
   assign checks_on = started_q && rst_n;
 
-  bth_slice_mshr u_mshr (
+  bth_slice_mshr #(
+      .ENTRIES(ENTRIES)
+  ) u_mshr (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .gen                   (gen),
@@ -222,6 +227,16 @@ module formal_mshr
     tracked[1] <= tracked[1];
   end
 
+  // A reduced table sees only its own indices
+  always_comb begin
+    if (ENTRIES < MSHRS) begin
+      assume (tracked[0] < mshr_id_t'(ENTRIES) && tracked[1] < mshr_id_t'(ENTRIES));
+      assume (fill.mshr < mshr_id_t'(ENTRIES));
+      assume (count_index_s3 < mshr_id_t'(ENTRIES) && commit_index_s3 < mshr_id_t'(ENTRIES));
+      assume (payload_write_index < mshr_id_t'(ENTRIES) && probe_index < mshr_id_t'(ENTRIES));
+    end
+  end
+
   for (genvar j = 0; j < 2; j++) begin : g_track
     assign alloc_here[j] = alloc_valid && take_found && take_index == tracked[j];
     assign release_here[j] = release_valid && release_index == tracked[j];
@@ -310,7 +325,7 @@ module formal_mshr
   // filling state, and its result step is busy only with a fill in the
   // issue step
   always_comb begin
-    if (checks_on) begin
+    if (checks_on && TABLE_RULES) begin
       for (int j = 0; j < 2; j++) begin
         assert ((state_q[j] == ENTRY_FILLING)
                 == (u_fill.issue_valid_q && u_fill.issue_mshr_q == tracked[j]));
@@ -323,7 +338,7 @@ module formal_mshr
   end
 
   always_comb begin
-    if (checks_on) begin
+    if (checks_on && TABLE_RULES) begin
       for (int j = 0; j < 2; j++) begin
         // The table's live flag follows the model
         assert (u_mshr.valid_q[tracked[j]] == (state_q[j] != ENTRY_FREE));
@@ -355,9 +370,15 @@ module formal_mshr
                   && u_mshr.way_q[tracked[j]] == commit_way_s3);
         end
       end
+    end
+  end
 
-      // Two live framed MSHRs never hold one frame
-      if (tracked[0] != tracked[1] && state_q[0] != ENTRY_FREE && state_q[1] != ENTRY_FREE
+  // Two live framed MSHRs never hold one frame. Live is read from the table
+  // here, which the model's live flag equals (above). Bit-level pdr stalls on
+  // this word compare, so the small table proves it by induction on its own.
+  always_comb begin
+    if (checks_on && FRAME_RULE) begin
+      if (tracked[0] != tracked[1] && u_mshr.valid_q[tracked[0]] && u_mshr.valid_q[tracked[1]]
           && u_mshr.framed_q[tracked[0]] && u_mshr.framed_q[tracked[1]]) begin
         assert (u_mshr.set_q[tracked[0]] != u_mshr.set_q[tracked[1]]
                 || u_mshr.way_q[tracked[0]] != u_mshr.way_q[tracked[1]]);

@@ -6,7 +6,10 @@
 module bth_slice_mshr
   import bth_pkg::*;
   import bth_slice_pkg::*;
-(
+#(
+    parameter  int unsigned ENTRIES = MSHRS,
+    localparam int unsigned ENTRY_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
+) (
     input  logic                           clk,
     input  logic                           rst_n,
     input  gen_t                           gen,
@@ -72,24 +75,25 @@ module bth_slice_mshr
 
   localparam int unsigned GEN_COUNT_W = MSHR_W + 1;
 
-  logic     [MSHRS-1:0]                     valid_q;
-  logic     [MSHRS-1:0]                     framed_q;
-  logic     [MSHRS-1:0]                     sys_q;
-  logic     [MSHRS-1:0]                     filled_q;
-  logic     [MSHRS-1:0]                     failed_q;
-  set_t     [MSHRS-1:0]                     set_q;
-  way_t     [MSHRS-1:0]                     way_q;
-  logic     [MSHRS-1:0][WAITER_COUNT_W-1:0] count_q;
-  logic     [ GENS-1:0][   GEN_COUNT_W-1:0] gen_count_q;
-  logic                                     stat_live_q;
-  gen_t                                     stat_oldest_gen_q;
-  logic     [MSHRS-1:0]                     set_match;
-  mshr_id_t                                 free_index;
-  logic     [ GENS-1:0]                     gen_live;
-  logic     [ GENS-1:0]                     gen_live_rotated;
-  logic     [GEN_W-1:0]                     oldest_offset;
-  logic                                     oldest_found;
-  logic                                     release_device;
+  logic     [ENTRIES-1:0]                     valid_q;
+  logic     [ENTRIES-1:0]                     framed_q;
+  logic     [ENTRIES-1:0]                     sys_q;
+  logic     [ENTRIES-1:0]                     filled_q;
+  logic     [ENTRIES-1:0]                     failed_q;
+  set_t     [ENTRIES-1:0]                     set_q;
+  way_t     [ENTRIES-1:0]                     way_q;
+  logic     [ENTRIES-1:0][WAITER_COUNT_W-1:0] count_q;
+  logic     [   GENS-1:0][   GEN_COUNT_W-1:0] gen_count_q;
+  logic                                       stat_live_q;
+  gen_t                                       stat_oldest_gen_q;
+  logic     [ENTRIES-1:0]                     set_match;
+  logic     [ENTRY_W-1:0]                     free_entry;
+  mshr_id_t                                   free_index;
+  logic     [   GENS-1:0]                     gen_live;
+  logic     [   GENS-1:0]                     gen_live_rotated;
+  logic     [  GEN_W-1:0]                     oldest_offset;
+  logic                                       oldest_found;
+  logic                                       release_device;
 
   // Entry state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -140,7 +144,7 @@ module bth_slice_mshr
     lookup_pinned_s2  = '0;
     lookup_pending_s2 = '0;
     lookup_index_s2   = '0;
-    for (int entry = 0; entry < MSHRS; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       set_match[entry] = valid_q[entry] && framed_q[entry] && (set_q[entry] == lookup_set_s2);
       for (int way = 0; way < WAYS; way++) begin
         if (set_match[entry] && way_q[entry] == way_t'(way)) begin
@@ -153,10 +157,10 @@ module bth_slice_mshr
   end
 
   bth_ffs #(
-      .N(MSHRS)
+      .N(ENTRIES)
   ) u_free_ffs (
       .vector(~valid_q),
-      .index (free_index),
+      .index (free_entry),
       .found (free_found)
   );
 
@@ -165,6 +169,7 @@ module bth_slice_mshr
   // and the new owner's writes come later, so the allocation goes last above.
   // While a retry waits for a free MSHR we leave the released one free for
   // it, because younger loads would otherwise take every release first.
+  assign free_index = mshr_id_t'(free_entry);
   assign take_found = free_found || (release_valid && take_release_enable);
   assign take_index = free_found ? free_index : release_index;
 
@@ -195,16 +200,16 @@ module bth_slice_mshr
 
   // Payload
   bth_ram_1r1w #(
-      .DEPTH        (MSHRS),
+      .DEPTH        (ENTRIES),
       .WIDTH        ($bits(mshr_row_t)),
       .FLOP_MAX_BITS(0)
   ) u_payload_ram (
       .clk          (clk),
       .read_enable  (payload_read_enable),
-      .read_address (payload_read_index),
+      .read_address (payload_read_index[ENTRY_W-1:0]),
       .read_data    (payload_read_data),
       .write_enable (payload_write_enable),
-      .write_address(payload_write_index),
+      .write_address(payload_write_index[ENTRY_W-1:0]),
       .write_data   (payload_write_data),
       .write_mask   (payload_write_mask)
   );
