@@ -90,6 +90,7 @@ module formal_mshr
   logic                           fill_ready;
   logic                           bank_want;
   logic                           tag_request;
+  tag_write_t                     fill_tag_write;
   logic                           rsp_valid;
   logic                           fill_accept;
 
@@ -201,7 +202,7 @@ module formal_mshr
       .result_bank_write_data(),
       .result_bank_read_data (bank_read_data),
       .fill_tag_request      (tag_request),
-      .fill_tag_write        (),
+      .fill_tag_write        (fill_tag_write),
       .fill_tag_grant        (tag_grant),
       .fill_rsp_valid        (rsp_valid),
       .fill_rsp              (),
@@ -334,6 +335,10 @@ module formal_mshr
         end
       end
       assert (!u_fill.result_valid_q || u_fill.issue_valid_q);
+
+      // A fill's tag write touches neither the tag nor the valid bit
+      assert (fill_tag_write.field_mask.tag == '0 && !fill_tag_write.field_mask.valid
+              && fill_tag_write.clear_valid == '0);
     end
   end
 
