@@ -3,7 +3,8 @@
 module bth_slice_tag_arb_chk
   import bth_slice_pkg::*;
 #(
-    parameter int unsigned RETRY_PATIENCE = 3
+    parameter int unsigned RETRY_PATIENCE = 3,
+    parameter int unsigned RETRY_GRANT_BOUND = 23
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,6 +14,8 @@ module bth_slice_tag_arb_chk
     input logic grant_retry,
     input logic retry_request,
     input logic retry_yield,
+    input logic retry_for_mshr,
+    input logic pipe_arb_ready,
     input logic [1:0] retry_passed,
     input logic scrub_urgent,
     input logic xbar_slice_req_valid,
@@ -43,6 +46,24 @@ module bth_slice_tag_arb_chk
   assert property (@(posedge clk) disable iff (checks_off)
       retry_request && retry_passed == 2'(RETRY_PATIENCE) |-> !retry_yield)
   else $error("retry passed over more than %0d times", RETRY_PATIENCE);
+
+  // A retry that waits for a free MSHR and sees one is granted within
+  // RETRY_GRANT_BOUND cycles in which the pipeline takes an operation
+  logic [4:0] retry_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_wait_q <= '0;
+    end else if (!(retry_request && retry_for_mshr) || grant_retry) begin
+      retry_wait_q <= '0;
+    end else if (pipe_arb_ready && retry_wait_q != '1) begin
+      retry_wait_q <= retry_wait_q + 5'd1;
+    end
+  end
+
+  a_retry_grant_bound :
+  assert property (@(posedge clk) disable iff (checks_off) retry_wait_q < 5'(RETRY_GRANT_BOUND))
+  else $error("retry with a free MSHR passed over in %0d ready cycles", retry_wait_q);
 
   c_retry_yields :
   cover property (@(posedge clk) disable iff (checks_off) retry_yield && grant_port);
@@ -80,6 +101,8 @@ bind bth_slice_tag_arb bth_slice_tag_arb_chk #(
     .grant_retry         (grant_retry),
     .retry_request       (retry_request),
     .retry_yield         (retry_yield),
+    .retry_for_mshr      (retry_for_mshr),
+    .pipe_arb_ready      (pipe_arb_ready),
     .retry_passed        (retry_passed_q),
     .scrub_urgent        (scope_slice_ctl.scrub_urgent),
     .xbar_slice_req_valid(xbar_slice_req_valid),

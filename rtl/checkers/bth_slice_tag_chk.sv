@@ -12,6 +12,7 @@ module bth_slice_tag_chk
     input slice_op_t             s2_op,
     input tag_row_t              tag_view,
     input logic       [WAYS-1:0] pinned,
+    input logic       [WAYS-1:0] pending,
     input mshr_id_t   [WAYS-1:0] pinned_index,
     input logic                  s2_advance,
     input s3_cmd_t               cmd_s2,
@@ -38,7 +39,11 @@ module bth_slice_tag_chk
   logic                            pinned_invalid;
   logic                            pinned_mismatch;
   logic       [$clog2(WAYS+1)-1:0] pinned_count;
-  line_addr_t                      mshr_line_q     [MSHRS];
+  line_addr_t                      mshr_line_q        [MSHRS];
+  tag_row_t                        next_row;
+  logic                            pinned_tag_changed;
+  tag_entry_t                      join_entry;
+  logic                            join_line;
 
   assign set = line_set(s2_op.line_addr);
 
@@ -73,6 +78,38 @@ module bth_slice_tag_chk
       end
     end
   end
+
+  // Compare-stage decision: the row after its tag write, and the way a
+  // secondary miss joins
+  always_comb begin
+    tag_row_t   write_mask;
+    tag_entry_t written;
+    logic       kept;
+    write_mask = tag_write_mask(cmd_s2.tag_write);
+    next_row = cmd_s2.tag_write.enable ?
+        ((tag_view & ~write_mask) | (tag_write_data(cmd_s2.tag_write) & write_mask)) : tag_view;
+    pinned_tag_changed = 1'b0;
+    for (int way = 0; way < WAYS; way++) begin
+      written = row_way(next_row, way_t'(way));
+      kept = written.tag == entries[way].tag && written.valid == entries[way].valid;
+      if (pinned[way] && !kept) begin
+        pinned_tag_changed = 1'b1;
+      end
+    end
+    join_entry = entries[cmd_s2.way];
+    join_line  = join_entry.valid && join_entry.tag == line_tag(s2_op.line_addr);
+  end
+
+  a_pinned_tag_kept :
+  assert property (@(posedge clk) disable iff (checks_off) s2_valid |-> !pinned_tag_changed)
+  else $error("set %0d: compare stage rewrites the tag of a pinned way", set);
+
+  a_join_pending_way :
+  assert property (@(posedge clk) disable iff (checks_off)
+      s2_valid && cmd_s2.mshr_append |->
+      join_line && pending[cmd_s2.way] && cmd_s2.mshr == pinned_index[cmd_s2.way])
+  else $error("set %0d: a secondary miss joins MSHR %0d of another way or line", set,
+              cmd_s2.mshr);
 
   a_no_duplicate_tag :
   assert property (@(posedge clk) disable iff (checks_off) s2_valid |-> !duplicate)
@@ -126,6 +163,7 @@ bind bth_slice_tag_pipe bth_slice_tag_chk u_bth_slice_tag_chk (
     .s2_op           (s2_op_q),
     .tag_view        (tag_view_s2),
     .pinned          (lookup_pinned_s2),
+    .pending         (lookup_pending_s2),
     .pinned_index    (lookup_index_s2),
     .s2_advance      (s2_advance),
     .cmd_s2          (cmd_s2),

@@ -19,6 +19,7 @@ rtl/checkers/bth_scope_chk.sv
 rtl/checkers/bth_slice_tag_chk.sv
 rtl/checkers/bth_slice_tag_arb_chk.sv
 rtl/checkers/bth_slice_mshr_chk.sv
+rtl/checkers/bth_slice_join_chk.sv
 rtl/checkers/bth_slice_data_chk.sv
 rtl/checkers/bth_slice_atomic_chk.sv
 rtl/checkers/bth_slice_retry_chk.sv
