@@ -42,7 +42,6 @@ module bth_slice_tag_chk
   line_addr_t                      mshr_line_q        [MSHRS];
   tag_row_t                        next_row;
   logic                            pinned_tag_changed;
-  tag_entry_t                      join_entry;
   logic                            join_line;
 
   assign set = line_set(s2_op.line_addr);
@@ -81,23 +80,21 @@ module bth_slice_tag_chk
 
   // Compare-stage decision: the row after its tag write, and the way a
   // secondary miss joins
+  localparam tag_entry_t FIELD_KEPT = '{tag: '1, valid: 1'b1, default: '0};
+
   always_comb begin
-    tag_row_t   write_mask;
-    tag_entry_t written;
-    logic       kept;
+    tag_row_t write_mask;
     write_mask = tag_write_mask(cmd_s2.tag_write);
     next_row = cmd_s2.tag_write.enable ?
         ((tag_view & ~write_mask) | (tag_write_data(cmd_s2.tag_write) & write_mask)) : tag_view;
     pinned_tag_changed = 1'b0;
     for (int way = 0; way < WAYS; way++) begin
-      written = row_way(next_row, way_t'(way));
-      kept = written.tag == entries[way].tag && written.valid == entries[way].valid;
-      if (pinned[way] && !kept) begin
+      if (pinned[way] && ((row_way(next_row, way_t'(way)) ^ entries[way]) & FIELD_KEPT) != '0) begin
         pinned_tag_changed = 1'b1;
       end
     end
-    join_entry = entries[cmd_s2.way];
-    join_line  = join_entry.valid && join_entry.tag == line_tag(s2_op.line_addr);
+    join_line = entries[cmd_s2.way].valid
+        && entries[cmd_s2.way].tag == line_tag(s2_op.line_addr);
   end
 
   a_pinned_tag_kept :
@@ -110,6 +107,12 @@ module bth_slice_tag_chk
       join_line && pending[cmd_s2.way] && cmd_s2.mshr == pinned_index[cmd_s2.way])
   else $error("set %0d: a secondary miss joins MSHR %0d of another way or line", set,
               cmd_s2.mshr);
+
+  a_fill_keeps_tag :
+  assert property (@(posedge clk) disable iff (checks_off)
+      fill_tag_write.enable |-> fill_tag_write.field_mask.tag == '0
+      && !fill_tag_write.field_mask.valid && fill_tag_write.clear_valid == '0)
+  else $error("fill engine writes the tag or valid bit of set %0d", fill_tag_write.set);
 
   a_no_duplicate_tag :
   assert property (@(posedge clk) disable iff (checks_off) s2_valid |-> !duplicate)
