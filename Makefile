@@ -73,7 +73,7 @@ FORMAL_DIR := dv/formal
 FORMAL_JOBS := fifo:flop fifo:ram ram_queue:flop ram_queue:macro rr_arb:four rr_arb:five \
   port_order:bmc port_order:cover port_walk link_track xbar_rsp scope_counter:context \
   scope_counter:shared \
-  mshr:small mshr:frame tag_lookup tag_arb:retry
+  mshr:small mshr:frame tag_lookup tag_array tag_arb:retry
 # Bounded proofs that take minutes, outside CI
 FORMAL_LONG_JOBS := mshr:bound scope
 FORMAL_TIMEOUT := 300
