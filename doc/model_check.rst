@@ -434,6 +434,10 @@ What is proved
      - full size, any tag row, MSHR view and operation
      - A secondary miss joins only the pending MSHR of the way that holds its line. A new pin takes an unpinned way, leaves one way of the set unpinned and writes the line's tag there. No command changes the tag or the valid bit of a pinned way.
      - unbounded, one step, because the stage is combinational (``smtbmc yices``)
+   * - ``bth_slice_tag_array``
+     - full size, one tracked set, the RAM's read data free except for reads of that set
+     - The compare stage's view of its set is the row as written through the tag port up to the previous cycle, with the fill engine's and the commit stage's writes of the cycle added.
+     - unbounded, k-induction (``smtbmc bitwuzla``)
    * - ``bth_slice_tag_arb``
      - full size, every neighbour free
      - A retry at the queue head that waits for a free MSHR and sees one is granted within 23 cycles in which the pipeline takes an operation.
@@ -449,11 +453,11 @@ The arbiter's bound counts accepted grants, because a consumer that never accept
 
 The MSHR table takes its entry count as a parameter whose default is the package's 128, so both builds keep their logic and the harness builds a table of 4. The harness models the compare and commit stages by their rules: the compare stage allocates the MSHR offered to it, a framed one only on an unpinned way of the set it looks up, and the commit stage commits each allocation once and appends only to a live MSHR of its frame with room on the list. The link answers each fetch once. Two MSHRs picked by the solver are followed by a model (free, allocated, fetching, filling). With 4 MSHRs ``abc pdr`` closes the table rules in under a minute. It stalls on the frame rule, because its proof compares the set and way words of two entries bit by bit, so that rule has a task of its own, in which it is one step inductive. At 128 MSHRs the induction step of that task had not finished when the run reached ten minutes.
 
-A secondary miss joins the right MSHR through three units. The table holds one live MSHR per frame and shows the compare stage the pinned and pending ways of the set with their MSHRs. The compare stage joins only the pending MSHR of the way whose tag matches the line, and when it pins a frame it writes the line's tag there. While the frame is pinned, no compare-stage command and no fill changes its tag or valid bit. The proofs above cover each of these steps. The step between them, that the compare stage sees the tag array with every write in flight applied and that the commit stage writes the tag and valid bit as the compare stage decided, is not proved (see below).
+A secondary miss joins the right MSHR through four units. The table holds one live MSHR per frame and shows the compare stage the pinned and pending ways of the set with their MSHRs. The compare stage joins only the pending MSHR of the way whose tag matches the line, and when it pins a frame it writes the line's tag there. While the frame is pinned, no compare-stage command and no fill changes its tag or valid bit. The proofs above cover each of these steps, and the tag array's proof shows that the compare stage sees its set with every write in flight applied. The array's harness models the tag read and compare stages by the pipeline's advance rules: the tag read stage reads its set in every cycle it holds an operation, and the operation enters compare in the cycle after its last read. What is left is the commit stage's tag write, which is not proved to carry the tag and valid bit as the compare stage decided (see below).
 
 The arbiter bound counts the cycles in which the pipeline takes an operation, while the retry at the head waits for a free MSHR and sees one. Those cycles can go to the scan's flushes and an urgent scrub, which take up to three slots in four, and to a due scrub, and in the port's slot the retry yields to a port request up to three times and takes its round-robin turn against the range walk. The bound of 23 is the smallest that holds: with 22 the proof fails at step 24. The harness keeps the queue head steady until it is popped, as the retry queue does.
 
-The times below were measured with ``make formal JOBS=2`` on the shared 8-core machine while other builds ran (load average 7 to 9), in two runs where the order table's jobs differed. The walk, response crossbar and counter jobs were added later and timed alone and in a third run of the whole target, at a load average of 9 to 13, in which the order table's bounded proof took 93 seconds. With more jobs in parallel the target takes little more than that proof. The MSHR, compare-stage and arbiter jobs were added last and timed alone and in one run of the whole target at a load average near 21, in which the order table's bounded proof took 185 seconds and the four new jobs 67 seconds together.
+The times below were measured with ``make formal JOBS=2`` on the shared 8-core machine while other builds ran (load average 7 to 9), in two runs where the order table's jobs differed. The walk, response crossbar and counter jobs were added later and timed alone and in a third run of the whole target, at a load average of 9 to 13, in which the order table's bounded proof took 93 seconds. With more jobs in parallel the target takes little more than that proof. The MSHR, compare-stage, tag array and arbiter jobs were added last. All but the tag array were timed alone and in one run of the whole target at a load average near 21, in which the order table's bounded proof took 185 seconds and the four new jobs 67 seconds together. The tag array job was timed alone at the same load.
 
 .. list-table::
    :header-rows: 1
@@ -480,10 +484,12 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
      - 24 to 31, 3
    * - ``tag_lookup``
      - 21 to 31
+   * - ``tag_array``
+     - 62 to 69
    * - ``tag_arb_retry``
      - 7 to 13
    * - whole target
-     - 71 to 91 before the last eight jobs, 139 before the MSHR, compare-stage and arbiter jobs, 296 with them
+     - 71 to 91 before the last nine jobs, 139 before the MSHR, compare-stage, tag array and arbiter jobs, 296 with them but without the tag array
 
 Two bounded proofs take minutes and run in ``make formal-long``, outside CI, because CI has no time to spare for them: ``mshr_bound`` took 151 to 253 seconds and ``scope`` 92 to 119 seconds on the loaded machine, over two runs of each. With the fill engine's tag-write rule added, ``mshr_bound`` took 433 seconds in one run at a load average near 20. A release of a tracked MSHR after its fill is reached from step 4 on, as a run of a copy of the harness that asserts it never happens showed. A bounded proof passes when no property fails within its depth, and the depth is part of its result.
 
@@ -496,5 +502,5 @@ What is not proved
 - The response crossbar is proved at two slices and two ports. An earlier harness that carried the whole response did not close, neither with ``abc pdr`` in five minutes nor by k-induction. The response is now cut to the fields that the properties read (the port, the status, the slice in the slot's low bit and a 2-bit tag above it), and ``abc pdr`` closes in about 16 seconds. The other fields are only stored and moved with these. The request and fill crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above.
 - The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close: ``abc pdr`` had not finished after ten minutes, and ``abc bmc3`` takes about two minutes for ten steps and several times as long for each step more, so ``scope`` is a bounded proof of ten steps (reset and nine cycles) in ``make formal-long``. Those steps are too few for a system-scope release to complete, because its old epoch is tested only after the settle time, seven cycles after its flip. So the bounded proof checks the completion of device-scope operations against the operations in flight and the two live epochs of each counter, but never reaches a completion of a tracked release, and the order, drain and empty-release properties are not proved by it. They stay in the harness for a deeper run: two system-scope releases of one context complete in acceptance order, a tracked release completes once, at its completion no write of its context or of the shared lines is outstanding in an epoch up to the one current at its acceptance (or at the end of the first pass of its context that started after it), and a release accepted while the engine holds no operation, both counters are empty and the lines are clean completes within 24 cycles. The engine-level rules are checked in simulation by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_flip_after_drain``, ``a_no_late_increment``) and by the scope unit test ``empty_latency`` for the 24-cycle bound. The command queue is tied idle in the harness, so range invalidations and commands from the control unit are not in the proof.
 - The MSHR table and the fill engine are proved unbounded at 4 MSHRs only. At the full 128 they are proved to 20 steps from reset (``mshr_bound``, ``make formal-long``), which covers allocation, a fill and its release for the two tracked MSHRs, but not long histories. Neither ``abc pdr`` nor k-induction with the engine's invariants finished within ten minutes on the unbounded form at 128. Every entry of the table has the same logic, and 4 MSHRs leave room for the two tracked ones and two others in any state, but the free-entry encoder over 128 entries and the per-generation counts at their full width are covered only by the bounded proof and by simulation. The proofs hold given the neighbours' rules stated above. The compare-stage proof shows the pin and join rules among them, and the commit stage's rules are not proved.
-- That a secondary miss joins only a live MSHR of its own line is proved in the steps described above, but not the tag pipeline that joins them: the tag view of the compare stage (the tag array's read with the writes in flight forwarded, and the interlock that holds the tag read while the compare stage writes the set) and the commit stage's tag write, which by its code changes only the generation and the dirty state of the compare stage's write and may drop it on a partial retry. The whole rule is checked in simulation at full size by the tag checker (``a_pinned_frame_matches``, ``a_pinned_tag_kept``, ``a_join_pending_way``) and by ``a_join_own_line``, which compares the line of every append with the line of its MSHR's allocation.
+- That a secondary miss joins only a live MSHR of its own line is proved in the steps described above, with the table at 4 MSHRs, but not as one proof. Two links are not proved. The commit stage's tag write is taken to be the compare stage's write in its tag and valid bit: by its code the commit stage changes only the generation and the dirty state, and drops the write only on a partial retry, whose write touches the dirty state alone. The tag and compare stages are taken to follow the advance rules of the array's harness, which are read from the tag pipeline and not proved. The whole rule is checked in simulation at full size by the tag checker (``a_pinned_frame_matches``, ``a_pinned_tag_kept``, ``a_join_pending_way``) and by ``a_join_own_line``, which compares the line of every append with the line of its MSHR's allocation.
 - Only the arbiter's part of the retry queue's wait for a free MSHR is proved. The end-to-end rule, that a retry waiting for a free MSHR gets one within a bound once one frees, is not proved, and by reasoning it does not hold as a fixed bound for one given retry. The starvation count keeps a release out of the compare stage of its own cycle, but operations granted before the retry (port loads while the retry yields, or other retries) can take the freed MSHR in the compare stage, and when the table shows no free MSHR the retry's yield count starts again and the head moves to the back of the queue. The design states no bound in cycles for this wait. No test shows a long one, and the simulation checkers check only the arbiter's bound (``a_retry_grant_bound``).
