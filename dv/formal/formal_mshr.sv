@@ -4,6 +4,9 @@ module formal_mshr
   import bth_pkg::*;
   import bth_slice_pkg::*;
 #(
+    parameter  int ENTRIES       = MSHRS,
+    parameter  bit TABLE_RULES   = 1'b1,
+    parameter  bit FRAME_RULE    = 1'b1,
     localparam int RELEASE_BOUND = 12,
     localparam int AGE_W = 4
 ) (
@@ -87,6 +90,7 @@ module formal_mshr
   logic                           fill_ready;
   logic                           bank_want;
   logic                           tag_request;
+  tag_write_t                     fill_tag_write;
   logic                           rsp_valid;
   logic                           fill_accept;
 
@@ -95,7 +99,9 @@ module formal_mshr
   always_comb assume (rst_n == started_q);
   assign checks_on = started_q && rst_n;
 
-  bth_slice_mshr u_mshr (
+  bth_slice_mshr #(
+      .ENTRIES(ENTRIES)
+  ) u_mshr (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .gen                   (gen),
@@ -196,7 +202,7 @@ module formal_mshr
       .result_bank_write_data(),
       .result_bank_read_data (bank_read_data),
       .fill_tag_request      (tag_request),
-      .fill_tag_write        (),
+      .fill_tag_write        (fill_tag_write),
       .fill_tag_grant        (tag_grant),
       .fill_rsp_valid        (rsp_valid),
       .fill_rsp              (),
@@ -220,6 +226,16 @@ module formal_mshr
   always_ff @(posedge clk) begin
     tracked[0] <= tracked[0];
     tracked[1] <= tracked[1];
+  end
+
+  // A reduced table sees only its own indices
+  always_comb begin
+    if (ENTRIES < MSHRS) begin
+      assume (tracked[0] < mshr_id_t'(ENTRIES) && tracked[1] < mshr_id_t'(ENTRIES));
+      assume (fill.mshr < mshr_id_t'(ENTRIES));
+      assume (count_index_s3 < mshr_id_t'(ENTRIES) && commit_index_s3 < mshr_id_t'(ENTRIES));
+      assume (payload_write_index < mshr_id_t'(ENTRIES) && probe_index < mshr_id_t'(ENTRIES));
+    end
   end
 
   for (genvar j = 0; j < 2; j++) begin : g_track
@@ -310,7 +326,7 @@ module formal_mshr
   // filling state, and its result step is busy only with a fill in the
   // issue step
   always_comb begin
-    if (checks_on) begin
+    if (checks_on && TABLE_RULES) begin
       for (int j = 0; j < 2; j++) begin
         assert ((state_q[j] == ENTRY_FILLING)
                 == (u_fill.issue_valid_q && u_fill.issue_mshr_q == tracked[j]));
@@ -319,11 +335,15 @@ module formal_mshr
         end
       end
       assert (!u_fill.result_valid_q || u_fill.issue_valid_q);
+
+      // A fill's tag write touches neither the tag nor the valid bit
+      assert (fill_tag_write.field_mask.tag == '0 && !fill_tag_write.field_mask.valid
+              && fill_tag_write.clear_valid == '0);
     end
   end
 
   always_comb begin
-    if (checks_on) begin
+    if (checks_on && TABLE_RULES) begin
       for (int j = 0; j < 2; j++) begin
         // The table's live flag follows the model
         assert (u_mshr.valid_q[tracked[j]] == (state_q[j] != ENTRY_FREE));
@@ -355,9 +375,15 @@ module formal_mshr
                   && u_mshr.way_q[tracked[j]] == commit_way_s3);
         end
       end
+    end
+  end
 
-      // Two live framed MSHRs never hold one frame
-      if (tracked[0] != tracked[1] && state_q[0] != ENTRY_FREE && state_q[1] != ENTRY_FREE
+  // Two live framed MSHRs never hold one frame. Live is read from the table
+  // here, which the model's live flag equals (above). Bit-level pdr stalls on
+  // this word compare, so the small table proves it by induction on its own.
+  always_comb begin
+    if (checks_on && FRAME_RULE) begin
+      if (tracked[0] != tracked[1] && u_mshr.valid_q[tracked[0]] && u_mshr.valid_q[tracked[1]]
           && u_mshr.framed_q[tracked[0]] && u_mshr.framed_q[tracked[1]]) begin
         assert (u_mshr.set_q[tracked[0]] != u_mshr.set_q[tracked[1]]
                 || u_mshr.way_q[tracked[0]] != u_mshr.way_q[tracked[1]]);
