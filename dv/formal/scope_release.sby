@@ -1,0 +1,31 @@
+# bth_scope_release with the counters of two contexts and the shared lines,
+# unbounded by abc pdr
+[tasks]
+drain prove
+bound prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+drain: read_slang -G BOUND=0 bth_pkg.sv bth_scope_pkg.sv bth_ffs.sv bth_rr_arb.sv bth_scope_counter.sv bth_scope_release.sv formal_scope_release.sv --top formal_scope_release
+bound: read_slang -G BOUND=1 bth_pkg.sv bth_scope_pkg.sv bth_ffs.sv bth_rr_arb.sv bth_scope_counter.sv bth_scope_release.sv formal_scope_release.sv --top formal_scope_release
+cover: read_slang -G BOUND=0 bth_pkg.sv bth_scope_pkg.sv bth_ffs.sv bth_rr_arb.sv bth_scope_counter.sv bth_scope_release.sv formal_scope_release.sv --top formal_scope_release
+prep -top formal_scope_release
+setundef -anyseq
+
+[files]
+../../rtl/common/bth_pkg.sv
+../../rtl/scope/bth_scope_pkg.sv
+../../rtl/common/bth_ffs.sv
+../../rtl/common/bth_rr_arb.sv
+../../rtl/scope/bth_scope_counter.sv
+../../rtl/scope/bth_scope_release.sv
+formal_scope_release.sv
