@@ -339,7 +339,8 @@ module bth_scope_chk
       if (slot[i].kind == SLOT_RELEASE && slot_state_q[i] == SLOT_ACTIVE &&
           (slot[i].state == SLOT_DONE || slot[i].state == SLOT_BUMP)) begin
         for (int j = 0; j < SCOPE_SLOTS; j++) begin
-          if (j != i && slot[j].kind == SLOT_RELEASE && slot_state_q[j] != SLOT_FREE &&
+          if (j != i && slot[j].kind == SLOT_RELEASE && slot[j].from_ctrl == slot[i].from_ctrl &&
+              slot_state_q[j] != SLOT_FREE &&
               (slot[j].state == SLOT_QUEUED || slot[j].state == SLOT_ACTIVE) &&
               slot_serial_q[j] < slot_serial_q[i] &&
               (slot[i].all || slot[j].all || slot[i].ctx == slot[j].ctx)) begin
@@ -353,6 +354,171 @@ module bth_scope_chk
   a_context_order :
   assert property (@(posedge clk) disable iff (checks_off) !order_violation)
   else $error("release completed ahead of an older release of its context");
+
+  // Completion order at each port. A slot is posted when it goes from done to
+  // free, and then no older release of its context from the same source may
+  // still hold a slot. The two sources post on ports of their own, so their
+  // completions are not ordered against each other. A REL_ACQ completes only
+  // after its acquire, so a younger plain release of its context may pass it.
+  logic post_order_violation;
+  logic post_passes_acquire;
+
+  always_comb begin
+    post_order_violation = 1'b0;
+    post_passes_acquire = 1'b0;
+    for (int i = 0; i < SCOPE_SLOTS; i++) begin
+      if (slot[i].kind == SLOT_RELEASE && slot_state_q[i] == SLOT_DONE &&
+          slot[i].state == SLOT_FREE) begin
+        for (int j = 0; j < SCOPE_SLOTS; j++) begin
+          if (j != i && slot[j].kind == SLOT_RELEASE && slot[j].from_ctrl == slot[i].from_ctrl &&
+              slot_state_q[j] != SLOT_FREE &&
+              slot[j].state != SLOT_FREE && slot_serial_q[j] < slot_serial_q[i] &&
+              (slot[i].all || slot[j].all || slot[i].ctx == slot[j].ctx)) begin
+            if (slot[j].then_acquire && !slot[i].then_acquire) begin
+              post_passes_acquire = 1'b1;
+            end else begin
+              post_order_violation = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  a_post_order :
+  assert property (@(posedge clk) disable iff (checks_off) !post_order_violation)
+  else $error("release posted ahead of an older release of its context");
+
+  // Every operation accepted from a source and not yet completed holds
+  // exactly one slot or that source's completion register
+  localparam int unsigned HELD_W = SCOPE_SLOT_W + 2;
+
+  logic [HELD_W-1:0] sop_open_q;
+  logic [HELD_W-1:0] ctrl_open_q;
+  logic [HELD_W-1:0] sop_held;
+  logic [HELD_W-1:0] ctrl_held;
+  logic              sop_accept;
+  logic              ctrl_accept;
+  logic              sop_post;
+  logic              ctrl_post;
+
+  assign sop_accept = sop_bth_valid && bth_sop_ready;
+  assign ctrl_accept = ctrl_scope_cmd_valid && scope_ctrl_cmd_ready;
+  assign sop_post = bth_sop_cmpl_valid && sop_bth_cmpl_ready;
+  assign ctrl_post = scope_ctrl_cmpl_valid && ctrl_scope_cmpl_ready;
+
+  always_comb begin
+    sop_held = HELD_W'(bth_sop_cmpl_valid);
+    ctrl_held = HELD_W'(scope_ctrl_cmpl_valid);
+    for (int i = 0; i < SCOPE_SLOTS; i++) begin
+      if (slot[i].state != SLOT_FREE) begin
+        if (slot[i].from_ctrl) begin
+          ctrl_held = ctrl_held + HELD_W'(1);
+        end else begin
+          sop_held = sop_held + HELD_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sop_open_q  <= '0;
+      ctrl_open_q <= '0;
+    end else begin
+      sop_open_q  <= sop_open_q + HELD_W'(sop_accept) - HELD_W'(sop_post);
+      ctrl_open_q <= ctrl_open_q + HELD_W'(ctrl_accept) - HELD_W'(ctrl_post);
+    end
+  end
+
+  a_operations_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sop_held == sop_open_q && ctrl_held == ctrl_open_q)
+  else $error("operations held %0d/%0d, accepted and not completed %0d/%0d", sop_held, ctrl_held,
+              sop_open_q, ctrl_open_q);
+
+  // Empty release. A release of one context accepted from the port while the
+  // engine holds nothing, with its context and the shared lines clean and both
+  // counters empty, completes within EMPTY_RELEASE_BOUND cycles of its
+  // acceptance. The watch is dropped when a write of either counter arrives or
+  // the completion port stalls, since the bound is then not owed.
+  localparam int unsigned EMPTY_RELEASE_BOUND = 24;
+  localparam int unsigned EMPTY_AGE_W = 5;
+
+  logic                       empty_accept;
+  logic                       empty_armed_q;
+  logic                       empty_watch_q;
+  ctx_t                       empty_ctx_q;
+  logic [      CMD_TAG_W-1:0] empty_tag_q;
+  logic [    EMPTY_AGE_W-1:0] empty_age_q;
+  logic                       empty_quiet;
+  logic                       empty_write;
+  logic                       engine_idle;
+
+  always_comb begin
+    engine_idle = !bth_sop_cmpl_valid && !scope_ctrl_cmpl_valid;
+    for (int i = 0; i < SCOPE_SLOTS; i++) begin
+      if (slot[i].state != SLOT_FREE) begin
+        engine_idle = 1'b0;
+      end
+    end
+  end
+
+  assign empty_accept = sop_accept && sop_bth_op.scope == SCOPE_SYS && sop_bth_op.op == SOP_REL &&
+      !sop_bth_op.all && 32'(sop_bth_op.ctx) < NUM_CTX && engine_idle;
+
+  always_comb begin
+    empty_write = 1'b0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (slice_scope_inc_valid_p1[s] && (slice_scope_inc_p1[s].acct.shared ||
+          slice_scope_inc_p1[s].acct.ctx == empty_ctx_q)) begin
+        empty_write = 1'b1;
+      end
+    end
+    empty_quiet = !empty_write && slice_scope_shared_clean_p1;
+    for (int x = 0; x < NUM_COUNTERS; x++) begin
+      if (x == SHARED_INDEX || ctx_t'(x) == empty_ctx_q) begin
+        empty_quiet = empty_quiet && count_value[x][0] == '0 && count_value[x][1] == '0;
+      end
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_t'(c) == empty_ctx_q) begin
+        empty_quiet = empty_quiet && slice_scope_ctx_clean_p1[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      empty_armed_q <= 1'b0;
+      empty_watch_q <= 1'b0;
+      empty_ctx_q <= '0;
+      empty_tag_q <= '0;
+      empty_age_q <= '0;
+    end else if (empty_accept && !empty_armed_q && !empty_watch_q) begin
+      empty_armed_q <= 1'b1;
+      empty_ctx_q <= sop_bth_op.ctx;
+      empty_tag_q <= sop_bth_op.tag;
+      empty_age_q <= EMPTY_AGE_W'(1);
+    end else begin
+      if (empty_armed_q) begin
+        empty_armed_q <= 1'b0;
+        empty_watch_q <= empty_quiet;
+      end else if (empty_watch_q && (empty_write || (bth_sop_cmpl_valid && !sop_bth_cmpl_ready) ||
+                                     (sop_post && bth_sop_cmpl.tag == empty_tag_q))) begin
+        empty_watch_q <= 1'b0;
+      end
+      if (empty_age_q != '1) begin
+        empty_age_q <= empty_age_q + EMPTY_AGE_W'(1);
+      end
+    end
+  end
+
+  a_empty_release_bound :
+  assert property (@(posedge clk) disable iff (checks_off)
+      empty_watch_q |-> empty_age_q <= EMPTY_AGE_W'(EMPTY_RELEASE_BOUND))
+  else $error("empty release of context %0d not completed within %0d cycles", empty_ctx_q,
+              EMPTY_RELEASE_BOUND);
 
 
   // Cover points, release groups, passes and completions
@@ -373,6 +539,11 @@ module bth_scope_chk
     end
   end
 
+  c_empty_release_watched :
+  cover property (@(posedge clk) disable iff (checks_off)
+      empty_watch_q && sop_post && bth_sop_cmpl.tag == empty_tag_q);
+  c_post_passes_release_acquire :
+  cover property (@(posedge clk) disable iff (checks_off) post_passes_acquire);
   c_release_joins_group :
   cover property (@(posedge clk) disable iff (checks_off)
       |(release_slots_ctx_start & group_live_q));
