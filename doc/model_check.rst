@@ -502,5 +502,5 @@ What is not proved
 - The response crossbar is proved at two slices and two ports. An earlier harness that carried the whole response did not close, neither with ``abc pdr`` in five minutes nor by k-induction. The response is now cut to the fields that the properties read (the port, the status, the slice in the slot's low bit and a 2-bit tag above it), and ``abc pdr`` closes in about 16 seconds. The other fields are only stored and moved with these. The request and fill crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above.
 - The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close: ``abc pdr`` had not finished after ten minutes, and ``abc bmc3`` takes about two minutes for ten steps and several times as long for each step more, so ``scope`` is a bounded proof of ten steps (reset and nine cycles) in ``make formal-long``. Those steps are too few for a system-scope release to complete, because its old epoch is tested only after the settle time, seven cycles after its flip. So the bounded proof checks the completion of device-scope operations against the operations in flight and the two live epochs of each counter, but never reaches a completion of a tracked release, and the order, drain and empty-release properties are not proved by it. They stay in the harness for a deeper run: two system-scope releases of one context complete in acceptance order, a tracked release completes once, at its completion no write of its context or of the shared lines is outstanding in an epoch up to the one current at its acceptance (or at the end of the first pass of its context that started after it), and a release accepted while the engine holds no operation, both counters are empty and the lines are clean completes within 24 cycles. The engine-level rules are checked in simulation by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_flip_after_drain``, ``a_no_late_increment``) and by the scope unit test ``empty_latency`` for the 24-cycle bound. The command queue is tied idle in the harness, so range invalidations and commands from the control unit are not in the proof.
 - The MSHR table and the fill engine are proved unbounded at 4 MSHRs only. At the full 128 they are proved to 20 steps from reset (``mshr_bound``, ``make formal-long``), which covers allocation, a fill and its release for the two tracked MSHRs, but not long histories. Neither ``abc pdr`` nor k-induction with the engine's invariants finished within ten minutes on the unbounded form at 128. Every entry of the table has the same logic, and 4 MSHRs leave room for the two tracked ones and two others in any state, but the free-entry encoder over 128 entries and the per-generation counts at their full width are covered only by the bounded proof and by simulation. The proofs hold given the neighbours' rules stated above. The compare-stage proof shows the pin and join rules among them, and the commit stage's rules are not proved.
-- That a secondary miss joins only a live MSHR of its own line is proved in the steps described above, with the table at 4 MSHRs, but not as one proof. Two links are not proved. The commit stage's tag write is taken to be the compare stage's write in its tag and valid bit: by its code the commit stage changes only the generation and the dirty state, and drops the write only on a partial retry, whose write touches the dirty state alone. The tag and compare stages are taken to follow the advance rules of the array's harness, which are read from the tag pipeline and not proved. The whole rule is checked in simulation at full size by the tag checker (``a_pinned_frame_matches``, ``a_pinned_tag_kept``, ``a_join_pending_way``) and by ``a_join_own_line``, which compares the line of every append with the line of its MSHR's allocation.
+- That a secondary miss joins only a live MSHR of its own line is proved in the steps described above, with the table at 4 MSHRs, but not as one proof. Two links are not proved. The commit stage's tag write is taken to be the compare stage's write in its tag and valid bit: by its code the commit stage changes only the generation and the dirty state, and drops the write only on a partial retry, whose write touches the dirty state alone. The tag and compare stages are taken to follow the advance rules of the array's harness, which are read from the tag pipeline and not proved. The whole rule is checked in simulation at full size by the tag checker (``a_view_current``, ``a_pinned_frame_matches``, ``a_pinned_tag_kept``, ``a_join_pending_way``, ``a_fill_keeps_tag``) and by ``a_join_own_line``, which compares the line of every append with the line of its MSHR's allocation.
 - Only the arbiter's part of the retry queue's wait for a free MSHR is proved. The end-to-end rule, that a retry waiting for a free MSHR gets one within a bound once one frees, is not proved, and by reasoning it does not hold as a fixed bound for one given retry. The starvation count keeps a release out of the compare stage of its own cycle, but operations granted before the retry (port loads while the retry yields, or other retries) can take the freed MSHR in the compare stage, and when the table shows no free MSHR the retry's yield count starts again and the head moves to the back of the queue. The design states no bound in cycles for this wait. No test shows a long one, and the simulation checkers check only the arbiter's bound (``a_retry_grant_bound``).

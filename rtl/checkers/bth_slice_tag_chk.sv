@@ -17,6 +17,9 @@ module bth_slice_tag_chk
     input logic                  s2_advance,
     input s3_cmd_t               cmd_s2,
     input tag_write_t            commit_tag_write,
+    input tag_write_t            commit_intended_write,
+    input tag_write_t            port_write,
+    input tag_write_t            fill_write_granted,
     input tag_write_t            fill_tag_write,
     input logic                  fill_tag_grant,
     input logic                  init_done,
@@ -97,6 +100,31 @@ module bth_slice_tag_chk
         && entries[cmd_s2.way].tag == line_tag(s2_op.line_addr);
   end
 
+  // The compare stage's view: the row as written through the port up to the
+  // previous cycle, with this cycle's fill and commit writes
+  tag_row_t row_q [SETS];
+  tag_row_t view_expected;
+
+  always_ff @(posedge clk) begin
+    if (port_write.enable) begin
+      row_q[port_write.set] <= tag_row_apply(row_q[port_write.set], port_write);
+    end
+  end
+
+  always_comb begin
+    view_expected = row_q[set];
+    if (fill_write_granted.enable && fill_write_granted.set == set) begin
+      view_expected = tag_row_apply(view_expected, fill_write_granted);
+    end
+    if (commit_intended_write.enable && commit_intended_write.set == set) begin
+      view_expected = tag_row_apply(view_expected, commit_intended_write);
+    end
+  end
+
+  a_view_current :
+  assert property (@(posedge clk) disable iff (checks_off) s2_valid |-> tag_view == view_expected)
+  else $error("set %0d: compare stage sees a row other than the written one", set);
+
   a_pinned_tag_kept :
   assert property (@(posedge clk) disable iff (checks_off) s2_valid |-> !pinned_tag_changed)
   else $error("set %0d: compare stage rewrites the tag of a pinned way", set);
@@ -160,22 +188,25 @@ module bth_slice_tag_chk
 endmodule
 
 bind bth_slice_tag_pipe bth_slice_tag_chk u_bth_slice_tag_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .s2_valid        (s2_valid_q),
-    .s2_op           (s2_op_q),
-    .tag_view        (tag_view_s2),
-    .pinned          (lookup_pinned_s2),
-    .pending         (lookup_pending_s2),
-    .pinned_index    (lookup_index_s2),
-    .s2_advance      (s2_advance),
-    .cmd_s2          (cmd_s2),
-    .commit_tag_write(commit_tag_write_s3),
-    .fill_tag_write  (fill_tag_write),
-    .fill_tag_grant  (fill_tag_grant),
-    .init_done       (init_done_q),
-    .atomic_busy_s4  (atomic_busy_s4),
-    .atomic_set_s4   (atomic_set_s4),
-    .atomic_busy_s5  (atomic_busy_s5),
-    .atomic_set_s5   (atomic_set_s5)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .s2_valid             (s2_valid_q),
+    .s2_op                (s2_op_q),
+    .tag_view             (tag_view_s2),
+    .pinned               (lookup_pinned_s2),
+    .pending              (lookup_pending_s2),
+    .pinned_index         (lookup_index_s2),
+    .s2_advance           (s2_advance),
+    .cmd_s2               (cmd_s2),
+    .commit_tag_write     (commit_tag_write_s3),
+    .commit_intended_write(commit_intended_write_s3),
+    .port_write           (tag_port_write),
+    .fill_write_granted   (fill_write_granted),
+    .fill_tag_write       (fill_tag_write),
+    .fill_tag_grant       (fill_tag_grant),
+    .init_done            (init_done_q),
+    .atomic_busy_s4       (atomic_busy_s4),
+    .atomic_set_s4        (atomic_set_s4),
+    .atomic_busy_s5       (atomic_busy_s5),
+    .atomic_set_s5        (atomic_set_s5)
 );
