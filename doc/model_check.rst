@@ -457,7 +457,7 @@ A secondary miss joins the right MSHR through four units. The table holds one li
 
 The arbiter bound counts the cycles in which the pipeline takes an operation, while the retry at the head waits for a free MSHR and sees one. Those cycles can go to the scan's flushes and an urgent scrub, which take up to three slots in four, and to a due scrub, and in the port's slot the retry yields to a port request up to three times and takes its round-robin turn against the range walk. The bound of 23 is the smallest that holds: with 22 the proof fails at step 24. The harness keeps the queue head steady until it is popped, as the retry queue does.
 
-The times below were measured with ``make formal JOBS=2`` on the shared 8-core machine while other builds ran (load average 7 to 9), in two runs where the order table's jobs differed. The walk, response crossbar and counter jobs were added later and timed alone and in a third run of the whole target, at a load average of 9 to 13, in which the order table's bounded proof took 93 seconds. With more jobs in parallel the target takes little more than that proof. The MSHR, compare-stage, tag array and arbiter jobs were added last. All but the tag array were timed alone and in one run of the whole target at a load average near 21, in which the order table's bounded proof took 185 seconds and the four new jobs 67 seconds together. The tag array job was timed alone at the same load.
+The times below were measured with ``make formal JOBS=2`` on the shared 8-core machine while other builds ran (load average 7 to 9), in two runs where the order table's jobs differed. The walk, response crossbar and counter jobs were added later and timed alone and in a third run of the whole target, at a load average of 9 to 13, in which the order table's bounded proof took 93 seconds. With more jobs in parallel the target takes little more than that proof. The MSHR, compare-stage, tag array and arbiter jobs were added last and timed alone and in two runs of the whole target at load averages of 17 to 21. In the first, without the tag array, the order table's bounded proof took 185 seconds and the four new jobs 67 seconds together. In the second, with all five, the order table's bounded proof took 292 seconds, close to the 300-second limit of a job, and the five new jobs 155 seconds together.
 
 .. list-table::
    :header-rows: 1
@@ -481,15 +481,15 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
    * - ``scope_counter_context``, ``scope_counter_shared``
      - 2 to 3 each
    * - ``mshr_small``, ``mshr_frame``
-     - 24 to 31, 3
+     - 24 to 54, 3 to 5
    * - ``tag_lookup``
      - 21 to 31
    * - ``tag_array``
-     - 62 to 69
+     - 49 to 69
    * - ``tag_arb_retry``
-     - 7 to 13
+     - 7 to 19
    * - whole target
-     - 71 to 91 before the last nine jobs, 139 before the MSHR, compare-stage, tag array and arbiter jobs, 296 with them but without the tag array
+     - 71 to 91 before the last nine jobs, 139 before the MSHR, compare-stage, tag array and arbiter jobs, 296 and 513 with them
 
 Two bounded proofs take minutes and run in ``make formal-long``, outside CI, because CI has no time to spare for them: ``mshr_bound`` took 151 to 253 seconds and ``scope`` 92 to 119 seconds on the loaded machine, over two runs of each. With the fill engine's tag-write rule added, ``mshr_bound`` took 433 seconds in one run at a load average near 20. A release of a tracked MSHR after its fill is reached from step 4 on, as a run of a copy of the harness that asserts it never happens showed. A bounded proof passes when no property fails within its depth, and the depth is part of its result.
 
