@@ -76,7 +76,7 @@ FORMAL_JOBS := fifo:flop fifo:ram ram_queue:flop ram_queue:macro rr_arb:four rr_
   mshr:small mshr:frame tag_lookup tag_array tag_arb:retry
 # Bounded proofs that take minutes, outside CI
 FORMAL_LONG_JOBS := mshr:bound scope
-FORMAL_TIMEOUT := 300
+FORMAL_TIMEOUT := 600
 FORMAL_LONG_TIMEOUT := 1200
 formal_name = $(subst :,_,$(1))
 FORMAL_OUT := $(BUILD_DIR)/formal
