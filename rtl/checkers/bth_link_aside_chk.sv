@@ -4,7 +4,8 @@ module bth_link_aside_chk
   import bth_pkg::*;
   import bth_link_pkg::*;
 #(
-    localparam int ENTRY_W = $clog2(ASIDE_DEPTH + 1),
+    parameter int ROWS = ASIDE_DEPTH,
+    localparam int ENTRY_W = $clog2(ROWS + 1),
     localparam int ROW_W   = ASIDE_SLOT_W + STAMP_W + $bits(slice_link_req_t)
 ) (
     input logic                              clk,
@@ -44,7 +45,7 @@ module bth_link_aside_chk
   assign checks_off = !rst_n;
 
   // Shadow of the rows aside, in order
-  logic            [       ROW_W-1:0] shadow_q         [ASIDE_DEPTH];
+  logic            [       ROW_W-1:0] shadow_q         [ROWS];
   logic            [     ENTRY_W-1:0] shadow_count_q;
   logic            [     ENTRY_W-1:0] shadow_slot_count[ASIDE_SLOTS];
   logic                               aside_left;
@@ -68,7 +69,7 @@ module bth_link_aside_chk
 
   always_ff @(posedge clk) begin
     if (aside_left) begin
-      for (int index = 0; index < ASIDE_DEPTH - 1; index++) begin
+      for (int index = 0; index < ROWS - 1; index++) begin
         shadow_q[index] <= shadow_q[index+1];
       end
     end
@@ -83,7 +84,7 @@ module bth_link_aside_chk
       shadow_slot_count[slot] = '0;
       slot_entries_sum = slot_entries_sum + slot_entries_q[slot];
     end
-    for (int index = 0; index < ASIDE_DEPTH; index++) begin
+    for (int index = 0; index < ROWS; index++) begin
       if (index < int'(shadow_count_q)) begin
         shadow_slot_count[shadow_q[index][ROW_W-1-:ASIDE_SLOT_W]] += ENTRY_W'(1);
       end
@@ -96,7 +97,7 @@ module bth_link_aside_chk
     /* verilator lint_off UNUSEDSIGNAL */
     slice_link_req_t row_request;
     /* verilator lint_on UNUSEDSIGNAL */
-    for (int index = 0; index < ASIDE_DEPTH; index++) begin
+    for (int index = 0; index < ROWS; index++) begin
       row_request = slice_link_req_t'(shadow_q[index][REQ_W-1:0]);
       if (index < int'(shadow_count_q) && line_hash(row_request.line_addr) == hash) begin
         return 1'b1;
@@ -119,7 +120,7 @@ module bth_link_aside_chk
   a_aside_push_room :
   assert property (@(posedge clk) disable iff (checks_off)
       issue_aside_head_moved |-> issue_aside_head_valid && queue_push_ready
-      && shadow_count_q < ENTRY_W'(ASIDE_DEPTH))
+      && shadow_count_q < ENTRY_W'(ROWS))
   else $error("request stands aside without room");
 
   a_aside_drains :

@@ -57,7 +57,9 @@ bind bth_link_issue bth_link_issue_chk #(
     .stamp_expired_q          (stamp_expired_q)
 );
 
-bind bth_link_aside bth_link_aside_chk u_bth_link_aside_chk (
+bind bth_link_aside bth_link_aside_chk #(
+    .ROWS(ROWS)
+) u_bth_link_aside_chk (
     .clk                       (clk),
     .rst_n                     (rst_n),
     .issue_aside_head_valid    (issue_aside_head_valid),

@@ -9,7 +9,9 @@
 module bth_link_aside
   import bth_pkg::*;
   import bth_link_pkg::*;
-(
+#(
+    parameter int ROWS = ASIDE_DEPTH
+) (
     input logic clk,
     input logic rst_n,
 
@@ -50,7 +52,7 @@ module bth_link_aside
     input  logic       [ TRACKERS-1:0] issue_aside_write_failed
 );
 
-  localparam int ENTRY_W = $clog2(ASIDE_DEPTH + 1);
+  localparam int ENTRY_W = $clog2(ROWS + 1);
 
   typedef struct packed {
     logic [ASIDE_SLOT_W-1:0] slot;
@@ -183,7 +185,7 @@ module bth_link_aside
 
   bth_ram_queue #(
       .WIDTH($bits(aside_row_t)),
-      .DEPTH(ASIDE_DEPTH)
+      .DEPTH(ROWS)
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),

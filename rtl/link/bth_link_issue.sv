@@ -9,7 +9,8 @@ module bth_link_issue
   import bth_pkg::*;
   import bth_link_pkg::*;
 #(
-    parameter int NUM_SLICES = BUILD_SLICES
+    parameter int NUM_SLICES = BUILD_SLICES,
+    parameter int ASIDE_ROWS = ASIDE_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -226,7 +227,9 @@ module bth_link_issue
         && (head_slot_hit || (!head_expired[slice] && head_match_tracker));
     assign head_left = head_sent[slice] || head_moved[slice] || head_discarded[slice];
 
-    bth_link_aside u_aside (
+    bth_link_aside #(
+        .ROWS(ASIDE_ROWS)
+    ) u_aside (
         .clk                       (clk),
         .rst_n                     (rst_n),
         .issue_aside_stamp         (stamp_q),
