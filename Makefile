@@ -72,9 +72,9 @@ include dv/sweep.mk
 FORMAL_DIR := dv/formal
 FORMAL_JOBS := fifo:flop fifo:ram ram_queue:flop ram_queue:macro rr_arb:four rr_arb:five \
   port_order:bmc port_order:cover port_walk link_track xbar_rsp scope_counter:context \
-  scope_counter:shared
-# Bounded proofs that take minutes, outside CI
-FORMAL_LONG_JOBS := mshr:bound scope
+  scope_counter:shared link_aside:departures link_aside:order
+# Proofs that take minutes, outside CI
+FORMAL_LONG_JOBS := mshr:bound scope link_aside:fences
 FORMAL_TIMEOUT := 300
 FORMAL_LONG_TIMEOUT := 1200
 formal_name = $(subst :,_,$(1))
