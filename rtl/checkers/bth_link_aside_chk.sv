@@ -11,7 +11,8 @@ module bth_link_aside_chk
     input logic                              clk,
     input logic                              rst_n,
     input logic                              issue_aside_head_valid,
-    // Only the kind of a request and the valid bit of a fence are checked
+    // Only the kind of a request and the valid and failed bits of a fence
+    // are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input slice_link_req_t                   issue_aside_head,
     input fence_t                            head_fence_q,
@@ -214,6 +215,18 @@ module bth_link_aside_chk
       issue_aside_discarded
   ))
   else $error("slice head fence does not take the aside write's status");
+
+  a_head_fenced_not_sent :
+  assert property (@(posedge clk) disable iff (checks_off)
+      issue_aside_head_valid && issue_aside_head.kind == LREQ_ATOMIC && head_fence_q.valid
+      && head_fence_q.failed |-> !issue_aside_head_sent)
+  else $error("far atomic sent from the slice head after its writeback failed");
+
+  a_aside_fenced_not_sent :
+  assert property (@(posedge clk) disable iff (checks_off)
+      aside_valid && aside_request.kind == LREQ_ATOMIC && aside_fence_q.valid
+      && aside_fence_q.failed |-> !issue_aside_sent)
+  else $error("far atomic sent from the aside head after its writeback failed");
 
   a_two_guards :
   assert property (@(posedge clk) disable iff (checks_off)
