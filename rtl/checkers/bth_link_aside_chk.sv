@@ -4,13 +4,15 @@ module bth_link_aside_chk
   import bth_pkg::*;
   import bth_link_pkg::*;
 #(
-    localparam int ENTRY_W = $clog2(ASIDE_DEPTH + 1),
+    parameter int ROWS = ASIDE_DEPTH,
+    localparam int ENTRY_W = $clog2(ROWS + 1),
     localparam int ROW_W   = ASIDE_SLOT_W + STAMP_W + $bits(slice_link_req_t)
 ) (
     input logic                              clk,
     input logic                              rst_n,
     input logic                              issue_aside_head_valid,
-    // Only the kind of a request and the valid bit of a fence are checked
+    // Only the kind of a request and the valid and failed bits of a fence
+    // are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input slice_link_req_t                   issue_aside_head,
     input fence_t                            head_fence_q,
@@ -44,7 +46,7 @@ module bth_link_aside_chk
   assign checks_off = !rst_n;
 
   // Shadow of the rows aside, in order
-  logic            [       ROW_W-1:0] shadow_q         [ASIDE_DEPTH];
+  logic            [       ROW_W-1:0] shadow_q         [ROWS];
   logic            [     ENTRY_W-1:0] shadow_count_q;
   logic            [     ENTRY_W-1:0] shadow_slot_count[ASIDE_SLOTS];
   logic                               aside_left;
@@ -68,7 +70,7 @@ module bth_link_aside_chk
 
   always_ff @(posedge clk) begin
     if (aside_left) begin
-      for (int index = 0; index < ASIDE_DEPTH - 1; index++) begin
+      for (int index = 0; index < ROWS - 1; index++) begin
         shadow_q[index] <= shadow_q[index+1];
       end
     end
@@ -83,7 +85,7 @@ module bth_link_aside_chk
       shadow_slot_count[slot] = '0;
       slot_entries_sum = slot_entries_sum + slot_entries_q[slot];
     end
-    for (int index = 0; index < ASIDE_DEPTH; index++) begin
+    for (int index = 0; index < ROWS; index++) begin
       if (index < int'(shadow_count_q)) begin
         shadow_slot_count[shadow_q[index][ROW_W-1-:ASIDE_SLOT_W]] += ENTRY_W'(1);
       end
@@ -96,7 +98,7 @@ module bth_link_aside_chk
     /* verilator lint_off UNUSEDSIGNAL */
     slice_link_req_t row_request;
     /* verilator lint_on UNUSEDSIGNAL */
-    for (int index = 0; index < ASIDE_DEPTH; index++) begin
+    for (int index = 0; index < ROWS; index++) begin
       row_request = slice_link_req_t'(shadow_q[index][REQ_W-1:0]);
       if (index < int'(shadow_count_q) && line_hash(row_request.line_addr) == hash) begin
         return 1'b1;
@@ -119,7 +121,7 @@ module bth_link_aside_chk
   a_aside_push_room :
   assert property (@(posedge clk) disable iff (checks_off)
       issue_aside_head_moved |-> issue_aside_head_valid && queue_push_ready
-      && shadow_count_q < ENTRY_W'(ASIDE_DEPTH))
+      && shadow_count_q < ENTRY_W'(ROWS))
   else $error("request stands aside without room");
 
   a_aside_drains :
@@ -213,6 +215,18 @@ module bth_link_aside_chk
       issue_aside_discarded
   ))
   else $error("slice head fence does not take the aside write's status");
+
+  a_head_fenced_not_sent :
+  assert property (@(posedge clk) disable iff (checks_off)
+      issue_aside_head_valid && issue_aside_head.kind == LREQ_ATOMIC && head_fence_q.valid
+      && head_fence_q.failed |-> !issue_aside_head_sent)
+  else $error("far atomic sent from the slice head after its writeback failed");
+
+  a_aside_fenced_not_sent :
+  assert property (@(posedge clk) disable iff (checks_off)
+      aside_valid && aside_request.kind == LREQ_ATOMIC && aside_fence_q.valid
+      && aside_fence_q.failed |-> !issue_aside_sent)
+  else $error("far atomic sent from the aside head after its writeback failed");
 
   a_two_guards :
   assert property (@(posedge clk) disable iff (checks_off)
