@@ -359,7 +359,10 @@ module bth_scope_chk
   // free, and then no older release of its context from the same source may
   // still hold a slot. The two sources post on ports of their own, so their
   // completions are not ordered against each other. A REL_ACQ completes only
-  // after its acquire, so a younger plain release of its context may pass it.
+  // after its acquire, so a younger plain release of its context may pass it
+  // while it waits for the generation bump. The check runs in the cycle after
+  // the post, so it reads the other slots' states of the post cycle from their
+  // registered copy.
   logic post_order_violation;
   logic post_passes_acquire;
 
@@ -374,7 +377,8 @@ module bth_scope_chk
               slot_state_q[j] != SLOT_FREE &&
               slot[j].state != SLOT_FREE && slot_serial_q[j] < slot_serial_q[i] &&
               (slot[i].all || slot[j].all || slot[i].ctx == slot[j].ctx)) begin
-            if (slot[j].then_acquire && !slot[i].then_acquire) begin
+            if (slot[j].then_acquire && !slot[i].then_acquire &&
+                slot_state_q[j] == SLOT_BUMP) begin
               post_passes_acquire = 1'b1;
             end else begin
               post_order_violation = 1'b1;
