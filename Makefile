@@ -73,8 +73,14 @@ FORMAL_DIR := dv/formal
 FORMAL_JOBS := fifo:flop fifo:ram ram_queue:flop ram_queue:macro rr_arb:four rr_arb:five \
   port_order:bmc port_order:cover port_walk link_track xbar_rsp scope_counter:context \
   scope_counter:shared
-# Bounded proofs that take minutes, outside CI
+# Cover runs of the scope engine's long proofs, so that CI sees their harnesses
+# still reach a completion of each tracked release
+FORMAL_JOBS += scope_release:cover scope_slots:cover
+# Proofs that take minutes, outside CI
 FORMAL_LONG_JOBS := mshr:bound scope
+# The scope engine's release groups take abc pdr several minutes per task, and
+# its command slots' induction about two minutes on the loaded machine
+FORMAL_LONG_JOBS += scope_release:drain scope_release:bound scope_slots:prove
 FORMAL_TIMEOUT := 300
 FORMAL_LONG_TIMEOUT := 1200
 formal_name = $(subst :,_,$(1))

@@ -342,7 +342,9 @@ module formal_scope_release
   // Empty release
   // ---------------------------------------------------------------------------
   // A context group that starts clean while its counter and the shared
-  // counter hold no write, and takes no write until it completes
+  // counter hold no write, and takes no write until it completes. Its age is
+  // 0 in the cycle after the start, so it completes at most EMPTY_BOUND
+  // cycles after the start.
   logic             empty_pick;
   logic             empty_q;
   logic             empty_ctx_q;
@@ -401,10 +403,12 @@ module formal_scope_release
         assert (out_q[k][number_now[k]+2'd1] == '0 && out_q[k][number_now[k]+2'd2] == '0);
       end
       if (inc_valid_p1[0]) begin
-        assert (inc_p1[0].acct.shared ? inc_p1[0].acct.ctx == '0 : inc_p1[0].acct.ctx < ctx_t'(NUM_CTX));
+        assert (inc_p1[0].acct.shared ? inc_p1[0].acct.ctx == '0
+                : inc_p1[0].acct.ctx < ctx_t'(NUM_CTX));
       end
       if (ack_valid_p1[0]) begin
-        assert (ack_p1[0].acct.shared ? ack_p1[0].acct.ctx == '0 : ack_p1[0].acct.ctx < ctx_t'(NUM_CTX));
+        assert (ack_p1[0].acct.shared ? ack_p1[0].acct.ctx == '0
+                : ack_p1[0].acct.ctx < ctx_t'(NUM_CTX));
       end
     end
   end
@@ -469,9 +473,11 @@ module formal_scope_release
     end
   end
 
+  // Reachable cases, the empty release also at its bound
   always_comb begin
     if (checks_on) begin
       cover (empty_q && group_complete[empty_ctx_q]);
+      cover (empty_q && group_complete[empty_ctx_q] && empty_age_q == AGE_W'(EMPTY_BOUND - 1));
       cover (group_complete[0] && flips_q[0][0] == 2'd1);
       cover (group_complete[ALL_GROUP]);
     end

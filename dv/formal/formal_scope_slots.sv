@@ -369,8 +369,8 @@ module formal_scope_slots
   always_comb begin
     tracked_places = '0;
     for (int i = 0; i < SCOPE_SLOTS; i++) begin
-      if (u_slots.slot_q[i].state != SLOT_FREE && u_slots.slot_q[i].tag == CMD_TAG_W'(tracked_tag_q))
-      begin
+      if (u_slots.slot_q[i].state != SLOT_FREE
+          && u_slots.slot_q[i].tag == CMD_TAG_W'(tracked_tag_q)) begin
         tracked_places = tracked_places + OPS_W'(1);
       end
     end
