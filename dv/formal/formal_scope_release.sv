@@ -369,6 +369,15 @@ module formal_scope_release
     end
   end
 
+  // The bound task takes no write at all, which keeps abc pdr within
+  // minutes. Writes of the other counters only move when the other groups
+  // complete, and their starts are free anyway.
+  always_comb begin
+    if (checks_on && BOUND) begin
+      assume (!inc_valid && !ack_valid);
+    end
+  end
+
   always_comb begin
     if (checks_on && (empty_q || empty_pick) && inc_valid) begin
       assume (inc_counter != 32'(empty_q ? empty_ctx_q : pick_ctx) && inc_counter != SHARED);
@@ -454,11 +463,18 @@ module formal_scope_release
       end
 
       // A context group that is not open starts in the cycle a release of
-      // it is queued
+      // it is queued. Releases join an open group only before it flushes,
+      // and a group of context ALL takes no join.
       for (int c = 0; c < NUM_CTX; c++) begin
         if (ctx_queued[c] && !group_open_q[c]) begin
           assert (ctx_start[c]);
         end
+        if (ctx_start[c] && group_open_q[c]) begin
+          assert (!group_flushed_q[c] && !group_flush[c]);
+        end
+      end
+      if (all_start) begin
+        assert (!group_open_q[ALL_GROUP]);
       end
 
       // One pass at a time
