@@ -424,10 +424,26 @@ What is proved
      - bounded, 20 steps from reset (``abc bmc3``), ``make formal-long``
    * - ``bth_scope``
      - 2 contexts, one slice and one link, command queue idle, tags cut to 3 bits
-     - Every completion belongs to an operation in flight, and only the current epoch of each counter and the one before hold writes. The harness also states the order, drain and empty-release rules (below), which these steps do not reach.
+     - Every completion belongs to an operation in flight, and only the current epoch of each counter and the one before hold writes. The harness also states the order, drain and empty-release rules, which these steps do not reach. The two jobs below prove them on the engine's parts.
      - bounded, 10 steps from reset (``abc bmc3``), ``make formal-long``
+   * - ``bth_scope_release`` with the counters
+     - 2 contexts and the shared lines, one slice and one link, behind a copy of the engine's input register, the command slots and the range walk free
+     - A group completes only after it has flushed (started clean, or its pass ended), after a flip of each of its counters since then, and with no write of those counters outstanding in an epoch up to the one current at the flush. A pass starts only for an open group that has not flushed, and one at a time. A group that is not open starts in the cycle a release of it is queued, releases join an open group only before it flushes, and a group of context ALL takes no join. Task ``bound``, with no write at all: a group that starts clean completes within 19 cycles of its start.
+     - unbounded, ``abc pdr``, ``make formal-long``
+   * - ``bth_scope_slots``
+     - 2 contexts, command queue idle, tags cut to 3 bits, at most 3 operations in flight
+     - Every completion belongs to an operation in flight. A tracked operation is held in exactly one slot or in the completion register from its acceptance until it completes, and it completes once. Two system-scope releases of one context, or of context ALL, complete in acceptance order, except a plain release after a REL_ACQ (below). A release accepted while the engine holds nothing is queued for its group from the next cycle, and its completion leaves 2 cycles after the group completes.
+     - unbounded, k-induction (``smtbmc yices``), ``make formal-long``
 
 The order table's harness takes at most one slot a cycle, the pick or the successor only while it is offered, and a head by name only while it is offered and is not the pick, because the engine names the head whose answer arrives in that cycle. A slot is issued again no sooner than two cycles after its take, since it is released from the read or retire stage and then reserved, and an answered live slot stays answered. A successor waiting in its register counts as a listed and shown slot, as in the bound checker. The bound of 2 cycles is what the link pipeline gives. A slot is live in the model from the cycle after its issue and is linked or made a head two cycles later, when it leaves stage B. A link undone by a successor take in the same cycle makes the slot a head one cycle after it becomes the oldest, and a waiting successor that is passed over goes back to the heads in the next cycle. A held head loses its live-tail flag when the younger slot leaves stage B, two cycles after that slot is live.
+
+The two scope jobs split the engine where the command slots meet the release groups, and each harness models the other side by the rules that side keeps. The slots harness lets a group start only while a release of it is queued, and complete only after it started and never in its start cycle. The release harness lets the slots offer releases of every kind in any cycle and the range walk request flips at any time, which covers whatever the slots and the walk do. Each harness drives the other part's signals directly, so the short wiring in ``bth_scope`` between them (the input register, which the release harness copies) is checked by review only. Writes follow the counters' proof: a write is stamped with an epoch its counter showed within the settle time, and is acknowledged once.
+
+Together the two jobs give the engine's rules at two contexts. A release is accepted before its group starts or it joins the group, and the group flushes no earlier than that, so at its completion no write of its context or of the shared lines counted in an epoch up to the one current at its acceptance is outstanding, and its own pass's writes have drained too. An empty release, accepted while the engine holds nothing with its context and the shared lines clean and no write of either counter outstanding, is queued in the next cycle. Its group starts in that same cycle, because the group is idle, and completes at most 19 cycles later. The completion leaves 2 cycles after that, so the release completes within 22 cycles of its acceptance, inside the 24 cycles of the interface specification. The 19 cycles are the settle time twice (a flip of its counter made just before the start by another group or by the range walk must settle before the group's own flip, which settles in turn), the request and drain cycles, and a cycle each lost to the completion of the other context and of an ALL group in the completion arbiter. With a bound of 18 the proof finds that case, and the cover run reaches a completion at the bound. The bound task lets no write arrive at all, because with writes of the other counters allowed ``abc pdr`` passed once in 608 seconds and ran out of the 1,200 seconds once on the loaded machine. Writes of the other counters change only when the other groups complete, and the task already lets those groups start, and the range walk flip, in any cycle. The completion arbiter then costs the empty release at most one cycle for the other context and one for an ALL group, whenever they complete. So we expect the bound to hold with such writes too, but that case is argued, not proved. The architecture note's budget of 13 cycles, which is what an empty release takes on a quiet engine, leaves out a flip that is still settling at the start.
+
+A REL_ACQ completes only after its acquire, so a plain release of its context, or a release of context ALL, accepted after it completes first whenever the acquire waits for the scrub window. The slots proof found this case at step 7. The interface specification does not say whether a REL_ACQ counts as a release for the order rule, so the design is left as it is, and the harness pairs a REL_ACQ only with a later REL_ACQ.
+
+The slots harness tracks any one operation, two releases that must stay in order, and an empty release, each by a tag that no other operation in flight uses. The induction needs invariants that the harness asserts as well: the counts by tag equal what the slots and the completion register hold, age is a strict order over the slots in use, a group is open exactly while releases of it are active, a release of context ALL never runs while another waits, and a context release accepted while one of context ALL is outstanding waits behind it. The release harness keeps the counters' invariants (each epoch's count, with the event in the input register, equals the model).
 
 The arbiter's bound counts accepted grants, because a consumer that never accepts keeps the grant where it is. The FIFO and queue latencies are tighter than the older checker rules, which allowed two cycles.
 
@@ -454,10 +470,42 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
      - 16 to 21
    * - ``scope_counter_context``, ``scope_counter_shared``
      - 2 to 3 each
+   * - ``scope_release_cover``, ``scope_slots_cover``
+     - 17, 56 (timed alone)
    * - whole target
      - 71 to 91 before the last four jobs, 139 with them
 
 Two bounded proofs take minutes and run in ``make formal-long``, outside CI, because CI has no time to spare for them: ``mshr_bound`` took 151 to 253 seconds and ``scope`` 92 to 119 seconds on the loaded machine, over two runs of each. A release of a tracked MSHR after its fill is reached from step 4 on, as a run of a copy of the harness that asserts it never happens showed. A bounded proof passes when no property fails within its depth, and the depth is part of its result.
+
+The three scope proofs run in ``make formal-long`` as well, and their cover runs (``scope_release_cover``, ``scope_slots_cover``) in ``make formal``, so that CI sees both harnesses still reach a completion of every tracked release. On the machine at a load average of 13 to 22, ``scope_release_drain`` took 892 and 1,033 seconds of wall-clock time (178 and 159 seconds of processor time), ``scope_release_bound`` 70 and 195 seconds (21 and 44), and ``scope_slots_prove`` 172 and 199 seconds (60 and 74). The cover runs took about 15 and 56 seconds. The release tasks are unbounded ``abc pdr`` proofs, which CI has no time for, and the slots induction is over the 120 seconds that a CI job may take on that machine. The drain task stays under the 1,200-second limit of ``make formal-long`` only because its processor time is small, so it may time out on a machine that is still busier. Each proof fails on a fault planted in a copy of the RTL outside the repository, run as a bounded proof of its harness:
+
+.. list-table::
+   :header-rows: 1
+
+   * - planted fault
+     - job
+     - fails at
+   * - the old epoch tests drained without waiting for the settle time
+     - ``scope_release``
+     - step 3, the counter no longer matches the writes of its epoch
+   * - a context group completes without draining the shared counter
+     - ``scope_release``
+     - step 11, a completion without a flip of each of its counters
+   * - a flipped hold counts as drained at once
+     - ``scope_release``, drain
+     - step 4, completion with a write of its epoch outstanding
+   * - the settle time two cycles longer
+     - ``scope_release``, bound
+     - step 21, the empty release is late
+   * - completions posted without the age order
+     - ``scope_slots``
+     - step 4, the tracked operation is no longer held in exactly one place
+   * - a posted slot stays done
+     - ``scope_slots``
+     - step 3, more operations held than in flight
+   * - a group's completion ends releases of every context
+     - ``scope_slots``
+     - step 5, a group is open while none of its releases is active
 
 What is not proved
 ------------------
@@ -466,5 +514,5 @@ What is not proved
 - The link trackers are proved at their full count, because the count is a package constant, and only for allocation and release. Their ages, timeout engines and tables are not proved.
 - The FIFOs and queues are proved at 2 bits of data and the depths above. A wider word adds no behaviour, because the data is only stored and moved, but a depth that is not tried (a RAM body split over several macro rows, for example) is covered by simulation only.
 - The response crossbar is proved at two slices and two ports. An earlier harness that carried the whole response did not close, neither with ``abc pdr`` in five minutes nor by k-induction. The response is now cut to the fields that the properties read (the port, the status, the slice in the slot's low bit and a 2-bit tag above it), and ``abc pdr`` closes in about 16 seconds. The other fields are only stored and moved with these. The request and fill crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above.
-- The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close: ``abc pdr`` had not finished after ten minutes, and ``abc bmc3`` takes about two minutes for ten steps and several times as long for each step more, so ``scope`` is a bounded proof of ten steps (reset and nine cycles) in ``make formal-long``. Those steps are too few for a system-scope release to complete, because its old epoch is tested only after the settle time, seven cycles after its flip. So the bounded proof checks the completion of device-scope operations against the operations in flight and the two live epochs of each counter, but never reaches a completion of a tracked release, and the order, drain and empty-release properties are not proved by it. They stay in the harness for a deeper run: two system-scope releases of one context complete in acceptance order, a tracked release completes once, at its completion no write of its context or of the shared lines is outstanding in an epoch up to the one current at its acceptance (or at the end of the first pass of its context that started after it), and a release accepted while the engine holds no operation, both counters are empty and the lines are clean completes within 24 cycles. The engine-level rules are checked in simulation by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_flip_after_drain``, ``a_no_late_increment``) and by the scope unit test ``empty_latency`` for the 24-cycle bound. The command queue is tied idle in the harness, so range invalidations and commands from the control unit are not in the proof.
+- The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close: ``abc pdr`` had not finished after ten minutes, and ``abc bmc3`` takes about two minutes for ten steps and several times as long for each step more, so ``scope`` stays a bounded proof of ten steps (reset and nine cycles) in ``make formal-long``. Those steps are too few for a system-scope release to complete, because its old epoch is tested only after the settle time, seven cycles after its flip. The release, drain, order, exactly-once and empty-release rules are proved unbounded on the engine's two parts instead (``scope_release`` and ``scope_slots``), and they hold for the whole engine only by the argument above, which joins the two proofs at the interface that each harness models. Both parts run at two contexts, one slice and one link. The slots proof keeps the command queue idle, cuts tags to 3 bits and lets at most three operations be in flight, so it uses the three lowest slots only. Range invalidations and commands from the control unit are therefore not in the slots proof, and completions of the two sources are not ordered against each other, because they leave on ports of their own. The release proof covers the range walk only through its flip requests, and the walk itself has no proof. Status and line counts of completions are not checked by either proof. That an operation completes at all is proved only for the empty release, by its bound. For every other operation the proofs show that it is never lost, so it completes once its group drains, its acquire gets the generation bump and the completion port takes it, and how long that takes depends on the slices and links. The rules are also checked in simulation at full size by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_post_order``, ``a_operations_held``, ``a_empty_release_bound``, ``a_flip_after_drain``, ``a_no_late_increment``), where ``a_empty_release_bound`` watches a release accepted into an idle, clean engine and drops it when a write of its counters arrives or the completion port stalls, and by the scope unit test ``empty_latency``.
 - The MSHR table and the fill engine are proved together only to 20 steps from reset (``mshr_bound``, ``make formal-long``), which covers allocation, a fill and its release for the two tracked MSHRs, but not long histories. Neither ``abc pdr`` nor k-induction with the engine's invariants finished within ten minutes on the unbounded form. The compare and commit stages are modelled by the rules the tag lookup and the commit stage follow (allocate the offered MSHR on an unpinned way, commit each allocation once, append only to a live MSHR of the frame with room), and the link answers each fetch once. So the proof shows that the table and the fill engine keep the MSHR rules given those neighbours. That a secondary miss joins only the MSHR of its own line also depends on the tag lookup keeping a pinned frame's tag, which is not proved. The retry queue's bound on the wait for a free MSHR depends on the tag arbiter and the starvation count in the slice, and is not proved either. Both rules are checked in simulation by the MSHR and retry bound checkers.
