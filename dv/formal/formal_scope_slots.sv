@@ -217,8 +217,8 @@ module formal_scope_slots
   // while nothing is in flight (empty). A REL_ACQ completes only after its
   // acquire, so a plain release after it may complete first, and the second
   // of a first REL_ACQ is a REL_ACQ. A tracked tag is used by no other
-  // operation while its own is in flight, and the tag of the first is never
-  // used again.
+  // operation while its own is in flight, and the tag of the tracked
+  // operation is never used again.
   logic                  release_kind;
   logic                  release_all;
   logic                  tracked_pick;
