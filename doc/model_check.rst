@@ -477,7 +477,7 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
 
 Two bounded proofs take minutes and run in ``make formal-long``, outside CI, because CI has no time to spare for them: ``mshr_bound`` took 151 to 253 seconds and ``scope`` 92 to 119 seconds on the loaded machine, over two runs of each. A release of a tracked MSHR after its fill is reached from step 4 on, as a run of a copy of the harness that asserts it never happens showed. A bounded proof passes when no property fails within its depth, and the depth is part of its result.
 
-The three scope proofs run in ``make formal-long`` as well, and their cover runs (``scope_release_cover``, ``scope_slots_cover``) in ``make formal``, so that CI sees both harnesses still reach a completion of every tracked release. On the machine at a load average of 13 to 22, ``scope_release_drain`` took 892 and 1,033 seconds of wall-clock time (178 and 159 seconds of processor time), ``scope_release_bound`` 42 to 195 seconds over three runs (28 to 44), and ``scope_slots_prove`` 172 and 199 seconds (60 and 74). The cover runs took 9 to 17 and 32 to 56 seconds. The whole of ``make formal JOBS=2`` with the cover runs took 341 seconds at a load average of about 20, in which the order table's bounded proof alone took 213 seconds. The release tasks are unbounded ``abc pdr`` proofs, which CI has no time for, and the slots induction is over the 120 seconds that a CI job may take on that machine. The drain task stays under the 1,200-second limit of ``make formal-long`` only because its processor time is small, so it may time out on a machine that is still busier. Each proof fails on a fault planted in a copy of the RTL outside the repository, run as a bounded proof of its harness:
+The three scope proofs run in ``make formal-long`` as well, and their cover runs (``scope_release_cover``, ``scope_slots_cover``) in ``make formal``, so that CI sees both harnesses still reach a completion of every tracked release. On the machine at a load average of 13 to 22, ``scope_release_drain`` took 892 and 1,033 seconds of wall-clock time (178 and 159 seconds of processor time), ``scope_release_bound`` 42 to 195 seconds over three runs (21 to 44), and ``scope_slots_prove`` 172 and 199 seconds (60 and 74). The cover runs took 9 to 17 and 32 to 56 seconds. The whole of ``make formal JOBS=2`` with the cover runs took 341 seconds at a load average of about 20, in which the order table's bounded proof alone took 213 seconds. The release tasks are unbounded ``abc pdr`` proofs, which CI has no time for, and the slots induction is over the 120 seconds that a CI job may take on that machine. The drain task stays under the 1,200-second limit of ``make formal-long`` only because its processor time is small, so it may time out on a machine that is still busier. Each proof fails on a fault planted in a copy of the RTL outside the repository, run as a bounded proof of its harness:
 
 .. list-table::
    :header-rows: 1
