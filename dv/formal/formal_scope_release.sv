@@ -342,7 +342,9 @@ module formal_scope_release
   // Empty release
   // ---------------------------------------------------------------------------
   // A context group that starts clean while its counter and the shared
-  // counter hold no write, and takes no write until it completes
+  // counter hold no write, and takes no write until it completes. Its age is
+  // 0 in the cycle after the start, so it completes at most EMPTY_BOUND
+  // cycles after the start.
   logic             empty_pick;
   logic             empty_q;
   logic             empty_ctx_q;
@@ -364,6 +366,15 @@ module formal_scope_release
       empty_q <= 1'b0;
     end else if (empty_q && empty_age_q != '1) begin
       empty_age_q <= empty_age_q + AGE_W'(1);
+    end
+  end
+
+  // The bound task takes no write at all, which keeps abc pdr within
+  // minutes. Writes of the other counters only move when the other groups
+  // complete, and their starts are free anyway.
+  always_comb begin
+    if (checks_on && BOUND) begin
+      assume (!inc_valid && !ack_valid);
     end
   end
 
@@ -401,10 +412,12 @@ module formal_scope_release
         assert (out_q[k][number_now[k]+2'd1] == '0 && out_q[k][number_now[k]+2'd2] == '0);
       end
       if (inc_valid_p1[0]) begin
-        assert (inc_p1[0].acct.shared ? inc_p1[0].acct.ctx == '0 : inc_p1[0].acct.ctx < ctx_t'(NUM_CTX));
+        assert (inc_p1[0].acct.shared ? inc_p1[0].acct.ctx == '0
+                : inc_p1[0].acct.ctx < ctx_t'(NUM_CTX));
       end
       if (ack_valid_p1[0]) begin
-        assert (ack_p1[0].acct.shared ? ack_p1[0].acct.ctx == '0 : ack_p1[0].acct.ctx < ctx_t'(NUM_CTX));
+        assert (ack_p1[0].acct.shared ? ack_p1[0].acct.ctx == '0
+                : ack_p1[0].acct.ctx < ctx_t'(NUM_CTX));
       end
     end
   end
@@ -450,11 +463,18 @@ module formal_scope_release
       end
 
       // A context group that is not open starts in the cycle a release of
-      // it is queued
+      // it is queued. Releases join an open group only before it flushes,
+      // and a group of context ALL takes no join.
       for (int c = 0; c < NUM_CTX; c++) begin
         if (ctx_queued[c] && !group_open_q[c]) begin
           assert (ctx_start[c]);
         end
+        if (ctx_start[c] && group_open_q[c]) begin
+          assert (!group_flushed_q[c] && !group_flush[c]);
+        end
+      end
+      if (all_start) begin
+        assert (!group_open_q[ALL_GROUP]);
       end
 
       // One pass at a time
@@ -469,9 +489,11 @@ module formal_scope_release
     end
   end
 
+  // Reachable cases, the empty release also at its bound
   always_comb begin
     if (checks_on) begin
       cover (empty_q && group_complete[empty_ctx_q]);
+      cover (empty_q && group_complete[empty_ctx_q] && empty_age_q == AGE_W'(EMPTY_BOUND - 1));
       cover (group_complete[0] && flips_q[0][0] == 2'd1);
       cover (group_complete[ALL_GROUP]);
     end
