@@ -156,7 +156,7 @@ The aside head is compared with every write tracker's hash in each cycle, so it 
 The far-atomic fence follows the position of the atomic. A system-scope atomic's writeback and its far atomic are pushed back to back into their slice's queue and are of one line, so when the write leaves (sent or discarded) the atomic is the next request to leave the place the write left from. We keep three kinds of fence, each holding the write's tracker and whether the write failed.
 
 * A write that leaves the slice head sets the head fence. The next request to leave the slice head is its atomic. If the atomic stands aside, it claims a new slot (its line had nothing aside when the write was sent) and the fence moves into that slot's fence.
-* A write that leaves the aside head sets the aside fence when its atomic is aside behind it or stands aside in that same cycle (its slot then counts more than the write), and the head fence otherwise.
+* A write that leaves the aside head sets the aside fence when its atomic is aside behind it or stands aside in that same cycle (its slot then counts more than the write), and the head fence otherwise. Marked writes of two lines can leave the aside head and the slice head in one cycle, one sent and the other discarded. The aside write's atomic is then aside behind it, and each fence takes the status of its own write.
 * A slot fence applies to the atomic that claimed the slot, which is the slot's first entry.
 
 Each fence watches its tracker. An ACK ends it, and any other answer or a timeout marks it failed, as does a write discarded unsent. A far atomic with a failed fence is discarded instead of sent, and the request that a fence applies to ends it whichever way it leaves. So a fence never outlives its atomic, a later atomic of the line cannot take it over, and a reused tracker cannot mark it.

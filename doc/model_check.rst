@@ -402,6 +402,10 @@ What is proved
      - 128 read and 128 write trackers
      - A tracker is allocated only while no one owns it. Only a completion frees a tracker, and only one that was owned when the completion arrived and was not freed in that cycle. The free bitmaps equal a model of the trackers handed out and not yet freed, and the live flag that the lookup takes from the arrival cycle equals the model's.
      - unbounded, k-induction (``smtbmc yices``)
+   * - ``bth_link_issue`` with ``bth_link_aside``
+     - one slice, 4 aside rows in flops, 4 line slots, 4 modelled write trackers, data fields cut
+     - Departures: each tracked request leaves exactly once (sent on rd or wr, or taken by a discard slot), from the slice head or from the aside head at its own place in the aside order, and nothing else carries its mark. Nothing is sent while a write of its line hash is outstanding. Order: two requests of one line hash leave in the order they entered, never in one cycle. Fences: a far atomic behind its marked writeback is sent only after that write was acknowledged, and a far atomic that is not behind a failed writeback is discarded only once it has expired.
+     - unbounded: departures by ``abc pdr``, order and fences by k-induction (``smtbmc yices``, depth 3), fences in ``make formal-long``
    * - ``bth_port_order``
      - 128 slots and 256 IDs, with issues to slots 0 to 3 and IDs 0 and 1
      - Every taken line, head, waiting successor and successor read from the link RAM is the oldest live slot of its ID, and a successor has the ID of the slot taken before it. A successor is never a head, and an issued slot is in no list. Only live slots are listed or offered, and only live slots are live tails, except a successor taken in the previous cycle. The pick is an answered head. An oldest slot that is not listed is in the link pipeline, is the successor being read, or is a slot whose link was undone. It is listed within 2 cycles, and a held one is shown within 2 cycles once a younger slot of its ID follows it or its hold is clear.
@@ -446,6 +450,8 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
      - under 1 each
    * - ``link_track``
      - 12
+   * - ``link_aside_departures``, ``link_aside_order``
+     - 50 and 35 at a load average near 9, 150 and 114 at 18
    * - ``port_order_bmc``, ``port_order_cover``
      - 55 to 72, 16 to 20
    * - ``port_walk``
@@ -457,13 +463,21 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
    * - whole target
      - 71 to 91 before the last four jobs, 139 with them
 
-Two bounded proofs take minutes and run in ``make formal-long``, outside CI, because CI has no time to spare for them: ``mshr_bound`` took 151 to 253 seconds and ``scope`` 92 to 119 seconds on the loaded machine, over two runs of each. A release of a tracked MSHR after its fill is reached from step 4 on, as a run of a copy of the harness that asserts it never happens showed. A bounded proof passes when no property fails within its depth, and the depth is part of its result.
+Two bounded proofs take minutes and run in ``make formal-long``, outside CI, because CI has no time to spare for them: ``mshr_bound`` took 151 to 253 seconds and ``scope`` 92 to 119 seconds on the loaded machine, over two runs of each. The aside queue's fence proof (``link_aside_fences``) is unbounded but took 385 to 575 seconds at a load average of 15 to 18, so it runs there too. A release of a tracked MSHR after its fill is reached from step 4 on, as a run of a copy of the harness that asserts it never happens showed. A bounded proof passes when no property fails within its depth, and the depth is part of its result.
+
+Fault found: two marked writes in one cycle
+-------------------------------------------
+
+The first run of ``link_aside`` found a fault in ``bth_link_aside``. Marked writebacks of two lines can leave one slice and link pair in one cycle, one from the aside head and one from the slice head, one sent and the other discarded. Both fences were loaded from one value whose failed bit came from the slice head's write whenever that one left. So the aside write's far atomic took the other write's status. It was refused although its own write was acknowledged (the proof's trace, at step 7), or it was sent although its own write expired unsent (the same route as case A4 of the design review). The aside fence now takes the aside write's own status. The link test ``aside_fence_pair`` sweeps a marked write of another line over the cycle in which a marked write expires at the aside head. On the old design it reports a far atomic sent after its failed writeback, and it passes on the fixed one. The checker assertion that claimed the two writes never leave together was wrong and is replaced (``a_two_guards``, ``a_head_fence_own_write``, ``a_aside_fence_own_write``, ``a_head_fence_from_aside``).
+
+The three tasks fail on planted faults in a copy of the RTL. With the old fence the fence task fails at step 6 (the aside fence does not hold its write's status). With the slot hit left out of the head's block the order property fails at step 4, and with a discarded aside head not popped a tracked request leaves twice at step 4.
 
 What is not proved
 ------------------
 
 - The order table's slot and ID counts are package constants, so it cannot be built small. Its harness issues to four slots and two IDs, but the table's three RAMs keep their full depth with arbitrary contents, and ``abc pdr`` did not finish. The proof is therefore bounded at ten steps, because a run at eleven steps (the job with its depth raised, run by hand) took 143 seconds on the loaded machine, and ``abc bmc3`` needed over eight minutes for nine steps. A slot lost after a late case would break the 2-cycle bound only after the tenth step, so the harness also checks directly that an oldest slot which is not listed is on its way to a list. A cover run of the same harness (``port_order_cover``) shows what fits in the ten steps: a successor taken at once (step 6) and after waiting in its register (step 7), a waiting successor sent back to the heads (step 8), a link undone by a successor take in the same cycle (step 7), and a taken slot issued again behind a live slot of its ID (step 6). Longer histories, such as a list of three slots or a slot reused twice, may not fit and are left to simulation. After reset the table writes its 256 tail rows empty before the port takes a transfer, which is far past ten steps, so the script cuts the walk's done flag free and the harness takes the walk as done from the first cycle out of reset. The tail RAM then starts with any contents, a harder start than the empty rows. The walk has a proof of its own (``port_walk``), which shows that the walk leaves every other register at its reset value and every tail row empty, so the two proofs together cover the table from reset. The walk proof frees the RAMs' read data, because it reads none of their contents, and takes 30 seconds where the RAM models made it twice as long. The bound checker runs the same properties at full size in the port's unit tests and in every top-level test, except the no-loss check, which reads the link pipeline and is proved only. The checker also allows any slot taken in the previous cycle to remain a live tail, while the proof allows it only for a taken successor.
 - The link trackers are proved at their full count, because the count is a package constant, and only for allocation and release. Their ages, timeout engines and tables are not proved.
+- The link's request side (``link_aside``) is proved for one slice queue and its aside queue, at 4 aside rows (the ``ASIDE_ROWS`` parameter of ``bth_link_issue``, 32 in both builds), so the rows sit in flops and the register-file model is not in the proof. Its read timing is covered by the ``bth_ram_queue`` proof in the 32x46 model. A first harness at 32 rows in the macro models did not close: ``abc pdr`` had proved 11 of its 19 properties after nine minutes, and ``abc bmc3`` reached 11 steps in ten minutes. At 4 rows ``abc pdr`` closed the departure properties but not the order and fence properties in twenty minutes, so those two are proved by k-induction on invariants that the harness states. The slice queue is modelled by its output register, because its order is proved on its own (``bth_ram_queue``). Two slices, the round-robin grants between them and the discard order by stamp across slices are not in the proof. The write trackers are modelled by their rules with four of them: allocation only when offered free, an answer (any status) only for a live tracker, and one timeout while live, after which the tracker stays live for its late answer. Stamps of new heads and the age tick are free, so expiry may come at any time, and credits, tracker offers and the discard slots' ready are free. Reset is applied in the first cycle only. The link reset message is tied off. Liveness is not proved: that a request aside leaves at all depends on the trackers answering or on expiry, and the unit tests check it (``aside_expiry``, ``aside_full``). The fence property covers the far atomic that follows a tracked writeback and any far atomic whose predecessor is not a marked writeback; a far atomic behind an untracked marked writeback is covered only through the choice of the tracked pair. The induction tasks rest on invariants in the harness, which are asserted too: the queue's count is its head plus its stored rows and its pointers agree, every line slot counts exactly its rows and holds their hash, live slots hold distinct hashes, a marked writeback in the rows is followed by its atomic, and the fences hold the status of their writes.
 - The FIFOs and queues are proved at 2 bits of data and the depths above. A wider word adds no behaviour, because the data is only stored and moved, but a depth that is not tried (a RAM body split over several macro rows, for example) is covered by simulation only.
 - The response crossbar is proved at two slices and two ports. An earlier harness that carried the whole response did not close, neither with ``abc pdr`` in five minutes nor by k-induction. The response is now cut to the fields that the properties read (the port, the status, the slice in the slot's low bit and a 2-bit tag above it), and ``abc pdr`` closes in about 16 seconds. The other fields are only stored and moved with these. The request and fill crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above.
 - The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close: ``abc pdr`` had not finished after ten minutes, and ``abc bmc3`` takes about two minutes for ten steps and several times as long for each step more, so ``scope`` is a bounded proof of ten steps (reset and nine cycles) in ``make formal-long``. Those steps are too few for a system-scope release to complete, because its old epoch is tested only after the settle time, seven cycles after its flip. So the bounded proof checks the completion of device-scope operations against the operations in flight and the two live epochs of each counter, but never reaches a completion of a tracked release, and the order, drain and empty-release properties are not proved by it. They stay in the harness for a deeper run: two system-scope releases of one context complete in acceptance order, a tracked release completes once, at its completion no write of its context or of the shared lines is outstanding in an epoch up to the one current at its acceptance (or at the end of the first pass of its context that started after it), and a release accepted while the engine holds no operation, both counters are empty and the lines are clean completes within 24 cycles. The engine-level rules are checked in simulation by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_flip_after_drain``, ``a_no_late_increment``) and by the scope unit test ``empty_latency`` for the 24-cycle bound. The command queue is tied idle in the harness, so range invalidations and commands from the control unit are not in the proof.

@@ -67,6 +67,8 @@ module formal_link_aside
   always_comb assume (rst_n == started_q);
   assign checks_on = started_q && rst_n;
 
+  // Eight lines on address bits 0, 1 and 20, so that pairs such as 0 and 5
+  // are different lines of one hash
   function automatic line_addr_t line_of(logic [2:0] line);
     line_addr_t address;
     address     = '0;
@@ -828,9 +830,6 @@ module formal_link_aside
           end
         end
       end
-      if (head_valid_q && head_q.kind == LREQ_WRITE && head_q.atom_op != ATOM_NONE) begin
-        assert (last_marked_q);
-      end
       if (head_valid_q && head_after_marked_q) begin
         assert (head_q.kind == LREQ_ATOMIC);
       end
@@ -838,11 +837,14 @@ module formal_link_aside
         assert (last_marked_q == (head_q.kind == LREQ_WRITE && head_q.atom_op != ATOM_NONE));
         assert (last_line_q == head_line_q && last_mark_q == head_mark_q);
       end
-      assert ((head_q.atom_op != ATOM_NONE) == (head_q.kind == LREQ_ATOMIC
-          || (head_q.kind == LREQ_WRITE && head_q.atom_op != ATOM_NONE)));
-      if (first_state_q != TRACK_AHEAD) begin
-        assert (first_marked_q == (first_kind_q == LREQ_WRITE && (first_state_q == TRACK_HEAD
-            ? head_q.atom_op != ATOM_NONE : first_marked_q)));
+      if (head_q.kind == LREQ_ATOMIC) begin
+        assert (head_q.atom_op != ATOM_NONE);
+      end
+      if (head_q.kind == LREQ_READ) begin
+        assert (head_q.atom_op == ATOM_NONE);
+      end
+      if (first_marked_q) begin
+        assert (first_kind_q == LREQ_WRITE);
       end
       if (first_state_q == TRACK_ASIDE) begin
         assert (row_marked(logical[first_position_q[POINTER_W-1:0]]) == first_marked_q);
@@ -852,7 +854,7 @@ module formal_link_aside
       end
       if (second_state_q == TRACK_HEAD) begin
         assert (head_after_marked_q == second_after_marked_q);
-        assert ((last_mark_q == 2'd2));
+        assert (last_mark_q == 2'd2);
       end
       if (second_state_q != TRACK_AHEAD && second_after_first_q) begin
         assert (first_state_q != TRACK_AHEAD && second_after_marked_q == first_marked_q);
