@@ -451,7 +451,7 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
    * - ``link_track``
      - 12
    * - ``link_aside_departures``, ``link_aside_order``
-     - 50 and 35 at a load average near 9, 150 and 114 at 18
+     - 50 and 35 as single jobs, 124 to 150 and 69 to 114 within the whole target, at load averages of 13 to 19
    * - ``port_order_bmc``, ``port_order_cover``
      - 55 to 72, 16 to 20
    * - ``port_walk``
