@@ -257,9 +257,12 @@ A third review, by a reader who had no part in the design and saw only the requi
      - The latency bound could not be checked. j counted writes of the line while the wait is by hash, other responses on R, other fills of the slice and release passes were not excluded, and a request behind another line aside was bounded by that request's bound, which a write does not have.
      - medium
      - j counts the writes and far atomics of the line hash. The conditions exclude other responses waiting for R, other fills of its slice and release or acquire passes. Behind requests of other hashes aside, the bound counts from the cycle the last of them leaves the aside.
-     - top_atomic_latency_other_lines and top_atomic_latency_other_lines_large check the bound for free lines (j = 1) behind a chain of another line and behind writes of another line. top_atomic_latency_chains and top_atomic_latency_chains_large check it for chains of up to four far atomics of one line and for a far atomic behind its own writeback (j up to 4). No test yet measures a request behind more than one write of its line or behind 31 requests aside.
+     - top_atomic_latency_other_lines and top_atomic_latency_other_lines_large check the bound for free lines (j = 1) behind a chain of another line and behind writes of another line. top_atomic_latency_chains and top_atomic_latency_chains_large check it for chains of up to four far atomics of one line and for a far atomic behind its own writeback (j up to 4). top_atomic_latency_writes_ahead checks a request behind up to 32 writes of its line (j up to 33), top_atomic_latency_full_aside free lines behind 31 and 32 requests aside, top_atomic_latency_same_hash another line of the same hash, top_atomic_latency_four_hashes a start moved by older requests aside, top_atomic_latency_busy_link a busy link and top_atomic_latency_long_home a home latency of 400 cycles, each with its _large form.
    * - A8
      - The line hash was not defined, so a testbench could not pick four lines of distinct hashes, a fifth, or two that collide. The row in Where requests meet did not say that a request passes only while there is room aside.
      - low
      - The interface specification, Tags, gives the hash (L[19:0] xor L[39:20] xor L[41:40]) and a pair that collides, and the row now says "while there is room aside".
      - link_large_aside_full_1 and link_small_aside_full_1 (four held hashes fill the slots and the 32 rows and a fifth waits at the head, and lines of other hashes pushed while there is room must be sent within 8 cycles), link_large_aside_reset_1 and link_small_aside_reset_1 (the same with resets), and the colliding lines of the A5 tests
+
+The aside queue's proof (the model-checking note, Fault found: two marked writes in one cycle) later found a case the review had not listed. Two marked writes of different lines can leave one slice and link pair in the same cycle, one from the aside head and one from the slice head, one sent and the other discarded. Both fences took the status of the slice head's write, so the far atomic behind the aside write could be sent after that write had expired unsent, or refused after it was acknowledged. Each fence now takes the status of its own write. link_large_aside_fence_pair_1 and link_small_aside_fence_pair_1 sweep a marked write of another line over the cycle in which a marked write expires at the aside head, and the proof job link_aside_fences shows the rule at four rows.
+
