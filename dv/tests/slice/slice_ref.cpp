@@ -118,6 +118,8 @@ void Model::insert_store(Line l, size_t position, const StoreRec& st, uint64_t t
     if (entry.second.first == l && entry.second.second >= position) ++entry.second.second;
   for (size_t& index : ls.awaiting_wt)
     if (index >= position) ++index;
+  for (auto& [when, place] : ls.write_cut_places)
+    if (place > position) ++place;
   if (ls.settled > position) {
     Mask later = 0;
     for (size_t i = position + 1; i <= ls.settled && i < ls.stores.size(); ++i) later |= ls.stores[i].mask;
@@ -556,6 +558,11 @@ void Model::check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
   }
   size_t position = 0;
   while (position < ls.stores.size() && ls.stores[position].t_acc < cut) ++position;
+  // Behind the writeback, the far atomic goes after exactly the stores it carried
+  if (performed->writeback) {
+    auto place = ls.write_cut_places.find(performed->writeback);
+    if (place != ls.write_cut_places.end()) position = std::min(place->second, ls.stores.size());
+  }
   // Far atomics of one line land in the order the home performed them,
   // which need not be the order they were accepted in
   for (size_t i = 0; i < position; ++i)
@@ -1065,6 +1072,7 @@ void Model::match_dirty_write(uint64_t t, const Inc& inc, const WriteObs& w, Lin
   bool guessed = open != 0;
   for (size_t i = ls.settled > 16 ? ls.settled - 16 : 0; i < k; ++i) guessed |= ls.stores[i].atomic;
   ls.write_cuts[w.t] = k < ls.stores.size() ? std::min(ls.stores[k].t_acc, t) : t;
+  ls.write_cut_places[w.t] = k;
   if (k > ls.settled) settle(lreq.line, k - 1, t);
   Acct expected = expected_acct(s);
   if (!guessed && !acct_matches(inc.acct, expected))
@@ -1241,6 +1249,7 @@ void Model::reset(uint64_t t) {
     ls.last_writeback_t = 0;
     ls.atomic_spans.clear();
     ls.write_cuts.clear();
+    ls.write_cut_places.clear();
   }
   mshr_atomic_.clear();
   far_claimed_.clear();

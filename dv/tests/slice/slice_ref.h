@@ -127,6 +127,10 @@ struct LineState {
   // Dirty writebacks by the cycle they showed, with the acceptance of the
   // first store they did not carry
   std::map<uint64_t, uint64_t> write_cuts;
+  // The same cut as a place in the stores, which moves up as stores are
+  // inserted ahead of it. An atomic's place can share its cycle with the
+  // store after it, so only the place tells which of the two a write carried.
+  std::map<uint64_t, size_t> write_cut_places;
   std::vector<AtomicSpan> atomic_spans;
   Mask atomics_between(uint64_t from, uint64_t to) const;
 };
