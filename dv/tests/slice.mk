@@ -103,3 +103,9 @@ slice_random_hot_seed136.args := +test=random +seed=136 +cycles=150000 +resets=2
 TESTS += slice_random_hot_seed15
 slice_random_hot_seed15.build := slice_init
 slice_random_hot_seed15.args := +test=random +seed=15 +cycles=150000 +resets=2 +sets=3 +tags=12 +verilator+seed+15
+# A device atomic answered in the cycle a store of its bytes was accepted,
+# then a system atomic whose writeback carried the device atomic's result
+# and not the store
+TESTS += slice_random_hot_seed107
+slice_random_hot_seed107.build := slice_init
+slice_random_hot_seed107.args := +test=random +seed=107 +cycles=150000 +resets=2 +sets=3 +tags=12 +verilator+seed+107
