@@ -109,3 +109,8 @@ slice_random_hot_seed15.args := +test=random +seed=15 +cycles=150000 +resets=2 +
 TESTS += slice_random_hot_seed107
 slice_random_hot_seed107.build := slice_init
 slice_random_hot_seed107.args := +test=random +seed=107 +cycles=150000 +resets=2 +sets=3 +tags=12 +verilator+seed+107
+# A system atomic whose writeback carried a device atomic's result, where
+# that device atomic had been placed ahead of a system store of other bytes
+TESTS += slice_random_hot_seed103
+slice_random_hot_seed103.build := slice_init
+slice_random_hot_seed103.args := +test=random +seed=103 +cycles=150000 +resets=2 +sets=3 +tags=12 +verilator+seed+103
