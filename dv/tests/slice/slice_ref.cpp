@@ -462,6 +462,17 @@ void Model::check_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
       st.clean = mask;
   }
   insert_store(req.line, position, st, t);
+
+  // A writeback that took the result home while the atomic was outstanding
+  // cut the line's stores before the atomic joined them, so its place still
+  // sits in front of the atomic. Move it behind, or a far atomic sent behind
+  // that writeback would land under the result it was performed on.
+  if (st.clean == mask)
+    for (const auto& [when, data] : own.writes) {
+      auto place = ls.write_cut_places.find(when);
+      if (place != ls.write_cut_places.end() && place->second == position && same_on(data, st.data, mask))
+        place->second = position + 1;
+    }
   rebuild_gpu(ls);
 }
 
@@ -1030,6 +1041,7 @@ void Model::match_dirty_write(uint64_t t, const Inc& inc, const WriteObs& w, Lin
     if (span.t_acc <= t && span.t_done > t) {
       span.written |= lreq.mask & span.mask;
       put_on(span.written_data, lreq.data, lreq.mask & span.mask);
+      if (lreq.mask & span.mask) span.writes.push_back({w.t, lreq.data});
     }
   DirtyState s = ls.committed;
   size_t k = ls.settled;

@@ -59,6 +59,8 @@ struct AtomicSpan {
   // Bytes a write of the line carried while the atomic was outstanding
   Mask written = 0;
   Bytes written_data;
+  // Each such write, by the cycle it showed, with the data it carried
+  std::vector<std::pair<uint64_t, Bytes>> writes;
 };
 
 // A far atomic as the home performed it
