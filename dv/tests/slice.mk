@@ -109,3 +109,8 @@ slice_random_hot_seed15.args := +test=random +seed=15 +cycles=150000 +resets=2 +
 TESTS += slice_random_hot_seed107
 slice_random_hot_seed107.build := slice_init
 slice_random_hot_seed107.args := +test=random +seed=107 +cycles=150000 +resets=2 +sets=3 +tags=12 +verilator+seed+107
+# A writeback carried a device atomic's result before its response was
+# taken, then a far atomic of the same bytes was sent behind it
+TESTS += slice_random_hot_seed117
+slice_random_hot_seed117.build := slice_init
+slice_random_hot_seed117.args := +test=random +seed=117 +cycles=150000 +resets=2 +sets=3 +tags=12 +verilator+seed+117
