@@ -82,3 +82,6 @@ $(eval $(call top_test,top_random_link_errors_seed3,top_smoke,top_random_link_er
 $(eval $(call top_test,top_random_link_errors_seed8,top_smoke,top_random_link_errors,+seed=8 +verilator+seed+8))
 # And on seed 23, for ctx 7 and a link error
 $(eval $(call top_test,top_random_link_errors_seed23,top_smoke,top_random_link_errors,+seed=23 +verilator+seed+23))
+# A link error on the writeback of a store of ctx 3, sent by the pass of an
+# open REL_ACQ of all contexts, behind which two releases of ctx 3 completed
+$(eval $(call top_test,top_random_link_errors_seed64,top_smoke,top_random_link_errors,+seed=64 +verilator+seed+64))
