@@ -1,4 +1,4 @@
-/* bathurst-ccb 1.0 register map (APB4, 32-bit registers) */
+/* bathurst-ccb register map (APB4, 32-bit registers) */
 #ifndef BTH_REGS_H
 #define BTH_REGS_H
 
@@ -34,8 +34,6 @@
 #define BTH_IRQ_MASK        0x0C4u
 
 /* ID */
-#define BTH_RELEASE         "1.0"
-#define BTH_ID_VERSION_1_0  0x01u
 #define BTH_ID_VERSION(v)   ((v) & 0xFFu)
 #define BTH_ID_PORTS(v)     (((v) >> 8) & 0xFu)
 #define BTH_ID_SLICES(v)    (((v) >> 12) & 0xFu)
