@@ -85,3 +85,6 @@ $(eval $(call top_test,top_random_link_errors_seed23,top_smoke,top_random_link_e
 # A link error on the writeback of a store of ctx 3, sent by the pass of an
 # open REL_ACQ of all contexts, behind which two releases of ctx 3 completed
 $(eval $(call top_test,top_random_link_errors_seed64,top_smoke,top_random_link_errors,+seed=64 +verilator+seed+64))
+# The case of seed 64 again, with a REL_ACQ of all contexts open ahead of a
+# release of ctx 1
+$(eval $(call top_test,top_random_link_errors_seed84,top_smoke,top_random_link_errors,+seed=84 +verilator+seed+84))
