@@ -884,14 +884,19 @@ void Model::settle_until(uint64_t t) {
 }
 
 void Model::apply(DirtyState& s, const StoreRec& st) const {
+  // A store of another context than an optional atomic's may have shared the
+  // line, and that stays true after a later store covers the atomic's bytes
+  const uint32_t optional_other = s.optional ? s.optional_ctx & ~(1u << st.ctx) : 0;
   put_on(s.image, st.data, st.mask);
   s.optional &= ~st.mask;
   if (!s.optional) s.optional_ctx = 0;
   if (st.scope == kDev) {
     s.optional |= st.maybe;
     if (st.maybe) s.optional_ctx |= 1u << st.ctx;
+    if (st.maybe && s.dirty && s.owner != st.ctx) s.maybe_shared = true;
     const Mask dirty = st.mask & ~st.clean & ~st.maybe;
     if (!dirty) return;
+    if (optional_other) s.maybe_shared = true;
     if (!s.dirty) {
       s.owner = st.ctx;
       s.shared = false;
@@ -902,6 +907,7 @@ void Model::apply(DirtyState& s, const StoreRec& st) const {
   } else {
     s.dirty &= ~st.mask;
     if (!s.dirty) s.shared = false;
+    if (!s.dirty && !s.optional) s.maybe_shared = false;
   }
 }
 
@@ -1000,6 +1006,7 @@ bool Model::match_write_through(uint64_t t, const Inc& inc, const WriteObs& w, L
   expected.ctx = st.ctx;
   bool guessed = ls.atomics_between(t > 64 ? t - 64 : 0, t + 1) != 0;
   for (size_t i = ls.settled > 16 ? ls.settled - 16 : 0; i < j; ++i) guessed |= ls.stores[i].atomic;
+  guessed |= pre.maybe_shared;
   if (!guessed && !acct_matches(inc.acct, expected)) {
     std::string state = pre.dirty ? fmt("line dirty %s owner %d%s", hex_mask(pre.dirty).c_str(), pre.owner,
                                         pre.shared ? " shared" : "")
@@ -1075,6 +1082,7 @@ void Model::match_dirty_write(uint64_t t, const Inc& inc, const WriteObs& w, Lin
     c.optional &= ~lreq.mask;
     if (!c.optional) c.optional_ctx = 0;
     if (!c.dirty) c.shared = false;
+    if (!c.dirty && !c.optional) c.maybe_shared = false;
     set_committed(lreq.line, ls, c);
     written(t, lreq.line, lreq.mask, inc.from_pass, !inc.from_pass);
     return;
@@ -1086,6 +1094,7 @@ void Model::match_dirty_write(uint64_t t, const Inc& inc, const WriteObs& w, Lin
   ls.write_cuts[w.t] = k < ls.stores.size() ? std::min(ls.stores[k].t_acc, t) : t;
   ls.write_cut_places[w.t] = k;
   if (k > ls.settled) settle(lreq.line, k - 1, t);
+  guessed |= s.maybe_shared;
   Acct expected = expected_acct(s);
   if (!guessed && !acct_matches(inc.acct, expected))
     report_.error(t, where + ": charged " + inc.acct.str() + ", expected " + expected.str() +
@@ -1104,6 +1113,7 @@ void Model::match_dirty_write(uint64_t t, const Inc& inc, const WriteObs& w, Lin
   c.optional = 0;
   c.optional_ctx = 0;
   c.shared = false;
+  c.maybe_shared = false;
   set_committed(lreq.line, ls, c);
   written(t, lreq.line, lreq.mask, inc.from_pass, !inc.from_pass);
 }
@@ -1175,6 +1185,7 @@ void Model::check_stat(uint64_t t, const Stat& stat) {
       if (span.t_acc < t && span.t_done >= t && (span.scope == kSys || span.ctx != s.owner)) other_pending = true;
     // So may one whose bytes a write may or may not have taken home
     if (s.optional && (s.optional_ctx & ~(1u << s.owner))) other_pending = true;
+    if (s.maybe_shared) other_pending = true;
     // An atomic is placed among the stores by its old value, and a later
     // store that covers its bytes hides whether it made the line shared, so
     // the owner is a guess while one sits among the line's recent stores
@@ -1278,19 +1289,24 @@ void Model::check_quiet(uint64_t t, const Stat& stat) {
   uint32_t want_ctx = 0;
   bool want_shared = true;
   for (int c = 0; c < kNumCtx; ++c) want_ctx |= 1u << c;
+  // A line that may be shared needs its owner's flag or the shared flag low
+  uint32_t either_ctx = 0;
   for (Line l : dirty_lines_) {
     const DirtyState& s = lines_[l].committed;
     if (s.shared)
       want_shared = false;
+    else if (s.maybe_shared)
+      either_ctx |= 1u << s.owner;
     else
       want_ctx &= ~(1u << s.owner);
   }
   // An atomic's bytes that may still be dirty leave clean flags free either way
-  bool uncertain = false;
+  bool uncertain = either_ctx != 0;
   for (const auto& [l, ls] : lines_) uncertain |= ls.committed.optional != 0;
   uint32_t seen = stat.ctx_clean & ((1u << kNumCtx) - 1);
-  const bool wrong = uncertain ? ((seen & ~want_ctx) != 0 || (stat.shared_clean && !want_shared))
-                               : (seen != want_ctx || stat.shared_clean != want_shared);
+  bool wrong = uncertain ? ((seen & ~want_ctx) != 0 || (stat.shared_clean && !want_shared))
+                         : (seen != want_ctx || stat.shared_clean != want_shared);
+  if (uncertain && stat.shared_clean && (seen & either_ctx) != 0) wrong = true;
   if (wrong)
     report_.error(t, fmt("at rest: ctx_clean 0x%04x shared_clean %d, expected 0x%04x and %d (%zu dirty lines)", seen,
                          stat.shared_clean, want_ctx, want_shared, dirty_lines_.size()));

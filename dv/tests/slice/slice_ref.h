@@ -87,6 +87,7 @@ struct DirtyState {
   Bytes image;  // GPU bytes as applied so far
   int owner = 0;
   bool shared = false;
+  bool maybe_shared = false;  // those atomics may have made the line shared
 };
 
 struct HomeVersion {
