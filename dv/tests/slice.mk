@@ -119,3 +119,9 @@ slice_random_hot_seed103.args := +test=random +seed=103 +cycles=150000 +resets=2
 TESTS += slice_random_hot_seed117
 slice_random_hot_seed117.build := slice_init
 slice_random_hot_seed117.args := +test=random +seed=117 +cycles=150000 +resets=2 +sets=3 +tags=12 +verilator+seed+117
+# A device atomic's result stayed optional after a writeback, a store of
+# another context shared the line, and the atomic's context then stored
+# every byte, so the line may stay shared with its new owner
+TESTS += slice_random_hot_seed164
+slice_random_hot_seed164.build := slice_init
+slice_random_hot_seed164.args := +test=random +seed=164 +cycles=150000 +resets=2 +sets=3 +tags=12 +verilator+seed+164
