@@ -465,7 +465,7 @@ The two scope jobs split the engine where the command slots meet the release gro
 
 Together the two jobs give the engine's rules at two contexts. A release is accepted before its group starts or it joins the group, and the group flushes no earlier than that, so at its completion no write of its context or of the shared lines counted in an epoch up to the one current at its acceptance is outstanding, and its own pass's writes have drained too. An empty release, accepted while the engine holds nothing with its context and the shared lines clean and no write of either counter outstanding, is queued in the next cycle. Its group starts in that same cycle, because the group is idle, and completes at most 19 cycles later. The completion leaves 2 cycles after that, so the release completes within 22 cycles of its acceptance, inside the 24 cycles of the interface specification. The 19 cycles are the settle time twice (a flip of its counter made just before the start by another group or by the range walk must settle before the group's own flip, which settles in turn), the request and drain cycles, and a cycle each lost to the completion of the other context and of an ALL group in the completion arbiter. With a bound of 18 the proof finds that case, and the cover run reaches a completion at the bound. The bound task lets no write arrive at all, because with writes of the other counters allowed ``abc pdr`` passed once in 608 seconds and ran out of the 1,200 seconds once on the loaded machine. Writes of the other counters change only when the other groups complete, and the task already lets those groups start, and the range walk flip, in any cycle. The completion arbiter then costs the empty release at most one cycle for the other context and one for an ALL group, whenever they complete. So we expect the bound to hold with such writes too, but that case is argued, not proved. The architecture note's budget of 13 cycles, which is what an empty release takes on a quiet engine, leaves out a flip that is still settling at the start.
 
-A REL_ACQ completes only after its acquire, so a plain release of its context, or a release of context ALL, accepted after it completes first whenever the acquire waits for the scrub window. The slots proof found this case at step 7. The interface specification does not say whether a REL_ACQ counts as a release for the order rule, so the design is left as it is, and the harness pairs a REL_ACQ only with a later REL_ACQ.
+A REL_ACQ completes only after its acquire, and on the first design a plain release of its context, or a release of context ALL, accepted after it completed first whenever the acquire waited for the scrub window. The slots proof found this case at step 7, when the interface specification did not yet say whether a REL_ACQ counts as a release for the order rule. The seed sweep later showed its cost: the REL_ACQ's release had taken a failed write of the context and cleared its sticky status, so the later release completed ok before anything reported the failure. The specification now keeps the order with a REL_ACQ included, and a completed release of the slots posts only after every older REL_ACQ of its contexts has posted.
 
 The slots harness tracks any one operation, two releases that must stay in order, and an empty release, each by a tag that no other operation in flight uses. The induction needs invariants that the harness asserts as well: the counts by tag equal what the slots and the completion register hold, age is a strict order over the slots in use, a group is open exactly while releases of it are active, a release of context ALL never runs while another waits, and a context release accepted while one of context ALL is outstanding waits behind it. The release harness keeps the counters' invariants (each epoch's count, with the event in the input register, equals the model).
 
