@@ -82,6 +82,7 @@ module bth_scope_slots
   logic                         all_done;
 
   // Posting
+  logic      [ SCOPE_SLOTS-1:0] rel_acq_open;
   logic      [ SCOPE_SLOTS-1:0] post_request      [    SOURCES];
   logic      [ SCOPE_SLOTS-1:0] post_grant        [    SOURCES];
   logic      [     SOURCES-1:0] post_load;
@@ -288,8 +289,27 @@ module bth_scope_slots
       end
     end
 
-    assign post_request[SOURCE_SOP][i]  = slot_q[i].state == SLOT_DONE && !slot_q[i].from_ctrl;
-    assign post_request[SOURCE_CTRL][i] = slot_q[i].state == SLOT_DONE && slot_q[i].from_ctrl;
+    // A release posts only after every older REL_ACQ of its contexts. The
+    // REL_ACQ's release may have taken a failure and cleared the sticky
+    // status, so this one must not be seen to complete ahead of that report.
+    logic [SCOPE_SLOTS-1:0] same_ctx;
+    logic                   wait_rel_acq;
+    logic                   post_ready;
+
+    assign rel_acq_open[i] = slot_q[i].kind == SLOT_RELEASE && slot_q[i].then_acquire &&
+        slot_q[i].state != SLOT_DONE && slot_q[i].state != SLOT_FREE;
+
+    always_comb begin
+      for (int j = 0; j < SCOPE_SLOTS; j++) begin
+        same_ctx[j] = slot_q[i].all || slot_q[j].all || slot_q[j].ctx == slot_q[i].ctx;
+      end
+    end
+
+    assign wait_rel_acq = slot_q[i].kind == SLOT_RELEASE &&
+        (older_q[i] & rel_acq_open & same_ctx) != '0;
+    assign post_ready = slot_q[i].state == SLOT_DONE && !wait_rel_acq;
+    assign post_request[SOURCE_SOP][i] = post_ready && !slot_q[i].from_ctrl;
+    assign post_request[SOURCE_CTRL][i] = post_ready && slot_q[i].from_ctrl;
   end
 
   // Completion posting, one output register per source
