@@ -83,6 +83,7 @@ module bth_scope_slots
 
   // Posting
   logic      [ SCOPE_SLOTS-1:0] rel_acq_open;
+  logic      [ SCOPE_SLOTS-1:0] all_held;
   logic      [ SCOPE_SLOTS-1:0] post_request      [    SOURCES];
   logic      [ SCOPE_SLOTS-1:0] post_grant        [    SOURCES];
   logic      [     SOURCES-1:0] post_load;
@@ -292,12 +293,16 @@ module bth_scope_slots
     // A release posts only after every older REL_ACQ of its contexts. The
     // REL_ACQ's release may have taken a failure and cleared the sticky
     // status, so this one must not be seen to complete ahead of that report.
+    // The same holds through an older release of ALL that waits for a REL_ACQ
+    // of any context, and one such step covers every chain between contexts.
     logic [SCOPE_SLOTS-1:0] same_ctx;
     logic                   wait_rel_acq;
     logic                   post_ready;
 
     assign rel_acq_open[i] = slot_q[i].kind == SLOT_RELEASE && slot_q[i].then_acquire &&
         slot_q[i].state != SLOT_DONE && slot_q[i].state != SLOT_FREE;
+    assign all_held[i] = slot_q[i].kind == SLOT_RELEASE && slot_q[i].all &&
+        slot_q[i].state != SLOT_FREE && (older_q[i] & rel_acq_open) != '0;
 
     always_comb begin
       for (int j = 0; j < SCOPE_SLOTS; j++) begin
@@ -306,7 +311,7 @@ module bth_scope_slots
     end
 
     assign wait_rel_acq = slot_q[i].kind == SLOT_RELEASE &&
-        (older_q[i] & rel_acq_open & same_ctx) != '0;
+        (older_q[i] & ((rel_acq_open & same_ctx) | all_held)) != '0;
     assign post_ready = slot_q[i].state == SLOT_DONE && !wait_rel_acq;
     assign post_request[SOURCE_SOP][i] = post_ready && !slot_q[i].from_ctrl;
     assign post_request[SOURCE_CTRL][i] = post_ready && slot_q[i].from_ctrl;
