@@ -357,18 +357,14 @@ module bth_scope_chk
 
   // Completion order at each port. A slot is posted when it goes from done to
   // free, and then no older release of its context from the same source may
-  // still hold a slot. The two sources post on ports of their own, so their
-  // completions are not ordered against each other. A REL_ACQ completes only
-  // after its acquire, so a younger plain release of its context may pass it
-  // while it waits for the generation bump. The check runs in the cycle after
-  // the post, so it reads the other slots' states of the post cycle from their
-  // registered copy.
+  // still hold a slot, REL_ACQ included. The two sources post on ports of their
+  // own, so their completions are not ordered against each other. The check
+  // runs in the cycle after the post, so it reads the other slots' states of
+  // the post cycle from their registered copy.
   logic post_order_violation;
-  logic post_passes_acquire;
 
   always_comb begin
     post_order_violation = 1'b0;
-    post_passes_acquire = 1'b0;
     for (int i = 0; i < SCOPE_SLOTS; i++) begin
       if (slot[i].kind == SLOT_RELEASE && slot_state_q[i] == SLOT_DONE &&
           slot[i].state == SLOT_FREE) begin
@@ -377,12 +373,7 @@ module bth_scope_chk
               slot_state_q[j] != SLOT_FREE &&
               slot[j].state != SLOT_FREE && slot_serial_q[j] < slot_serial_q[i] &&
               (slot[i].all || slot[j].all || slot[i].ctx == slot[j].ctx)) begin
-            if (slot[j].then_acquire && !slot[i].then_acquire &&
-                slot_state_q[j] == SLOT_BUMP) begin
-              post_passes_acquire = 1'b1;
-            end else begin
-              post_order_violation = 1'b1;
-            end
+            post_order_violation = 1'b1;
           end
         end
       end
@@ -392,6 +383,63 @@ module bth_scope_chk
   a_post_order :
   assert property (@(posedge clk) disable iff (checks_off) !post_order_violation)
   else $error("release posted ahead of an older release of its context");
+
+  // Across both sources, a release posts only once every older REL_ACQ of its
+  // contexts has finished its acquire. The order also runs through an older
+  // release of context ALL that is still held, since that one waits for a
+  // REL_ACQ of any context.
+  logic [SCOPE_SLOTS-1:0] rel_acq_waiting;
+  logic                   post_passes_rel_acq;
+  logic                   release_waits_rel_acq;
+
+  always_comb begin
+    for (int k = 0; k < SCOPE_SLOTS; k++) begin
+      rel_acq_waiting[k] = slot[k].kind == SLOT_RELEASE && slot[k].then_acquire &&
+          (slot_state_q[k] == SLOT_QUEUED || slot_state_q[k] == SLOT_ACTIVE ||
+           slot_state_q[k] == SLOT_BUMP);
+    end
+  end
+
+  always_comb begin
+    post_passes_rel_acq = 1'b0;
+    for (int i = 0; i < SCOPE_SLOTS; i++) begin
+      if (slot[i].kind == SLOT_RELEASE && slot_state_q[i] == SLOT_DONE &&
+          slot[i].state == SLOT_FREE) begin
+        for (int k = 0; k < SCOPE_SLOTS; k++) begin
+          if (k != i && rel_acq_waiting[k] && slot_serial_q[k] < slot_serial_q[i]) begin
+            if (slot[i].all || slot[k].all || slot[i].ctx == slot[k].ctx) begin
+              post_passes_rel_acq = 1'b1;
+            end
+            for (int j = 0; j < SCOPE_SLOTS; j++) begin
+              if (slot[j].kind == SLOT_RELEASE && slot[j].all && slot_state_q[j] != SLOT_FREE &&
+                  slot_serial_q[k] < slot_serial_q[j] && slot_serial_q[j] < slot_serial_q[i]) begin
+                post_passes_rel_acq = 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  a_post_after_rel_acq :
+  assert property (@(posedge clk) disable iff (checks_off) !post_passes_rel_acq)
+  else $error("release posted while an older REL_ACQ of its context waits");
+
+  // Cover: a completed release held behind a REL_ACQ that waits for its acquire
+  always_comb begin
+    release_waits_rel_acq = 1'b0;
+    for (int i = 0; i < SCOPE_SLOTS; i++) begin
+      for (int k = 0; k < SCOPE_SLOTS; k++) begin
+        if (k != i && slot[i].kind == SLOT_RELEASE && !slot[i].then_acquire &&
+            slot[i].state == SLOT_DONE && slot[k].kind == SLOT_RELEASE && slot[k].then_acquire &&
+            slot[k].state == SLOT_BUMP && slot_serial_q[k] < slot_serial_q[i] &&
+            (slot[i].all || slot[k].all || slot[i].ctx == slot[k].ctx)) begin
+          release_waits_rel_acq = 1'b1;
+        end
+      end
+    end
+  end
 
   // Every operation accepted from a source and not yet completed holds
   // exactly one slot or that source's completion register
@@ -546,8 +594,8 @@ module bth_scope_chk
   c_empty_release_watched :
   cover property (@(posedge clk) disable iff (checks_off)
       empty_watch_q && sop_post && bth_sop_cmpl.tag == empty_tag_q);
-  c_post_passes_release_acquire :
-  cover property (@(posedge clk) disable iff (checks_off) post_passes_acquire);
+  c_release_waits_rel_acq :
+  cover property (@(posedge clk) disable iff (checks_off) release_waits_rel_acq);
   c_release_joins_group :
   cover property (@(posedge clk) disable iff (checks_off)
       |(release_slots_ctx_start & group_live_q));
