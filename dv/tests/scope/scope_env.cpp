@@ -710,16 +710,15 @@ void Env::check_release(const Cmd& c) {
     }
   }
 
-  // Releases of one context complete in acceptance order on each source. A
-  // REL_ACQ posts after its acquire as well, so it is left out here.
-  if (c.op != OP_REL_ACQ) {
-    for (const Cmd& d : cmds) {
-      if (&d == &c || d.src != c.src || !d.is_release() || d.op == OP_REL_ACQ) continue;
-      if (d.accept < 0 || d.accept >= c.accept) continue;
-      if (!(d.all_contexts() || c.all_contexts() || d.ctx == c.ctx)) continue;
-      if (d.first_valid < 0 || d.first_valid >= done) {
-        fail("release tag 0x%02x completed ahead of older release tag 0x%02x", c.tag, d.tag);
-      }
+  // Releases of one context complete in acceptance order on each source,
+  // REL_ACQ included, so a REL_ACQ that waits for its acquire holds back the
+  // later releases of its contexts
+  for (const Cmd& d : cmds) {
+    if (&d == &c || d.src != c.src || !d.is_release()) continue;
+    if (d.accept < 0 || d.accept >= c.accept) continue;
+    if (!(d.all_contexts() || c.all_contexts() || d.ctx == c.ctx)) continue;
+    if (d.first_valid < 0 || d.first_valid >= done) {
+      fail("release tag 0x%02x completed ahead of older release tag 0x%02x", c.tag, d.tag);
     }
   }
 

@@ -345,6 +345,179 @@ void test_all_release(Env& env, Result&) {
   expect(env, a.lines == b.lines, "coalesced ALL releases report %d and %d lines", a.lines, b.lines);
 }
 
+// REL_ACQ order
+// The acquire of a REL_ACQ waits for the scrub window when the generation in
+// use since the last scrub began is the next one. We slow the scrub down and
+// bump the generation until the window is full, so the next acquire waits for
+// the scrub pass that the first bump started, over 2,000 cycles.
+void slow_scrub(Env& env) {
+  env.cfg.scrub_due_period = 40;
+  env.cfg.scrub_urgent_period = 40;
+}
+
+void fill_window(Env& env) {
+  for (int i = 0; i < kGenMask; i++) {
+    int cmd = env.issue(kSrcSop, OP_ACQ, i % kCtx);
+    env.wait_done(cmd);
+  }
+}
+
+// Wait until the REL_ACQ's release has drained the failed write and its
+// acquire is left waiting
+void wait_acquire_stage(Env& env, int rel_acq, int line) {
+  env.run_until([&] { return env.items[line].cleaned >= 0; }, 400, "the failed writeback");
+  const Write& w = env.writes[env.items[line].write];
+  env.run_until([&] { return w.acked >= 0; }, 400, "the failed write's answer");
+  env.run(40);
+  expect(env, env.cmds[rel_acq].done < 0, "REL_ACQ completed before its acquire could wait");
+}
+
+// A release accepted behind the waiting REL_ACQ had its own work done long
+// before the acquire's bump
+void expect_waited(Env& env, int rel_acq, int later) {
+  const Cmd& r = env.cmds[rel_acq];
+  const Cmd& c = env.cmds[later];
+  expect(env, r.first_valid - c.accept > 4 * kEmptyReleaseLimit,
+         "the acquire did not hold the REL_ACQ (completed %ld cycles after the release's acceptance)",
+         r.first_valid - c.accept);
+}
+
+// A REL_ACQ of context 2 whose release takes a failed writeback of context 2,
+// then a REL of context 2 while the acquire waits: the REL completes after
+// the REL_ACQ, which reports the failure, and reports ok itself
+void test_rel_acq_order(Env& env, Result& result) {
+  slow_scrub(env);
+  wait_init(env);
+  fill_window(env);
+  const int ctx = 2;
+  int line = env.add_dirty(next_addr(env, 0), ctx, false);
+  env.run(2);
+  env.force_next_write(ST_LINK_ERR, 20);
+  int rel_acq = env.issue(kSrcSop, OP_REL_ACQ, ctx);
+  wait_acquire_stage(env, rel_acq, line);
+  int later = env.issue(kSrcSop, OP_REL, ctx);
+  env.wait_done(rel_acq, 5000);
+  env.wait_done(later, 5000);
+  const Cmd& r = env.cmds[rel_acq];
+  const Cmd& c = env.cmds[later];
+  expect(env, c.first_valid > r.first_valid, "REL completed at %ld, REL_ACQ at %ld", c.first_valid,
+         r.first_valid);
+  expect(env, r.status == ST_LINK_ERR, "REL_ACQ status %d, expected link error", r.status);
+  expect(env, c.status == ST_OK, "REL status %d, expected ok", c.status);
+  expect_waited(env, rel_acq, later);
+  result.figures = "REL waited " + std::to_string(c.first_valid - c.accept) + " cycles";
+}
+
+// The same with a REL_ACQ of all contexts, and a REL of another context
+void test_rel_acq_all_order(Env& env, Result& result) {
+  slow_scrub(env);
+  wait_init(env);
+  fill_window(env);
+  const int writer = 2;
+  const int other = kCtx - 1;
+  int line = env.add_dirty(next_addr(env, kSlices - 1), writer, false);
+  env.run(2);
+  env.force_next_write(ST_POISON, 20);
+  int rel_acq = env.issue(kSrcSop, OP_REL_ACQ, 0, true);
+  wait_acquire_stage(env, rel_acq, line);
+  int later = env.issue(kSrcSop, OP_REL, other);
+  env.wait_done(rel_acq, 5000);
+  env.wait_done(later, 5000);
+  const Cmd& r = env.cmds[rel_acq];
+  const Cmd& c = env.cmds[later];
+  expect(env, c.first_valid > r.first_valid, "REL completed at %ld, REL_ACQ of all at %ld",
+         c.first_valid, r.first_valid);
+  expect(env, r.status == ST_POISON, "REL_ACQ of all status %d, expected poisoned", r.status);
+  expect(env, c.status == ST_OK, "REL status %d, expected ok", c.status);
+  expect_waited(env, rel_acq, later);
+  result.figures = "REL waited " + std::to_string(c.first_valid - c.accept) + " cycles";
+}
+
+// A REL of another context, with no REL_ACQ of its own outstanding, passes
+// the waiting REL_ACQ and completes as an empty release
+void test_rel_acq_other_ctx(Env& env, Result& result) {
+  slow_scrub(env);
+  wait_init(env);
+  fill_window(env);
+  const int ctx = 2;
+  const int other = 5;
+  int line = env.add_dirty(next_addr(env, 0), ctx, false);
+  env.run(2);
+  env.force_next_write(ST_LINK_ERR, 20);
+  int rel_acq = env.issue(kSrcSop, OP_REL_ACQ, ctx);
+  wait_acquire_stage(env, rel_acq, line);
+  int later = env.issue(kSrcSop, OP_REL, other);
+  env.wait_done(later, 5000);
+  env.wait_done(rel_acq, 5000);
+  const Cmd& r = env.cmds[rel_acq];
+  const Cmd& c = env.cmds[later];
+  expect(env, c.first_valid < r.first_valid, "REL of another context waited for the REL_ACQ");
+  expect(env, latency(env, later) <= kEmptyReleaseLimit, "REL of another context took %ld cycles",
+         latency(env, later));
+  expect(env, r.status == ST_LINK_ERR, "REL_ACQ status %d, expected link error", r.status);
+  expect(env, c.status == ST_OK, "REL status %d, expected ok", c.status);
+  result.figures = "REL of another context took " + std::to_string(latency(env, later)) + " cycles";
+}
+
+// Order through a release of all contexts: a REL_ACQ of context 2, then a REL
+// of all contexts that takes a failed writeback of the last context, then a
+// REL of that context. The REL of all waits for the REL_ACQ, and the last
+// REL waits for the REL of all, which reports the failure.
+void test_rel_acq_all_chain(Env& env, Result& result) {
+  slow_scrub(env);
+  wait_init(env);
+  fill_window(env);
+  const int ctx = 2;
+  const int other = kCtx - 1;
+  int line = env.add_dirty(next_addr(env, 0), other, false);
+  env.run(2);
+  int rel_acq = env.issue(kSrcSop, OP_REL_ACQ, ctx);
+  env.run(40);
+  env.force_next_write(ST_TIMEOUT, 20);
+  int all = env.issue(kSrcSop, OP_REL, 0, true);
+  wait_acquire_stage(env, rel_acq, line);
+  int later = env.issue(kSrcSop, OP_REL, other);
+  for (int cmd : {rel_acq, all, later}) env.wait_done(cmd, 5000);
+  const Cmd& r = env.cmds[rel_acq];
+  const Cmd& a = env.cmds[all];
+  const Cmd& c = env.cmds[later];
+  expect(env, a.first_valid > r.first_valid, "REL of all completed at %ld, REL_ACQ at %ld",
+         a.first_valid, r.first_valid);
+  expect(env, c.first_valid > a.first_valid, "REL completed at %ld, REL of all at %ld", c.first_valid,
+         a.first_valid);
+  expect(env, r.status == ST_OK, "REL_ACQ status %d, expected ok", r.status);
+  expect(env, a.status == ST_TIMEOUT, "REL of all status %d, expected timeout", a.status);
+  expect(env, c.status == ST_OK, "REL status %d, expected ok", c.status);
+  expect_waited(env, rel_acq, later);
+  result.figures = "REL waited " + std::to_string(c.first_valid - c.accept) + " cycles";
+}
+
+// A REL_ACQ from the command queue and a REL of its context from the port:
+// the REL waits until the REL_ACQ's completion is ready, and the two leave on
+// ports of their own, so the REL's completion may leave in the same cycle
+void test_rel_acq_cross_source(Env& env, Result& result) {
+  slow_scrub(env);
+  wait_init(env);
+  fill_window(env);
+  const int ctx = 2;
+  int line = env.add_dirty(next_addr(env, 0), ctx, false);
+  env.run(2);
+  env.force_next_write(ST_LINK_ERR, 20);
+  int rel_acq = env.issue(kSrcCmd, OP_REL_ACQ, ctx);
+  wait_acquire_stage(env, rel_acq, line);
+  int later = env.issue(kSrcSop, OP_REL, ctx);
+  env.wait_done(rel_acq, 5000);
+  env.wait_done(later, 5000);
+  const Cmd& r = env.cmds[rel_acq];
+  const Cmd& c = env.cmds[later];
+  expect(env, c.first_valid >= r.first_valid, "REL completed at %ld, REL_ACQ at %ld", c.first_valid,
+         r.first_valid);
+  expect(env, r.status == ST_LINK_ERR, "REL_ACQ status %d, expected link error", r.status);
+  expect(env, c.status == ST_OK, "REL status %d, expected ok", c.status);
+  expect_waited(env, rel_acq, later);
+  result.figures = "REL waited " + std::to_string(c.first_valid - c.accept) + " cycles";
+}
+
 // A pass of more lines than the count holds reports the saturated count
 void test_lines_saturate(Env& env, Result& result) {
   const long lines = 0x10000 + 500;
@@ -502,6 +675,11 @@ int main(int argc, char** argv) {
   else if (test == "dev_scope") test_dev_scope(env, result);
   else if (test == "all_release") test_all_release(env, result);
   else if (test == "lines_saturate") test_lines_saturate(env, result);
+  else if (test == "rel_acq_order") test_rel_acq_order(env, result);
+  else if (test == "rel_acq_all_order") test_rel_acq_all_order(env, result);
+  else if (test == "rel_acq_other_ctx") test_rel_acq_other_ctx(env, result);
+  else if (test == "rel_acq_all_chain") test_rel_acq_all_chain(env, result);
+  else if (test == "rel_acq_cross_source") test_rel_acq_cross_source(env, result);
   else if (test == "reset_midway") test_reset_midway(env, result, seed);
   else if (test == "random") test_random(env, result, cycles, seed, false);
   else if (test == "random_busy") test_random(env, result, cycles, seed, true);
