@@ -213,12 +213,10 @@ module formal_scope_slots
   // Tracked operations
   // ---------------------------------------------------------------------------
   // Any one operation (tracked), two system-scope releases of one context or
-  // of context ALL (first and second), and a release of a context accepted
-  // while nothing is in flight (empty). A REL_ACQ completes only after its
-  // acquire, so a plain release after it may complete first, and the second
-  // of a first REL_ACQ is a REL_ACQ. A tracked tag is used by no other
-  // operation while its own is in flight, and the tag of the tracked
-  // operation is never used again.
+  // of context ALL (first and second), either of them plain or a REL_ACQ,
+  // and a release of a context accepted while nothing is in flight (empty).
+  // A tracked tag is used by no other operation while its own is in flight,
+  // and the tag of the tracked operation is never used again.
   logic                  release_kind;
   logic                  release_all;
   logic                  tracked_pick;
@@ -235,6 +233,7 @@ module formal_scope_slots
   logic [TAG_FREE_W-1:0] empty_tag_q;
   logic                  first_all_q;
   logic                  first_acquire_q;
+  logic                  second_acquire_q;
   logic                  first_ctx_q;
   logic                  empty_ctx_q;
   logic                  empty_started_q;
@@ -253,8 +252,7 @@ module formal_scope_slots
       && tag_ops_q[sop_tag] == '0;
   assign second_pick = accept && pick_second && release_kind && first_state_q != OP_AHEAD
       && !first_pick && second_state_q == OP_AHEAD && tag_ops_q[sop_tag] == '0
-      && (first_all_q || release_all || sop_ctx[0] == first_ctx_q)
-      && (!first_acquire_q || sop_op == SOP_REL_ACQ);
+      && (first_all_q || release_all || sop_ctx[0] == first_ctx_q);
   assign empty_pick = accept && pick_empty && sop_scope == SCOPE_SYS && sop_op == SOP_REL
       && !release_all && empty_state_q == OP_AHEAD && ops_q == '0 && !cmpl_valid;
 
@@ -279,6 +277,7 @@ module formal_scope_slots
       empty_tag_q <= '0;
       first_all_q <= 1'b0;
       first_acquire_q <= 1'b0;
+      second_acquire_q <= 1'b0;
       first_ctx_q <= 1'b0;
       empty_ctx_q <= 1'b0;
     end else begin
@@ -300,6 +299,7 @@ module formal_scope_slots
       if (second_pick) begin
         second_state_q <= OP_INSIDE;
         second_tag_q <= sop_tag;
+        second_acquire_q <= sop_op == SOP_REL_ACQ;
       end else if (second_done) begin
         second_state_q <= OP_GONE;
       end
@@ -492,6 +492,18 @@ module formal_scope_slots
           end
         end
       end
+      // Age is transitive over the slots that can be in use
+      for (int i = 0; i < OPS_MAX; i++) begin
+        for (int j = 0; j < OPS_MAX; j++) begin
+          for (int k = 0; k < OPS_MAX; k++) begin
+            if (u_slots.slot_q[i].state != SLOT_FREE && u_slots.slot_q[j].state != SLOT_FREE
+                && u_slots.slot_q[k].state != SLOT_FREE && u_slots.older_q[i][j]
+                && u_slots.older_q[j][k]) begin
+              assert (u_slots.older_q[i][k]);
+            end
+          end
+        end
+      end
       assert (tracked_state_q <= OP_GONE && first_state_q <= OP_GONE);
       assert (second_state_q <= OP_GONE && empty_state_q <= OP_GONE);
       assert (all_open_q == all_active);
@@ -559,12 +571,15 @@ module formal_scope_slots
           assert (u_slots.slot_q[second_at].kind == SLOT_RELEASE);
           assert (first_all_q || u_slots.slot_q[second_at].all
                   || u_slots.slot_q[second_at].ctx == ctx_t'(first_ctx_q));
-          assert (!first_acquire_q || u_slots.slot_q[second_at].then_acquire);
+          assert (u_slots.slot_q[second_at].then_acquire == second_acquire_q);
         end
       end
+      // The second release is never further on than the first, except that it
+      // may be done and held while the first, a REL_ACQ, waits for its acquire
       if (first_state_q == OP_INSIDE && second_state_q == OP_INSIDE) begin
         assert (first_at != second_at);
-        assert (rank_at(second_at) <= rank_at(first_at));
+        assert (rank_at(second_at) <= rank_at(first_at)
+                || (rank_at(first_at) == 2 && rank_at(second_at) == 3));
         if (first_at < SCOPE_SLOTS && second_at < SCOPE_SLOTS) begin
           assert (u_slots.older_q[second_at][first_at] && !u_slots.older_q[first_at][second_at]);
           if (u_slots.slot_q[first_at].state == SLOT_QUEUED) begin
@@ -633,7 +648,8 @@ module formal_scope_slots
         assert (!group_open_q[sop_ctx[0]] && !all_open_q);
       end
 
-      // Releases of one context complete in acceptance order
+      // Releases of one context complete in acceptance order, REL_ACQ
+      // included
       if (second_done) begin
         assert (first_state_q == OP_GONE);
       end
@@ -656,6 +672,7 @@ module formal_scope_slots
     if (checks_on) begin
       cover (tracked_done);
       cover (second_done);
+      cover (second_done && first_acquire_q && !second_acquire_q);
       cover (empty_done);
     end
   end
