@@ -456,7 +456,7 @@ What is proved
      - unbounded, ``abc pdr``, ``make formal-long``
    * - ``bth_scope_slots``
      - 2 contexts, command queue idle, tags cut to 3 bits, at most 3 operations in flight
-     - Every completion belongs to an operation in flight. A tracked operation is held in exactly one slot or in the completion register from its acceptance until it completes, and it completes once. Two system-scope releases of one context, or of context ALL, complete in acceptance order, except a plain release after a REL_ACQ (below). A release accepted while the engine holds nothing is queued for its group from the next cycle, and its completion leaves 2 cycles after the group completes.
+     - Every completion belongs to an operation in flight. A tracked operation is held in exactly one slot or in the completion register from its acceptance until it completes, and it completes once. Two system-scope releases of one context, or of context ALL, complete in acceptance order, whether each is a plain release or a REL_ACQ. A release accepted while the engine holds nothing is queued for its group from the next cycle, and its completion leaves 2 cycles after the group completes.
      - unbounded, k-induction (``smtbmc yices``), ``make formal-long``
 
 The order table's harness takes at most one slot a cycle, the pick or the successor only while it is offered, and a head by name only while it is offered and is not the pick, because the engine names the head whose answer arrives in that cycle. A slot is issued again no sooner than two cycles after its take, since it is released from the read or retire stage and then reserved, and an answered live slot stays answered. A successor waiting in its register counts as a listed and shown slot, as in the bound checker. The bound of 2 cycles is what the link pipeline gives. A slot is live in the model from the cycle after its issue and is linked or made a head two cycles later, when it leaves stage B. A link undone by a successor take in the same cycle makes the slot a head one cycle after it becomes the oldest, and a waiting successor that is passed over goes back to the heads in the next cycle. A held head loses its live-tail flag when the younger slot leaves stage B, two cycles after that slot is live.
@@ -465,9 +465,11 @@ The two scope jobs split the engine where the command slots meet the release gro
 
 Together the two jobs give the engine's rules at two contexts. A release is accepted before its group starts or it joins the group, and the group flushes no earlier than that, so at its completion no write of its context or of the shared lines counted in an epoch up to the one current at its acceptance is outstanding, and its own pass's writes have drained too. An empty release, accepted while the engine holds nothing with its context and the shared lines clean and no write of either counter outstanding, is queued in the next cycle. Its group starts in that same cycle, because the group is idle, and completes at most 19 cycles later. The completion leaves 2 cycles after that, so the release completes within 22 cycles of its acceptance, inside the 24 cycles of the interface specification. The 19 cycles are the settle time twice (a flip of its counter made just before the start by another group or by the range walk must settle before the group's own flip, which settles in turn), the request and drain cycles, and a cycle each lost to the completion of the other context and of an ALL group in the completion arbiter. With a bound of 18 the proof finds that case, and the cover run reaches a completion at the bound. The bound task lets no write arrive at all, because with writes of the other counters allowed ``abc pdr`` passed once in 608 seconds and ran out of the 1,200 seconds once on the loaded machine. Writes of the other counters change only when the other groups complete, and the task already lets those groups start, and the range walk flip, in any cycle. The completion arbiter then costs the empty release at most one cycle for the other context and one for an ALL group, whenever they complete. So we expect the bound to hold with such writes too, but that case is argued, not proved. The architecture note's budget of 13 cycles, which is what an empty release takes on a quiet engine, leaves out a flip that is still settling at the start.
 
-A REL_ACQ completes only after its acquire, and on the first design a plain release of its context, or a release of context ALL, accepted after it completed first whenever the acquire waited for the scrub window. The slots proof found this case at step 7, when the interface specification did not yet say whether a REL_ACQ counts as a release for the order rule. The seed sweep later showed its cost: the REL_ACQ's release had taken a failed write of the context and cleared its sticky status, so the later release completed ok before anything reported the failure. The specification now keeps the order with a REL_ACQ included, and a completed release of the slots posts only after every older REL_ACQ of its contexts has posted.
+A REL_ACQ completes only after its acquire, and on the first design a plain release of its context, or a release of context ALL, accepted after it completed first whenever the acquire waited for the scrub window. The slots proof found this case at step 7, when the interface specification did not yet say whether a REL_ACQ counts as a release for the order rule. The seed sweep later showed its cost: the REL_ACQ's release had taken a failed write of the context and cleared its sticky status, so the later release completed ok before anything reported the failure. The specification now keeps the order with a REL_ACQ included.
 
-The slots harness tracks any one operation, two releases that must stay in order, and an empty release, each by a tag that no other operation in flight uses. The induction needs invariants that the harness asserts as well: the counts by tag equal what the slots and the completion register hold, age is a strict order over the slots in use, a group is open exactly while releases of it are active, a release of context ALL never runs while another waits, and a context release accepted while one of context ALL is outstanding waits behind it. The release harness keeps the counters' invariants (each epoch's count, with the event in the input register, equals the model).
+A completed release of the slots therefore waits until every older REL_ACQ of its contexts has had its acquire. It also waits while an older release of context ALL waits for a REL_ACQ of any context, because a chain of releases from one context to another always passes a release of ALL. With the first rule alone, a REL_ACQ of context 1, a release of ALL and then a release of context 0 let the last one post ahead of the release of ALL, which may hold a failure of context 0. The harness now pairs a REL_ACQ with a later plain release of its context or of context ALL as well, and the order property holds for every pair. The second release may be done while the first, a REL_ACQ, waits for its acquire, and it is then held until the first is done, so the first posts ahead of it. The planted faults below show that the proof tells both rules apart.
+
+The slots harness tracks any one operation, two releases that must stay in order, and an empty release, each by a tag that no other operation in flight uses. The induction needs invariants that the harness asserts as well: the counts by tag equal what the slots and the completion register hold, age is a strict order over the slots in use and is transitive, a group is open exactly while releases of it are active, a release of context ALL never runs while another waits, and a context release accepted while one of context ALL is outstanding waits behind it. The release harness keeps the counters' invariants (each epoch's count, with the event in the input register, equals the model).
 
 The arbiter's bound counts accepted grants, because a consumer that never accepts keeps the grant where it is. The FIFO and queue latencies are tighter than the older checker rules, which allowed two cycles.
 
@@ -517,7 +519,7 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
 
 Two bounded proofs take minutes and run in ``make formal-long``, outside CI, because CI has no time to spare for them: ``mshr_bound`` took 151 to 253 seconds and ``scope`` 92 to 119 seconds on the loaded machine, over two runs of each. With the fill engine's tag-write rule added, ``mshr_bound`` took 433 seconds in one run at a load average near 20. The aside queue's fence proof (``link_aside_fences``) is unbounded but took 385 to 575 seconds at a load average of 15 to 18, so it runs there too. A release of a tracked MSHR after its fill is reached from step 4 on, as a run of a copy of the harness that asserts it never happens showed. A bounded proof passes when no property fails within its depth, and the depth is part of its result.
 
-The three scope proofs run in ``make formal-long`` as well, and their cover runs (``scope_release_cover``, ``scope_slots_cover``) in ``make formal``, so that CI sees both harnesses still reach a completion of every tracked release. On the machine at a load average of 13 to 22, ``scope_release_drain`` took 892 and 1,033 seconds of wall-clock time (178 and 159 seconds of processor time), ``scope_release_bound`` 42 to 195 seconds over three runs (21 to 44), and ``scope_slots_prove`` 172 and 199 seconds (60 and 74). The cover runs took 9 to 17 and 32 to 56 seconds. The whole of ``make formal JOBS=2`` with the cover runs took 341 seconds at a load average of about 20, in which the order table's bounded proof alone took 213 seconds. The release tasks are unbounded ``abc pdr`` proofs, which CI has no time for, and the slots induction is over the 120 seconds that a CI job may take on that machine. The drain task took most of what was then the 1,200-second limit of ``make formal-long``, although its processor time is small, so a job of that target may now take 2,400 seconds. Each proof fails on a fault planted in a copy of the RTL outside the repository, run as a bounded proof of its harness:
+The three scope proofs run in ``make formal-long`` as well, and their cover runs (``scope_release_cover``, ``scope_slots_cover``) in ``make formal``, so that CI sees both harnesses still reach a completion of every tracked release. On the machine at a load average of 13 to 22, ``scope_release_drain`` took 892 and 1,033 seconds of wall-clock time (178 and 159 seconds of processor time), ``scope_release_bound`` 42 to 195 seconds over three runs (21 to 44), and ``scope_slots_prove`` 172 and 199 seconds (60 and 74). The cover runs took 9 to 17 and 32 to 56 seconds. With the REL_ACQ pairing in the slots harness, the scope jobs ran once more together, three at a time at a load average of 17 to 23: ``scope_slots_prove`` took 412 seconds (78 of processor time), ``scope_slots_cover`` 85 (19), ``scope_release_drain`` 1,525 (306), ``scope_release_bound`` 140 (22), ``scope_release_cover`` 28 (5) and the whole-engine ``scope`` job 550 (94). The whole of ``make formal JOBS=2`` with the cover runs took 341 seconds at a load average of about 20, in which the order table's bounded proof alone took 213 seconds. The release tasks are unbounded ``abc pdr`` proofs, which CI has no time for, and the slots induction is over the 120 seconds that a CI job may take on that machine. The drain task took most of what was then the 1,200-second limit of ``make formal-long``, although its processor time is small, so a job of that target may now take 2,400 seconds. Each proof fails on a fault planted in a copy of the RTL outside the repository, run as a bounded proof of its harness:
 
 .. list-table::
    :header-rows: 1
@@ -546,6 +548,12 @@ The three scope proofs run in ``make formal-long`` as well, and their cover runs
    * - a group's completion ends releases of every context
      - ``scope_slots``
      - step 5, a group is open while none of its releases is active
+   * - a completed release posts without waiting for an older REL_ACQ
+     - ``scope_slots``
+     - step 6, the second release posted while the first waits for its acquire
+   * - a release waits only for REL_ACQs of its own contexts, not through a release of ALL
+     - ``scope_slots``
+     - step 9, the same, with a REL_ACQ of the other context ahead of the first release
 
 Fault found: two marked writes in one cycle
 -------------------------------------------
@@ -562,7 +570,7 @@ What is not proved
 - The link's request side (``link_aside``) is proved for one slice queue and its aside queue, at 4 aside rows (the ``ASIDE_ROWS`` parameter of ``bth_link_issue``, 32 in both builds), so the rows sit in flops and the register-file model is not in the proof. Its read timing is covered by the ``bth_ram_queue`` proof in the 32x46 model. A first harness at 32 rows in the macro models did not close: ``abc pdr`` had proved 11 of its 19 properties after nine minutes, and ``abc bmc3`` reached 11 steps in ten minutes. At 4 rows ``abc pdr`` closed the departure properties but not the order and fence properties in twenty minutes, so those two are proved by k-induction on invariants that the harness states. The slice queue is modelled by its output register, because its order is proved on its own (``bth_ram_queue``). Two slices, the round-robin grants between them and the discard order by stamp across slices are not in the proof. The write trackers are modelled by their rules with four of them: allocation only when offered free, an answer (any status) only for a live tracker, and one timeout while live, after which the tracker stays live for its late answer. Stamps of new heads and the age tick are free, so expiry may come at any time, and credits, tracker offers and the discard slots' ready are free. Reset is applied in the first cycle only. The link reset message is tied off. Liveness is not proved: that a request aside leaves at all depends on the trackers answering or on expiry, and the unit tests check it (``aside_expiry``, ``aside_full``). The fence property covers the far atomic that follows a tracked writeback and any far atomic whose predecessor is not a marked writeback; a far atomic behind an untracked marked writeback is covered only through the choice of the tracked pair. The induction tasks rest on invariants in the harness, which are asserted too: the queue's count is its head plus its stored rows and its pointers agree, every line slot counts exactly its rows and holds their hash, live slots hold distinct hashes, a marked writeback in the rows is followed by its atomic, and the fences hold the status of their writes.
 - The FIFOs and queues are proved at 2 bits of data and the depths above. A wider word adds no behaviour, because the data is only stored and moved, but a depth that is not tried (a RAM body split over several macro rows, for example) is covered by simulation only.
 - The response crossbar is proved at two slices and two ports. An earlier harness that carried the whole response did not close, neither with ``abc pdr`` in five minutes nor by k-induction. The response is now cut to the fields that the properties read (the port, the status, the slice in the slot's low bit and a 2-bit tag above it), and ``abc pdr`` closes in about 16 seconds. The other fields are only stored and moved with these. The request and fill crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above.
-- The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close: ``abc pdr`` had not finished after ten minutes, and ``abc bmc3`` takes about two minutes for ten steps and several times as long for each step more, so ``scope`` stays a bounded proof of ten steps (reset and nine cycles) in ``make formal-long``. Those steps are too few for a system-scope release to complete, because its old epoch is tested only after the settle time, seven cycles after its flip. The release, drain, order, exactly-once and empty-release rules are proved unbounded on the engine's two parts instead (``scope_release`` and ``scope_slots``), and they hold for the whole engine only by the argument above, which joins the two proofs at the interface that each harness models. Both parts run at two contexts, one slice and one link. The slots proof keeps the command queue idle, cuts tags to 3 bits and lets at most three operations be in flight, so it uses the three lowest slots only. Range invalidations and commands from the control unit are therefore not in the slots proof, and completions of the two sources are not ordered against each other, because they leave on ports of their own. The release proof covers the range walk only through its flip requests, and the walk itself has no proof. Status and line counts of completions are not checked by either proof. That an operation completes at all is proved only for the empty release, by its bound. For every other operation the proofs show that it is never lost, so it completes once its group drains, its acquire gets the generation bump and the completion port takes it, and how long that takes depends on the slices and links. The rules are also checked in simulation at full size by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_post_order``, ``a_operations_held``, ``a_empty_release_bound``, ``a_flip_after_drain``, ``a_no_late_increment``), where ``a_empty_release_bound`` watches a release accepted into an idle, clean engine and drops it when a write of its counters arrives or the completion port stalls, and by the scope unit test ``empty_latency``.
+- The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close: ``abc pdr`` had not finished after ten minutes, and ``abc bmc3`` takes about two minutes for ten steps and several times as long for each step more, so ``scope`` stays a bounded proof of ten steps (reset and nine cycles) in ``make formal-long``. Those steps are too few for a system-scope release to complete, because its old epoch is tested only after the settle time, seven cycles after its flip. The release, drain, order, exactly-once and empty-release rules are proved unbounded on the engine's two parts instead (``scope_release`` and ``scope_slots``), and they hold for the whole engine only by the argument above, which joins the two proofs at the interface that each harness models. Both parts run at two contexts, one slice and one link. The slots proof keeps the command queue idle, cuts tags to 3 bits and lets at most three operations be in flight, so it uses the three lowest slots only. Range invalidations and commands from the control unit are therefore not in the slots proof, and completions of the two sources are not ordered against each other, because they leave on ports of their own. A release still waits for an older REL_ACQ of its contexts from the other source, and that wait is checked in simulation only. The release proof covers the range walk only through its flip requests, and the walk itself has no proof. Status and line counts of completions are not checked by either proof. That an operation completes at all is proved only for the empty release, by its bound. For every other operation the proofs show that it is never lost, so it completes once its group drains, its acquire gets the generation bump and the completion port takes it, and how long that takes depends on the slices and links. The rules are also checked in simulation at full size by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_post_order``, ``a_post_after_rel_acq``, ``a_operations_held``, ``a_empty_release_bound``, ``a_flip_after_drain``, ``a_no_late_increment``), where ``a_empty_release_bound`` watches a release accepted into an idle, clean engine and drops it when a write of its counters arrives or the completion port stalls, and by the scope unit test ``empty_latency``.
 - The MSHR table and the fill engine are proved unbounded at 4 MSHRs only. At the full 128 they are proved to 20 steps from reset (``mshr_bound``, ``make formal-long``), which covers allocation, a fill and its release for the two tracked MSHRs, but not long histories. Neither ``abc pdr`` nor k-induction with the engine's invariants finished within ten minutes on the unbounded form at 128. Every entry of the table has the same logic, and 4 MSHRs leave room for the two tracked ones and two others in any state, but the free-entry encoder over 128 entries and the per-generation counts at their full width are covered only by the bounded proof and by simulation. The proofs hold given the neighbours' rules stated above. The compare-stage proof shows the pin and join rules among them, and the commit stage's rules are not proved.
 - That a secondary miss joins only a live MSHR of its own line is proved in the steps described above, with the table at 4 MSHRs, but not as one proof. Two links are not proved. The commit stage's tag write is taken to be the compare stage's write in its tag and valid bit: by its code the commit stage changes only the generation and the dirty state, and drops the write only on a partial retry, whose write touches the dirty state alone. The tag and compare stages are taken to follow the advance rules of the array's harness, which are read from the tag pipeline and not proved. The whole rule is checked in simulation at full size by the tag checker (``a_view_current``, ``a_pinned_frame_matches``, ``a_pinned_tag_kept``, ``a_join_pending_way``, ``a_fill_keeps_tag``) and by ``a_join_own_line``, which compares the line of every append with the line of its MSHR's allocation.
 - Only the arbiter's part of the retry queue's wait for a free MSHR is proved. The end-to-end rule, that a retry waiting for a free MSHR gets one within a bound once one frees, is not proved, and by reasoning it does not hold as a fixed bound for one given retry. The starvation count keeps a release out of the compare stage of its own cycle, but operations granted before the retry (port loads while the retry yields, or other retries) can take the freed MSHR in the compare stage, and when the table shows no free MSHR the retry's yield count starts again and the head moves to the back of the queue. The design states no bound in cycles for this wait. No test shows a long one, and the simulation checkers check only the arbiter's bound (``a_retry_grant_bound``).
