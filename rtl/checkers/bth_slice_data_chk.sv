@@ -4,6 +4,7 @@ module bth_slice_data_chk
   import bth_slice_pkg::*;
 (
     input logic  clk,
+    input logic  rst_n,
     input logic  lookup_read,
     input bank_t lookup_bank,
     input logic  commit_read,
@@ -26,6 +27,9 @@ module bth_slice_data_chk
   logic [BANKS-1:0] fill_use;
   logic [BANKS-1:0] atomic_use;
   logic             overlap;
+  logic             checks_off;
+
+  assign checks_off = !rst_n;
 
   always_comb begin
     commit_use = (commit_read || commit_write) ? (BANKS'(1) << commit_bank) : '0;
@@ -40,25 +44,29 @@ module bth_slice_data_chk
   end
 
   a_one_access_per_bank :
-  assert property (@(posedge clk) !overlap)
+  assert property (@(posedge clk) disable iff (checks_off) !overlap)
   else $error("two accesses to one data bank in a cycle");
 
 endmodule
 
-bind bth_slice_data_banks bth_slice_data_chk u_bth_slice_data_chk (
+// Bound to the slice for its reset, because the banks have none. In simulation
+// a reset that is already low at power-up has no edge, so the stages that
+// drive the banks keep their random state until the first clock edge.
+bind bth_slice bth_slice_data_chk u_bth_slice_data_chk (
     .clk              (clk),
-    .lookup_read      (lookup_read),
-    .lookup_bank      (lookup_bank),
-    .commit_read      (commit_read),
-    .commit_write     (commit_write),
-    .commit_bank      (commit_bank),
-    .fill_access      (fill_access),
-    .fill_bank        (fill_bank),
-    .result_read      (result_read),
-    .result_write     (result_write),
-    .result_bank      (result_bank),
-    .atomic_read      (atomic_read),
-    .atomic_read_bank (atomic_read_bank),
-    .atomic_write     (atomic_write),
-    .atomic_write_bank(atomic_write_bank)
+    .rst_n            (rst_n),
+    .lookup_read      (u_banks.lookup_read),
+    .lookup_bank      (u_banks.lookup_bank),
+    .commit_read      (u_banks.commit_read),
+    .commit_write     (u_banks.commit_write),
+    .commit_bank      (u_banks.commit_bank),
+    .fill_access      (u_banks.fill_access),
+    .fill_bank        (u_banks.fill_bank),
+    .result_read      (u_banks.result_read),
+    .result_write     (u_banks.result_write),
+    .result_bank      (u_banks.result_bank),
+    .atomic_read      (u_banks.atomic_read),
+    .atomic_read_bank (u_banks.atomic_read_bank),
+    .atomic_write     (u_banks.atomic_write),
+    .atomic_write_bank(u_banks.atomic_write_bank)
 );
