@@ -88,3 +88,7 @@ $(eval $(call top_test,top_random_link_errors_seed64,top_smoke,top_random_link_e
 # The case of seed 64 again, with a REL_ACQ of all contexts open ahead of a
 # release of ctx 1
 $(eval $(call top_test,top_random_link_errors_seed84,top_smoke,top_random_link_errors,+seed=84 +verilator+seed+84))
+# On seed 91 the synchronized reset comes up low with no edge, so the slice's
+# stages keep their power-up state until the first clock edge
+$(eval $(call top_test,top_random_device_seed91,top_smoke,top_random_device,+seed=91 +verilator+seed+91))
+$(eval $(call top_test,top_random_reset_seed91_large,top_smoke_large,top_random_reset,+seed=91 +verilator+seed+91))
