@@ -196,7 +196,7 @@ These rules hold while the GPU's writes reach their home. A write that is answer
 Releases and acquires
 =====================
 
-A system-scope release of context ``c`` (REL) completes once every byte that ``c`` dirtied by a device-scope store or atomic whose response was returned before the release was accepted has reached its home socket and been acknowledged, and once every write-through and writeback of ``c`` sent before that point has been acknowledged. A line written by two contexts is marked shared and is written back by the next release of any context. Releases of one context complete in the order they were accepted, REL_ACQ included. A REL_ACQ's completion also waits for its acquire, so a later release of its context, whose own work may be done, completes only after the REL_ACQ, also while the acquire waits for the scrub window. That way a failure that the REL_ACQ's release drained is reported before any later release of the context completes. A release of all contexts that waits for a REL_ACQ holds the later releases of every context in the same way, because it may have drained a failure of any of them. Queued releases of one context that have not started are merged into one pass and complete together, each with its own completion. Each of those completions carries the pass's status and lines. A release with ``all`` set covers every context.
+A system-scope release of context ``c`` (REL) completes once every byte that ``c`` dirtied by a device-scope store or atomic whose response was returned before the release was accepted has reached its home socket and been acknowledged, and once every write-through and writeback of ``c`` sent before that point has been acknowledged. A line written by two contexts is marked shared and is written back by the next release of any context. Releases of one context complete in the order they were accepted, REL_ACQ included. A REL_ACQ's completion also waits for its acquire, so a later release of its context, whose own work may be done, completes only after the REL_ACQ, also while the acquire waits for the scrub window. That way a failure that the REL_ACQ's release drained is reported before any later release of the context completes. A release of all contexts that waits for a REL_ACQ holds the later releases of every context in the same way, because it may have drained a failure of any of them. The order is kept where completions are posted to their port. The scope-operation port and the command queue's completion queue are read independently, so a completion taken from one can be seen before an older completion that still waits to be taken from the other. Queued releases of one context that have not started are merged into one pass and complete together, each with its own completion. Each of those completions carries the pass's status and lines. A release with ``all`` set covers every context.
 
 The lines a release writes back are found through a snapshot of the groups (eight consecutive sets of a slice) that its contexts stored to, taken when its pass starts rather than when it is accepted. A store marks its group before its response is returned, so the snapshot holds every store that the rule above requires, also for a release that waited behind a running pass. Such a release also writes back the lines its contexts stored to between its acceptance and the start of its pass, and counts them in its lines. A store that arrives while the pass runs is written back by this release if the scan has not yet read the store's group, and otherwise by a later release, the next one of its context at the latest. The pass writes a line, and counts it in its lines, only if the frame still holds the line that the scan read when the pass's flush reaches it. A dirty line that a store miss or a fetch replaces in between leaves as an eviction. Its write is counted for its owner as any eviction is, so the release still waits for it and reports its status, but it is not one of the pass's masked writes and is not counted in the release's lines.
 
