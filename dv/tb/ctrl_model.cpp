@@ -214,14 +214,6 @@ void CtrlModel::record_popped(uint32_t record) {
     return;
   }
 
-  // Records leave in the order they were posted, so releases of one context
-  // pop in doorbell order
-  if (cmd->sop.is_release() && !cmd->op.all)
-    for (const CmdPtr& earlier : open_)
-      if (earlier->rung < cmd->rung && earlier->op.scope == kScopeSystem && !earlier->op.all &&
-          earlier->op.op == kSopRel && earlier->op.ctx == cmd->op.ctx)
-        env_.error("%s ctx %d tag %#x posted ahead of REL tag %#x of its context", op_name(cmd->op.op), cmd->op.ctx,
-                   tag, earlier->op.tag);
   if (env_.model.debug_line != ~uint64_t{0}) env_.note("debug: record %#010x popped", record);
   cmd->record = record;
   cmd->done = true;

@@ -117,7 +117,6 @@ void Model::bridge_reset(Cycle time) {
   reports_.clear();
   acquires_.clear();
   open_writes_.clear();
-  open_release_order_.clear();
   atoms_.clear();
 }
 
@@ -609,12 +608,9 @@ void Model::sop_accepted(SopTxn& op) {
       if (!store->failed && store->done >= watermark_[ctx] && store->done < env_.now)
         snap.obligations.push_back(store);
   }
-  // The order of the two sources is not judged, because a record's pop time
-  // says nothing of when it was posted
-  if (!op.op.all && !op.command) open_release_order_[op.op.ctx].push_back({op.serial, op.op.op});
   uint32_t contexts = 0;
   for (int ctx : snap.contexts) contexts |= uint32_t{1} << ctx;
-  open_releases_[op.serial] = {env_.now, contexts};
+  open_releases_[op.serial] = {env_.now, contexts, op.op.op, op.op.tag, op.command};
 }
 
 void Model::sop_completed(SopTxn& op) {
@@ -636,27 +632,28 @@ void Model::sop_completed(SopTxn& op) {
     return;
   }
   ++figures.releases_checked;
-  open_releases_.erase(op.serial);
   const ReleaseSnap& snap = op.snap;
   for (LastRelease& last : last_release_)
     if (last.serial == op.serial) last.open = false;
   const char* name = op.op.op == kSopRelAcq ? "REL_ACQ" : "release";
 
   // Order within a context: a release never completes ahead of an earlier
-  // plain release of its context
-  if (!op.op.all && !op.command) {
-    auto& order = open_release_order_[op.op.ctx];
-    for (const auto& earlier : order) {
-      if (earlier.first == op.serial) break;
-      if (earlier.second == kSopRel)
-        env_.error("%s of ctx %d tag %d completed ahead of an earlier release of its context", name, op.op.ctx,
-                   cmpl.tag);
+  // release of any of its contexts, REL_ACQ and context ALL included. We judge
+  // each source alone. A command's acceptance and posting are seen only as
+  // its doorbell and its record's pop, which order commands among themselves
+  // (both queues are FIFOs) but not against the scope-operation port.
+  const auto self = open_releases_.find(op.serial);
+  if (self != open_releases_.end()) {
+    for (const auto& entry : open_releases_) {
+      if (entry.first >= op.serial) break;
+      const OpenRelease& earlier = entry.second;
+      if (earlier.command != op.command || !(earlier.contexts & self->second.contexts)) continue;
+      env_.error("%s of ctx %d%s tag %d completed ahead of %s tag %d (accepted %" PRIu64 "), an earlier release of "
+                 "its contexts",
+                 name, op.op.ctx, op.op.all ? " (all)" : "", cmpl.tag, earlier.op == kSopRelAcq ? "REL_ACQ" : "release",
+                 earlier.tag, earlier.accepted);
     }
-    for (auto item = order.begin(); item != order.end(); ++item)
-      if (item->first == op.serial) {
-        order.erase(item);
-        break;
-      }
+    open_releases_.erase(self);
   }
 
   // Status. Releases that joined one pass complete with its lines, and two
@@ -860,12 +857,14 @@ void Model::check_fault_reports(const SopTxn& op) {
       item = must_report_.erase(item);
       continue;
     }
-    // An earlier release of the context that is still open (a REL_ACQ whose
-    // acquire runs on) may have drained the write, and reports it when it
-    // completes, so the item waits for that completion or a later release
+    // An earlier release of the context from the other source may have
+    // drained the write and posted its report unseen. One of the same source
+    // has completed by now, or the order check above has failed.
     bool earlier_open = false;
     for (const auto& entry : open_releases_)
-      if (entry.second.accepted < op.accepted && ((entry.second.contexts >> item->ctx) & 1)) earlier_open = true;
+      if (entry.second.command != op.command && entry.second.accepted < op.accepted &&
+          ((entry.second.contexts >> item->ctx) & 1))
+        earlier_open = true;
     if (covered(item->ctx) && item->due_after < op.accepted && !earlier_open) {
       env_.error("a write of ctx %d line %#" PRIx64 " failed with status %d at %" PRIu64
                  ", and release tag %d of the context completed without reporting it",

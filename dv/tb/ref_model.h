@@ -3,7 +3,6 @@
 
 #include <bitset>
 #include <cstdint>
-#include <deque>
 #include <map>
 #include <memory>
 #include <set>
@@ -195,10 +194,14 @@ class Model {
     Cycle due_after;  // a release of ctx accepted after this must find it reported
   };
   std::vector<PendingReport> must_report_;
-  // System releases accepted and not yet completed, by serial: acceptance and contexts
+  // System releases accepted and not yet completed, by serial. Serials of
+  // each source rise in acceptance order.
   struct OpenRelease {
     Cycle accepted;
     uint32_t contexts;
+    int op;
+    int tag;
+    bool command;
   };
   std::map<uint64_t, OpenRelease> open_releases_;
   // Op, status and lines of every completed release, by serial
@@ -217,7 +220,6 @@ class Model {
   std::unordered_map<uint64_t, std::vector<size_t>> read_faults_;  // by line
   std::map<std::pair<int, int>, WriteSeen> open_writes_;  // by link and tag
   std::vector<Cycle> write_times_;
-  std::map<int, std::deque<std::pair<uint64_t, int>>> open_release_order_;  // ctx to its open releases, serial and op
 
   struct AtomSeen {
     uint64_t line;
