@@ -74,6 +74,12 @@ TOP_LATER_TESTS := \
 $(foreach test,$(TOP_LATER_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test))))
 $(foreach test,$(TOP_LATER_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))
 
+# Releases accepted while a REL_ACQ's acquire waits for the scrub window
+TOP_ORDER_TESTS := top_rel_acq_holds_later_release top_rel_acq_all_holds_other_contexts top_rel_acq_spares_other_context
+
+$(foreach test,$(TOP_ORDER_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test))))
+$(foreach test,$(TOP_ORDER_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))
+
 # Seeds found by the seed sweep (make sweep)
 # A poisoned write answered while a REL_ACQ of all contexts was open, reported
 # by that REL_ACQ after a later release of the context completed
