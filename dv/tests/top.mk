@@ -75,7 +75,8 @@ $(foreach test,$(TOP_LATER_TESTS),$(eval $(call top_test,$(test),top_smoke,$(tes
 $(foreach test,$(TOP_LATER_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))
 
 # Releases accepted while a REL_ACQ's acquire waits for the scrub window
-TOP_ORDER_TESTS := top_rel_acq_holds_later_release top_rel_acq_all_holds_other_contexts top_rel_acq_spares_other_context
+TOP_ORDER_TESTS := top_rel_acq_holds_later_release top_rel_acq_all_holds_other_contexts top_rel_acq_spares_other_context \
+  top_rel_acq_all_release_chain
 
 $(foreach test,$(TOP_ORDER_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test))))
 $(foreach test,$(TOP_ORDER_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))

@@ -64,12 +64,12 @@ bool held_open(Env& env, const SopPtr& rel_acq, const std::vector<SopPtr>& later
   return true;
 }
 
-// Every later release completes after the REL_ACQ
-void expect_after(Env& env, const SopPtr& rel_acq, const std::vector<SopPtr>& later, const char* what) {
+// Every later release completes after the earlier one
+void expect_after(Env& env, const SopPtr& earlier, const std::vector<SopPtr>& later, const char* what) {
   for (const SopPtr& op : later)
-    if (op->done && rel_acq->done && op->completed <= rel_acq->completed)
-      env.error("%s: release of ctx %d tag %d completed at %" PRIu64 ", not after the REL_ACQ at %" PRIu64, what,
-                op->op.ctx, op->op.tag, op->completed, rel_acq->completed);
+    if (op->done && earlier->done && op->completed <= earlier->completed)
+      env.error("%s: release of ctx %d tag %d completed at %" PRIu64 ", not after tag %d at %" PRIu64, what,
+                op->op.ctx, op->op.tag, op->completed, earlier->op.tag, earlier->completed);
 }
 
 // The first release of the failed context to complete after the ERR reports it
@@ -194,6 +194,46 @@ TOP_TEST(top_rel_acq_spares_other_context, 200000) {
     if (op_latency(spared) > static_cast<Cycle>(kEmptyReleaseLimit))
       env.error("release of ctx 4 took %" PRIu64 " cycles, the limit is %d", op_latency(spared), kEmptyReleaseLimit);
   }
+  clear_hooks(env);
+  full_flush(env);
+}
+
+// A release of all contexts waits behind a REL_ACQ of ctx 3 whose acquire
+// waits for the scrub window, and a release of ctx 4 accepted after it waits
+// behind the release of all contexts in turn
+TOP_TEST(top_rel_acq_all_release_chain, 200000) {
+  env.start();
+  constexpr int kHolder = 3;
+  constexpr int kLater = 4;
+  const uint64_t line = line_on_link(0, 0x340);
+  Cycle answered = kNever;
+  for (auto& agent : env.home)
+    agent->answer_hook = [&env, line, &answered](const LinkMsg& msg) {
+      if (msg.op == kMsgAck && msg.line_addr == line && answered == kNever) answered = env.now;
+    };
+  env.wait(env.store(0, line * kLineBytes, pattern(16, 4), kHolder));
+  fill_generation_window(env);
+
+  SopPtr rel_acq = env.scope_op(kSopRelAcq, kHolder);
+  env.run_until([&] { return answered != kNever; }, 5000, "answer of the REL_ACQ's writeback");
+  env.run(32);
+  if (rel_acq->done)
+    env.error("the REL_ACQ completed within 32 cycles of its write's answer, so the case was not exercised");
+  SopPtr all = env.release(0, true);
+  SopPtr later = env.release(kLater);
+  env.wait(rel_acq, 50000);
+  env.wait(all, 50000);
+  env.wait(later, 50000);
+
+  expect_status(env, rel_acq, kStatusOk, "REL_ACQ of ctx 3");
+  expect_status(env, all, kStatusOk, "release of all contexts");
+  expect_status(env, later, kStatusOk, "release of ctx 4");
+  if (held_open(env, rel_acq, {all, later}, "REL_ACQ of ctx 3"))
+    env.note("releases accepted at %" PRIu64 " (all) and %" PRIu64 " (ctx 4), REL_ACQ done at %" PRIu64
+             ", releases done at %" PRIu64 " and %" PRIu64,
+             all->accepted, later->accepted, rel_acq->completed, all->completed, later->completed);
+  expect_after(env, rel_acq, {all}, "REL_ACQ of ctx 3");
+  expect_after(env, all, {later}, "release of all contexts");
   clear_hooks(env);
   full_flush(env);
 }
