@@ -586,6 +586,8 @@ void Model::sop_accepted(SopTxn& op) {
     env_.note("debug: scope op %d ctx %d all %d scope %d tag %d accepted", op.op.op, op.op.ctx, op.op.all, op.op.scope,
               op.op.tag);
   if (!op.is_release()) return;
+  // A context at or above the build's count is taken as all contexts
+  if (op.op.ctx >= kContexts) op.op.all = true;
   ReleaseSnap& snap = op.snap;
   // A release that may have joined a queued release of the same kind reports
   // that group's status, so its window opens where the group's does
