@@ -4,6 +4,9 @@
 
 #include <stdint.h>
 
+/* Release */
+#define BTH_RELEASE         "1.0"
+
 /* Offsets */
 #define BTH_ID              0x000u
 #define BTH_STATUS          0x004u
@@ -35,6 +38,7 @@
 
 /* ID */
 #define BTH_ID_VERSION(v)   ((v) & 0xFFu)
+#define BTH_ID_VERSION_1_0  0x01u
 #define BTH_ID_PORTS(v)     (((v) >> 8) & 0xFu)
 #define BTH_ID_SLICES(v)    (((v) >> 12) & 0xFu)
 #define BTH_ID_LINKS(v)     (((v) >> 16) & 0xFu)
