@@ -156,6 +156,13 @@ std::string line_hex(const Line& line) {
   return text;
 }
 
+// A returned credit or tracker that has come due is taken off its queue
+bool take_due(std::deque<int64_t>& returns) {
+  if (returns.empty() || returns.front() > int64_t(g_cycle)) return false;
+  returns.pop_front();
+  return true;
+}
+
 // -----------------------------------------------------------------------------
 // Address map, as the interface specification gives it
 // -----------------------------------------------------------------------------
@@ -357,6 +364,29 @@ int expected_status(Kind kind, int op) {
   }
 }
 
+// Slice request fields
+void drive_request(Vtb_link& dut, int slice, const Request& request) {
+  set_bits(dut.req_kind, slice * 2, 2, request.kind);
+  set_bits(dut.req_line, slice * kLineAddrBits, kLineAddrBits, request.line);
+  set_bits(dut.req_mask, slice * 64, 64, request.mask);
+  set_line(dut.req_data, slice, request.data);
+  set_bits(dut.req_poison, slice, 1, request.poison);
+  set_bits(dut.req_ctx, slice * 4, 4, request.ctx);
+  set_bits(dut.req_acct, slice * 6, 6, request.acct);
+  set_bits(dut.req_mshr, slice * 7, 7, request.mshr);
+  set_bits(dut.req_atom_op, slice * 4, 4, request.atom_op);
+  set_bits(dut.req_atom_wide, slice, 1, request.atom_wide);
+  set_bits(dut.req_atom_offset, slice * 6, 6, request.atom_offset);
+}
+
+// One completion from the home
+void drive_cmp(Vtb_link& dut, int link, int op, int tag, const Line& data) {
+  set_bits(dut.cmp_valid, link, 1, 1);
+  set_bits(dut.cmp_op, link * 4, 4, op);
+  set_bits(dut.cmp_tag, link * 8, 8, tag);
+  set_line(dut.cmp_data, link, data);
+}
+
 // -----------------------------------------------------------------------------
 // Test bench
 // -----------------------------------------------------------------------------
@@ -504,6 +534,12 @@ class Bench {
   void drive_host(int link, bool stalled);
   void sample_host(int link);
   void home_answer(Home& home, Request* request, int tag, LineState& state);
+  void take_credit(int link, bool write, int tag);
+  void credit_back(int link, const char* what, int& credits, int grant);
+  void count_drop(Home& home);
+  Line grant_line() const;
+  Answer new_answer(int op, int64_t due);
+  Answer stale_reset_ack(int64_t due);
   void check_fill(int slice);
   void check_ack(int link, int acct, int status);
   void check_timeout_answer(Request* request, int status, int64_t cycle);
@@ -890,18 +926,7 @@ void Bench::drive() {
     }
     Request* request = fake.pending;
     set_bits(dut.req_valid, slice, 1, request != nullptr);
-    if (!request) continue;
-    set_bits(dut.req_kind, slice * 2, 2, request->kind);
-    set_bits(dut.req_line, slice * kLineAddrBits, kLineAddrBits, request->line);
-    set_bits(dut.req_mask, slice * 64, 64, request->mask);
-    set_line(dut.req_data, slice, request->data);
-    set_bits(dut.req_poison, slice, 1, request->poison);
-    set_bits(dut.req_ctx, slice * 4, 4, request->ctx);
-    set_bits(dut.req_acct, slice * 6, 6, request->acct);
-    set_bits(dut.req_mshr, slice * 7, 7, request->mshr);
-    set_bits(dut.req_atom_op, slice * 4, 4, request->atom_op);
-    set_bits(dut.req_atom_wide, slice, 1, request->atom_wide);
-    set_bits(dut.req_atom_offset, slice * 6, 6, request->atom_offset);
+    if (request) drive_request(dut, slice, *request);
   }
   if (!reset_asserted_) offer_now_ = false;
   for (int slice = 0; slice < kSlices; ++slice) {
@@ -930,15 +955,11 @@ void Bench::drive() {
 
     bool stalled = g_cycle >= s_.stall_start && g_cycle < s_.stall_start + s_.stall_length;
     bool credit_now = !random_.percent(s_.credit_stall_pct) && !stalled;
-    if (home.state == kRun && credit_now && !home.rd_returns.empty()
-        && home.rd_returns.front() <= int64_t(g_cycle)) {
-      home.rd_returns.pop_front();
+    if (home.state == kRun && credit_now && take_due(home.rd_returns)) {
       home.bridge_rd_credits++;
       set_bits(dut.rd_credit, link, 1, 1);
     }
-    if (home.state == kRun && credit_now && !home.wr_returns.empty()
-        && home.wr_returns.front() <= int64_t(g_cycle)) {
-      home.wr_returns.pop_front();
+    if (home.state == kRun && credit_now && take_due(home.wr_returns)) {
       home.bridge_wr_credits++;
       set_bits(dut.wr_credit, link, 1, 1);
     }
@@ -952,28 +973,16 @@ void Bench::drive() {
       return answer.cut_ack && answer.due <= int64_t(g_cycle);
     });
     if (cut != home.answers.end()) {
-      set_bits(dut.cmp_valid, link, 1, 1);
-      set_bits(dut.cmp_op, link * 4, 4, kMsgLrstAck);
-      set_bits(dut.cmp_tag, link * 8, 8, 0);
-      set_line(dut.cmp_data, link, cut->data);
+      drive_cmp(dut, link, kMsgLrstAck, 0, cut->data);
       home.answers.erase(cut);
       home.cut_acks_sent++;
-      home.drops_expected++;
-      home.drops_total++;
-      home.recent_drops.push_back(int64_t(g_cycle));
+      count_drop(home);
       continue;
     }
 
     if (home.state == kAckPending && int64_t(g_cycle) >= home.ack_due && home.stale_left == 0
         && !home.replay_pending) {
-      set_bits(dut.cmp_valid, link, 1, 1);
-      set_bits(dut.cmp_op, link * 4, 4, kMsgLrstAck);
-      set_bits(dut.cmp_tag, link * 8, 8, 0);
-      Line grants{};
-      grants[0] = uint8_t(s_.rd_grant);
-      grants[1] = uint8_t(s_.wr_grant);
-      grants[2] = uint8_t(s_.hcmp_grant);
-      set_line(dut.cmp_data, link, grants);
+      drive_cmp(dut, link, kMsgLrstAck, 0, grant_line());
       home.hcmp_credits = s_.hcmp_grant;
       home.hcmp_returns.clear();
       home.state = kRun;
@@ -998,10 +1007,7 @@ void Bench::drive() {
     if (home.repeat_valid) {
       home.repeat_valid = false;
       if (home.state == kRun && home.cmp_credits > 0) {
-        set_bits(dut.cmp_valid, link, 1, 1);
-        set_bits(dut.cmp_op, link * 4, 4, home.repeat.op);
-        set_bits(dut.cmp_tag, link * 8, 8, home.repeat.tag);
-        set_line(dut.cmp_data, link, home.repeat.data);
+        drive_cmp(dut, link, home.repeat.op, home.repeat.tag, home.repeat.data);
         home.cmp_credits--;
         home.repeats_sent++;
         continue;
@@ -1032,16 +1038,11 @@ void Bench::drive() {
     }
     Answer answer = home.answers[pick];
     home.answers.erase(home.answers.begin() + pick);
-    set_bits(dut.cmp_valid, link, 1, 1);
-    set_bits(dut.cmp_op, link * 4, 4, answer.op);
-    set_bits(dut.cmp_tag, link * 8, 8, answer.tag);
-    set_line(dut.cmp_data, link, answer.data);
+    drive_cmp(dut, link, answer.op, answer.tag, answer.data);
     if (answer.stale) {
       if (answer.replay) home.replay_pending = false;
       if (home.stale_left > 0) home.stale_left--;
-      home.drops_expected++;
-      home.drops_total++;
-      home.recent_drops.push_back(int64_t(g_cycle));
+      count_drop(home);
       continue;
     }
     home.cmp_credits--;
@@ -1125,8 +1126,7 @@ void Bench::drive_host(int link, bool stalled) {
     home.hreq_in_link.push_back(message);
     home.hreq_sent++;
   }
-  if (home.state == kRun && !home.hcmp_returns.empty() && home.hcmp_returns.front() <= int64_t(g_cycle)) {
-    home.hcmp_returns.pop_front();
+  if (home.state == kRun && take_due(home.hcmp_returns)) {
     home.hcmp_credits++;
     set_bits(dut.hcmp_credit, link, 1, 1);
   }
@@ -1206,11 +1206,7 @@ void Bench::sample_host(int link) {
       home.hcmp_seen++;
     }
   }
-  if (get_bits(dut.hreq_credit, link, 1)) {
-    if (home.state != kRun) fail("link %d: host-request credit before LRST_ACK", link);
-    home.hreq_credits++;
-    if (home.hreq_credits > kHreqGrant) fail("link %d: more host-request credits than granted", link);
-  }
+  if (get_bits(dut.hreq_credit, link, 1)) credit_back(link, "host-request", home.hreq_credits, kHreqGrant);
 }
 
 // -----------------------------------------------------------------------------
@@ -1303,6 +1299,60 @@ void Bench::home_answer(Home& home, Request* request, int tag, LineState& state)
   home.answers.push_back(answer);
 }
 
+// A read or write on the wire takes a credit of its channel, which comes back
+// after a delay, and a free tag of its class
+void Bench::take_credit(int link, bool write, int tag) {
+  Home& home = homes_[link];
+  const char* what = write ? "write" : "read";
+  int& credits = write ? home.bridge_wr_credits : home.bridge_rd_credits;
+  if (home.state != kRun) fail("link %d: %s before LRST_ACK", link, what);
+  if (credits <= 0) fail("link %d: %s without a credit", link, what);
+  credits--;
+  (write ? home.wr_returns : home.rd_returns)
+      .push_back(int64_t(g_cycle) + s_.credit_delay + random_.below(s_.credit_jitter + 1));
+  if (bool(tag & 0x80) != write) fail("link %d: %s with a %s tag %02x", link, what, write ? "read" : "write", tag);
+  if (home.tags.count(tag)) fail("link %d: tag %02x reused while outstanding", link, tag);
+}
+
+// A credit the bridge returns to the home
+void Bench::credit_back(int link, const char* what, int& credits, int grant) {
+  if (homes_[link].state != kRun) fail("link %d: %s credit before LRST_ACK", link, what);
+  credits++;
+  if (credits > grant) fail("link %d: more %s credits than granted", link, what);
+}
+
+// A completion sent before LRST_ACK, which the bridge drops
+void Bench::count_drop(Home& home) {
+  home.drops_expected++;
+  home.drops_total++;
+  home.recent_drops.push_back(int64_t(g_cycle));
+}
+
+// Data of an LRST_ACK: the read, write and host-completion grants
+Line Bench::grant_line() const {
+  Line grants{};
+  grants[0] = uint8_t(s_.rd_grant);
+  grants[1] = uint8_t(s_.wr_grant);
+  grants[2] = uint8_t(s_.hcmp_grant);
+  return grants;
+}
+
+Bench::Answer Bench::new_answer(int op, int64_t due) {
+  Answer answer;
+  answer.order = answer_order_++;
+  answer.op = op;
+  answer.due = due;
+  return answer;
+}
+
+// An LRST_ACK of a handshake that a reset has ended
+Bench::Answer Bench::stale_reset_ack(int64_t due) {
+  Answer answer = new_answer(kMsgLrstAck, due);
+  answer.data = grant_line();
+  answer.stale = true;
+  return answer;
+}
+
 void Bench::home_receive_read(int link, int op, int tag, uint64_t line, int ctx, uint32_t data_low) {
   Home& home = homes_[link];
   LinkBook& book = books_[link];
@@ -1336,12 +1386,7 @@ void Bench::home_receive_read(int link, int op, int tag, uint64_t line, int ctx,
     fail("link %d: opcode %d on the rd channel", link, op);
     return;
   }
-  if (home.state != kRun) fail("link %d: read before LRST_ACK", link);
-  if (home.bridge_rd_credits <= 0) fail("link %d: read without a credit", link);
-  home.bridge_rd_credits--;
-  home.rd_returns.push_back(int64_t(g_cycle) + s_.credit_delay + random_.below(s_.credit_jitter + 1));
-  if (tag & 0x80) fail("link %d: read with a write tag %02x", link, tag);
-  if (home.tags.count(tag)) fail("link %d: tag %02x reused while outstanding", link, tag);
+  take_credit(link, false, tag);
 
   auto found = book.unsent_reads.find(line);
   if (found == book.unsent_reads.end() || found->second.empty()) {
@@ -1383,12 +1428,7 @@ void Bench::home_receive_write(int link) {
     fail("link %d: opcode %d on the wr channel", link, op);
     return;
   }
-  if (home.state != kRun) fail("link %d: write before LRST_ACK", link);
-  if (home.bridge_wr_credits <= 0) fail("link %d: write without a credit", link);
-  home.bridge_wr_credits--;
-  home.wr_returns.push_back(int64_t(g_cycle) + s_.credit_delay + random_.below(s_.credit_jitter + 1));
-  if (!(tag & 0x80)) fail("link %d: write with a read tag %02x", link, tag);
-  if (home.tags.count(tag)) fail("link %d: tag %02x reused while outstanding", link, tag);
+  take_credit(link, true, tag);
 
   auto found = book.unsent_writes.find(line);
   Request* request = nullptr;
@@ -1791,11 +1831,7 @@ void Bench::sample_and_update() {
       }
     }
     sample_host(link);
-    if (get_bits(dut.cmp_credit, link, 1)) {
-      if (home.state != kRun) fail("link %d: completion credit before LRST_ACK", link);
-      home.cmp_credits++;
-      if (home.cmp_credits > kCmpGrant) fail("link %d: more completion credits than granted", link);
-    }
+    if (get_bits(dut.cmp_credit, link, 1)) credit_back(link, "completion", home.cmp_credits, kCmpGrant);
     if (get_bits(dut.err_valid, link, 1)) {
       int type = int(get_bits(dut.err_type, link * 4, 4));
       books_[link].err_events[type & 7]++;
@@ -1878,14 +1914,7 @@ void Bench::apply_reset(bool asserted) {
     home.recent_drops.clear();
     // The home still answers the LRST it holds, at the time it meant to
     if (home.state == kAckPending) {
-      Answer answer;
-      answer.order = answer_order_++;
-      answer.op = kMsgLrstAck;
-      answer.data[0] = uint8_t(s_.rd_grant);
-      answer.data[1] = uint8_t(s_.wr_grant);
-      answer.data[2] = uint8_t(s_.hcmp_grant);
-      answer.due = home.ack_due;
-      answer.stale = true;
+      Answer answer = stale_reset_ack(home.ack_due);
       answer.cut_ack = true;
       home.answers.push_back(answer);
     }
@@ -1910,14 +1939,7 @@ void Bench::apply_reset(bool asserted) {
     // The acknowledgement of the handshake before the reset, once more, while
     // the bridge waits for the new one
     if (s_.replay_reset_ack && home.lrst_seen) {
-      Answer answer;
-      answer.order = answer_order_++;
-      answer.op = kMsgLrstAck;
-      answer.data[0] = uint8_t(s_.rd_grant);
-      answer.data[1] = uint8_t(s_.wr_grant);
-      answer.data[2] = uint8_t(s_.hcmp_grant);
-      answer.due = int64_t(g_cycle) + int64_t(s_.init_delay) + 25;
-      answer.stale = true;
+      Answer answer = stale_reset_ack(int64_t(g_cycle) + int64_t(s_.init_delay) + 25);
       answer.replay = true;
       home.answers.push_back(answer);
       home.replay_pending = true;
@@ -1925,11 +1947,8 @@ void Bench::apply_reset(bool asserted) {
     // The home also repeats a few old answers after the reset, half of them
     // before the new LRST and half between it and its LRST_ACK
     for (int extra = 0; extra < s_.stale_per_reset; ++extra) {
-      Answer answer;
-      answer.order = answer_order_++;
-      answer.op = kMsgAck;
+      Answer answer = new_answer(kMsgAck, int64_t(g_cycle) + int64_t(s_.init_delay) + 20 + extra);
       answer.tag = 0x80 | int(random_.below(128));
-      answer.due = int64_t(g_cycle) + int64_t(s_.init_delay) + 20 + extra;
       if (extra % 2) answer.due = int64_t(g_cycle) + kLrstAnswerBound + 20 + extra;
       answer.stale = true;
       home.answers.push_back(answer);
@@ -2069,11 +2088,8 @@ int Bench::run() {
               do {
                 tag = int(random_.below(256));
               } while (homes_[link].tags.count(tag));
-              Answer answer;
-              answer.order = answer_order_++;
-              answer.op = random_.percent(50) ? kMsgAck : kMsgData;
+              Answer answer = new_answer(random_.percent(50) ? kMsgAck : kMsgData, int64_t(g_cycle) + 2 * index);
               answer.tag = tag;
-              answer.due = int64_t(g_cycle) + 2 * index;
               homes_[link].answers.push_back(answer);
             }
           }
@@ -2163,6 +2179,50 @@ int Bench::run() {
 // -----------------------------------------------------------------------------
 // Scenarios
 // -----------------------------------------------------------------------------
+// A home that never fails or loses an answer
+void no_faults(Scenario& s) {
+  s.err_permille = s.poison_permille = s.wrong_permille = s.lost_permille = s.late_permille = 0;
+}
+
+// Credits come back in the next cycle, and the home and slices never stall
+void prompt_home(Scenario& s) {
+  s.credit_delay = 1;
+  s.credit_jitter = 0;
+  s.credit_stall_pct = 0;
+  s.cmp_idle_pct = 0;
+  s.fill_ready_pct = 100;
+}
+
+// Requests every cycle against ample credits, and a home that goes silent
+// from stall_start, so that requests expire in bulk
+void silent_home(Scenario& s, uint32_t timeout, int latency, uint64_t stall_start, uint64_t stall_length) {
+  s.timeout = timeout;
+  s.latency = latency;
+  s.requests = 4000;
+  s.request_pct = 100;
+  s.stall_start = stall_start;
+  s.stall_length = stall_length;
+  s.rd_grant = 128;
+  s.wr_grant = 128;
+  s.credit_jitter = 0;
+  s.credit_stall_pct = 0;
+  s.fill_ready_pct = 100;
+  s.strict_timeout = true;
+}
+
+// Fresh lines only, answered without faults under a long timeout
+void fresh_lines(Scenario& s) {
+  s.stream = true;
+  s.read_pct = 0;
+  s.atomic_pct = 0;
+  no_faults(s);
+  s.rd_grant = 64;
+  s.wr_grant = 64;
+  prompt_home(s);
+  s.timeout = 4096;
+  s.max_cycles = 200000;
+}
+
 bool make_scenario(const std::string& name, Scenario& s) {
   s.name = name;
   if (name == "random") {
@@ -2197,40 +2257,18 @@ bool make_scenario(const std::string& name, Scenario& s) {
   if (name == "mass_expiry") {
     // The home goes silent for three timeouts with every tracker busy, so
     // hundreds of requests expire together
-    s.timeout = 600;
-    s.latency = 400;
-    s.requests = 4000;
-    s.request_pct = 100;
+    silent_home(s, 600, 400, 6000, 2400);
     s.read_pct = 50;
     s.atomic_pct = 0;
-    s.stall_start = 6000;
-    s.stall_length = 2400;
-    s.rd_grant = 128;
-    s.wr_grant = 128;
-    s.credit_jitter = 0;
-    s.credit_stall_pct = 0;
-    s.fill_ready_pct = 100;
-    s.strict_timeout = true;
     s.hot_pct = 10;
     return true;
   }
   if (name == "mass_expiry_short") {
     // The same at the smallest timeout, where a tick is four cycles
-    s.timeout = 64;
-    s.latency = 40;
+    silent_home(s, 64, 40, 5000, 400);
     s.jitter = 16;
-    s.requests = 4000;
-    s.request_pct = 100;
     s.read_pct = 50;
     s.atomic_pct = 10;
-    s.stall_start = 5000;
-    s.stall_length = 400;
-    s.rd_grant = 128;
-    s.wr_grant = 128;
-    s.credit_jitter = 0;
-    s.credit_stall_pct = 0;
-    s.fill_ready_pct = 100;
-    s.strict_timeout = true;
     s.hot_pct = 10;
     return true;
   }
@@ -2238,25 +2276,14 @@ bool make_scenario(const std::string& name, Scenario& s) {
     // Every slice feeds link 0 at the smallest timeout, and the home goes
     // silent with the read trackers full, so both slice queues expire at up
     // to two requests per cycle against one answer path per class
+    silent_home(s, 64, 40, 3000, 600);
     s.one_link = true;
-    s.timeout = 64;
     s.init_delay = 8;
     s.ack_delay = 16;
-    s.latency = 40;
     s.jitter = 16;
-    s.requests = 4000;
-    s.request_pct = 100;
     s.read_pct = name == "one_link_expiry" ? 100 : 50;
     s.atomic_pct = name == "one_link_expiry" ? 0 : 15;
-    s.stall_start = 3000;
-    s.stall_length = 600;
-    s.rd_grant = 128;
-    s.wr_grant = 128;
-    s.credit_jitter = 0;
-    s.credit_stall_pct = 0;
-    s.err_permille = s.poison_permille = s.wrong_permille = s.lost_permille = s.late_permille = 0;
-    s.fill_ready_pct = 100;
-    s.strict_timeout = true;
+    no_faults(s);
     s.hot_pct = 0;
     return true;
   }
@@ -2318,7 +2345,7 @@ bool make_scenario(const std::string& name, Scenario& s) {
     s.read_pct = 0;
     s.atomic_pct = 0;
     s.request_pct = 100;
-    s.err_permille = s.poison_permille = s.wrong_permille = s.lost_permille = 0;
+    no_faults(s);
     s.late_permille = 1000;
     s.wr_grant = 200;
     s.credit_jitter = 0;
@@ -2365,11 +2392,7 @@ bool make_scenario(const std::string& name, Scenario& s) {
     s.rounds = 40;
     s.rd_grant = 32;
     s.wr_grant = 32;
-    s.credit_delay = 1;
-    s.credit_jitter = 0;
-    s.credit_stall_pct = 0;
-    s.cmp_idle_pct = 0;
-    s.fill_ready_pct = 100;
+    prompt_home(s);
     s.reorder = false;
     s.max_cycles = 200000;
     if (name == "aside_fence_race") s.rounds = 48;
@@ -2396,46 +2419,24 @@ bool make_scenario(const std::string& name, Scenario& s) {
     }
     return true;
   }
-  if (name == "write_stream") {
-    // Writes to fresh lines split over the sockets, fixed 144-cycle answers
-    s.stream = true;
+  if (name == "write_stream" || name == "read_stream") {
+    // Writes, or reads, to fresh lines split over the sockets, fixed
+    // 144-cycle answers
+    fresh_lines(s);
     s.requests = 40000;
-    s.read_pct = 0;
-    s.atomic_pct = 0;
+    if (name == "read_stream") s.read_pct = 100;
     s.jitter = 0;
     s.reorder = false;
-    s.err_permille = s.poison_permille = s.wrong_permille = s.lost_permille = s.late_permille = 0;
-    s.rd_grant = 64;
-    s.wr_grant = 64;
-    s.credit_delay = 1;
-    s.credit_jitter = 0;
-    s.credit_stall_pct = 0;
-    s.cmp_idle_pct = 0;
-    s.fill_ready_pct = 100;
-    s.timeout = 4096;
     s.measure_throughput = true;
-    s.max_cycles = 200000;
     return true;
   }
   if (name == "reread") {
     // Writes to fresh lines keep every write tracker busy, and some are
     // followed at once by a read of the same line, which must not pass them
-    s.stream = true;
+    fresh_lines(s);
     s.requests = 20000;
-    s.read_pct = 0;
-    s.atomic_pct = 0;
     s.reread_pct = 20;
     s.jitter = 100;
-    s.err_permille = s.poison_permille = s.wrong_permille = s.lost_permille = s.late_permille = 0;
-    s.rd_grant = 64;
-    s.wr_grant = 64;
-    s.credit_delay = 1;
-    s.credit_jitter = 0;
-    s.credit_stall_pct = 0;
-    s.cmp_idle_pct = 0;
-    s.fill_ready_pct = 100;
-    s.timeout = 4096;
-    s.max_cycles = 200000;
     return true;
   }
   if (name == "late_rewrite") {
@@ -2453,26 +2454,6 @@ bool make_scenario(const std::string& name, Scenario& s) {
     s.strict_timeout = true;
     s.fill_ready_pct = 100;
     s.max_cycles = 600000;
-    return true;
-  }
-  if (name == "read_stream") {
-    s.stream = true;
-    s.requests = 40000;
-    s.read_pct = 100;
-    s.atomic_pct = 0;
-    s.jitter = 0;
-    s.reorder = false;
-    s.err_permille = s.poison_permille = s.wrong_permille = s.lost_permille = s.late_permille = 0;
-    s.rd_grant = 64;
-    s.wr_grant = 64;
-    s.credit_delay = 1;
-    s.credit_jitter = 0;
-    s.credit_stall_pct = 0;
-    s.cmp_idle_pct = 0;
-    s.fill_ready_pct = 100;
-    s.timeout = 4096;
-    s.measure_throughput = true;
-    s.max_cycles = 200000;
     return true;
   }
   return false;
@@ -2609,16 +2590,7 @@ OrderRun OrderBench::run_step(const std::string& name, const OrderStep& step) {
   for (int cycle = 0; cycle < kLrstAnswerBound + 200 && !get_bits(dut.link_up, 0, 1); ++cycle) {
     clear_inputs();
     dut.init_done = cycle >= 8;
-    if (lrst_at >= 0 && cycle == lrst_at + 3) {
-      Line grants{};
-      grants[0] = 8;
-      grants[1] = 8;
-      grants[2] = 6;
-      dut.cmp_valid = 1;
-      set_bits(dut.cmp_op, 0, 4, kMsgLrstAck);
-      set_bits(dut.cmp_tag, 0, 8, 0);
-      set_line(dut.cmp_data, 0, grants);
-    }
+    if (lrst_at >= 0 && cycle == lrst_at + 3) drive_cmp(dut, 0, kMsgLrstAck, 0, Line{8, 8, 6});
     dut.eval();
     if (get_bits(dut.rd_valid, 0, 1) && get_bits(dut.rd_op, 0, 4) == kMsgLrst) {
       lrst_at = cycle;
@@ -2644,18 +2616,15 @@ OrderRun OrderBench::run_step(const std::string& name, const OrderStep& step) {
       if (run.records[index].pushed || offer[slice] >= 0) continue;
       offer[slice] = int(index);
       if (request.issue_at > local_) continue;
+      Request offered;
+      offered.kind = request.kind;
+      offered.line = request.line;
+      offered.mask = request.kind == kWrite ? ~0ull : 0;
+      offered.ctx = request.ctx;
+      offered.acct = int(index) + 1;
+      offered.mshr = int(index) + 1;
       set_bits(dut.req_valid, slice, 1, 1);
-      set_bits(dut.req_kind, slice * 2, 2, request.kind);
-      set_bits(dut.req_line, slice * kLineAddrBits, kLineAddrBits, request.line);
-      set_bits(dut.req_mask, slice * 64, 64, request.kind == kWrite ? ~0ull : 0);
-      set_line(dut.req_data, slice, Line{});
-      set_bits(dut.req_poison, slice, 1, 0);
-      set_bits(dut.req_ctx, slice * 4, 4, request.ctx);
-      set_bits(dut.req_acct, slice * 6, 6, index + 1);
-      set_bits(dut.req_mshr, slice * 7, 7, index + 1);
-      set_bits(dut.req_atom_op, slice * 4, 4, 0);
-      set_bits(dut.req_atom_wide, slice, 1, 0);
-      set_bits(dut.req_atom_offset, slice * 6, 6, 0);
+      drive_request(dut, slice, offered);
     }
 
     // The home sends ERR for a request at its cycle
@@ -2666,10 +2635,7 @@ OrderRun OrderBench::run_step(const std::string& name, const OrderStep& step) {
         fail("%s: request %zu not sent by the cycle of its answer", name.c_str(), index);
         continue;
       }
-      dut.cmp_valid = 1;
-      set_bits(dut.cmp_op, 0, 4, kMsgErr);
-      set_bits(dut.cmp_tag, 0, 8, record.tag);
-      set_line(dut.cmp_data, 0, Line{});
+      drive_cmp(dut, 0, kMsgErr, record.tag, Line{});
       record.answer_cycle = local_;
       record.source = kSrcAnswer;
     }
@@ -2945,6 +2911,14 @@ int OrderBench::run() {
   return g_errors ? 1 : 0;
 }
 
+int finish([[maybe_unused]] VerilatedContext* context, int status) {
+#if VM_COVERAGE
+  context->coveragep()->write(context->coverageFilename());
+#endif
+  std::printf("%s\n", status ? "FAIL" : "PASS");
+  return status;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2961,12 +2935,7 @@ int main(int argc, char** argv) {
   if (test == "error_order") {
     std::printf("test %s, %d slices, %d links\n", test.c_str(), kSlices, kLinks);
     OrderBench bench(context.get());
-    int status = bench.run();
-#if VM_COVERAGE
-    context->coveragep()->write(context->coverageFilename());
-#endif
-    std::printf("%s\n", status ? "FAIL" : "PASS");
-    return status;
+    return finish(context.get(), bench.run());
   }
   Scenario scenario;
   if (!make_scenario(test, scenario)) {
@@ -2975,10 +2944,5 @@ int main(int argc, char** argv) {
   }
   std::printf("test %s, seed %" PRIu64 ", %d slices, %d links\n", test.c_str(), seed, kSlices, kLinks);
   Bench bench(scenario, seed, context.get());
-  int status = bench.run();
-#if VM_COVERAGE
-  context->coveragep()->write(context->coverageFilename());
-#endif
-  std::printf("%s\n", status ? "FAIL" : "PASS");
-  return status;
+  return finish(context.get(), bench.run());
 }

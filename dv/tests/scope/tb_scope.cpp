@@ -29,6 +29,13 @@ void wait_init(Env& env) { env.run(env.cfg.init_cycles + 4); }
 
 long latency(const Env& env, int cmd) { return env.cmds[cmd].first_valid - env.cmds[cmd].accept; }
 
+// Issue a command and wait for its completion
+int complete(Env& env, int src, int op, int ctx, bool all = false, int scope = SCOPE_SYS) {
+  int cmd = env.issue(src, op, ctx, all, scope);
+  env.wait_done(cmd);
+  return cmd;
+}
+
 // Address in the store pool owned by a given slice, distinct per call
 uint64_t next_addr(Env& env, int slice) {
   static std::set<uint64_t> used;
@@ -43,17 +50,12 @@ uint64_t next_addr(Env& env, int slice) {
 void test_empty_latency(Env& env, Result& result) {
   wait_init(env);
   long worst = 0;
+  const std::pair<int, bool> releases[] = {{0, false}, {3, false}, {kCtx - 1, false}, {0, true}};
   for (int src = 0; src < 2; src++) {
-    for (int ctx : {0, 3, kCtx - 1}) {
-      int cmd = env.issue(src, OP_REL, ctx);
-      env.wait_done(cmd);
-      worst = std::max(worst, latency(env, cmd));
+    for (auto [ctx, all] : releases) {
+      worst = std::max(worst, latency(env, complete(env, src, OP_REL, ctx, all)));
       env.run(3);
     }
-    int cmd = env.issue(src, OP_REL, 0, true);
-    env.wait_done(cmd);
-    worst = std::max(worst, latency(env, cmd));
-    env.run(3);
   }
   expect(env, worst <= kEmptyReleaseLimit, "empty release took %ld cycles, limit %ld", worst,
          kEmptyReleaseLimit);
@@ -121,15 +123,12 @@ void test_eviction_failure(Env& env, Result&) {
   env.force_next_write(ST_LINK_ERR, 20);
   env.evict(line);
   env.run(40);
-  int first = env.issue(kSrcSop, OP_REL, ctx);
-  env.wait_done(first);
+  int first = complete(env, kSrcSop, OP_REL, ctx);
   expect(env, env.cmds[first].status == ST_LINK_ERR, "release status %d, expected link error",
          env.cmds[first].status);
-  int other = env.issue(kSrcSop, OP_REL, 2);
-  env.wait_done(other);
+  int other = complete(env, kSrcSop, OP_REL, 2);
   expect(env, env.cmds[other].status == ST_OK, "other context reported %d", env.cmds[other].status);
-  int again = env.issue(kSrcSop, OP_REL, ctx);
-  env.wait_done(again);
+  int again = complete(env, kSrcSop, OP_REL, ctx);
   expect(env, env.cmds[again].status == ST_OK, "failure reported twice");
 
   // The same with the failed write still in flight at acceptance
@@ -137,8 +136,7 @@ void test_eviction_failure(Env& env, Result&) {
   env.force_next_write(ST_POISON, 150);
   env.evict(line);
   env.run(5);
-  int late = env.issue(kSrcCmd, OP_REL, ctx);
-  env.wait_done(late);
+  int late = complete(env, kSrcCmd, OP_REL, ctx);
   expect(env, env.cmds[late].status == ST_POISON, "in-flight failure reported as %d",
          env.cmds[late].status);
   expect(env, env.cmds[late].first_valid > env.writes[env.items[line].write].acked,
@@ -154,14 +152,12 @@ void test_shared_failure(Env& env, Result&) {
   env.run(50);
   std::map<int, int> expected = {{1, ST_POISON}, {2, ST_POISON}, {kCtx - 1, ST_POISON}};
   for (auto [ctx, status] : expected) {
-    int cmd = env.issue(kSrcSop, OP_REL, ctx);
-    env.wait_done(cmd);
+    int cmd = complete(env, kSrcSop, OP_REL, ctx);
     expect(env, env.cmds[cmd].status == status, "context %d status %d, expected %d", ctx,
            env.cmds[cmd].status, status);
   }
   for (int ctx : {1, 2}) {
-    int cmd = env.issue(kSrcCmd, OP_REL, ctx);
-    env.wait_done(cmd);
+    int cmd = complete(env, kSrcCmd, OP_REL, ctx);
     expect(env, env.cmds[cmd].status == ST_OK, "context %d reported the failure again", ctx);
   }
 }
@@ -190,23 +186,18 @@ void test_shared_failure_once(Env& env, Result&) {
          env.cmds[first].first_valid);
   expect(env, env.cmds[first].status == ST_LINK_ERR, "first release status %d, expected link error",
          env.cmds[first].status);
-  int second = env.issue(kSrcCmd, OP_REL, ctx);
-  env.wait_done(second);
+  int second = complete(env, kSrcCmd, OP_REL, ctx);
   expect(env, env.cmds[second].status == ST_OK, "shared failure reported twice to context %d (status %d)",
          ctx, env.cmds[second].status);
-  int other = env.issue(kSrcSop, OP_REL, writer);
-  env.wait_done(other);
+  int other = complete(env, kSrcSop, OP_REL, writer);
   expect(env, env.cmds[other].status == ST_LINK_ERR, "writer release status %d, expected link error",
          env.cmds[other].status);
-  int again = env.issue(kSrcSop, OP_REL, writer);
-  env.wait_done(again);
+  int again = complete(env, kSrcSop, OP_REL, writer);
   expect(env, env.cmds[again].status == ST_OK, "shared failure reported twice to context %d", writer);
-  int all = env.issue(kSrcCmd, OP_REL, 0, true);
-  env.wait_done(all);
+  int all = complete(env, kSrcCmd, OP_REL, 0, true);
   expect(env, env.cmds[all].status == ST_LINK_ERR, "release of all contexts status %d, expected link error",
          env.cmds[all].status);
-  int all_again = env.issue(kSrcCmd, OP_REL, 0, true);
-  env.wait_done(all_again);
+  int all_again = complete(env, kSrcCmd, OP_REL, 0, true);
   expect(env, env.cmds[all_again].status == ST_OK, "shared failure reported twice to the release of all");
 }
 
@@ -239,12 +230,10 @@ void test_range_waits(Env& env, Result& result) {
   expect(env, env.items[line].cleaned >= 0, "range left its line dirty");
   expect(env, env.cmds[second].status == ST_TIMEOUT, "range status %d, expected timeout",
          env.cmds[second].status);
-  int release = env.issue(kSrcSop, OP_REL, 6);
-  env.wait_done(release);
+  int release = complete(env, kSrcSop, OP_REL, 6);
   expect(env, env.cmds[release].status == ST_TIMEOUT, "owner release status %d, expected timeout",
          env.cmds[release].status);
-  int again = env.issue(kSrcSop, OP_REL, 6);
-  env.wait_done(again);
+  int again = complete(env, kSrcSop, OP_REL, 6);
   expect(env, env.cmds[again].status == ST_OK, "timeout reported twice");
 }
 
@@ -302,8 +291,7 @@ void test_range_walks(Env& env, Result&) {
   const uint64_t top = (1ull << 42) - 10;
   int wrap = env.issue(kSrcCmd, OP_INV, 0, false, SCOPE_SYS, top, 1000);
   env.wait_done(wrap, 5000);
-  int on_port = env.issue(kSrcSop, OP_INV, 0);
-  env.wait_done(on_port);
+  int on_port = complete(env, kSrcSop, OP_INV, 0);
   expect(env, latency(env, on_port) <= 4, "range on the scope-operation port took %ld cycles",
          latency(env, on_port));
 }
@@ -314,8 +302,7 @@ void test_dev_scope(Env& env, Result&) {
   env.add_dirty(next_addr(env, 0), 2, false);
   for (int src = 0; src < 2; src++) {
     for (int op : {OP_REL, OP_ACQ, OP_REL_ACQ}) {
-      int cmd = env.issue(src, op, 2, false, SCOPE_DEV);
-      env.wait_done(cmd);
+      int cmd = complete(env, src, op, 2, false, SCOPE_DEV);
       expect(env, latency(env, cmd) <= 4, "device-scope op took %ld cycles", latency(env, cmd));
     }
   }
@@ -356,10 +343,18 @@ void slow_scrub(Env& env) {
 }
 
 void fill_window(Env& env) {
-  for (int i = 0; i < kGenMask; i++) {
-    int cmd = env.issue(kSrcSop, OP_ACQ, i % kCtx);
-    env.wait_done(cmd);
-  }
+  for (int i = 0; i < kGenMask; i++) complete(env, kSrcSop, OP_ACQ, i % kCtx);
+}
+
+// The scrub slowed and the generation window full, then a dirty line of the
+// owner context in the given slice
+int rel_acq_setup(Env& env, int slice, int owner) {
+  slow_scrub(env);
+  wait_init(env);
+  fill_window(env);
+  int line = env.add_dirty(next_addr(env, slice), owner, false);
+  env.run(2);
+  return line;
 }
 
 // Wait until the REL_ACQ's release has drained the failed write and its
@@ -372,29 +367,34 @@ void wait_acquire_stage(Env& env, int rel_acq, int line) {
   expect(env, env.cmds[rel_acq].done < 0, "REL_ACQ completed before its acquire could wait");
 }
 
+// A REL_ACQ whose release takes the line's write, which fails with status,
+// left waiting in its acquire
+int waiting_rel_acq(Env& env, int src, int ctx, bool all, int line, int status) {
+  env.force_next_write(status, 20);
+  int rel_acq = env.issue(src, OP_REL_ACQ, ctx, all);
+  wait_acquire_stage(env, rel_acq, line);
+  return rel_acq;
+}
+
 // A release accepted behind the waiting REL_ACQ had its own work done long
-// before the acquire's bump
-void expect_waited(Env& env, int rel_acq, int later) {
+// before the acquire's bump, and completes ok
+void expect_waited(Env& env, Result& result, int rel_acq, int later) {
   const Cmd& r = env.cmds[rel_acq];
   const Cmd& c = env.cmds[later];
+  expect(env, c.status == ST_OK, "REL status %d, expected ok", c.status);
   expect(env, r.first_valid - c.accept > 4 * kEmptyReleaseLimit,
          "the acquire did not hold the REL_ACQ (completed %ld cycles after the release's acceptance)",
          r.first_valid - c.accept);
+  result.figures = "REL waited " + std::to_string(c.first_valid - c.accept) + " cycles";
 }
 
 // A REL_ACQ of context 2 whose release takes a failed writeback of context 2,
 // then a REL of context 2 while the acquire waits: the REL completes after
 // the REL_ACQ, which reports the failure, and reports ok itself
 void test_rel_acq_order(Env& env, Result& result) {
-  slow_scrub(env);
-  wait_init(env);
-  fill_window(env);
   const int ctx = 2;
-  int line = env.add_dirty(next_addr(env, 0), ctx, false);
-  env.run(2);
-  env.force_next_write(ST_LINK_ERR, 20);
-  int rel_acq = env.issue(kSrcSop, OP_REL_ACQ, ctx);
-  wait_acquire_stage(env, rel_acq, line);
+  int line = rel_acq_setup(env, 0, ctx);
+  int rel_acq = waiting_rel_acq(env, kSrcSop, ctx, false, line, ST_LINK_ERR);
   int later = env.issue(kSrcSop, OP_REL, ctx);
   env.wait_done(rel_acq, 5000);
   env.wait_done(later, 5000);
@@ -403,23 +403,15 @@ void test_rel_acq_order(Env& env, Result& result) {
   expect(env, c.first_valid > r.first_valid, "REL completed at %ld, REL_ACQ at %ld", c.first_valid,
          r.first_valid);
   expect(env, r.status == ST_LINK_ERR, "REL_ACQ status %d, expected link error", r.status);
-  expect(env, c.status == ST_OK, "REL status %d, expected ok", c.status);
-  expect_waited(env, rel_acq, later);
-  result.figures = "REL waited " + std::to_string(c.first_valid - c.accept) + " cycles";
+  expect_waited(env, result, rel_acq, later);
 }
 
 // The same with a REL_ACQ of all contexts, and a REL of another context
 void test_rel_acq_all_order(Env& env, Result& result) {
-  slow_scrub(env);
-  wait_init(env);
-  fill_window(env);
   const int writer = 2;
   const int other = kCtx - 1;
-  int line = env.add_dirty(next_addr(env, kSlices - 1), writer, false);
-  env.run(2);
-  env.force_next_write(ST_POISON, 20);
-  int rel_acq = env.issue(kSrcSop, OP_REL_ACQ, 0, true);
-  wait_acquire_stage(env, rel_acq, line);
+  int line = rel_acq_setup(env, kSlices - 1, writer);
+  int rel_acq = waiting_rel_acq(env, kSrcSop, 0, true, line, ST_POISON);
   int later = env.issue(kSrcSop, OP_REL, other);
   env.wait_done(rel_acq, 5000);
   env.wait_done(later, 5000);
@@ -428,24 +420,16 @@ void test_rel_acq_all_order(Env& env, Result& result) {
   expect(env, c.first_valid > r.first_valid, "REL completed at %ld, REL_ACQ of all at %ld",
          c.first_valid, r.first_valid);
   expect(env, r.status == ST_POISON, "REL_ACQ of all status %d, expected poisoned", r.status);
-  expect(env, c.status == ST_OK, "REL status %d, expected ok", c.status);
-  expect_waited(env, rel_acq, later);
-  result.figures = "REL waited " + std::to_string(c.first_valid - c.accept) + " cycles";
+  expect_waited(env, result, rel_acq, later);
 }
 
 // A REL of another context, with no REL_ACQ of its own outstanding, passes
 // the waiting REL_ACQ and completes as an empty release
 void test_rel_acq_other_ctx(Env& env, Result& result) {
-  slow_scrub(env);
-  wait_init(env);
-  fill_window(env);
   const int ctx = 2;
   const int other = 5;
-  int line = env.add_dirty(next_addr(env, 0), ctx, false);
-  env.run(2);
-  env.force_next_write(ST_LINK_ERR, 20);
-  int rel_acq = env.issue(kSrcSop, OP_REL_ACQ, ctx);
-  wait_acquire_stage(env, rel_acq, line);
+  int line = rel_acq_setup(env, 0, ctx);
+  int rel_acq = waiting_rel_acq(env, kSrcSop, ctx, false, line, ST_LINK_ERR);
   int later = env.issue(kSrcSop, OP_REL, other);
   env.wait_done(later, 5000);
   env.wait_done(rel_acq, 5000);
@@ -464,13 +448,9 @@ void test_rel_acq_other_ctx(Env& env, Result& result) {
 // REL of that context. The REL of all waits for the REL_ACQ, and the last
 // REL waits for the REL of all, which reports the failure.
 void test_rel_acq_all_chain(Env& env, Result& result) {
-  slow_scrub(env);
-  wait_init(env);
-  fill_window(env);
   const int ctx = 2;
   const int other = kCtx - 1;
-  int line = env.add_dirty(next_addr(env, 0), other, false);
-  env.run(2);
+  int line = rel_acq_setup(env, 0, other);
   int rel_acq = env.issue(kSrcSop, OP_REL_ACQ, ctx);
   env.run(40);
   env.force_next_write(ST_TIMEOUT, 20);
@@ -487,24 +467,16 @@ void test_rel_acq_all_chain(Env& env, Result& result) {
          a.first_valid);
   expect(env, r.status == ST_OK, "REL_ACQ status %d, expected ok", r.status);
   expect(env, a.status == ST_TIMEOUT, "REL of all status %d, expected timeout", a.status);
-  expect(env, c.status == ST_OK, "REL status %d, expected ok", c.status);
-  expect_waited(env, rel_acq, later);
-  result.figures = "REL waited " + std::to_string(c.first_valid - c.accept) + " cycles";
+  expect_waited(env, result, rel_acq, later);
 }
 
 // A REL_ACQ from the command queue and a REL of its context from the port:
 // the REL waits until the REL_ACQ's completion is ready, and the two leave on
 // ports of their own, so the REL's completion may leave in the same cycle
 void test_rel_acq_cross_source(Env& env, Result& result) {
-  slow_scrub(env);
-  wait_init(env);
-  fill_window(env);
   const int ctx = 2;
-  int line = env.add_dirty(next_addr(env, 0), ctx, false);
-  env.run(2);
-  env.force_next_write(ST_LINK_ERR, 20);
-  int rel_acq = env.issue(kSrcCmd, OP_REL_ACQ, ctx);
-  wait_acquire_stage(env, rel_acq, line);
+  int line = rel_acq_setup(env, 0, ctx);
+  int rel_acq = waiting_rel_acq(env, kSrcCmd, ctx, false, line, ST_LINK_ERR);
   int later = env.issue(kSrcSop, OP_REL, ctx);
   env.wait_done(rel_acq, 5000);
   env.wait_done(later, 5000);
@@ -513,9 +485,7 @@ void test_rel_acq_cross_source(Env& env, Result& result) {
   expect(env, c.first_valid >= r.first_valid, "REL completed at %ld, REL_ACQ at %ld", c.first_valid,
          r.first_valid);
   expect(env, r.status == ST_LINK_ERR, "REL_ACQ status %d, expected link error", r.status);
-  expect(env, c.status == ST_OK, "REL status %d, expected ok", c.status);
-  expect_waited(env, rel_acq, later);
-  result.figures = "REL waited " + std::to_string(c.first_valid - c.accept) + " cycles";
+  expect_waited(env, result, rel_acq, later);
 }
 
 // A pass of more lines than the count holds reports the saturated count

@@ -1,4 +1,6 @@
 // Random scoped traffic with backpressure, link faults and resets
+#include <functional>
+
 #include "env.h"
 #include "traffic.h"
 
@@ -59,49 +61,54 @@ void false_sharing(Env& env, const TrafficConfig& config, int write_pct) {
   env.cpu.config.write_pct = write_pct;
 }
 
+// The CPU stays off the GPU's lines
+constexpr int kNoCpuStores = -1;
+
+// Device traffic as adjust changes it, with CPU stores to the same lines at
+// cpu_write_pct, then the drain
+void run_device_traffic(Env& env, Cycle cycles, int cpu_write_pct,
+                        const std::function<void(TrafficConfig&)>& adjust = nullptr) {
+  TrafficConfig config = device_config(env);
+  if (adjust) adjust(config);
+  if (cpu_write_pct != kNoCpuStores) false_sharing(env, config, cpu_write_pct);
+  Traffic traffic(env, config);
+  run_traffic(env, traffic, cycles);
+}
+
 }  // namespace
 
 TOP_TEST(top_random_device, 400000) {
   env.start();
-  TrafficConfig config = device_config(env);
-  false_sharing(env, config, 2);
-  Traffic traffic(env, config);
-  run_traffic(env, traffic, 40000);
+  run_device_traffic(env, 40000, 2);
 }
 
 TOP_TEST(top_random_mixed, 400000) {
   env.start();
-  TrafficConfig config = device_config(env);
-  config.sys_load_pct = 8;
-  config.sys_store_pct = 8;
-  config.bad_pct = 3;
-  false_sharing(env, config, 2);
-  Traffic traffic(env, config);
-  run_traffic(env, traffic, 40000);
+  run_device_traffic(env, 40000, 2, [](TrafficConfig& config) {
+    config.sys_load_pct = 8;
+    config.sys_store_pct = 8;
+    config.bad_pct = 3;
+  });
 }
 
 TOP_TEST(top_random_evict, 400000) {
   env.start();
-  TrafficConfig config = device_config(env);
-  config.lines = conflict_lines(4, 14);
-  config.sys_load_pct = 4;
-  config.sys_store_pct = 4;
-  false_sharing(env, config, 2);
-  Traffic traffic(env, config);
-  run_traffic(env, traffic, 40000);
+  run_device_traffic(env, 40000, 2, [](TrafficConfig& config) {
+    config.lines = conflict_lines(4, 14);
+    config.sys_load_pct = 4;
+    config.sys_store_pct = 4;
+  });
 }
 
 TOP_TEST(top_random_hot, 400000) {
   env.start();
-  TrafficConfig config = device_config(env);
-  config.lines = {0x280000, 0x280001, 0x280040, 0x280041};
-  config.sys_load_pct = 5;
-  config.sys_store_pct = 5;
-  config.release_permille = 10;
-  config.acquire_permille = 6;
-  false_sharing(env, config, 3);
-  Traffic traffic(env, config);
-  run_traffic(env, traffic, 30000);
+  run_device_traffic(env, 30000, 3, [](TrafficConfig& config) {
+    config.lines = {0x280000, 0x280001, 0x280040, 0x280041};
+    config.sys_load_pct = 5;
+    config.sys_store_pct = 5;
+    config.release_permille = 10;
+    config.acquire_permille = 6;
+  });
 }
 
 TOP_TEST(top_random_backpressure, 400000) {
@@ -119,12 +126,10 @@ TOP_TEST(top_random_backpressure, 400000) {
     agent->config.jitter = 300;
     agent->config.answer_random_order = true;
   }
-  TrafficConfig config = device_config(env);
-  config.sys_load_pct = 6;
-  config.sys_store_pct = 6;
-  false_sharing(env, config, 2);
-  Traffic traffic(env, config);
-  run_traffic(env, traffic, 40000);
+  run_device_traffic(env, 40000, 2, [](TrafficConfig& config) {
+    config.sys_load_pct = 6;
+    config.sys_store_pct = 6;
+  });
 }
 
 TOP_TEST(top_random_w_first, 400000) {
@@ -133,10 +138,7 @@ TOP_TEST(top_random_w_first, 400000) {
     port->config.w_before_aw = true;
     port->config.request_pct = 40;
   }
-  TrafficConfig config = device_config(env);
-  config.sys_store_pct = 6;
-  Traffic traffic(env, config);
-  run_traffic(env, traffic, 20000);
+  run_device_traffic(env, 20000, kNoCpuStores, [](TrafficConfig& config) { config.sys_store_pct = 6; });
 }
 
 TOP_TEST(top_random_link_errors, 400000) {
@@ -148,12 +150,10 @@ TOP_TEST(top_random_link_errors, 400000) {
     agent->config.wr_poison_permille = 10;
     agent->config.jitter = 100;
   }
-  TrafficConfig config = device_config(env);
-  config.sys_load_pct = 6;
-  config.sys_store_pct = 6;
-  false_sharing(env, config, 2);
-  Traffic traffic(env, config);
-  run_traffic(env, traffic, 40000);
+  run_device_traffic(env, 40000, 2, [](TrafficConfig& config) {
+    config.sys_load_pct = 6;
+    config.sys_store_pct = 6;
+  });
 }
 
 TOP_TEST(top_random_lost_answers, 600000) {
@@ -162,10 +162,7 @@ TOP_TEST(top_random_lost_answers, 600000) {
     agent->config.rd_lost_permille = 3;
     agent->config.wr_lost_permille = 3;
   }
-  TrafficConfig config = device_config(env);
-  config.sys_store_pct = 4;
-  Traffic traffic(env, config);
-  run_traffic(env, traffic, 60000);
+  run_device_traffic(env, 60000, kNoCpuStores, [](TrafficConfig& config) { config.sys_store_pct = 4; });
 }
 
 // Resets at random points of the traffic, each followed by more traffic
@@ -191,23 +188,20 @@ TOP_TEST(top_random_reset, 600000) {
 
 TOP_TEST(top_random_large_ids, 400000) {
   env.start();
-  TrafficConfig config = device_config(env);
-  config.id_count = 128;
-  config.outstanding = 120;
-  config.burst_pct = 10;
-  Traffic traffic(env, config);
-  run_traffic(env, traffic, 20000);
+  run_device_traffic(env, 20000, kNoCpuStores, [](TrafficConfig& config) {
+    config.id_count = 128;
+    config.outstanding = 120;
+    config.burst_pct = 10;
+  });
 }
 
 TOP_TEST(top_random_atomics, 400000) {
   env.start();
-  TrafficConfig config = device_config(env);
-  config.atomic_pct = 15;
-  config.sys_load_pct = 5;
-  config.sys_store_pct = 5;
-  false_sharing(env, config, 1);
-  Traffic traffic(env, config);
-  run_traffic(env, traffic, 30000);
+  run_device_traffic(env, 30000, 1, [](TrafficConfig& config) {
+    config.atomic_pct = 15;
+    config.sys_load_pct = 5;
+    config.sys_store_pct = 5;
+  });
 }
 
 }  // namespace tb

@@ -33,6 +33,14 @@ void fail_writes(Env& env, uint64_t line, Cycle& failed) {
   }
 }
 
+// The first ACK of the line lands in answered
+void watch_ack(Env& env, uint64_t line, Cycle& answered) {
+  for (auto& agent : env.home)
+    agent->answer_hook = [&env, line, &answered](const LinkMsg& msg) {
+      if (msg.op == kMsgAck && msg.line_addr == line && answered == kNever) answered = env.now;
+    };
+}
+
 // The slowest scrub share, then back-to-back acquires, so that the next
 // acquire would reuse a generation the scrub has not retired and waits
 void fill_generation_window(Env& env) {
@@ -45,6 +53,29 @@ void fill_generation_window(Env& env) {
     if (acquire->done) slowest = std::max(slowest, op_latency(acquire));
   }
   env.note("%d acquires ahead of the REL_ACQ, the slowest took %" PRIu64 " cycles", kWindowAcquires, slowest);
+}
+
+// A store of ctx to the line, then the window filled
+void store_and_fill(Env& env, uint64_t line, int seed, int ctx) {
+  env.wait(env.store(0, line * kLineBytes, pattern(16, seed), ctx));
+  fill_generation_window(env);
+}
+
+// A REL_ACQ that is still open 32 cycles after its writeback's answer (an ERR
+// when failing), which lands in answered
+SopPtr open_rel_acq(Env& env, int ctx, bool all, const Cycle& answered, bool failing) {
+  SopPtr rel_acq = env.scope_op(kSopRelAcq, ctx, all);
+  env.run_until([&] { return answered != kNever; }, 5000,
+                failing ? "ERR of the REL_ACQ's writeback" : "answer of the REL_ACQ's writeback");
+  env.run(32);
+  if (rel_acq->done)
+    env.error("the REL_ACQ completed within 32 cycles of %s, so the case was not exercised",
+              failing ? "the ERR" : "its write's answer");
+  return rel_acq;
+}
+
+void wait_each(Env& env, const std::vector<SopPtr>& ops) {
+  for (const SopPtr& op : ops) env.wait(op, 50000);
 }
 
 // The REL_ACQ is still open when the later releases are accepted, and stays
@@ -99,16 +130,11 @@ TOP_TEST(top_rel_acq_holds_later_release, 200000) {
   const uint64_t line = line_on_link(0, 0x310);
   Cycle failed = kNever;
   fail_writes(env, line, failed);
-  env.wait(env.store(0, line * kLineBytes, pattern(16, 1), kContext));
-  fill_generation_window(env);
+  store_and_fill(env, line, 1, kContext);
 
-  SopPtr rel_acq = env.scope_op(kSopRelAcq, kContext);
-  env.run_until([&] { return failed != kNever; }, 5000, "ERR of the REL_ACQ's writeback");
-  env.run(32);
-  if (rel_acq->done) env.error("the REL_ACQ completed within 32 cycles of the ERR, so the case was not exercised");
+  SopPtr rel_acq = open_rel_acq(env, kContext, false, failed, true);
   SopPtr later = env.release(kContext);
-  env.wait(rel_acq, 50000);
-  env.wait(later, 50000);
+  wait_each(env, {rel_acq, later});
 
   expect_status(env, rel_acq, kStatusLinkErr, "REL_ACQ whose writeback was answered ERR");
   expect_status(env, later, kStatusOk, "later release, which drained no failed write");
@@ -131,18 +157,12 @@ TOP_TEST(top_rel_acq_all_holds_other_contexts, 200000) {
   const uint64_t line = line_on_link(0, 0x320);
   Cycle failed = kNever;
   fail_writes(env, line, failed);
-  env.wait(env.store(0, line * kLineBytes, pattern(16, 2), kFailed));
-  fill_generation_window(env);
+  store_and_fill(env, line, 2, kFailed);
 
-  SopPtr rel_acq = env.scope_op(kSopRelAcq, 0, true);
-  env.run_until([&] { return failed != kNever; }, 5000, "ERR of the REL_ACQ's writeback");
-  env.run(32);
-  if (rel_acq->done) env.error("the REL_ACQ completed within 32 cycles of the ERR, so the case was not exercised");
+  SopPtr rel_acq = open_rel_acq(env, 0, true, failed, true);
   SopPtr other = env.release(kOther);
   SopPtr own = env.release(kFailed);
-  env.wait(rel_acq, 50000);
-  env.wait(other, 50000);
-  env.wait(own, 50000);
+  wait_each(env, {rel_acq, other, own});
 
   expect_status(env, rel_acq, kStatusLinkErr, "REL_ACQ of all contexts whose writeback was answered ERR");
   expect_status(env, other, kStatusOk, "release of ctx 5");
@@ -166,21 +186,12 @@ TOP_TEST(top_rel_acq_spares_other_context, 200000) {
   constexpr int kFree = 4;
   const uint64_t line = line_on_link(0, 0x330);
   Cycle answered = kNever;
-  for (auto& agent : env.home)
-    agent->answer_hook = [&env, line, &answered](const LinkMsg& msg) {
-      if (msg.op == kMsgAck && msg.line_addr == line && answered == kNever) answered = env.now;
-    };
-  env.wait(env.store(0, line * kLineBytes, pattern(16, 3), kHolder));
-  fill_generation_window(env);
+  watch_ack(env, line, answered);
+  store_and_fill(env, line, 3, kHolder);
 
-  SopPtr rel_acq = env.scope_op(kSopRelAcq, kHolder);
-  env.run_until([&] { return answered != kNever; }, 5000, "answer of the REL_ACQ's writeback");
-  env.run(32);
-  if (rel_acq->done)
-    env.error("the REL_ACQ completed within 32 cycles of its write's answer, so the case was not exercised");
+  SopPtr rel_acq = open_rel_acq(env, kHolder, false, answered, false);
   SopPtr spared = env.release(kFree);
-  env.wait(spared, 50000);
-  env.wait(rel_acq, 50000);
+  wait_each(env, {spared, rel_acq});
 
   expect_status(env, rel_acq, kStatusOk, "REL_ACQ of ctx 3");
   expect_status(env, spared, kStatusOk, "release of ctx 4");
@@ -207,23 +218,13 @@ TOP_TEST(top_rel_acq_all_release_chain, 200000) {
   constexpr int kLater = 4;
   const uint64_t line = line_on_link(0, 0x340);
   Cycle answered = kNever;
-  for (auto& agent : env.home)
-    agent->answer_hook = [&env, line, &answered](const LinkMsg& msg) {
-      if (msg.op == kMsgAck && msg.line_addr == line && answered == kNever) answered = env.now;
-    };
-  env.wait(env.store(0, line * kLineBytes, pattern(16, 4), kHolder));
-  fill_generation_window(env);
+  watch_ack(env, line, answered);
+  store_and_fill(env, line, 4, kHolder);
 
-  SopPtr rel_acq = env.scope_op(kSopRelAcq, kHolder);
-  env.run_until([&] { return answered != kNever; }, 5000, "answer of the REL_ACQ's writeback");
-  env.run(32);
-  if (rel_acq->done)
-    env.error("the REL_ACQ completed within 32 cycles of its write's answer, so the case was not exercised");
+  SopPtr rel_acq = open_rel_acq(env, kHolder, false, answered, false);
   SopPtr all = env.release(0, true);
   SopPtr later = env.release(kLater);
-  env.wait(rel_acq, 50000);
-  env.wait(all, 50000);
-  env.wait(later, 50000);
+  wait_each(env, {rel_acq, all, later});
 
   expect_status(env, rel_acq, kStatusOk, "REL_ACQ of ctx 3");
   expect_status(env, all, kStatusOk, "release of all contexts");

@@ -1,5 +1,6 @@
 // One directed test per failing case of the design review (R1 to R9, S1 to S5)
 #include <functional>
+#include <memory>
 
 #include "helpers.h"
 #include "traffic.h"
@@ -18,6 +19,30 @@ uint64_t review_line(int index) {
 
 void on_homes(Env& env, const std::function<void(const LinkMsg&, AnswerPlan&)>& hook) {
   for (auto& agent : env.home) agent->plan_hook = hook;
+}
+
+// Only the first request of the op to the line, on any home, takes the change
+void on_first(Env& env, int op, uint64_t line, const std::function<void(AnswerPlan&)>& change) {
+  auto taken = std::make_shared<bool>(false);
+  on_homes(env, [op, line, change, taken](const LinkMsg& msg, AnswerPlan& plan) {
+    if (msg.op == op && msg.line_addr == line && !*taken) {
+      change(plan);
+      *taken = true;
+    }
+  });
+}
+
+// Answered ERR and not applied
+void refuse(AnswerPlan& plan) {
+  plan.kind = AnswerPlan::kErr;
+  plan.apply = false;
+}
+
+SopPtr expect_release(Env& env, int ctx, int status, const char* what) {
+  SopPtr op = env.release(ctx);
+  env.wait(op, 20000);
+  expect_status(env, op, status, what);
+  return op;
 }
 
 uint64_t writes_seen(Env& env) {
@@ -53,6 +78,25 @@ void watch_line(Env& env, uint64_t line, LineWatch& watch) {
     agent->arrival_hook = [&env, line, &watch](const LinkMsg& msg) {
       if (msg.line_addr == line) watch.arrivals.push_back({msg.op, env.now});
     };
+}
+
+// A load whose fill the home answers 2500 cycles late, once its read has left
+TxnPtr delayed_load(Env& env, uint64_t line, LineWatch& watch) {
+  on_first(env, kMsgRd, line, [](AnswerPlan& plan) { plan.extra_delay = 2500; });
+  watch_line(env, line, watch);
+  TxnPtr load = env.load(0, line * kLineBytes, 64, 1);
+  env.run_until([&] { return watch.count(kMsgRd) > 0; }, 2000, "the delayed fill request");
+  return load;
+}
+
+// A release of ctx with nothing dirty completes within the empty-release limit
+void expect_empty_release(Env& env, int ctx, const char* what) {
+  SopPtr op = env.release(ctx);
+  env.wait(op);
+  env.note("%s: %" PRIu64 " cycles", what, op_latency(op));
+  if (op_latency(op) > kEmptyReleaseLimit)
+    env.error("release with nothing dirty took %" PRIu64 " cycles, the limit is %d", op_latency(op),
+              kEmptyReleaseLimit);
 }
 
 }  // namespace
@@ -119,17 +163,8 @@ TOP_TEST(top_r2_sys_atomic_store, 200000) {
 TOP_TEST(top_r3_fill_generation_wrap, 400000) {
   env.start();
   const uint64_t line = review_line(8);
-  bool delayed = false;
-  on_homes(env, [&](const LinkMsg& msg, AnswerPlan& plan) {
-    if (msg.op == kMsgRd && msg.line_addr == line && !delayed) {
-      plan.extra_delay = 2500;
-      delayed = true;
-    }
-  });
   LineWatch watch;
-  watch_line(env, line, watch);
-  TxnPtr load = env.load(0, line * kLineBytes, 64, 1);
-  env.run_until([&] { return watch.count(kMsgRd) > 0; }, 2000, "the delayed fill request");
+  TxnPtr load = delayed_load(env, line, watch);
   Cycle slowest = 0;
   for (int round = 0; round < 18; ++round) {
     SopPtr acquire = env.acquire(1);
@@ -187,19 +222,11 @@ TOP_TEST(top_r4_release_during_pass, 400000) {
 TOP_TEST(top_r5_late_write_answer, 400000) {
   env.start();
   const uint64_t line = review_line(11);
-  bool delayed = false;
-  on_homes(env, [&](const LinkMsg& msg, AnswerPlan& plan) {
-    if (msg.op == kMsgWr && msg.line_addr == line && !delayed) {
-      plan.extra_delay = 6000;
-      delayed = true;
-    }
-  });
+  on_first(env, kMsgWr, line, [](AnswerPlan& plan) { plan.extra_delay = 6000; });
   LineWatch watch;
   watch_line(env, line, watch);
   env.wait(env.store(0, line * kLineBytes, pattern(64, 1), 1));
-  SopPtr first = env.release(1);
-  env.wait(first, 20000);
-  expect_status(env, first, kStatusTimeout, "release whose write timed out");
+  expect_release(env, 1, kStatusTimeout, "release whose write timed out");
   env.wait(env.store(0, line * kLineBytes, pattern(64, 2), 1));
   SopPtr second = env.release(1);
   env.wait(second, 20000);
@@ -280,17 +307,8 @@ TOP_TEST(top_r7_acquires_under_hits, 600000) {
 TOP_TEST(top_r8_pending_frame, 400000) {
   env.start();
   const uint64_t line = 0x780040;
-  bool delayed = false;
-  on_homes(env, [&](const LinkMsg& msg, AnswerPlan& plan) {
-    if (msg.op == kMsgRd && msg.line_addr == line && !delayed) {
-      plan.extra_delay = 2500;
-      delayed = true;
-    }
-  });
   LineWatch watch;
-  watch_line(env, line, watch);
-  TxnPtr first = env.load(0, line * kLineBytes, 64, 1);
-  env.run_until([&] { return watch.count(kMsgRd) > 0; }, 2000, "the delayed fill request");
+  TxnPtr first = delayed_load(env, line, watch);
   for (int round = 0; round < 3; ++round) env.wait(env.acquire(1), 20000);
   env.wait(env.store(1 % kPorts, line * kLineBytes, pattern(8, 1), 2));
   TxnPtr second = env.load(1 % kPorts, line * kLineBytes, 64, 1);
@@ -316,27 +334,17 @@ TOP_TEST(top_r8_pending_frame, 400000) {
 TOP_TEST(top_r9_sticky_status, 400000) {
   env.start();
   const uint64_t line = review_line(14);
-  bool failed = false;
-  on_homes(env, [&](const LinkMsg& msg, AnswerPlan& plan) {
-    if (msg.op == kMsgWr && msg.line_addr == line && !failed) {
-      plan.kind = AnswerPlan::kErr;
-      plan.apply = false;
-      failed = true;
-    }
-  });
+  on_first(env, kMsgWr, line, refuse);
   env.wait(env.store(0, line * kLineBytes, pattern(16, 1), 2, kScopeSystem));
   env.run(400);
-  SopPtr after_write_through = env.release(2);
-  env.wait(after_write_through, 20000);
-  expect_status(env, after_write_through, kStatusLinkErr, "release after a failed write-through");
+  expect_release(env, 2, kStatusLinkErr, "release after a failed write-through");
 
   // Victims of an overflowing set, the first of them refused
   bool victim_failed = false;
   bool released = false;
   on_homes(env, [&](const LinkMsg& msg, AnswerPlan& plan) {
     if (msg.op == kMsgWr && msg.ctx == 3 && !released && !victim_failed) {
-      plan.kind = AnswerPlan::kErr;
-      plan.apply = false;
+      refuse(plan);
       victim_failed = true;
     }
   });
@@ -347,9 +355,7 @@ TOP_TEST(top_r9_sticky_status, 400000) {
   env.run(600);
   if (!victim_failed) env.error("no victim writeback left before the release, so the case was not exercised");
   released = true;
-  SopPtr after_victim = env.release(3);
-  env.wait(after_victim, 20000);
-  expect_status(env, after_victim, kStatusLinkErr, "release after a failed victim writeback");
+  expect_release(env, 3, kStatusLinkErr, "release after a failed victim writeback");
   full_flush(env);
 }
 
@@ -375,12 +381,10 @@ TOP_TEST(top_s2_sys_store_over_dirty, 200000) {
     env.error("the write-through never reached its home");
   } else {
     const Cycle acknowledged = write_through + 144 + 1500;
-    if (unrelated->completed <= acknowledged)
-      env.error("release of ctx 5 completed at %" PRIu64 ", before the write-through's acknowledgement at %" PRIu64,
-                unrelated->completed, acknowledged);
-    if (owner->completed <= acknowledged)
-      env.error("release of ctx 1 completed at %" PRIu64 ", before the write-through's acknowledgement at %" PRIu64,
-                owner->completed, acknowledged);
+    for (const SopPtr& op : {unrelated, owner})
+      if (op->completed <= acknowledged)
+        env.error("release of ctx %d completed at %" PRIu64 ", before the write-through's acknowledgement at %" PRIu64,
+                  op->op.ctx, op->completed, acknowledged);
   }
   full_flush(env);
 }
@@ -390,25 +394,13 @@ TOP_TEST(top_s2_sys_store_over_dirty, 200000) {
 TOP_TEST(top_s3_lost_ack_same_line, 600000) {
   env.start();
   const uint64_t line = review_line(20);
-  bool lost = false;
-  on_homes(env, [&](const LinkMsg& msg, AnswerPlan& plan) {
-    if (msg.op == kMsgWr && msg.line_addr == line && !lost) {
-      plan.kind = AnswerPlan::kLost;
-      lost = true;
-    }
-  });
+  on_first(env, kMsgWr, line, [](AnswerPlan& plan) { plan.kind = AnswerPlan::kLost; });
   env.wait(env.store(0, line * kLineBytes, pattern(64, 1), 1));
-  SopPtr first = env.release(1);
-  env.wait(first, 20000);
-  expect_status(env, first, kStatusTimeout, "release whose acknowledgement was lost");
+  expect_release(env, 1, kStatusTimeout, "release whose acknowledgement was lost");
   env.wait(env.store(0, line * kLineBytes, pattern(64, 2), 1));
-  SopPtr second = env.release(1);
-  env.wait(second, 20000);
-  expect_status(env, second, kStatusTimeout, "release of a write held behind the lost one");
+  expect_release(env, 1, kStatusTimeout, "release of a write held behind the lost one");
   env.wait(env.store(0, review_line(21) * kLineBytes, pattern(64, 3), 2));
-  SopPtr other = env.release(2);
-  env.wait(other, 20000);
-  expect_status(env, other, kStatusOk, "release of another context");
+  expect_release(env, 2, kStatusOk, "release of another context");
   env.wait_idle();
 }
 
@@ -417,25 +409,12 @@ TOP_TEST(top_s3_lost_ack_same_line, 600000) {
 TOP_TEST(top_s4_shared_failure, 200000) {
   env.start();
   const uint64_t line = review_line(23);
-  bool failed = false;
-  on_homes(env, [&](const LinkMsg& msg, AnswerPlan& plan) {
-    if (msg.op == kMsgWr && msg.line_addr == line && !failed) {
-      plan.kind = AnswerPlan::kErr;
-      plan.apply = false;
-      failed = true;
-    }
-  });
+  on_first(env, kMsgWr, line, refuse);
   env.wait(env.store(0, line * kLineBytes, pattern(8, 1), 1));
   env.wait(env.store(1 % kPorts, line * kLineBytes + 8, pattern(8, 2), 2));
-  SopPtr first = env.release(1);
-  env.wait(first, 20000);
-  expect_status(env, first, kStatusLinkErr, "release of the first writer");
-  SopPtr second = env.release(2);
-  env.wait(second, 20000);
-  expect_status(env, second, kStatusLinkErr, "release of the second writer");
-  SopPtr again = env.release(2);
-  env.wait(again, 20000);
-  expect_status(env, again, kStatusOk, "next release of the second writer");
+  expect_release(env, 1, kStatusLinkErr, "release of the first writer");
+  expect_release(env, 2, kStatusLinkErr, "release of the second writer");
+  expect_release(env, 2, kStatusOk, "next release of the second writer");
   full_flush(env);
 }
 
@@ -454,12 +433,7 @@ TOP_TEST(top_s5_empty_after_flush, 400000) {
   env.wait(env.release(2));
   env.wait_idle();
   env.run(300);
-  SopPtr empty = env.release(1);
-  env.wait(empty);
-  env.note("release of ctx 1 after its shared lines went home: %" PRIu64 " cycles", op_latency(empty));
-  if (op_latency(empty) > kEmptyReleaseLimit)
-    env.error("release with nothing dirty took %" PRIu64 " cycles, the limit is %d", op_latency(empty),
-              kEmptyReleaseLimit);
+  expect_empty_release(env, 1, "release of ctx 1 after its shared lines went home");
 
   // Lines evicted by another context's stores to the same sets. The ways
   // differ above line bit 14 and below bit 23, so they keep their slice.
@@ -483,12 +457,7 @@ TOP_TEST(top_s5_empty_after_flush, 400000) {
   env.wait_idle();
   env.run(400);
   if (evicted_writes < 8) env.error("only %d of the 8 lines of ctx 3 were evicted, so the case was not exercised", evicted_writes);
-  SopPtr evicted = env.release(3);
-  env.wait(evicted);
-  env.note("release of ctx 3 after its lines were evicted: %" PRIu64 " cycles", op_latency(evicted));
-  if (op_latency(evicted) > kEmptyReleaseLimit)
-    env.error("release with nothing dirty took %" PRIu64 " cycles, the limit is %d", op_latency(evicted),
-              kEmptyReleaseLimit);
+  expect_empty_release(env, 3, "release of ctx 3 after its lines were evicted");
   full_flush(env);
 }
 
