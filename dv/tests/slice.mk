@@ -51,6 +51,15 @@ slice_small_init.flags := -CFLAGS -DSLICE_TB_SMALL
 slice_small_init.args := +test=init
 $(foreach name,$(filter-out init,$(SLICE_TB_DIRECTED)),$(eval $(call slice_tb_test,slice_small,slice_small_init,$(name))))
 
+# Retry pressure: every MSHR busy and each freed one contested, once with a
+# spread of home latencies and once with a fixed one, which gives the longest
+# waits for a free MSHR
+TESTS += slice_retry_pressure slice_retry_pressure_fixed
+slice_retry_pressure.build := slice_init
+slice_retry_pressure.args := +test=retry_pressure +seed=1 +cycles=30000
+slice_retry_pressure_fixed.build := slice_init
+slice_retry_pressure_fixed.args := +test=retry_pressure +seed=7 +cycles=40000 +fresh=90 +fill_min=600 +fill_max=600
+
 # Random traffic on fixed seeds, with backpressure, errors and resets
 TESTS += slice_random_seed1 slice_random_seed2 slice_random_seed3 slice1_random_seed4 slice_small_random_seed5
 TESTS += slice_random_hot_seed6 slice_random_hot_seed13 slice_random_hot_seed14 slice_random_hot_seed23 \

@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <deque>
 #include <functional>
 #include <map>
 #include <memory>
@@ -22,6 +23,9 @@ struct Args {
   int sets = 24;  // random test pool: sets and lines per set
   int tags = 11;
   Line trace_line = kNever;
+  int fill_min = 900;  // retry pressure: home latency and share of new-line loads
+  int fill_max = 1400;
+  int fresh = 60;
 };
 
 std::string text(const char* format, ...) __attribute__((format(printf, 1, 2)));
@@ -1360,6 +1364,79 @@ void test_mshr_full(Env& env, const Args&) {
 }
 
 // ---------------------------------------------------------------------------
+// Retry pressure: every MSHR busy with a long home latency, secondary misses
+// past the waiting lists and a port that offers a load of a new line in
+// nearly every cycle, so that each freed MSHR is contested
+// ---------------------------------------------------------------------------
+void test_retry_pressure(Env& env, const Args& args) {
+  if (!env.wait_init()) return;
+  env.knobs.fill_latency_min = args.fill_min;
+  env.knobs.fill_latency_max = args.fill_max;
+  env.knobs.rsp_stall = 2;
+  env.knobs.rsp_stall_len = 40;
+
+  // New lines walk the sets, so that no set runs out of ways to pin
+  int fresh_count = 0;
+  auto fresh_line = [&] {
+    const int set = (fresh_count * 37) % kSets;
+    const int tag = 40 + fresh_count / kSets;
+    ++fresh_count;
+    return pool_line(set, tag);
+  };
+  std::deque<Line> recent;
+  auto recent_line = [&] { return recent[size_t(env.rng() % recent.size())]; };
+
+  struct Sent {
+    int tag;
+    bool fresh_load;
+  };
+  std::vector<Sent> sent;
+  const uint64_t end = env.t + args.cycles;
+  while (env.t < end && !env.report.too_many()) {
+    while (env.queued() < 6) {
+      const int ctx = int(env.rng() % 4);
+      const int r = int(env.rng() % 100);
+      if (r < args.fresh || recent.size() < 32) {
+        const Line l = fresh_line();
+        recent.push_back(l);
+        if (recent.size() > 96) recent.pop_front();
+        sent.push_back({r % 2 ? env.load(l, kFull, ctx) : env.load(l, random_mask(env), ctx), true});
+        continue;
+      }
+      // The rest: secondary misses, system loads of new lines, atomics and stores
+      const int rest = (r - args.fresh) * 100 / (100 - args.fresh);
+      if (rest < 50)
+        sent.push_back({env.load(recent_line(), random_mask(env), ctx), false});
+      else if (rest < 68)
+        sent.push_back({env.load(fresh_line(), random_mask(env), ctx, kSys), true});
+      else if (rest < 83)
+        sent.push_back({env.atomic(r % 2 ? fresh_line() : recent_line(), 1 + int(env.rng() % 10), ctx, kDev), false});
+      else
+        sent.push_back({env.store(recent_line(), random_mask(env), ctx), false});
+    }
+    env.step();
+  }
+
+  std::vector<int> tags;
+  for (const Sent& s : sent) tags.push_back(s.tag);
+  wait_all(env, tags, 40000);
+
+  uint64_t longest = 0;
+  int fresh_loads = 0;
+  for (const Sent& s : sent) {
+    const Done& d = env.result(s.tag);
+    if (d.done && d.t_rspv >= d.t_acc) longest = std::max(longest, d.t_rspv - d.t_acc);
+    fresh_loads += s.fresh_load;
+  }
+  figure("requests, loads of new lines", text("%zu, %d", sent.size(), fresh_loads));
+  figure("longest request, acceptance to response, cycles", text("%llu", (unsigned long long)longest));
+  figure("peak reads outstanding", text("%zu", env.peak_reads));
+  env.expect(env.peak_reads == size_t(kMshrs),
+             text("at most %zu reads outstanding under retry pressure, expected %d", env.peak_reads, kMshrs));
+  env.drain(20000);
+}
+
+// ---------------------------------------------------------------------------
 // MSHR status to the engine
 // ---------------------------------------------------------------------------
 void test_mshr_status(Env& env, const Args&) {
@@ -1604,7 +1681,7 @@ const TestEntry kTests[] = {
     {"mshr_full", test_mshr_full}, {"mshr_status", test_mshr_status}, {"random", test_random},
     {"retry_order", test_retry_order},     {"atomic_refetch", test_atomic_refetch},
     {"retry_full", test_retry_full},       {"sys_atomic_pending", test_sys_atomic_pending},
-    {"flush_replaced", test_flush_replaced},
+    {"flush_replaced", test_flush_replaced}, {"retry_pressure", test_retry_pressure},
 };
 
 }  // namespace
@@ -1623,6 +1700,9 @@ int main(int argc, char** argv) {
     if (arg.rfind("+resets=", 0) == 0) args.resets = std::atoi(arg.c_str() + 8);
     if (arg.rfind("+sets=", 0) == 0) args.sets = std::atoi(arg.c_str() + 6);
     if (arg.rfind("+tags=", 0) == 0) args.tags = std::atoi(arg.c_str() + 6);
+    if (arg.rfind("+fill_min=", 0) == 0) args.fill_min = std::atoi(arg.c_str() + 10);
+    if (arg.rfind("+fill_max=", 0) == 0) args.fill_max = std::atoi(arg.c_str() + 10);
+    if (arg.rfind("+fresh=", 0) == 0) args.fresh = std::atoi(arg.c_str() + 7);
     if (arg == "+trace_line=all") args.trace_line = Env::kAllLines;
     else if (arg.rfind("+trace_line=", 0) == 0) args.trace_line = std::strtoull(arg.c_str() + 12, nullptr, 0);
   }
