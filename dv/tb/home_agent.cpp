@@ -160,6 +160,7 @@ void HomeAgent::answer_sent(const Answer& answer) {
     fault.kind = answer.msg.op == kMsgErr ? FaultKind::kErr : FaultKind::kPoison;
     fault.arrived = answer.arrived;
     fault.answered = now;
+    fault.operand = answer.request_operand;
     env_.model.fault(fault);
   }
 }
@@ -367,6 +368,10 @@ void HomeAgent::arrive(const LinkMsg& msg, int channel) {
   answer.order = ++answer_order_;
   answer.request_op = msg.op;
   answer.request_ctx = msg.ctx;
+  const int operand_bytes = msg.atom_wide ? 8 : 4;
+  answer.request_operand = msg.op == kMsgAtom && msg.atom_offset + operand_bytes <= kLineBytes
+                               ? read_le(msg.data + msg.atom_offset, operand_bytes)
+                               : 0;
   answer.arrived = now;
   answer.msg.tag = msg.tag;
   answer.msg.line_addr = msg.line_addr;
@@ -443,6 +448,7 @@ void HomeAgent::arrive(const LinkMsg& msg, int channel) {
     fault.kind = plan.kind == AnswerPlan::kLost ? FaultKind::kLost : FaultKind::kLate;
     fault.arrived = now;
     fault.answered = plan.kind == AnswerPlan::kLost ? kNever : answer.due;
+    fault.operand = answer.request_operand;
     env_.model.fault(fault);
   }
   if (plan.kind != AnswerPlan::kLost) answers_.push_back(answer);

@@ -109,6 +109,7 @@ class HomeAgent : public Agent {
     LinkMsg msg;
     int request_op;
     int request_ctx;
+    uint64_t request_operand;  // of an ATOM
     Cycle arrived;
   };
 

@@ -118,6 +118,7 @@ void Model::bridge_reset(Cycle time) {
   acquires_.clear();
   open_writes_.clear();
   atoms_.clear();
+  fence_faults_.clear();
 }
 
 // Expected response
@@ -281,6 +282,80 @@ bool Model::far_atomic_error_allowed(uint64_t line, Cycle accepted, Cycle answer
       return true;
   }
   return false;
+}
+
+// A far atomic may have expired in its link, or its writeback there, which
+// is aged from no earlier than the atomic's acceptance
+bool Model::far_atomic_may_expire(uint64_t line, Cycle accepted, Cycle answered) const {
+  return answered >= accepted + timeout_floor(accepted, answered) || line_poisoned(line, answered);
+}
+
+// Each failed writeback or ATOM refuses one atomic of its line. The refusal
+// takes its own ATOM's error if there is one (the ATOM names its operand),
+// and else the oldest failed write of the line that arrived while it was
+// outstanding and that no other refusal took.
+bool Model::far_atomic_refusal_allowed(const AxiTxn& txn, Cycle answered) {
+  StoreRec* store = txn.stores.empty() ? nullptr : txn.stores.front().get();
+  if (store && store->refusal) return store->refusal == 1;
+  const uint64_t line = txn.ax.addr >> 6;
+  FenceFault* claim = nullptr;
+  for (FenceFault& item : fence_faults_) {
+    const Fault& fault = item.fault;
+    if (item.claimed || fault.op != kMsgAtom || fault.line != line || fault.arrived < txn.accepted ||
+        fault.arrived > answered)
+      continue;
+    if (store && (fault.ctx != store->ctx || fault.operand != store->atom_operand)) continue;
+    claim = &item;
+    break;
+  }
+  if (!claim)
+    for (FenceFault& item : fence_faults_) {
+      const Fault& fault = item.fault;
+      if (item.claimed || fault.op != kMsgWr || fault.line != line || fault.arrived < txn.accepted ||
+          fault.arrived > answered)
+        continue;
+      claim = &item;
+      break;
+    }
+  bool allowed = true;
+  ++fence_figures.refused;
+  if (claim) {
+    claim->claimed = true;
+    ++(claim->fault.op == kMsgAtom ? fence_figures.by_atom : fence_figures.by_writeback);
+  } else if (far_atomic_may_expire(line, txn.accepted, answered)) {
+    ++fence_figures.by_expiry;
+  } else if (marked_lines_.count(line)) {
+    allowed = false;
+  } else {
+    allowed = far_atomic_error_allowed(line, txn.accepted, answered);
+  }
+  if (line == debug_line)
+    env_.note("debug: port %d atomic id %d refused, %s", txn.port, txn.ax.id,
+              claim ? (claim->fault.op == kMsgAtom ? "its ATOM failed" : "a writeback of the line failed")
+                    : allowed ? "it may have expired" : "with no failure to explain it");
+  if (store) store->refusal = allowed ? 1 : 2;
+  return allowed;
+}
+
+void Model::check_fences() {
+  int reported = 0;
+  for (const FenceFault& item : fence_faults_) {
+    const Fault& fault = item.fault;
+    if (fault.op != kMsgWr || !marked_lines_.count(fault.line) || fault.arrived <= reset_time_) continue;
+    ++fence_figures.failed_writebacks;
+    // An answer past T may still reach the link before the write expires,
+    // and then ends it with its own status, so its atomic may go either way
+    if (item.claimed || fault.kind == FaultKind::kLate) continue;
+    if (reported++ < 4)
+      env_.error("link %d: the writeback of line %#" PRIx64 " that arrived at %" PRIu64 " failed (%s), and no "
+                 "system-scope atomic of the line was refused for it, so its far atomic was sent",
+                 fault.link, fault.line, fault.arrived,
+                 fault.kind == FaultKind::kErr ? "ERR" : fault.kind == FaultKind::kPoison ? "POISON" : "no answer");
+  }
+  std::printf("fences: %" PRIu64 " refusals, %" PRIu64 " by a failed writeback, %" PRIu64 " by a failed ATOM, %" PRIu64
+              " by a possible expiry, %" PRIu64 " failed writebacks of the watched lines\n",
+              fence_figures.refused, fence_figures.by_writeback, fence_figures.by_atom, fence_figures.by_expiry,
+              fence_figures.failed_writebacks);
 }
 
 // GPU port events
@@ -468,7 +543,7 @@ void Model::atomic_old_value(AxiTxn& txn) {
     return;
   }
   if (rbeat.resp != kRespOkay) {
-    const bool allowed = txn.scope() == kScopeSystem ? far_atomic_error_allowed(line, txn.accepted, rbeat.time)
+    const bool allowed = txn.scope() == kScopeSystem ? far_atomic_refusal_allowed(txn, rbeat.time)
                                                       : line_poisoned(line, rbeat.time);
     if (!allowed)
       env_.error("port %d atomic id %d addr %#" PRIx64 ": R response %d, expected OKAY", txn.port, txn.ax.id,
@@ -489,7 +564,18 @@ void Model::atomic_old_value(AxiTxn& txn) {
     bool any_completed = false;
     const bool wildcard =
         store_values(rec, offset + index, txn.accepted, rbeat.time, txn.accepted, allowed, any_completed, &txn);
-    if (!any_completed) home_values(rec, line, offset + index, acquire_window_start(txn.accepted), rbeat.time, allowed);
+    // A write of the byte that failed without landing may have taken the
+    // only copy, as for a load, unless a store rewrote the byte after it
+    bool use_home = !any_completed;
+    if (rec.degraded[offset + index]) {
+      bool rewritten = false;
+      for (const StorePtr& store : rec.stores)
+        if (!store->failed && store->done < txn.accepted && store->accepted > rec.degraded[offset + index] &&
+            ((store->mask >> (offset + index)) & 1))
+          rewritten = true;
+      if (!rewritten) use_home = true;
+    }
+    if (use_home) home_values(rec, line, offset + index, acquire_window_start(txn.accepted), rbeat.time, allowed);
     const uint8_t seen = rbeat.data[lane + index];
     if (!wildcard && !allowed.count(seen))
       env_.error("port %d atomic id %d addr %#" PRIx64 ": old byte %d is %02x, not a value the location held",
@@ -565,7 +651,7 @@ void Model::write_done(AxiTxn& txn) {
   const int expected = static_response(txn);
   bool allowed = txn.bresp == expected;
   if (!allowed && expected == kRespOkay && txn.is_atomic() && txn.bresp == kRespSlverr)
-    allowed = txn.scope() == kScopeSystem ? far_atomic_error_allowed(txn.ax.addr >> 6, txn.accepted, env_.now)
+    allowed = txn.scope() == kScopeSystem ? far_atomic_refusal_allowed(txn, env_.now)
                                           : line_poisoned(txn.ax.addr >> 6, env_.now);
   if (!allowed)
     env_.error("port %d write id %d addr %#" PRIx64 " len %d user %#x: B response %d, expected %d", txn.port,
@@ -940,6 +1026,7 @@ void Model::write_answered(int link, int tag) { open_writes_.erase({link, tag});
 
 void Model::fault(const Fault& fault) {
   faults_.push_back(fault);
+  if (fault.op == kMsgWr || fault.op == kMsgAtom) fence_faults_.push_back({fault, false});
   if (fault.op == kMsgRd) read_faults_[fault.line].push_back(faults_.size() - 1);
   if (fault.op != kMsgWr) return;
   PendingReport item;

@@ -34,6 +34,7 @@ struct StoreRec {
   bool atom_seen = false;  // a system-scope atomic whose ATOM reached its home
   uint64_t atom_operand = 0;  // a system-scope atomic's operand and swap value, to pair it with its ATOM
   uint64_t atom_swap = 0;
+  int refusal = 0;  // a system-scope atomic's SLVERR, once judged: 1 allowed, 2 not
 };
 using StorePtr = std::shared_ptr<StoreRec>;
 
@@ -67,6 +68,14 @@ struct Fault {
   FaultKind kind = FaultKind::kErr;
   Cycle arrived = 0;
   Cycle answered = kNever;
+  uint64_t operand = 0;  // of an ATOM, to tell it from other far atomics of its line
+};
+
+// A writeback or far atomic that failed, which can excuse the refusal of
+// exactly one system-scope atomic
+struct FenceFault {
+  Fault fault;
+  bool claimed = false;
 };
 
 // A write seen at a home, for the release drain rule
@@ -143,6 +152,20 @@ class Model {
   // Expected response of a request from its fields alone
   int static_response(const AxiTxn& txn) const;
 
+  // The test keeps releases, evictions, write-throughs and range
+  // invalidations off this line, so every write of it is the writeback of a
+  // system-scope atomic, and each failed one must refuse exactly one atomic
+  void expect_marked_writebacks(uint64_t line) { marked_lines_.insert(line); }
+  // Once every atomic of the marked lines has returned
+  void check_fences();
+  struct FenceFigures {
+    uint64_t refused = 0;
+    uint64_t by_writeback = 0;
+    uint64_t by_atom = 0;
+    uint64_t by_expiry = 0;
+    uint64_t failed_writebacks = 0;
+  } fence_figures;
+
  private:
   LineRec& line_rec(uint64_t line);
   const LineRec* find_line(uint64_t line) const;
@@ -154,6 +177,8 @@ class Model {
   Cycle acquire_window_start(Cycle ar_time) const;
   bool read_error_allowed(uint64_t line, Cycle accepted, Cycle answered) const;
   bool far_atomic_error_allowed(uint64_t line, Cycle accepted, Cycle answered) const;
+  bool far_atomic_refusal_allowed(const AxiTxn& txn, Cycle answered);
+  bool far_atomic_may_expire(uint64_t line, Cycle accepted, Cycle answered) const;
   bool line_poisoned(uint64_t line, Cycle answered) const;
   bool status_allowed(int status, Cycle after, Cycle before) const;
   bool failure_reported_after(Cycle time) const;
@@ -217,6 +242,8 @@ class Model {
   Cycle reset_time_ = 0;
 
   std::vector<Fault> faults_;
+  std::vector<FenceFault> fence_faults_;  // failed writes and ATOMs, by arrival
+  std::set<uint64_t> marked_lines_;
   std::unordered_map<uint64_t, std::vector<size_t>> read_faults_;  // by line
   std::map<std::pair<int, int>, WriteSeen> open_writes_;  // by link and tag
   std::vector<Cycle> write_times_;
