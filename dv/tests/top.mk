@@ -99,3 +99,12 @@ $(eval $(call top_test,top_random_link_errors_seed84,top_smoke,top_random_link_e
 # stages keep their power-up state until the first clock edge
 $(eval $(call top_test,top_random_device_seed91,top_smoke,top_random_device,+seed=91 +verilator+seed+91))
 $(eval $(call top_test,top_random_reset_seed91_large,top_smoke_large,top_random_reset,+seed=91 +verilator+seed+91))
+# Far atomics of hot lines behind failed, expired and racing writebacks, on
+# both builds
+TOP_FENCE_TESTS := top_far_atomic_fence_hot top_far_atomic_fence_hot_sparse top_far_atomic_fence_pair_aside \
+  top_far_atomic_fence_pair_head
+
+$(foreach test,$(TOP_FENCE_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test))))
+$(foreach test,$(TOP_FENCE_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))
+$(foreach test,top_far_atomic_fence_hot top_far_atomic_fence_hot_sparse,$(eval $(call top_test,$(test)_seed2,top_smoke,$(test),+seed=2 +verilator+seed+2)))
+$(foreach test,top_far_atomic_fence_hot top_far_atomic_fence_hot_sparse,$(eval $(call top_test,$(test)_seed2_large,top_smoke_large,$(test),+seed=2 +verilator+seed+2)))
