@@ -21,7 +21,7 @@ Bursts, strobes, narrow transfers     ``port_unit``, ``top_long_bursts``, ``top_
 Responses (DECERR, SLVERR)            ``top_refused_requests``, ``port_unit``, ``top_random_link_errors``
 Ordering by ID                        ``top_random_large_ids``, ``top_perf_read_miss_random_ids``, ``top_perf_read_miss_one_id``, ``port_unit``
 Device-scope atomics                  ``top_atomics_directed``, ``top_random_atomics``, ``top_atomics_one_location``, ``top_atomics_races``, ``top_atomics_one_bank``, ``slice_atomics``
-System-scope and far atomics          ``top_r2_sys_atomic_store``, ``top_sys_atomic_dirty_line``, ``top_atomics_pending_and_poisoned``, ``top_far_atomic_failed_writeback``
+System-scope and far atomics          ``top_r2_sys_atomic_store``, ``top_sys_atomic_dirty_line``, ``top_atomics_pending_and_poisoned``, ``top_far_atomic_failed_writeback``, ``top_far_atomic_fence_hot``, ``top_far_atomic_fence_pair_aside``, ``top_far_atomic_fence_pair_head``
 What a load returns                   ``top_litmus_gpu_to_cpu``, ``top_litmus_cpu_to_gpu``, ``top_r1_flush_read_order``, ``top_rewrite_behind_scan``
 Releases and acquires                 ``top_scope_device_ops``, ``top_release_skips_clean_groups``, ``top_release_shared_groups``, ``top_r4_release_during_pass``, ``top_replaced_frame_flush``, ``scope_``, ``scan_``, ``slice_release``, ``slice_flush_replaced``, ``slice_acquire``
 Generations and the scrub             ``top_r3_fill_generation_wrap``, ``top_generation_wrap_partial``, ``top_secondary_reads_scrub``, ``slice_gen_wrap``, ``slice_scrub_lead``
