@@ -237,6 +237,8 @@ void fence_pair(Env& env, bool discard_aside) {
       !same_queue(x, y) || !same_queue(x, l2) || !same_queue(l2, z))
     env.error("testbench: lines %#" PRIx64 " %#" PRIx64 " %#" PRIx64 " %#" PRIx64 " are not placed as intended", x, y,
               l2, z);
+  env.model.expect_marked_writebacks(x);
+  env.model.expect_marked_writebacks(l2);
 
   int undecided = 0;
   int acknowledged_pairs = 0;
@@ -318,6 +320,7 @@ void fence_pair(Env& env, bool discard_aside) {
     agent->arrival_hook = nullptr;
     agent->answer_hook = nullptr;
   }
+  env.model.check_fences();
   env.note("%s: %d rounds, X's writeback sent in %d, L2's in %d, %d atomics behind an acknowledged writeback "
            "refused after waiting T",
            what, rounds, aside_sent, head_sent, undecided);
