@@ -264,7 +264,7 @@ A third review, by a reader who had no part in the design and saw only the requi
      - The interface specification, Tags, gives the hash (L[19:0] xor L[39:20] xor L[41:40]) and a pair that collides, and the row now says "while there is room aside".
      - link_large_aside_full_1 and link_small_aside_full_1 (four held hashes fill the slots and the 32 rows and a fifth waits at the head, and lines of other hashes pushed while there is room must be sent within 8 cycles), link_large_aside_reset_1 and link_small_aside_reset_1 (the same with resets), and the colliding lines of the A5 tests
 
-The aside queue's proof (the model-checking note, Fault found: two marked writes in one cycle) later found a case the review had not listed. Two marked writes of different lines can leave one slice and link pair in the same cycle, one from the aside head and one from the slice head, one sent and the other discarded. Both fences took the status of the slice head's write, so the far atomic behind the aside write could be sent after that write had expired unsent, or refused after it was acknowledged. Each fence now takes the status of its own write. link_large_aside_fence_pair_1 and link_small_aside_fence_pair_1 sweep a marked write of another line over the cycle in which a marked write expires at the aside head, and the proof job link_aside_fences shows the rule at four rows. At the top level, top_far_atomic_fence_pair_aside sweeps a marked write that leaves the slice head, one cycle per round, across the window in which a marked write of a colliding line expires aside, The ports cannot show the round in which both leave in one cycle. top_far_atomic_fence_pair_head discards a marked write at the slice head while the answer that frees an older marked write aside is swept in time. Because the write aside is the older one, it is sent before the other expires or expires itself, so that test covers the pair with the aside write sent only in nearby cycles.
+The aside queue's proof (the model-checking note, Fault found: two marked writes in one cycle) later found a case the review had not listed. Two marked writes of different lines can leave one slice and link pair in the same cycle, one from the aside head and one from the slice head, one sent and the other discarded. Both fences took the status of the slice head's write, so the far atomic behind the aside write could be sent after that write had expired unsent, or refused after it was acknowledged. Each fence now takes the status of its own write. link_large_aside_fence_pair_1 and link_small_aside_fence_pair_1 sweep a marked write of another line over the cycle in which a marked write expires at the aside head, and the proof job link_aside_fences shows the rule at four rows. At the top level, top_far_atomic_fence_pair_aside sweeps a marked write that leaves the slice head, one cycle per round, across the window in which a marked write of a colliding line expires aside. The ports cannot show the round in which both leave in one cycle. top_far_atomic_fence_pair_head discards a marked write at the slice head while the answer that frees an older marked write aside is swept in time. Because the write aside is the older one, it is sent before the other expires or expires itself, so that test covers the pair with the aside write sent only in nearby cycles.
 
 
 The seed sweep found another case that no review had listed, in the release order. A REL_ACQ's release drains a failed writeback of its context, takes the failure into its own status and clears the context's sticky status, and its completion then waits for its acquire. A plain release of that context accepted in that wait had its own work done at once and completed with ok status ahead of the REL_ACQ, so nothing had reported the lost store when it completed. Releases of one context now complete in acceptance order with REL_ACQ included, and a release of all contexts that waits for a REL_ACQ holds the later releases of every context, because it may have drained a failure of any of them (interface specification, Releases and acquires). top_random_link_errors_seed64 and _seed84 (the sweep's seeds), top_rel_acq_holds_later_release, top_rel_acq_all_holds_other_contexts and top_rel_acq_spares_other_context on both builds, the scope tests rel_acq_order, rel_acq_all_order, rel_acq_other_ctx, rel_acq_all_chain and rel_acq_cross_source on both builds, and the slots proof (scope_slots:prove, which pairs a REL_ACQ with a later plain release) cover it.
