@@ -46,7 +46,19 @@ module bth_scope_chk
     input logic                           release_slots_done_all,
     input ctx_t                           release_slots_done_ctx,
     // Command slots
-    input slot_t                          slot                       [ SCOPE_SLOTS]
+    input slot_t                          slot                       [ SCOPE_SLOTS],
+    // Range walk
+    input logic                           slots_range_start,
+    input line_addr_t                     slots_range_base,
+    input logic       [             31:0] slots_range_len,
+    input logic                           range_slots_idle,
+    input logic                           range_slots_done_valid,
+    input logic       [      LINES_W-1:0] range_slots_done_lines,
+    input logic       [ NUM_COUNTERS-1:0] range_count_flip_request,
+    input logic       [ NUM_COUNTERS-1:0] count_flip,
+    input logic       [ NUM_COUNTERS-1:0] count_drain_ready,
+    input slice_scope_t                   slice_scope_stat           [  NUM_SLICES],
+    input logic                           link_scope_ack_valid_p1    [   NUM_LINKS]
 );
 
   localparam int unsigned SHARED_INDEX = NUM_CTX;
@@ -573,6 +585,289 @@ module bth_scope_chk
               EMPTY_RELEASE_BOUND);
 
 
+  // Range walk. A line is in the range when it lies at or above the base and
+  // fewer than the length lines above it. Line operations go out in address
+  // order from the base and set operations in set order in each slice, so
+  // every line of the range is visited exactly once when the walk completes.
+  localparam int unsigned WALK_SLACK = 24;
+  localparam longint unsigned WALK_SETS = longint'(SETS) * longint'(NUM_SLICES);
+  localparam int unsigned WALK_AGE_W = 12;
+
+  function automatic logic walk_in_range(line_addr_t line, line_addr_t range_base,
+                                         logic [31:0] range_length);
+    return line >= range_base && 64'(line - range_base) < 64'(range_length);
+  endfunction
+
+  logic                          walk_running_q;
+  line_addr_t                    walk_base_q;
+  logic       [            31:0] walk_length_q;
+  line_addr_t                    walk_next_line_q;
+  logic       [         SET_W:0] walk_next_set_q    [NUM_SLICES];
+  logic       [  NUM_SLICES-1:0] walk_fire;
+  logic                          walk_line_fire;
+  logic                          walk_set_used_q;
+  logic                          walk_wrapped_q;
+  logic       [  NUM_SLICES-1:0] walk_owed_q;
+  logic       [NUM_COUNTERS-1:0] walk_flipped_q;
+  logic       [NUM_COUNTERS-1:0] walk_drained_q;
+  logic       [     LINES_W-1:0] walk_lines_q;
+  logic       [     LINES_W+1:0] walk_lines_sum;
+  logic                          walk_last_in_range;
+
+  always_comb begin
+    walk_line_fire = 1'b0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      walk_fire[s] = scope_slice_inv_valid[s] && slice_scope_inv_ready[s];
+      if (walk_fire[s] && !scope_slice_inv[s].by_set) begin
+        walk_line_fire = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_running_q <= 1'b0;
+      walk_base_q <= '0;
+      walk_length_q <= '0;
+      walk_next_line_q <= '0;
+      walk_set_used_q <= 1'b0;
+      walk_wrapped_q <= 1'b0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        walk_next_set_q[s] <= '0;
+      end
+    end else if (slots_range_start) begin
+      walk_running_q <= 1'b1;
+      walk_base_q <= slots_range_base;
+      walk_length_q <= slots_range_len;
+      walk_next_line_q <= slots_range_base;
+      walk_set_used_q <= 1'b0;
+      walk_wrapped_q <= 1'b0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        walk_next_set_q[s] <= '0;
+      end
+    end else begin
+      if (range_slots_done_valid) begin
+        walk_running_q <= 1'b0;
+      end
+      if (walk_line_fire) begin
+        walk_next_line_q <= walk_next_line_q + LINE_ADDR_W'(1);
+        if (walk_next_line_q == '1) begin
+          walk_wrapped_q <= 1'b1;
+        end
+      end
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (walk_fire[s] && scope_slice_inv[s].by_set) begin
+          walk_next_set_q[s] <= walk_next_set_q[s] + (SET_W + 1)'(1);
+          walk_set_used_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Slices owe the work of an operation until they show idle in a later cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_owed_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        walk_owed_q[s] <= walk_fire[s] || (walk_owed_q[s] && !slice_scope_stat[s].inv_idle);
+      end
+    end
+  end
+
+  // Flips made with nothing owed, and drains seen after them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_flipped_q <= '0;
+      walk_drained_q <= '0;
+    end else if (slots_range_start || walk_fire != '0) begin
+      walk_flipped_q <= '0;
+      walk_drained_q <= '0;
+    end else begin
+      for (int x = 0; x < NUM_COUNTERS; x++) begin
+        if (walk_flipped_q[x] && count_drain_ready[x]) begin
+          walk_drained_q[x] <= 1'b1;
+        end
+        if (count_flip[x] && walk_owed_q == '0) begin
+          walk_flipped_q[x] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Lines written back by the walk
+  always_comb begin
+    walk_lines_sum = (LINES_W + 2)'(walk_lines_q);
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (slice_scope_inc_valid_p1[s] && slice_scope_inc_p1[s].from_inv) begin
+        walk_lines_sum = walk_lines_sum + (LINES_W + 2)'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_lines_q <= '0;
+    end else if (slots_range_start) begin
+      walk_lines_q <= '0;
+    end else if (walk_running_q) begin
+      walk_lines_q <= walk_lines_sum > (LINES_W + 2)'({LINES_W{1'b1}}) ? '1
+          : LINES_W'(walk_lines_sum);
+    end
+  end
+
+  assign walk_last_in_range = walk_length_q == '0 || walk_wrapped_q || !walk_in_range(
+      walk_next_line_q, walk_base_q, walk_length_q
+  );
+
+  a_walk_idle :
+  assert property (@(posedge clk) disable iff (checks_off) range_slots_idle == !walk_running_q)
+  else $error("range walk idle flag disagrees with its command");
+
+  a_walk_quiet_when_idle :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !walk_running_q |-> !range_slots_done_valid && range_count_flip_request == '0)
+  else $error("range walk completes or holds a counter with no command running");
+
+  a_walk_lines :
+  assert property (@(posedge clk) disable iff (checks_off)
+      range_slots_done_valid |-> range_slots_done_lines == walk_lines_q)
+  else $error("range walk reports %0d lines, counted %0d", range_slots_done_lines, walk_lines_q);
+
+  a_walk_done_after_drain :
+  assert property (@(posedge clk) disable iff (checks_off)
+      range_slots_done_valid |-> walk_owed_q == '0 && (&walk_flipped_q) && (&walk_drained_q))
+  else $error("range walk completed before every slice went idle and every counter drained");
+
+  a_walk_every_line :
+  assert property (@(posedge clk) disable iff (checks_off)
+      range_slots_done_valid |-> (walk_set_used_q ? 1'b1 : walk_last_in_range))
+  else $error("range walk completed before line %0h of its range", walk_next_line_q);
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_walk
+    a_walk_idle_no_op :
+    assert property (@(posedge clk) disable iff (checks_off)
+        !walk_running_q |-> !scope_slice_inv_valid[s])
+    else $error("range operation to slice %0d with no command running", s);
+
+    a_walk_op_range :
+    assert property (@(posedge clk) disable iff (checks_off)
+        scope_slice_inv_valid[s] |-> scope_slice_inv[s].base == walk_base_q
+        && walk_in_range(
+        scope_slice_inv[s].limit, walk_base_q, walk_length_q
+    ) && (scope_slice_inv[s].limit == '1 || !walk_in_range(
+        scope_slice_inv[s].limit + LINE_ADDR_W'(1), walk_base_q, walk_length_q
+    )))
+    else $error("range operation to slice %0d carries another range", s);
+
+    a_walk_line_order :
+    assert property (@(posedge clk) disable iff (checks_off)
+        scope_slice_inv_valid[s] && !scope_slice_inv[s].by_set |->
+        scope_slice_inv[s].line_addr == walk_next_line_q && !walk_set_used_q
+        && walk_in_range(
+        walk_next_line_q, walk_base_q, walk_length_q
+    ) && line_slice(
+        walk_next_line_q
+    ) == SLICE_ID_W'(s))
+    else
+      $error(
+          "range operation to slice %0d for line %0h, expected %0h",
+          s,
+          scope_slice_inv[s].line_addr,
+          walk_next_line_q
+      );
+
+    a_walk_set_order :
+    assert property (@(posedge clk) disable iff (checks_off)
+        scope_slice_inv_valid[s] && scope_slice_inv[s].by_set |->
+        (SET_W + 1)'(scope_slice_inv[s].line_addr[SET_W-1:0]) == walk_next_set_q[s]
+        && walk_next_line_q == walk_base_q)
+    else
+      $error(
+          "range operation to slice %0d for set %0d, expected %0d",
+          s,
+          scope_slice_inv[s].line_addr[SET_W-1:0],
+          walk_next_set_q[s]
+      );
+
+    a_walk_every_set :
+    assert property (@(posedge clk) disable iff (checks_off)
+        range_slots_done_valid && walk_set_used_q |-> walk_next_set_q[s] == (SET_W + 1)'(SETS))
+    else $error("range walk completed with slice %0d at set %0d", s, walk_next_set_q[s]);
+  end
+
+  // Walk bound. A walk started while every counter is empty, through which no
+  // write is counted or acknowledged, completes within one cycle per line of
+  // its length, at most the sets of every slice, and WALK_SLACK more. Only
+  // cycles in which every slice is idle and takes what it is offered count.
+  logic                  walk_watch_q;
+  logic [WALK_AGE_W-1:0] walk_age_q;
+  logic [WALK_AGE_W-1:0] walk_steps;
+  logic                  walk_answered;
+  logic                  walk_writes;
+  logic                  walk_counters_empty;
+
+  always_comb begin
+    walk_answered = 1'b1;
+    walk_writes = 1'b0;
+    walk_counters_empty = 1'b1;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if ((scope_slice_inv_valid[s] && !slice_scope_inv_ready[s]) || !slice_scope_stat[s].inv_idle) begin
+        walk_answered = 1'b0;
+      end
+      if (slice_scope_inc_valid_p1[s]) begin
+        walk_writes = 1'b1;
+      end
+    end
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      if (link_scope_ack_valid_p1[l]) begin
+        walk_writes = 1'b1;
+      end
+    end
+    for (int x = 0; x < NUM_COUNTERS; x++) begin
+      if (count_value[x][0] != '0 || count_value[x][1] != '0) begin
+        walk_counters_empty = 1'b0;
+      end
+    end
+  end
+
+  assign walk_steps = 64'(walk_length_q) < WALK_SETS ? WALK_AGE_W'(walk_length_q)
+      : WALK_AGE_W'(WALK_SETS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_watch_q <= 1'b0;
+      walk_age_q   <= '0;
+    end else if (slots_range_start) begin
+      walk_watch_q <= walk_counters_empty && !walk_writes;
+      walk_age_q   <= '0;
+    end else begin
+      if (walk_writes || range_slots_done_valid) begin
+        walk_watch_q <= 1'b0;
+      end
+      if (walk_running_q && walk_answered && walk_age_q != '1) begin
+        walk_age_q <= walk_age_q + WALK_AGE_W'(1);
+      end
+    end
+  end
+
+  a_walk_bound :
+  assert property (@(posedge clk) disable iff (checks_off)
+      walk_watch_q && walk_running_q |-> walk_age_q <= walk_steps + WALK_AGE_W'(WALK_SLACK))
+  else
+    $error(
+        "range walk of %0d lines not completed within %0d answered cycles",
+        walk_length_q,
+        walk_age_q
+    );
+
+  c_walk_watched :
+  cover property (@(posedge clk) disable iff (checks_off) walk_watch_q && range_slots_done_valid);
+  c_walk_by_set :
+  cover property (@(posedge clk) disable iff (checks_off)
+      range_slots_done_valid && walk_set_used_q);
+
+
   // Cover points, release groups, passes and completions
   // A context's group is live from its start to its completion
   logic [NUM_CTX-1:0] group_live_q;
@@ -664,5 +959,16 @@ bind bth_scope bth_scope_chk #(
     .release_slots_done_valid   (release_slots_done_valid),
     .release_slots_done_all     (release_slots_done_all),
     .release_slots_done_ctx     (release_slots_done_ctx),
-    .slot                       (u_slots.slot_q)
+    .slot                       (u_slots.slot_q),
+    .slots_range_start          (slots_range_start),
+    .slots_range_base           (slots_range_base),
+    .slots_range_len            (slots_range_len),
+    .range_slots_idle           (range_slots_idle),
+    .range_slots_done_valid     (range_slots_done_valid),
+    .range_slots_done_lines     (range_slots_done_lines),
+    .range_count_flip_request   (range_count_flip_request),
+    .count_flip                 (count_flip),
+    .count_drain_ready          (count_drain_ready),
+    .slice_scope_stat           (slice_scope_stat),
+    .link_scope_ack_valid_p1    (link_scope_ack_valid_p1)
 );
