@@ -5,7 +5,8 @@ SCOPE_TB_SOURCES := rtl/common/bth_pkg.sv -f rtl/common/common.f -f rtl/scope/sc
 SCOPE_TB_HARNESS := dv/tests/scope/scope_env.cpp dv/tests/scope/tb_scope.cpp
 SCOPE_DIRECTED := empty_latency second_during_pass shared_after_pass eviction_failure shared_failure \
   shared_failure_once range_waits acquire_window range_walks dev_scope all_release lines_saturate reset_midway \
-  rel_acq_order rel_acq_all_order rel_acq_other_ctx rel_acq_all_chain rel_acq_cross_source
+  rel_acq_order rel_acq_all_order rel_acq_other_ctx rel_acq_all_chain rel_acq_cross_source \
+  range_after_release_flip
 
 TESTS += scope_large_build scope_small_build
 scope_large_build.top := bth_scope_tb
@@ -31,3 +32,8 @@ $(foreach variant,large small,$(foreach seed,1 2 3, \
   $(eval $(call scope_test,$(variant),random_seed$(seed),--test random --seed $(seed) --cycles 30000))))
 $(foreach variant,large small,$(foreach seed,1 2, \
   $(eval $(call scope_test,$(variant),busy_seed$(seed),--test random_busy --seed $(seed) --cycles 20000))))
+
+# The range walk's status rule, searched by the formal harness to 26 steps
+TESTS += scope_walk_status
+scope_walk_status.command = sh -c 'cd dv/formal && TMPDIR=/tmp sby -f -d $(CURDIR)/$(TEST_OUT)/scope_walk_status/sby scope_walk.sby status'
+scope_walk_status.timeout := 300

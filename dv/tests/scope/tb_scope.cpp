@@ -279,6 +279,33 @@ void test_acquire_window(Env& env, Result& result) {
                    std::to_string(bound) + "), " + std::to_string(wraps) + " scrub passes";
 }
 
+// A write-through that fails is outstanding when an INV_RANGE is accepted,
+// 20 cycles after a release of its context, whose group flips the context's
+// counter first. The range still waits for the write, and owes its status.
+void test_range_after_release_flip(Env& env, Result& result) {
+  wait_init(env);
+  env.force_next_write(ST_LINK_ERR, 400);
+  env.write_through(0, 6, false);
+  env.run(3);
+  int release = env.issue(kSrcSop, OP_REL, 6);
+  env.run(20);
+  const uint64_t base = env.cfg.addr_base + 64;
+  int range = env.issue(kSrcCmd, OP_INV, 0, false, SCOPE_SYS, base, 4);
+  env.wait_done(range, 2000);
+  env.wait_done(release, 2000);
+  const Cmd& c = env.cmds[range];
+  const Write& pending = env.writes[0];
+  expect(env, pending.issue < c.accept, "the write-through was issued at %ld, after the range",
+         pending.issue);
+  expect(env, c.first_valid > pending.acked, "range completed at %ld before the write's ack at %ld",
+         c.first_valid, pending.acked);
+  expect(env, c.status == ST_LINK_ERR, "range status %d, expected link error", c.status);
+  expect(env, env.cmds[release].status == ST_LINK_ERR, "release status %d, expected link error",
+         env.cmds[release].status);
+  result.figures = "range status " + std::to_string(c.status) + ", release status " +
+                   std::to_string(env.cmds[release].status);
+}
+
 // Walk modes, routing and coverage; the checks sit in the scoreboard
 void test_range_walks(Env& env, Result&) {
   env.cfg.p_inv_ready = 0.5;
@@ -672,6 +699,7 @@ int main(int argc, char** argv) {
   else if (test == "range_waits") test_range_waits(env, result);
   else if (test == "acquire_window") test_acquire_window(env, result);
   else if (test == "range_walks") test_range_walks(env, result);
+  else if (test == "range_after_release_flip") test_range_after_release_flip(env, result);
   else if (test == "dev_scope") test_dev_scope(env, result);
   else if (test == "all_release") test_all_release(env, result);
   else if (test == "lines_saturate") test_lines_saturate(env, result);
