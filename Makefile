@@ -82,6 +82,7 @@ FORMAL_LONG_JOBS := mshr:bound scope link_aside:fences
 # The scope engine's release groups take abc pdr several minutes per task, and
 # its command slots' induction about two minutes on the loaded machine
 FORMAL_LONG_JOBS += scope_release:drain scope_release:bound scope_slots:prove
+FORMAL_LONG_JOBS += join:prove
 FORMAL_TIMEOUT := 600
 FORMAL_LONG_TIMEOUT := 2400
 formal_name = $(subst :,_,$(1))
