@@ -521,6 +521,13 @@ module formal_join
     end
   end
 
+  // The harness reaches an append to a live MSHR of the tracked set
+  always_comb begin
+    if (checks_on) begin
+      cover (commit_append_s3 && s3_set == tracked);
+    end
+  end
+
   logic unused;
   assign unused = ^{pipe_arb_ready, lookup_pending_s2, free_found, mshr_busy_s3, mshr_failed_s3,
                     filled_valid, filled_index, release_gen, release_failed, fill_tag_request};

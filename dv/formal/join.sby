@@ -5,16 +5,19 @@
 # the init walk's done flag is cut free and held high. The prove task is
 # k-induction on the invariants that the harness asserts, which are inductive
 # in one step. The bmc task checks the join rule alone from reset, for runs
-# on planted faults.
+# on planted faults, and the cover task shows that an append is reached.
 [tasks]
 prove
 bmc
+cover
 
 [options]
 prove: mode prove
 prove: depth 1
 bmc: mode bmc
 bmc: depth 12
+cover: mode cover
+cover: depth 12
 
 [engines]
 smtbmc bitwuzla
@@ -22,6 +25,7 @@ smtbmc bitwuzla
 [script]
 prove: read_slang -G ENTRIES=4 bth_pkg.sv bth_slice_pkg.sv bth_ffs.sv bth_ram_1r1w.sv formal_macro_free.sv bth_slice_tag_array.sv bth_slice_tag_lookup.sv bth_slice_tag_pipe.sv bth_slice_data_commit.sv bth_slice_mshr.sv bth_slice_mshr_fill.sv formal_join.sv --top formal_join
 bmc: read_slang -G ENTRIES=4 -G INVARIANTS=0 bth_pkg.sv bth_slice_pkg.sv bth_ffs.sv bth_ram_1r1w.sv formal_macro_free.sv bth_slice_tag_array.sv bth_slice_tag_lookup.sv bth_slice_tag_pipe.sv bth_slice_data_commit.sv bth_slice_mshr.sv bth_slice_mshr_fill.sv formal_join.sv --top formal_join
+cover: read_slang -G ENTRIES=4 -G INVARIANTS=0 bth_pkg.sv bth_slice_pkg.sv bth_ffs.sv bth_ram_1r1w.sv formal_macro_free.sv bth_slice_tag_array.sv bth_slice_tag_lookup.sv bth_slice_tag_pipe.sv bth_slice_data_commit.sv bth_slice_mshr.sv bth_slice_mshr_fill.sv formal_join.sv --top formal_join
 prep -top formal_join
 cutpoint formal_join/w:u_pipe.u_tag_array.ram_read_data
 cutpoint formal_join/w:u_pipe.init_done_q
