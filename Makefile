@@ -76,12 +76,13 @@ FORMAL_JOBS := fifo:flop fifo:ram ram_queue:flop ram_queue:macro rr_arb:four rr_
   mshr:small mshr:frame tag_lookup tag_array tag_arb:retry
 # Cover runs of the scope engine's long proofs, so that CI sees their harnesses
 # still reach a completion of each tracked release
-FORMAL_JOBS += scope_release:cover scope_slots:cover
+FORMAL_JOBS += scope_release:cover scope_slots:cover scope_release:status_cover
 # Proofs that take minutes, outside CI
 FORMAL_LONG_JOBS := mshr:bound scope link_aside:fences
 # The scope engine's release groups take abc pdr several minutes per task, and
 # its command slots' induction about two minutes on the loaded machine
 FORMAL_LONG_JOBS += scope_release:drain scope_release:bound scope_slots:prove
+FORMAL_LONG_JOBS += scope_release:status
 FORMAL_TIMEOUT := 600
 FORMAL_LONG_TIMEOUT := 2400
 formal_name = $(subst :,_,$(1))

@@ -1,12 +1,13 @@
 // bth_scope_release with the three counters of two contexts, one slice and
 // one link, behind a copy of the engine's input register. The command slots
 // and the range walk are free: they may offer releases and request flips in
-// any cycle.
+// any cycle. The status task holds the range walk to its own drain rules.
 module formal_scope_release
   import bth_pkg::*;
   import bth_scope_pkg::*;
 #(
     parameter bit BOUND = 1'b0,
+    parameter bit STATUS = 1'b0,
     localparam int NUM_CTX = 2,
     localparam int COUNTERS = NUM_CTX + 1,
     localparam int SHARED = NUM_CTX,
@@ -30,7 +31,9 @@ module formal_scope_release
     input logic                  ack_valid,
     input link_scope_ack_t       ack,
     input logic                  pick_empty,
-    input logic [           0:0] pick_ctx
+    input logic [           0:0] pick_ctx,
+    input logic                  range_go,
+    input logic                  pick_fail
 );
 
   logic            started_q = 1'b0;
@@ -88,6 +91,15 @@ module formal_scope_release
   ctx_vec_t                    pass_ctx;
   logic                        pass_all;
 
+  // Range walk as the release sees it
+  drain_e              range_hold_q[COUNTERS];
+  logic [COUNTERS-1:0] range_request_model;
+  logic [ NUM_CTX-1:0] range_flipped_model;
+  logic [COUNTERS-1:0] range_request_used;
+  logic [ NUM_CTX-1:0] range_flipped_used;
+  logic                range_idle;
+  logic                range_complete;
+
   bth_scope_release #(
       .NUM_SLICES(1),
       .NUM_LINKS (1),
@@ -115,13 +127,44 @@ module formal_scope_release
       .count_release_flip          (flip),
       .count_release_drained_status(drained_status),
       .release_count_flip_request  (release_flip_request),
-      .range_release_flipped       (range_flipped),
+      .range_release_flipped       (range_flipped_used),
       .release_slice_pass_start    (pass_start),
       .release_slice_pass_ctx      (pass_ctx),
       .release_slice_pass_all      (pass_all)
   );
 
-  assign flip_request = release_flip_request | range_flip_request;
+  // The status task holds the range walk to its rules, since a flip of the
+  // walk that the release did not hear of would lose a failure
+  always_comb begin
+    range_idle = 1'b1;
+    range_complete = 1'b1;
+    for (int k = 0; k < COUNTERS; k++) begin
+      range_idle = range_idle && range_hold_q[k] == DRAIN_NONE;
+      range_complete = range_complete && range_hold_q[k] == DRAIN_DONE;
+      range_request_model[k] = range_hold_q[k] == DRAIN_REQUEST;
+      if (k < NUM_CTX) begin
+        range_flipped_model[k] = range_hold_q[k] == DRAIN_FLIPPED;
+      end
+    end
+  end
+
+  for (genvar x = 0; x < COUNTERS; x++) begin : g_range_hold
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        range_hold_q[x] <= DRAIN_NONE;
+      end else if (range_complete) begin
+        range_hold_q[x] <= DRAIN_NONE;
+      end else if (range_idle && range_go) begin
+        range_hold_q[x] <= DRAIN_REQUEST;
+      end else begin
+        range_hold_q[x] <= drain_next(range_hold_q[x], flip[x], drain_ready[x]);
+      end
+    end
+  end
+
+  assign range_request_used = STATUS ? range_request_model : range_flip_request;
+  assign range_flipped_used = STATUS ? range_flipped_model : range_flipped;
+  assign flip_request = release_flip_request | range_request_used;
 
   for (genvar x = 0; x < COUNTERS; x++) begin : g_counter
     bth_scope_counter #(
@@ -385,6 +428,193 @@ module formal_scope_release
   end
 
   // ---------------------------------------------------------------------------
+  // Completion status
+  // ---------------------------------------------------------------------------
+  // A group's hold on a counter waits from the cycle after its flush for the
+  // next flip, and the groups waiting at a flip take it. We keep who took
+  // each counter's last flip.
+  logic [GROUPS-1:0][COUNTERS-1:0] hold_waiting_q;
+  logic [NUM_CTX-1:0]              took_own_q;
+  logic [NUM_CTX-1:0]              took_all_q;
+  logic [GROUPS-1:0]               group_report;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_waiting_q <= '0;
+      took_own_q <= '0;
+      took_all_q <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        for (int k = 0; k < COUNTERS; k++) begin
+          if (group_flush[g] && group_counters[g][k]) begin
+            hold_waiting_q[g][k] <= 1'b1;
+          end else if (flip[k] || group_complete[g]) begin
+            hold_waiting_q[g][k] <= 1'b0;
+          end
+        end
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (flip[c]) begin
+          took_own_q[c] <= hold_waiting_q[c][c];
+          took_all_q[c] <= hold_waiting_q[ALL_GROUP][c];
+        end
+      end
+    end
+  end
+
+  // One failed write, picked at its acknowledgement. A failure of a context's
+  // own counter is owed by the groups that took the flip ending its epoch, or,
+  // when only the range walk took it, by the next group of the context or of
+  // ALL to complete after the epoch drains. A failure of a shared line is owed
+  // to every context from the cycle after it passes the input register, to
+  // the next group of the context or of ALL to complete.
+  typedef enum logic [1:0] {
+    WATCH_IDLE = 2'd0,
+    WATCH_FLIP = 2'd1,  // epoch still current
+    WATCH_DRAIN = 2'd2,  // epoch flipped, not yet drained
+    WATCH_OWED = 2'd3
+  } watch_e;
+
+  watch_e                 watch_q;
+  logic                   watch_shared_q;
+  logic                   watch_ctx_q;
+  cmpl_status_e           watch_status_q;
+  logic                   watch_arrive_q;
+  logic                   owe_own_q;
+  logic                   owe_all_q;
+  logic                   owe_next_q;
+  logic [NUM_CTX-1:0]     owe_shared_q;
+  logic [1:0]             failures_q;
+  logic                   watch_pick;
+  logic                   pick_current;
+  logic                   complete_ctx;
+  logic                   complete_all;
+  logic                   report_due;
+  cmpl_status_e           report_expected;
+
+  assign watch_pick = pick_fail && ack_valid && ack.status != CMPL_OK && watch_q == WATCH_IDLE;
+  assign pick_current = ack.acct.epoch == epoch[ack_counter];
+  assign complete_all = group_complete[ALL_GROUP];
+  assign complete_ctx = group_complete[watch_ctx_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failures_q <= '0;
+    end else if (ack_valid && ack.status != CMPL_OK && failures_q != 2'd2) begin
+      failures_q <= failures_q + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_q <= WATCH_IDLE;
+      watch_shared_q <= 1'b0;
+      watch_ctx_q <= 1'b0;
+      watch_status_q <= CMPL_OK;
+      watch_arrive_q <= 1'b0;
+      owe_own_q <= 1'b0;
+      owe_all_q <= 1'b0;
+      owe_next_q <= 1'b0;
+      owe_shared_q <= '0;
+    end else begin
+      watch_arrive_q <= watch_pick && ack.acct.shared;
+
+      // Pick
+      if (watch_pick) begin
+        watch_shared_q <= ack.acct.shared;
+        watch_ctx_q <= ack.acct.ctx[0];
+        watch_status_q <= ack.status;
+        if (ack.acct.shared) begin
+          watch_q <= WATCH_OWED;
+        end else if (pick_current && !flip[ack_counter]) begin
+          watch_q <= WATCH_FLIP;
+        end else begin
+          watch_q <= WATCH_DRAIN;
+          owe_own_q <= pick_current ? hold_waiting_q[ack.acct.ctx[0]][ack_counter]
+              : took_own_q[ack.acct.ctx[0]];
+          owe_all_q <= pick_current ? hold_waiting_q[ALL_GROUP][ack_counter]
+              : took_all_q[ack.acct.ctx[0]];
+        end
+      end
+
+      // Own counter: the flip, then the drain
+      if (watch_q == WATCH_FLIP && flip[watch_ctx_q]) begin
+        watch_q <= WATCH_DRAIN;
+        owe_own_q <= hold_waiting_q[watch_ctx_q][watch_ctx_q];
+        owe_all_q <= hold_waiting_q[ALL_GROUP][watch_ctx_q];
+      end
+      if (watch_q == WATCH_DRAIN && drain_ready[watch_ctx_q]) begin
+        watch_q <= WATCH_OWED;
+        owe_next_q <= !owe_own_q && !owe_all_q;
+      end
+
+      // Completions that report it
+      if (watch_q == WATCH_OWED && !watch_shared_q) begin
+        if (complete_ctx) begin
+          owe_own_q <= 1'b0;
+        end
+        if (complete_all) begin
+          owe_all_q <= 1'b0;
+        end
+        if (complete_ctx || complete_all) begin
+          owe_next_q <= 1'b0;
+        end
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (watch_arrive_q) begin
+          owe_shared_q[c] <= 1'b1;
+        end else if (group_complete[c] || complete_all) begin
+          owe_shared_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // What a completion owes
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_report[g] = 1'b0;
+      if (watch_q == WATCH_OWED && watch_shared_q) begin
+        group_report[g] = (g == ALL_GROUP) ? owe_shared_q != '0 : owe_shared_q[g];
+      end else if (watch_q == WATCH_OWED) begin
+        if (g == ALL_GROUP) begin
+          group_report[g] = owe_all_q || owe_next_q;
+        end else if (g == 32'(watch_ctx_q)) begin
+          group_report[g] = owe_own_q || owe_next_q;
+        end
+      end
+    end
+    report_due = done_all ? group_report[ALL_GROUP] : group_report[done_ctx[0]];
+    report_expected = report_due ? watch_status_q : CMPL_OK;
+  end
+
+  // Every completion that owes the picked failure reports it, or worse.
+  // With no failure at all, or with the picked one the only failure so far,
+  // every completion reports exactly what it owes.
+  always_comb begin
+    if (checks_on && STATUS && done_valid) begin
+      if (report_due) begin
+        assert (done_status >= watch_status_q);
+      end
+      if (failures_q == '0) begin
+        assert (done_status == CMPL_OK);
+      end
+      if (failures_q == 2'd1 && watch_q != WATCH_IDLE) begin
+        assert (done_status == report_expected);
+      end
+    end
+  end
+
+  always_comb begin
+    if (checks_on && STATUS) begin
+      cover (done_valid && report_due && watch_shared_q);
+      cover (done_valid && done_all && report_due && !watch_shared_q);
+      cover (done_valid && !done_all && report_due && !watch_shared_q && owe_own_q);
+      cover (done_valid && report_due && owe_next_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Invariants for the induction
   // ---------------------------------------------------------------------------
   // Each counter with the event in the input register equals the model, the
@@ -440,7 +670,7 @@ module formal_scope_release
   // The drain and start rules, or the bound of the empty release, one task
   // each
   always_comb begin
-    if (checks_on && !BOUND) begin
+    if (checks_on && !BOUND && !STATUS) begin
       for (int g = 0; g < GROUPS; g++) begin
         // A group completes only once flushed, and then only when no write
         // of its counters is outstanding in an epoch up to its reference
@@ -500,6 +730,6 @@ module formal_scope_release
   end
 
   logic unused;
-  assign unused = ^{done_status, done_lines, count[0][0]};
+  assign unused = ^{done_lines, count[0][0]};
 
 endmodule

@@ -31,7 +31,9 @@ module formal_scope_slots
     input logic                  pick_tracked,
     input logic                  pick_first,
     input logic                  pick_second,
-    input logic                  pick_empty
+    input logic                  pick_empty,
+    input cmpl_status_e          done_status,
+    input logic [   LINES_W-1:0] done_lines
 );
 
   typedef enum logic [1:0] {
@@ -96,8 +98,8 @@ module formal_scope_slots
       .release_slots_done_valid (done_valid),
       .release_slots_done_all   (done_all),
       .release_slots_done_ctx   (ctx_t'(done_ctx)),
-      .release_slots_done_status(CMPL_OK),
-      .release_slots_done_lines ('0),
+      .release_slots_done_status(done_status),
+      .release_slots_done_lines (done_lines),
       .slots_acquire_pending    (acquire_pending),
       .acquire_slots_bump       (bump),
       .slots_range_start        (range_start),
@@ -376,6 +378,87 @@ module formal_scope_slots
     end
     if (cmpl_valid && cmpl.tag == CMD_TAG_W'(tracked_tag_q)) begin
       tracked_places = tracked_places + OPS_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // What the tracked operation's completion carries
+  // ---------------------------------------------------------------------------
+  // A system-scope release takes the status and lines of the group
+  // completion that ends its slot's active state. Every other operation
+  // completes ok with no lines.
+  logic               tracked_release_q;
+  logic               tracked_taken_q;
+  cmpl_status_e       tracked_status_q;
+  logic [LINES_W-1:0] tracked_lines_q;
+  logic               tracked_group_done;
+  logic               tracked_in_slot;
+  slot_t              tracked_slot;
+
+  always_comb begin
+    tracked_group_done = 1'b0;
+    tracked_in_slot = 1'b0;
+    tracked_slot = '0;
+    for (int i = 0; i < SCOPE_SLOTS; i++) begin
+      if (u_slots.slot_q[i].state != SLOT_FREE
+          && u_slots.slot_q[i].tag == CMD_TAG_W'(tracked_tag_q)) begin
+        tracked_in_slot = 1'b1;
+        tracked_slot = u_slots.slot_q[i];
+      end
+    end
+    if (tracked_state_q == OP_INSIDE && tracked_release_q && !tracked_taken_q && tracked_in_slot
+        && tracked_slot.state == SLOT_ACTIVE && done_valid && done_all == tracked_slot.all
+        && (tracked_slot.all || ctx_t'(done_ctx) == tracked_slot.ctx)) begin
+      tracked_group_done = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracked_release_q <= 1'b0;
+      tracked_taken_q <= 1'b0;
+      tracked_status_q <= CMPL_OK;
+      tracked_lines_q <= '0;
+    end else if (tracked_pick) begin
+      tracked_release_q <= release_kind;
+      tracked_taken_q <= 1'b0;
+      tracked_status_q <= CMPL_OK;
+      tracked_lines_q <= '0;
+    end else if (tracked_group_done) begin
+      tracked_taken_q <= 1'b1;
+      tracked_status_q <= done_status;
+      tracked_lines_q <= done_lines;
+    end
+  end
+
+  always_comb begin
+    if (checks_on && tracked_state_q == OP_INSIDE) begin
+      // The completion carries what the group reported, or ok and no lines
+      if (tracked_done) begin
+        assert (cmpl.status == tracked_status_q && cmpl.lines == tracked_lines_q);
+        assert (tracked_taken_q || !tracked_release_q);
+      end
+
+      // Induction: where the record is kept until the completion leaves
+      if (tracked_in_slot) begin
+        if (!tracked_release_q || tracked_taken_q) begin
+          if (tracked_slot.state == SLOT_BUMP || tracked_slot.state == SLOT_DONE) begin
+            assert (tracked_slot.status == tracked_status_q);
+            assert (tracked_slot.lines == tracked_lines_q);
+          end
+        end
+        if (tracked_release_q) begin
+          assert (tracked_slot.kind == SLOT_RELEASE);
+          assert (tracked_taken_q == (tracked_slot.state == SLOT_BUMP
+                                      || tracked_slot.state == SLOT_DONE));
+        end else begin
+          assert (tracked_slot.kind != SLOT_RELEASE);
+        end
+      end
+      if (cmpl_valid && cmpl.tag == CMD_TAG_W'(tracked_tag_q)) begin
+        assert (tracked_taken_q || !tracked_release_q);
+        assert (cmpl.status == tracked_status_q && cmpl.lines == tracked_lines_q);
+      end
     end
   end
 
@@ -671,6 +754,7 @@ module formal_scope_slots
   always_comb begin
     if (checks_on) begin
       cover (tracked_done);
+      cover (tracked_done && tracked_release_q && cmpl.status == CMPL_LINK_ERR);
       cover (second_done);
       cover (second_done && first_acquire_q && !second_acquire_q);
       cover (empty_done);

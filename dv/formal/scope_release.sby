@@ -3,20 +3,27 @@
 [tasks]
 drain prove
 bound prove
+status prove
 cover
+status_cover
 
 [options]
 prove: mode prove
 cover: mode cover
 cover: depth 24
+status_cover: mode cover
+status_cover: depth 30
 
 [engines]
 prove: abc pdr
 cover: smtbmc yices
+status_cover: smtbmc yices
 
 [script]
 drain: read_slang -G BOUND=0 bth_pkg.sv bth_scope_pkg.sv bth_ffs.sv bth_rr_arb.sv bth_scope_counter.sv bth_scope_release.sv formal_scope_release.sv --top formal_scope_release
 bound: read_slang -G BOUND=1 bth_pkg.sv bth_scope_pkg.sv bth_ffs.sv bth_rr_arb.sv bth_scope_counter.sv bth_scope_release.sv formal_scope_release.sv --top formal_scope_release
+status: read_slang -G BOUND=0 -G STATUS=1 bth_pkg.sv bth_scope_pkg.sv bth_ffs.sv bth_rr_arb.sv bth_scope_counter.sv bth_scope_release.sv formal_scope_release.sv --top formal_scope_release
+status_cover: read_slang -G BOUND=0 -G STATUS=1 bth_pkg.sv bth_scope_pkg.sv bth_ffs.sv bth_rr_arb.sv bth_scope_counter.sv bth_scope_release.sv formal_scope_release.sv --top formal_scope_release
 cover: read_slang -G BOUND=0 bth_pkg.sv bth_scope_pkg.sv bth_ffs.sv bth_rr_arb.sv bth_scope_counter.sv bth_scope_release.sv formal_scope_release.sv --top formal_scope_release
 prep -top formal_scope_release
 setundef -anyseq

@@ -1,5 +1,5 @@
-// Scope engine rules: counter range, flip and drain order, per-context
-// completion order, and the handshakes at its ports
+// Scope engine rules: counter range, flip and drain order, completion status,
+// per-context completion order, and the handshakes at its ports
 module bth_scope_chk
   import bth_pkg::*;
   import bth_scope_pkg::*;
@@ -45,6 +45,13 @@ module bth_scope_chk
     input logic                           release_slots_done_valid,
     input logic                           release_slots_done_all,
     input ctx_t                           release_slots_done_ctx,
+    input cmpl_status_e                   release_slots_done_status,
+    input logic       [      LINES_W-1:0] release_slots_done_lines,
+    // Acknowledgements, flips and drains
+    input logic                           link_scope_ack_valid_p1    [   NUM_LINKS],
+    input link_scope_ack_t                link_scope_ack_p1          [   NUM_LINKS],
+    input logic       [ NUM_COUNTERS-1:0] count_flip,
+    input logic       [      NUM_CTX-1:0] count_drain_ready,
     // Command slots
     input slot_t                          slot                       [ SCOPE_SLOTS]
 );
@@ -306,6 +313,201 @@ module bth_scope_chk
     assert property (@(posedge clk) disable iff (checks_off)
         group_in_pass[g] |-> group_open_q[g] && !group_flushed_q[g])
     else $error("pass started for group %0d that is not waiting for one", g);
+  end
+
+  // Completion status. A failure of a context's own counter is owed by the
+  // groups whose hold took the flip that ended its epoch, and when only the
+  // range walk took that flip, by the next group of the context or of ALL to
+  // complete after the epoch drains. A failure of a shared line is owed to
+  // every context from the cycle after it arrives, until a group of the
+  // context or of ALL completes.
+  cmpl_status_e                    ack_worst         [NUM_CTX][2];
+  cmpl_status_e                    shared_worst;
+  cmpl_status_e                    epoch_worst_q     [NUM_CTX][2];
+  logic         [NUM_COUNTERS-1:0] hold_waiting_q    [RELEASE_GROUPS];
+  logic         [     NUM_CTX-1:0] took_own_q;
+  logic         [     NUM_CTX-1:0] took_all_q;
+  logic         [     NUM_CTX-1:0] draining_q;
+  logic         [     NUM_CTX-1:0] drain_event;
+  cmpl_status_e                    owed_group_q      [RELEASE_GROUPS];
+  cmpl_status_e                    owed_next_q       [NUM_CTX];
+  cmpl_status_e                    owed_shared_q     [NUM_CTX];
+  cmpl_status_e                    owed_group_next   [RELEASE_GROUPS];
+  cmpl_status_e                    owed_next_next    [NUM_CTX];
+  cmpl_status_e                    owed_shared_next  [NUM_CTX];
+  cmpl_status_e                    owed_done;
+
+  function automatic cmpl_status_e worse(cmpl_status_e a, cmpl_status_e b);
+    return (a > b) ? a : b;
+  endfunction
+
+  always_comb begin
+    shared_worst = CMPL_OK;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ack_worst[c][0] = CMPL_OK;
+      ack_worst[c][1] = CMPL_OK;
+    end
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      if (link_scope_ack_valid_p1[l] && link_scope_ack_p1[l].acct.shared) begin
+        shared_worst = worse(shared_worst, link_scope_ack_p1[l].status);
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        for (int e = 0; e < 2; e++) begin
+          if (link_scope_ack_valid_p1[l] && !link_scope_ack_p1[l].acct.shared &&
+              link_scope_ack_p1[l].acct.ctx == CTX_W'(c) && link_scope_ack_p1[l].acct.epoch == 1'(e))
+          begin
+            ack_worst[c][e] = worse(ack_worst[c][e], link_scope_ack_p1[l].status);
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_status
+    assign drain_event[c] = draining_q[c] && count_drain_ready[c];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        epoch_worst_q[c][0] <= CMPL_OK;
+        epoch_worst_q[c][1] <= CMPL_OK;
+        draining_q[c] <= 1'b0;
+        took_own_q[c] <= 1'b0;
+        took_all_q[c] <= 1'b0;
+      end else begin
+        // The epoch that a flip makes current starts clean
+        for (int e = 0; e < 2; e++) begin
+          if (count_flip[c] && count_epoch[c] != 1'(e)) begin
+            epoch_worst_q[c][e] <= ack_worst[c][e];
+          end else begin
+            epoch_worst_q[c][e] <= worse(epoch_worst_q[c][e], ack_worst[c][e]);
+          end
+        end
+        if (count_flip[c]) begin
+          draining_q[c] <= 1'b1;
+          took_own_q[c] <= hold_waiting_q[c][c];
+          took_all_q[c] <= hold_waiting_q[ALL_GROUP][c];
+        end else if (drain_event[c]) begin
+          draining_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar g = 0; g < RELEASE_GROUPS; g++) begin : g_hold
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_waiting_q[g] <= '0;
+      end else begin
+        for (int x = 0; x < NUM_COUNTERS; x++) begin
+          if (group_flush[g] && group_counters[g][x]) begin
+            hold_waiting_q[g][x] <= 1'b1;
+          end else if (count_flip[x] || group_complete[g]) begin
+            hold_waiting_q[g][x] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < RELEASE_GROUPS; g++) begin
+      owed_group_next[g] = group_complete[g] ? CMPL_OK : owed_group_q[g];
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      owed_next_next[c] = (group_complete[c] || group_complete[ALL_GROUP]) ? CMPL_OK
+          : owed_next_q[c];
+      owed_shared_next[c] = worse((group_complete[c] || group_complete[ALL_GROUP]) ? CMPL_OK
+          : owed_shared_q[c], shared_worst);
+      if (drain_event[c]) begin
+        if (took_own_q[c]) begin
+          owed_group_next[c] = worse(owed_group_next[c], epoch_worst_q[c][!count_epoch[c]]);
+        end
+        if (took_all_q[c]) begin
+          owed_group_next[ALL_GROUP] =
+              worse(owed_group_next[ALL_GROUP], epoch_worst_q[c][!count_epoch[c]]);
+        end
+        if (!took_own_q[c] && !took_all_q[c]) begin
+          owed_next_next[c] = worse(owed_next_next[c], epoch_worst_q[c][!count_epoch[c]]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int g = 0; g < RELEASE_GROUPS; g++) begin
+        owed_group_q[g] <= CMPL_OK;
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        owed_next_q[c]   <= CMPL_OK;
+        owed_shared_q[c] <= CMPL_OK;
+      end
+    end else begin
+      owed_group_q  <= owed_group_next;
+      owed_next_q   <= owed_next_next;
+      owed_shared_q <= owed_shared_next;
+    end
+  end
+
+  always_comb begin
+    if (release_slots_done_all) begin
+      owed_done = owed_group_q[ALL_GROUP];
+      for (int c = 0; c < NUM_CTX; c++) begin
+        owed_done = worse(owed_done, worse(owed_next_q[c], owed_shared_q[c]));
+      end
+    end else if (32'(release_slots_done_ctx) < NUM_CTX) begin
+      owed_done = worse(owed_group_q[32'(release_slots_done_ctx)],
+                        worse(owed_next_q[32'(release_slots_done_ctx)],
+                              owed_shared_q[32'(release_slots_done_ctx)]));
+    end else begin
+      owed_done = CMPL_OK;
+    end
+  end
+
+  a_status_reports_owed :
+  assert property (@(posedge clk) disable iff (checks_off)
+      release_slots_done_valid |-> release_slots_done_status >= owed_done)
+  else $error("release group (ctx %0d, all %0d) completed with status %0d below the %0d it owes",
+              release_slots_done_ctx, release_slots_done_all, release_slots_done_status, owed_done);
+
+  a_status_exact :
+  assert property (@(posedge clk) disable iff (checks_off)
+      release_slots_done_valid |-> release_slots_done_status == owed_done)
+  else $error("release group (ctx %0d, all %0d) completed with status %0d where %0d is owed",
+              release_slots_done_ctx, release_slots_done_all, release_slots_done_status, owed_done);
+
+  // A system-scope release slot carries the status and lines of the group
+  // completion that ends its active state, and every slot other than a range
+  // invalidation completes ok with no lines otherwise
+  cmpl_status_e               slot_status_q[SCOPE_SLOTS];
+  logic         [LINES_W-1:0] slot_lines_q [SCOPE_SLOTS];
+
+  for (genvar i = 0; i < SCOPE_SLOTS; i++) begin : g_slot_status
+    logic group_done;
+
+    assign group_done = slot[i].state == SLOT_ACTIVE && slot[i].kind == SLOT_RELEASE &&
+        release_slots_done_valid && release_slots_done_all == slot[i].all &&
+        (slot[i].all || release_slots_done_ctx == slot[i].ctx);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_status_q[i] <= CMPL_OK;
+        slot_lines_q[i]  <= '0;
+      end else if (group_done) begin
+        slot_status_q[i] <= release_slots_done_status;
+        slot_lines_q[i]  <= release_slots_done_lines;
+      end else if (slot[i].state == SLOT_FREE) begin
+        slot_status_q[i] <= CMPL_OK;
+        slot_lines_q[i]  <= '0;
+      end
+    end
+
+    a_slot_carries_group_status :
+    assert property (@(posedge clk) disable iff (checks_off)
+        (slot[i].state == SLOT_DONE || slot[i].state == SLOT_BUMP) && slot[i].kind != SLOT_RANGE
+        |-> slot[i].status == slot_status_q[i] && slot[i].lines == slot_lines_q[i])
+    else $error("slot %0d holds status %0d and %0d lines, not the %0d and %0d it was given", i,
+                slot[i].status, slot[i].lines, slot_status_q[i], slot_lines_q[i]);
   end
 
   // Per-context completion order. No release completes while an older one of
@@ -664,5 +866,11 @@ bind bth_scope bth_scope_chk #(
     .release_slots_done_valid   (release_slots_done_valid),
     .release_slots_done_all     (release_slots_done_all),
     .release_slots_done_ctx     (release_slots_done_ctx),
+    .release_slots_done_status  (release_slots_done_status),
+    .release_slots_done_lines   (release_slots_done_lines),
+    .link_scope_ack_valid_p1    (link_scope_ack_valid_p1),
+    .link_scope_ack_p1          (link_scope_ack_p1),
+    .count_flip                 (count_flip),
+    .count_drain_ready          (count_drain_ready[NUM_CTX-1:0]),
     .slot                       (u_slots.slot_q)
 );
