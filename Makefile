@@ -75,8 +75,9 @@ FORMAL_JOBS := fifo:flop fifo:ram ram_queue:flop ram_queue:macro rr_arb:four rr_
   scope_counter:shared link_aside:departures link_aside:order \
   mshr:small mshr:frame tag_lookup tag_array tag_arb:retry
 # Cover runs of the scope engine's long proofs, so that CI sees their harnesses
-# still reach a completion of each tracked release
-FORMAL_JOBS += scope_release:cover scope_slots:cover scope_release:status_cover
+# still reach a completion of each tracked release, and the release status
+# proof's ok case, which closes in under a minute
+FORMAL_JOBS += scope_release:cover scope_slots:cover scope_release:status_cover scope_release:status_ok
 # Proofs that take minutes, outside CI
 FORMAL_LONG_JOBS := mshr:bound scope link_aside:fences
 # The scope engine's release groups take abc pdr several minutes per task, and

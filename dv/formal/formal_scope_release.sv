@@ -8,6 +8,7 @@ module formal_scope_release
 #(
     parameter bit BOUND = 1'b0,
     parameter bit STATUS = 1'b0,
+    parameter bit STATUS_OK_ONLY = 1'b0,
     localparam int NUM_CTX = 2,
     localparam int COUNTERS = NUM_CTX + 1,
     localparam int SHARED = NUM_CTX,
@@ -593,13 +594,13 @@ module formal_scope_release
   // every completion reports exactly what it owes.
   always_comb begin
     if (checks_on && STATUS && done_valid) begin
-      if (report_due) begin
+      if (report_due && !STATUS_OK_ONLY) begin
         assert (done_status >= watch_status_q);
       end
       if (failures_q == '0) begin
         assert (done_status == CMPL_OK);
       end
-      if (failures_q == 2'd1 && watch_q != WATCH_IDLE) begin
+      if (failures_q == 2'd1 && watch_q != WATCH_IDLE && !STATUS_OK_ONLY) begin
         assert (done_status == report_expected);
       end
     end
