@@ -76,14 +76,16 @@ FORMAL_JOBS := fifo:flop fifo:ram ram_queue:flop ram_queue:macro rr_arb:four rr_
   mshr:small mshr:frame tag_lookup tag_array tag_arb:retry
 FORMAL_JOBS += scope_walk:prove scope_walk:bound scope_walk:prove_small scope_walk:bound_small scope_walk:cover
 # Cover runs of the scope engine's long proofs, so that CI sees their harnesses
-# still reach a completion of each tracked release
-FORMAL_JOBS += scope_release:cover scope_slots:cover
+# still reach a completion of each tracked release, and the release status
+# proof's ok case, which closes in under a minute
+FORMAL_JOBS += scope_release:cover scope_slots:cover scope_release:status_cover scope_release:status_ok
 # Proofs that take minutes, outside CI
 FORMAL_LONG_JOBS := mshr:bound scope link_aside:fences
 # The scope engine's release groups take abc pdr several minutes per task, and
 # its command slots' induction about two minutes on the loaded machine
 FORMAL_LONG_JOBS += scope_release:drain scope_release:bound scope_slots:prove
 FORMAL_LONG_JOBS += join:prove
+FORMAL_LONG_JOBS += scope_release:status
 FORMAL_TIMEOUT := 600
 FORMAL_LONG_TIMEOUT := 2400
 formal_name = $(subst :,_,$(1))
