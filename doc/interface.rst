@@ -209,7 +209,7 @@ Sticky status
 
 A write that fails is reported by a later release even if no release was waiting for it. Each context keeps a sticky status per epoch of its counter. A release reports the worst status among the writes of its context that it drained (its own pass, earlier writebacks and write-throughs of its context), and the shared-line failures owed to its context.
 
-A failed write of a shared line is reported once to every context. When its answer reaches the scope engine, the failure is recorded for every context, and the first release of each context to complete after that reports it and clears it. Releases merged into one pass complete in one cycle, so each of them reports it. A release of all contexts counts as a release of each. Only a system-scope REL or REL_ACQ reports and clears it. An operation with scope device completes at once and leaves it for the next system-scope release, and so does an ACQ. The release that waits for the write (because it drains the shared epoch that the write was counted in) always completes after the answer, so it reports the failure, and no later release of its context reports it again. A release that did not wait for the write and completes within 16 cycles of the write's answer at the link port may report the failure or leave it to the next release of its context.
+A failed write of a shared line is reported once to every context. When its answer reaches the scope engine, the failure is recorded for every context, and the first release of each context to complete after that reports it and clears it. Releases merged into one pass complete in one cycle, so each of them reports it. A release of all contexts counts as a release of each. Only a system-scope REL or REL_ACQ reports and clears it. An operation with scope device completes at once and leaves it for the next system-scope release, and so does an ACQ. The release that waits for the write (because it drains the shared epoch that the write was counted in) always completes after the answer, so the failure is reported by that release, or by an earlier release of its context that completes after the answer, and no later release of its context reports it again. A release that did not wait for the write and completes within 16 cycles of the write's answer at the link port may report the failure or leave it to the next release of its context.
 
 Range invalidation
 ------------------
