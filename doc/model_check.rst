@@ -442,6 +442,10 @@ What is proved
      - full size, one tracked set, the RAM's read data free except for reads of that set
      - The compare stage's view of its set is the row as written through the tag port up to the previous cycle, with the fill engine's and the commit stage's writes of the cycle added.
      - unbounded, k-induction (``smtbmc bitwuzla``)
+   * - ``bth_slice_tag_pipe`` (tag read, compare and commit stage registers, tag array, compare logic) with ``bth_slice_data_commit``, ``bth_slice_mshr`` and ``bth_slice_mshr_fill``
+     - 512 sets, 8 ways and full 33-bit tags, 4 MSHRs, one tracked set, the tag RAM's read data free except for reads of that set
+     - Every append goes to an MSHR that is live and, for the tracked set, whose line at the commit of its allocation is the appended line. Every live framed MSHR of the set pins a way that holds its line, counting the commit stage's write. A waiting append's way holds its line, and the compare stage sees the row with every earlier write.
+     - unbounded, k-induction (``smtbmc bitwuzla``, depth 1), ``join_prove`` in ``make formal-long``
    * - ``bth_slice_tag_arb``
      - full size, every neighbour free
      - A retry at the queue head that waits for a free MSHR and sees one is granted within 23 cycles in which the pipeline takes an operation.
@@ -454,10 +458,22 @@ What is proved
      - 2 contexts and the shared lines, one slice and one link, behind a copy of the engine's input register, the command slots and the range walk free
      - A group completes only after it has flushed (started clean, or its pass ended), after a flip of each of its counters since then, and with no write of those counters outstanding in an epoch up to the one current at the flush. A pass starts only for an open group that has not flushed, and one at a time. A group that is not open starts in the cycle a release of it is queued, releases join an open group only before it flushes, and a group of context ALL takes no join. Task ``bound``, with no write at all: a group that starts clean completes within 19 cycles of its start.
      - unbounded, ``abc pdr``, ``make formal-long``
+   * - ``bth_scope_release`` with the counters
+     - 2 contexts and the shared lines, one slice and one link, at most 3 writes per counter and epoch, the command slots free, the range walk held to its drain rules
+     - With no failed acknowledgement so far, every group completion reports ok.
+     - unbounded, ``abc pdr`` (``scope_release_status_ok``), ``make formal``
+   * - ``bth_scope_release`` with the counters
+     - as above
+     - For any one failed acknowledgement, also one that follows others, every group completion that owes it reports that status or a worse one. While the picked failure is the only one so far, every completion reports exactly what it owes, so a failure is never reported to a group that does not owe it and never twice to one context.
+     - bounded, 24 steps from reset (``smtbmc yices``, ``scope_release_status``), ``make formal-long``
    * - ``bth_scope_slots``
      - 2 contexts, command queue idle, tags cut to 3 bits, at most 3 operations in flight
-     - Every completion belongs to an operation in flight. A tracked operation is held in exactly one slot or in the completion register from its acceptance until it completes, and it completes once. Two system-scope releases of one context, or of context ALL, complete in acceptance order, whether each is a plain release or a REL_ACQ. A release accepted while the engine holds nothing is queued for its group from the next cycle, and its completion leaves 2 cycles after the group completes.
+     - Every completion belongs to an operation in flight. A tracked operation is held in exactly one slot or in the completion register from its acceptance until it completes, and it completes once. Two system-scope releases of one context, or of context ALL, complete in acceptance order, whether each is a plain release or a REL_ACQ. A release accepted while the engine holds nothing is queued for its group from the next cycle, and its completion leaves 2 cycles after the group completes. The tracked operation's completion carries the status and lines of the group completion that ends its slot's active state when it is a system-scope REL or REL_ACQ, and ok with 0 lines otherwise.
      - unbounded, k-induction (``smtbmc yices``), ``make formal-long``
+   * - ``bth_scope_range``
+     - 2 slices, and 1 slice in the small build's package, 2 contexts and the shared lines, full line addresses and 512 sets, behind a copy of the engine's input register, slices and counters free within their rules
+     - The walk offers operations, holds counters and completes only while a command runs, and it is idle exactly while none runs, also after a reset in any cycle. An operation waits with its payload until its slice takes it. Every operation carries exactly the command's range, ended early at the top of the address space, and a line operation goes to the line's own slice and lies in the range. No line is visited twice, and at completion every line of the range has been visited, by its own operation or by its set's operation in its slice. The walk completes only after every slice has shown idle since its last operation, and then every counter has flipped and drained. Its lines are the writebacks the walk counted. Task ``bound``, with no write at all: the walk completes within one cycle per line of its length, at most 1,024, plus 24, counting only cycles in which every slice is idle and takes what it is offered.
+     - unbounded, k-induction (``smtbmc yices``, depth 3), ``scope_walk_prove`` and ``scope_walk_bound``, and ``scope_walk_prove_small`` and ``scope_walk_bound_small`` for the small build, with a cover run
 
 The order table's harness takes at most one slot a cycle, the pick or the successor only while it is offered, and a head by name only while it is offered and is not the pick, because the engine names the head whose answer arrives in that cycle. A slot is issued again no sooner than two cycles after its take, since it is released from the read or retire stage and then reserved, and an answered live slot stays answered. A successor waiting in its register counts as a listed and shown slot, as in the bound checker. The bound of 2 cycles is what the link pipeline gives. A slot is live in the model from the cycle after its issue and is linked or made a head two cycles later, when it leaves stage B. A link undone by a successor take in the same cycle makes the slot a head one cycle after it becomes the oldest, and a waiting successor that is passed over goes back to the heads in the next cycle. A held head loses its live-tail flag when the younger slot leaves stage B, two cycles after that slot is live.
 
@@ -475,11 +491,37 @@ The arbiter's bound counts accepted grants, because a consumer that never accept
 
 The MSHR table takes its entry count as a parameter whose default is the package's 128, so both builds keep their logic and the harness builds a table of 4. The harness models the compare and commit stages by their rules: the compare stage allocates the MSHR offered to it, a framed one only on an unpinned way of the set it looks up, and the commit stage commits each allocation once and appends only to a live MSHR of its frame with room on the list. The link answers each fetch once. Two MSHRs picked by the solver are followed by a model (free, allocated, fetching, filling). With 4 MSHRs ``abc pdr`` closes the table rules in under a minute. It stalls on the frame rule, because its proof compares the set and way words of two entries bit by bit, so that rule has a task of its own, in which it is one step inductive. At 128 MSHRs the induction step of that task had not finished when the run reached ten minutes.
 
-A secondary miss joins the right MSHR through four units. The table holds one live MSHR per frame and shows the compare stage the pinned and pending ways of the set with their MSHRs. The compare stage joins only the pending MSHR of the way whose tag matches the line, and when it pins a frame it writes the line's tag there. While the frame is pinned, no compare-stage command and no fill changes its tag or valid bit. The proofs above cover each of these steps, and the tag array's proof shows that the compare stage sees its set with every write in flight applied. The array's harness models the tag read and compare stages by the pipeline's advance rules: the tag read stage reads its set in every cycle it holds an operation, and the operation enters compare in the cycle after its last read. What is left is the commit stage's tag write, which is not proved to carry the tag and valid bit as the compare stage decided (see below).
+A secondary miss joins the right MSHR through five units: the tag read and compare stages, the tag array, the commit stage, the MSHR table and the fill engine. One harness (``formal_join.sv``, job ``join_prove``) takes all five from the RTL and leaves only their neighbours free. The arbiter offers any operation in any cycle, fills may name any MSHR of the table with any status at any time, and the data banks, the atomic ALU, the link queue and the response port hold or grant as they like. The generation may bump in any cycle. The table is built with 4 MSHRs, while sets, ways and tags keep their full size because they are package constants. The solver picks one set. The harness keeps that set's row as written through the tag port, and the tag RAM returns it in the cycle after a read of that set, as the row was before that cycle's write. Reads of other sets return anything, so operations on other sets see arbitrary rows. They can still allocate, hold the pipeline and release MSHRs, but they allocate only MSHRs of their own set, and the commit stage appends only to an MSHR whose frame is in the appended line's set. The init walk's done flag is cut free and held high, so the tag RAM starts with any contents, including one line in two ways.
+
+The property is the one that ``a_append_live`` and ``a_join_own_line`` check in simulation. An append goes to a live MSHR, and its line equals the line that the commit stage wrote when it committed the MSHR's allocation. The proof is a k-induction of depth 1 on invariants that the harness asserts as well:
+
+* The compare stage's view of the tracked set is the row with every write up to the previous cycle, as the array's own proof shows.
+* Every live framed MSHR in the tracked set pins a way that, in the row with the commit stage's write applied, is valid and holds the tag of its line. Before the commit stage has taken the first step of the allocation, that line is the commit stage's own.
+* An allocation waiting in the commit stage still owns its MSHR's frame, if the MSHR is live.
+* A waiting append's way holds the tag of its line in the row.
+* In the commit stage an append writes no tag and allocates nothing, a partial check writes neither tag nor valid bit and allocates nothing, a two-step command allocates, and after its first step a command's tag and valid bits are already in the row.
+
+The proof needs neither the one-MSHR-per-frame rule nor the link's rule that a fetch is answered once, so it covers any order of fills. The commit stage checks that its MSHR is still live and still holds its frame before it appends, and an MSHR that a fill releases early only turns an append into a retry.
+
+This proof replaces four of the pieces that the rule was earlier split into. The join part of the compare-stage proof (``tag_lookup``) and the view part of the array's proof (``tag_array``) are now shown on the real stage registers and their advance rules, which the array's harness had modelled. The commit stage's tag write is proved to carry the compare stage's tag and valid bit, where it was earlier taken from the code. The fill engine's tag writes are those of the RTL, not the rule that ``mshr_small`` proves. The ``tag_lookup`` and ``tag_array`` jobs stay in ``make formal`` because they are fast, and because they also cover the pin limit and the view of every set at once. A cover task of the same harness (task ``cover`` of ``join.sby``, run by hand) reaches an append to a live MSHR of the tracked set at step 5 from reset, so the proof is not held up by its assumptions.
+
+Each of the faults below was planted in a copy of the RTL outside the repository and run with the harness's ``bmc`` task, which checks the join property alone, without the invariants, for 12 steps from reset (step 0 is reset).
+
+.. list-table::
+   :header-rows: 1
+
+   * - planted fault
+     - fails at
+   * - the compare stage appends a load that misses to the lowest pending way of its set
+     - step 5, an append to an MSHR of another line
+   * - the commit stage writes the allocated line's tag with its low bit flipped, while the view shows the intended tag
+     - step 6, the same
+   * - the array's view leaves out the write that landed in the cycle of its read
+     - step 6, the same
 
 The arbiter bound counts the cycles in which the pipeline takes an operation, while the retry at the head waits for a free MSHR and sees one. Those cycles can go to the scan's flushes and an urgent scrub, which take up to three slots in four, and to a due scrub, and in the port's slot the retry yields to a port request up to three times and takes its round-robin turn against the range walk. The bound of 23 is the smallest that holds: with 22 the proof fails at step 24. The harness keeps the queue head steady until it is popped, as the retry queue does.
 
-The times below were measured with ``make formal JOBS=2`` on the shared 8-core machine while other builds ran (load average 7 to 9), in two runs where the order table's jobs differed. The walk, response crossbar and counter jobs were added later and timed alone and in a third run of the whole target, at a load average of 9 to 13, in which the order table's bounded proof took 93 seconds. With more jobs in parallel the target takes little more than that proof. The MSHR, compare-stage, tag array and arbiter jobs were added last and timed alone and in two runs of the whole target at load averages of 17 to 21. In the first, without the tag array, the order table's bounded proof took 185 seconds and the four new jobs 67 seconds together. In the second, with all five, the order table's bounded proof took 292 seconds, close to what was then the 300-second limit of a job, and the five new jobs 155 seconds together. A job may now take 600 seconds.
+The times below were measured with ``make formal JOBS=2`` on the shared 8-core machine while other builds ran (load average 7 to 9), in two runs where the order table's jobs differed. The port's init walk, response crossbar and counter jobs were added later and timed alone and in a third run of the whole target, at a load average of 9 to 13, in which the order table's bounded proof took 93 seconds. With more jobs in parallel the target takes little more than that proof. The MSHR, compare-stage, tag array and arbiter jobs were added next and timed alone and in two runs of the whole target at load averages of 17 to 21. In the first, without the tag array, the order table's bounded proof took 185 seconds and the four new jobs 67 seconds together. In the second, with all five, the order table's bounded proof took 292 seconds, close to what was then the 300-second limit of a job, and the five new jobs 155 seconds together. A job may now take 600 seconds. The range walk, join and status jobs came after these runs of the whole target. Their rows give the load at which they were timed, with processor time in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -514,12 +556,26 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
      - 7 to 19
    * - ``scope_release_cover``, ``scope_slots_cover``
      - 9 to 17, 32 to 56
+   * - ``scope_walk_prove``, ``scope_walk_bound``, ``scope_walk_cover``
+     - 11 to 52, 19 to 90, 4 to 8 (12 to 19, 20 to 33 and 2 to 3), in three runs at a load average of 17 to 21
+   * - ``scope_walk_prove_small``, ``scope_walk_bound_small``
+     - 13, 24 (15 and 26), in one run
+   * - ``scope_release_status_ok``, ``scope_release_status_cover``
+     - 51 (50), 19 (17), each alone at a load average of 14 to 20
+   * - ``scope_release_status`` (``make formal-long``)
+     - 367 (359), alone at a load average of 14 to 20
+   * - ``scope_slots_prove`` (``make formal-long``) and ``scope_slots_cover``, with the status properties
+     - 106 (100), 26 (21), each alone at a load average of 14 to 20
+   * - ``join_prove`` (``make formal-long``)
+     - 98 and 114 (85 and 110) alone at load averages of 13 to 21, and 245 (140) while the lint target ran beside it
    * - whole target
-     - 71 to 91 before the last nine jobs, 139 before the MSHR, compare-stage, tag array and arbiter jobs, 296 and 513 with them, and 341 with the scope cover runs but without those
+     - 71 to 91 before the last nine jobs, 139 before the MSHR, compare-stage, tag array and arbiter jobs, 296 and 513 with them, and 341 with the scope cover runs but without those, all before the range walk and status jobs
 
-Two bounded proofs take minutes and run in ``make formal-long``, outside CI, because CI has no time to spare for them: ``mshr_bound`` took 151 to 253 seconds and ``scope`` 92 to 119 seconds on the loaded machine, over two runs of each. With the fill engine's tag-write rule added, ``mshr_bound`` took 433 seconds in one run at a load average near 20. The aside queue's fence proof (``link_aside_fences``) is unbounded but took 385 to 575 seconds at a load average of 15 to 18, so it runs there too. A release of a tracked MSHR after its fill is reached from step 4 on, as a run of a copy of the harness that asserts it never happens showed. A bounded proof passes when no property fails within its depth, and the depth is part of its result.
+Two bounded proofs take minutes and run in ``make formal-long``, outside CI, because CI has no time to spare for them: ``mshr_bound`` took 151 to 253 seconds and ``scope`` 92 to 119 seconds on the loaded machine, over two runs of each. With the fill engine's tag-write rule added, ``mshr_bound`` took 433 seconds in one run at a load average near 20. The aside queue's fence proof (``link_aside_fences``) is unbounded but took 385 to 575 seconds at a load average of 15 to 18, so it runs there too. The join proof (``join_prove``) runs there as well. A release of a tracked MSHR after its fill is reached from step 4 on, as a run of a copy of the harness that asserts it never happens showed. A bounded proof passes when no property fails within its depth, and the depth is part of its result.
 
-The three scope proofs run in ``make formal-long`` as well, and their cover runs (``scope_release_cover``, ``scope_slots_cover``) in ``make formal``, so that CI sees both harnesses still reach a completion of every tracked release. On the machine at a load average of 13 to 22, ``scope_release_drain`` took 892 and 1,033 seconds of wall-clock time (178 and 159 seconds of processor time), ``scope_release_bound`` 42 to 195 seconds over three runs (21 to 44), and ``scope_slots_prove`` 172 and 199 seconds (60 and 74). The cover runs took 9 to 17 and 32 to 56 seconds. With the REL_ACQ pairing in the slots harness, the scope jobs ran once more together, three at a time at a load average of 17 to 23: ``scope_slots_prove`` took 412 seconds (78 of processor time), ``scope_slots_cover`` 85 (19), ``scope_release_drain`` 1,525 (306), ``scope_release_bound`` 140 (22), ``scope_release_cover`` 28 (5) and the whole-engine ``scope`` job 550 (94). The whole of ``make formal JOBS=2`` with the cover runs took 341 seconds at a load average of about 20, in which the order table's bounded proof alone took 213 seconds. The release tasks are unbounded ``abc pdr`` proofs, which CI has no time for, and the slots induction is over the 120 seconds that a CI job may take on that machine. The drain task took most of what was then the 1,200-second limit of ``make formal-long``, although its processor time is small, so a job of that target may now take 2,400 seconds. Each proof fails on a fault planted in a copy of the RTL outside the repository, run as a bounded proof of its harness:
+The three scope proofs and the status proof with failures (``scope_release_status``) run in ``make formal-long`` as well, and their cover runs (``scope_release_cover``, ``scope_slots_cover``, ``scope_release_status_cover``) in ``make formal``, so that CI sees both harnesses still reach a completion of every tracked release. On the machine at a load average of 13 to 22, ``scope_release_drain`` took 892 and 1,033 seconds of wall-clock time (178 and 159 seconds of processor time), ``scope_release_bound`` 42 to 195 seconds over three runs (21 to 44), and ``scope_slots_prove`` 172 and 199 seconds (60 and 74). The cover runs took 9 to 17 and 32 to 56 seconds. With the REL_ACQ pairing in the slots harness, the scope jobs ran once more together, three at a time at a load average of 17 to 23: ``scope_slots_prove`` took 412 seconds (78 of processor time), ``scope_slots_cover`` 85 (19), ``scope_release_drain`` 1,525 (306), ``scope_release_bound`` 140 (22), ``scope_release_cover`` 28 (5) and the whole-engine ``scope`` job 550 (94). The whole of ``make formal JOBS=2`` with the cover runs took 341 seconds at a load average of about 20, in which the order table's bounded proof alone took 213 seconds. The release tasks are unbounded ``abc pdr`` proofs, which CI has no time for, and the slots induction is over the 120 seconds that a CI job may take on that machine. The drain task took most of what was then the 1,200-second limit of ``make formal-long``, although its processor time is small, so a job of that target may now take 2,400 seconds.
+
+Each proof of the scope engine fails on a fault planted in a copy of the RTL outside the repository. The copy was run as a bounded proof of its harness, unless the job column names another engine or the proof itself. Range walk and Completion status below give more detail on the walk and status faults.
 
 .. list-table::
    :header-rows: 1
@@ -539,6 +595,15 @@ The three scope proofs run in ``make formal-long`` as well, and their cover runs
    * - the settle time two cycles longer
      - ``scope_release``, bound
      - step 21, the empty release is late
+   * - a context group's completion leaves out its sticky status
+     - ``scope_release``, status
+     - step 11, a shared-line failure owed and not reported
+   * - the range walk's drained status is not folded into the sticky status
+     - ``scope_release``, status (``abc pdr``)
+     - step 22, a failure that only the range walk drained is never reported
+   * - a context group also takes the drained shared epoch's status
+     - ``scope_release``, status
+     - step 13, a shared-line failure reported twice to one context
    * - completions posted without the age order
      - ``scope_slots``
      - step 4, the tracked operation is no longer held in exactly one place
@@ -554,6 +619,82 @@ The three scope proofs run in ``make formal-long`` as well, and their cover runs
    * - a release waits only for REL_ACQs of its own contexts, not through a release of ALL
      - ``scope_slots``
      - step 9, the same, with a REL_ACQ of the other context ahead of the first release
+   * - the range ends one line past its last line
+     - ``scope_walk``
+     - step 2, an operation carries a range with one line more
+   * - a line walk ends one line early
+     - ``scope_walk``
+     - step 3, a walk of one line passes its end and offers a line outside the range
+   * - a line walk steps on without the slice's ready
+     - ``scope_walk``
+     - step 3, an operation changes before it was taken
+   * - a flipped counter counts as drained
+     - ``scope_walk``
+     - step 11, completion before the drain after the walk's flip
+   * - the walk asks for flips without waiting for the slices' idle
+     - ``scope_walk``
+     - step 10, the walk holds counters before it drains (an invariant of the induction). With the invariants left out, ``abc bmc3`` had reached step 17 after seven minutes and was stopped
+   * - the counter holds keep no reset
+     - ``scope_walk`` (``smtbmc yices``)
+     - step 1, a counter hold is left over from before the reset while no command runs
+   * - the quiet time one cycle longer
+     - ``scope_walk``, bound
+     - step 27, the walk completes past its bound
+   * - a set walk steps on once one slice has taken the set
+     - ``scope_walk``
+     - step 3, the other slice's operation changes before it was taken
+   * - a set walk ends one set early
+     - ``scope_walk``, prove
+     - the induction step fails on the set walk's invariants, which fails the job
+
+Range walk
+----------
+
+The range walk (``bth_scope_range``) has a harness of its own (``formal_scope_walk.sv``). The slice hash is a package function, so the walk is built with the slices of the package's build, two in the large build's tasks and one in the small tasks. With two contexts it holds three counters. Line addresses keep their 42 bits and the slices their 512 sets. The command slots start a walk only while it is idle, with any base and any 32-bit length. The slices take an operation and show idle whenever they like. A slice owes the work of an operation from the cycle it takes it until it shows idle in a later cycle, and it counts a writeback of the walk only while it owes work and is not idle, because its increment leaves while the check is still in its commit stage. Reset may come in any cycle after the first. In the ``prove`` task the counters are free, except that a counter flips only with its old epoch drained, which is the rule of its code. What drain ready means is the counters' own proof (``scope_counter``), in which the old epoch holds no write and none stamped with it can still arrive. In the ``bound`` and ``status`` tasks the three counters are the RTL, and the release groups may request flips in any cycle.
+
+The solver picks one line address, and the harness counts its visits, which are an operation for the line or an operation for its set in the line's own slice. The harness decides on its own whether the line is in the range (at or above the base, and fewer than the length lines above it) rather than taking the walk's limit. A set operation visits lines outside the range as well, so for a set operation the harness checks that its base and limit enclose exactly the lines of the range, and the slice skips the others. Completion is checked against the harness's own record. A flip counts only once no slice owes work and no operation is taken in its cycle, any later operation clears the record, and a drain counts only if drain ready is seen in a cycle after that flip. By the counters' proof, every write the walk sent and every write of any context counted before the walk's flips is then acknowledged at completion.
+
+The induction rests on invariants that the harness asserts as well:
+
+* The walk holds the command's base, and its limit is the last line in range.
+* A line walk has visited exactly the lines from the base below its pointer. A set walk has visited the sets below its pointer, and the current set in the slices that took it.
+* After the walk, every line of the range has been visited.
+* The walk's counter holds are live only while it drains, and follow the flips and drains seen since.
+* A slice that showed idle in the cycle after it took nothing owes no work.
+
+The bound task adds the age against the walk's pointer, the quiet count and each counter's settle time. With these, k-induction closes at depth 3. The bound of 24 is the smallest that holds, because with 23 ``abc bmc3`` finds a walk of two lines that completes late (step 26). The 24 cycles are 8 from the last operation until the walk asks for its flips (the quiet time, and the slices' idle seen through the input register), up to 7 while a counter that a release flipped just before settles, the walk's own flip, its settle time of 7 cycles and the drain.
+
+The cover run (``scope_walk_cover``) reaches a completion of a three-line walk that visits the tracked line (step 13), of an empty range (step 12), of a walk after a reset in mid-walk (step 15) and of a four-line range that runs past the top of the address space (step 13), and it reaches a set operation held by its slice (step 3). A set walk takes 512 steps, so its completion is shown by the proof only. For the same reason the planted fault that ends a set walk early was run through the proof. The other walk faults were run as bounded searches (``abc bmc3``, and ``smtbmc yices`` for the missing reset), over ranges of at most two lines for the drain, reset and bound faults.
+
+The walk does not meet the status rule of the interface specification (Range invalidation). INV_RANGE must report the worst status of the writes it drained, but the walk takes its status only from the epochs that its own flips end. A write that was outstanding when the walk started, or that the walk wrote back, sits in the epoch current at that time. When a release group flips that counter before the walk does, the release ends the write's epoch. The walk still waits for the write, because its own flip needs that epoch drained, but its flip reopens the epoch and clears its status, and the walk reports the status of the next epoch. The failure is then reported by the release, and INV_RANGE completes with ok. The ``status`` task tracks one write, outstanding at the start or written back by the walk, and finds this at step 20 in a few seconds: a writeback of the walk is answered POISON, and the walk completes ok. A copy of the harness that stamps every write with its counter's current epoch, run outside the repository, also fails at step 20, with a write outstanding at the start that timed out, so the delay of the epoch broadcast plays no part. The task is a bounded search of 26 steps over ranges of at most two lines. It is registered as the test ``scope_walk_status`` and listed as known failing. The scope unit test ``range_after_release_flip`` builds the same case on the whole engine, with a write-through of context 6 that the link answers with ERR after 400 cycles, a release of context 6 that flips its counter, and an INV_RANGE accepted 20 cycles later. The range completes after the answer, as it must, but with status ok while the release reports link error. The test expects link error and is listed as known failing on both builds.
+
+Completion status
+-----------------
+
+Failures reach the scope engine only as link acknowledgements. Each is charged to a context's counter or to the shared counter, in the epoch that its write was stamped with, and carries timeout, poison or link error. From the interface specification (Scope-operation port, Releases and acquires, Sticky status) we take this rule for the release groups:
+
+* A failure of a context's own counter is owed by every group whose hold on that counter took the flip that ended the write's epoch. That is the context's group, the group of context ALL, or both. When only the range walk took that flip, the failure is owed by the next group of the context or of ALL to complete after the epoch drains.
+* A failure of a shared line is owed to every context from the cycle after it passes the engine's input register, until a group of that context or of ALL completes. A group of ALL owes what any context is owed.
+* A group reports the worst status it owes, and a group that owes nothing reports ok.
+* Every release of a group completes with the group's status and lines. An ACQ and an operation with scope device complete ok with 0 lines.
+
+The shared-line rule is stricter than the specification, which lets a release that completes within 16 cycles of the answer at the link port leave the failure to the next release. The design reports it from the second cycle after the answer arrives at the engine, and the proof holds it to that. A failure drained by both the context's group and the ALL group is reported by both, because each of them waited for it. A context's group that completes after an epoch that only the ALL group drained does not report that failure, because the ALL group does. We read both cases as the specification's "the writes of its context that it drained". A release of the context that did not wait for a failed shared write may complete after the answer and ahead of the release that waits. It then reports the failure and clears it, and the waiting release does not report it again, which the specification allows.
+
+The status tasks pick a failure at its acknowledgement and follow it through its epoch's flip and drain. A group's hold on a counter waits from the cycle after the group's flush point, and the holds waiting at a flip take it, so the harness knows which groups took each flip without reading the group registers. The range walk is not free in these tasks. It starts a hold on every counter at once while idle, its holds flip and drain by the counter's rules, and it ends when all of them have drained, as ``bth_scope_range`` does. With the walk's flip requests and flipped flags free, as in the drain task, the walk could flip a counter without the release hearing of it, and the harness would lose a failure that the design cannot lose. The drain properties are left to the drain task.
+
+``abc pdr`` did not close the two properties with failures. On the full status task it ran for 28 minutes (27 minutes of processor time) and proved 30 of its 32 properties, the counters' invariants and the ok property among them, while the other two stayed open near frame 19. The ok property therefore has a task of its own (``scope_release_status_ok``), and the other two are a bounded proof of 24 steps (``scope_release_status``). That depth reaches every route of the rule. The cover run (``scope_release_status_cover``) reaches a report of a shared-line failure, of a failure taken by a context group and by an ALL group at step 11, and of a failure that only the range walk drained at step 19. A route that needs more than one pass of a group, such as a failure owed by the next release after a completed one, is proved only as far as it fits in 24 steps, and the checker checks it in simulation. The ``scope_release_status`` job was also run once by hand at 26 steps and passed in 929 seconds (924 of processor time). Its last step alone took almost six minutes, so the job keeps 24 steps.
+
+The slots harness drives the group completion's status and lines freely. Its induction needed two more invariants, which it asserts. A tracked release has taken its group's completion exactly while its slot waits for the bump or is done, and from then on the slot and the completion register hold what it took.
+
+The scope checker carries the same rules at full size for every failure rather than a picked one:
+
+* ``a_status_reports_owed``: a completion reports at least what it owes.
+* ``a_status_exact``: a completion reports exactly what it owes, with any number of failures.
+* ``a_slot_carries_group_status``: while a slot waits for the bump or is done, it holds ok and 0 lines, or the status and lines of the group completion that ended its active state. Range invalidations are left out.
+
+They hold in the 46 scope unit runs of both builds, which pass in both simulators, and in 53 top-level runs of both builds. Those include ``top_random_link_errors`` on seeds 1 and 2 of both builds and seeds 3, 8, 23, 64 and 84 of the small build, ``top_random_lost_answers``, ``top_random_reset``, the sticky-status and shared-failure cases and the four REL_ACQ order tests.
+
+The first and third status faults of the table above were run as bounded proofs of 16 steps, in 6 and 13 seconds, and the second with ``abc pdr``, which found its trace in 763 seconds. Each ran with the status task's harness. The checker also fails on two of them, run in the scope unit tests on a copy of the RTL. With the sticky status left out, ``a_status_reports_owed`` fails in each of the three runs tried (``shared_failure`` and ``shared_failure_once`` of the small build, and the random run on seed 1 of the large build). With the drained shared epoch taken as well, all 46 runs were tried, and only ``a_status_exact`` fails, in four of the ten random runs. Every directed test passes on that fault. By our reading none of them lets a release of the context that did not wait for a failed shared write complete after the write's answer and ahead of the release that drains the write's epoch, which is the case that fault gets wrong, so that case has no directed test.
 
 Fault found: two marked writes in one cycle
 -------------------------------------------
@@ -570,7 +711,10 @@ What is not proved
 - The link's request side (``link_aside``) is proved for one slice queue and its aside queue, at 4 aside rows (the ``ASIDE_ROWS`` parameter of ``bth_link_issue``, 32 in both builds), so the rows sit in flops and the register-file model is not in the proof. Its read timing is covered by the ``bth_ram_queue`` proof in the 32x46 model. A first harness at 32 rows in the macro models did not close: ``abc pdr`` had proved 11 of its 19 properties after nine minutes, and ``abc bmc3`` reached 11 steps in ten minutes. At 4 rows ``abc pdr`` closed the departure properties but not the order and fence properties in twenty minutes, so those two are proved by k-induction on invariants that the harness states. The slice queue is modelled by its output register, because its order is proved on its own (``bth_ram_queue``). Two slices, the round-robin grants between them and the discard order by stamp across slices are not in the proof. The write trackers are modelled by their rules with four of them: allocation only when offered free, an answer (any status) only for a live tracker, and one timeout while live, after which the tracker stays live for its late answer. Stamps of new heads and the age tick are free, so expiry may come at any time, and credits, tracker offers and the discard slots' ready are free. Reset is applied in the first cycle only. The link reset message is tied off. Liveness is not proved: that a request aside leaves at all depends on the trackers answering or on expiry, and the unit tests check it (``aside_expiry``, ``aside_full``). The fence property covers the far atomic that follows a tracked writeback and any far atomic whose predecessor is not a marked writeback; a far atomic behind an untracked marked writeback is covered only through the choice of the tracked pair. The induction tasks rest on invariants in the harness, which are asserted too: the queue's count is its head plus its stored rows and its pointers agree, every line slot counts exactly its rows and holds their hash, live slots hold distinct hashes, a marked writeback in the rows is followed by its atomic, and the fences hold the status of their writes.
 - The FIFOs and queues are proved at 2 bits of data and the depths above. A wider word adds no behaviour, because the data is only stored and moved, but a depth that is not tried (a RAM body split over several macro rows, for example) is covered by simulation only.
 - The response crossbar is proved at two slices and two ports. An earlier harness that carried the whole response did not close, neither with ``abc pdr`` in five minutes nor by k-induction. The response is now cut to the fields that the properties read (the port, the status, the slice in the slot's low bit and a 2-bit tag above it), and ``abc pdr`` closes in about 16 seconds. The other fields are only stored and moved with these. The request and fill crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above.
-- The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close: ``abc pdr`` had not finished after ten minutes, and ``abc bmc3`` takes about two minutes for ten steps and several times as long for each step more, so ``scope`` stays a bounded proof of ten steps (reset and nine cycles) in ``make formal-long``. Those steps are too few for a system-scope release to complete, because its old epoch is tested only after the settle time, seven cycles after its flip. The release, drain, order, exactly-once and empty-release rules are proved unbounded on the engine's two parts instead (``scope_release`` and ``scope_slots``), and they hold for the whole engine only by the argument above, which joins the two proofs at the interface that each harness models. Both parts run at two contexts, one slice and one link. The slots proof keeps the command queue idle, cuts tags to 3 bits and lets at most three operations be in flight, so it uses the three lowest slots only. Range invalidations and commands from the control unit are therefore not in the slots proof, and completions of the two sources are not ordered against each other, because they leave on ports of their own. A release still waits for an older REL_ACQ of its contexts from the other source, and that wait is checked in simulation only. The release proof covers the range walk only through its flip requests, and the walk itself has no proof. Status and line counts of completions are not checked by either proof. That an operation completes at all is proved only for the empty release, by its bound. For every other operation the proofs show that it is never lost, so it completes once its group drains, its acquire gets the generation bump and the completion port takes it, and how long that takes depends on the slices and links. The rules are also checked in simulation at full size by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_post_order``, ``a_post_after_rel_acq``, ``a_operations_held``, ``a_empty_release_bound``, ``a_flip_after_drain``, ``a_no_late_increment``), where ``a_empty_release_bound`` watches a release accepted into an idle, clean engine and drops it when a write of its counters arrives or the completion port stalls, and by the scope unit test ``empty_latency``.
-- The MSHR table and the fill engine are proved unbounded at 4 MSHRs only. At the full 128 they are proved to 20 steps from reset (``mshr_bound``, ``make formal-long``), which covers allocation, a fill and its release for the two tracked MSHRs, but not long histories. Neither ``abc pdr`` nor k-induction with the engine's invariants finished within ten minutes on the unbounded form at 128. Every entry of the table has the same logic, and 4 MSHRs leave room for the two tracked ones and two others in any state, but the free-entry encoder over 128 entries and the per-generation counts at their full width are covered only by the bounded proof and by simulation. The proofs hold given the neighbours' rules stated above. The compare-stage proof shows the pin and join rules among them, and the commit stage's rules are not proved.
-- That a secondary miss joins only a live MSHR of its own line is proved in the steps described above, with the table at 4 MSHRs, but not as one proof. Two links are not proved. The commit stage's tag write is taken to be the compare stage's write in its tag and valid bit: by its code the commit stage changes only the generation and the dirty state, and drops the write only on a partial retry, whose write touches the dirty state alone. The tag and compare stages are taken to follow the advance rules of the array's harness, which are read from the tag pipeline and not proved. The whole rule is checked in simulation at full size by the tag checker (``a_view_current``, ``a_pinned_frame_matches``, ``a_pinned_tag_kept``, ``a_join_pending_way``, ``a_fill_keeps_tag``) and by ``a_join_own_line``, which compares the line of every append with the line of its MSHR's allocation.
-- Only the arbiter's part of the retry queue's wait for a free MSHR is proved. The end-to-end rule, that a retry waiting for a free MSHR gets one within a bound once one frees, is not proved, and by reasoning it does not hold as a fixed bound for one given retry. The starvation count keeps a release out of the compare stage of its own cycle, but operations granted before the retry (port loads while the retry yields, or other retries) can take the freed MSHR in the compare stage, and when the table shows no free MSHR the retry's yield count starts again and the head moves to the back of the queue. The design states no bound in cycles for this wait. No test shows a long one, and the simulation checkers check only the arbiter's bound (``a_retry_grant_bound``).
+- The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close: ``abc pdr`` had not finished after ten minutes, and ``abc bmc3`` takes about two minutes for ten steps and several times as long for each step more, so ``scope`` stays a bounded proof of ten steps (reset and nine cycles) in ``make formal-long``. Those steps are too few for a system-scope release to complete, because its old epoch is tested only after the settle time, seven cycles after its flip. The release, drain, order, exactly-once and empty-release rules are proved unbounded on the engine's two parts instead (``scope_release`` and ``scope_slots``), and they hold for the whole engine only by the argument above, which joins the two proofs at the interface that each harness models. Both parts run at two contexts, one slice and one link. The slots proof keeps the command queue idle, cuts tags to 3 bits and lets at most three operations be in flight, so it uses the three lowest slots only. Range invalidations and commands from the control unit are therefore not in the slots proof, and completions of the two sources are not ordered against each other, because they leave on ports of their own. A release still waits for an older REL_ACQ of its contexts from the other source, and that wait is checked in simulation only. That an operation completes at all is proved only for the empty release, by its bound, and for the range walk, by its own bound with no write at all. For every other operation the proofs show that it is never lost, so it completes once its group drains, its acquire gets the generation bump and the completion port takes it, and how long that takes depends on the slices and links. The rules are also checked in simulation at full size by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_post_order``, ``a_post_after_rel_acq``, ``a_operations_held``, ``a_empty_release_bound``, ``a_flip_after_drain``, ``a_no_late_increment``), where ``a_empty_release_bound`` watches a release accepted into an idle, clean engine and drops it when a write of its counters arrives or the completion port stalls, and by the scope unit test ``empty_latency``.
+- The range walk is proved on its own (``scope_walk``) at two contexts, with two slices and with the small build's one. Its slices are modelled by the rules it relies on. A slice that shows idle has counted every writeback of the operations it took, and a set operation makes the slice check every way of the set against the range it carries. The slices' own range walk (``bth_slice_tag_inv`` and the revisit queue) has no proof. The counters are free in the main task and rest on their own proof. The bound holds only with no write at all, because a write's answer has no bound at the walk, and its figure of 24 was shown to be the smallest only at two slices. The status rule fails, as described under Range walk, and the lines are proved to be the walk's counted writebacks, not the lines the slices actually wrote. The scope checker carries the same rules at full size and is bound in the scope unit tests and the top-level builds (``a_walk_idle``, ``a_walk_quiet_when_idle``, ``a_walk_idle_no_op``, ``a_walk_op_range``, ``a_walk_line_order``, ``a_walk_set_order``, ``a_walk_every_line``, ``a_walk_every_set``, ``a_walk_done_after_drain``, ``a_walk_lines`` and ``a_walk_bound``, with the handshake check it already had). It checks visits through the walk's order, line operations in address order from the base and set operations in set order in each slice, which implies each line exactly once. Its bound watches only walks that start with every counter empty and see no write. The status rule is not in the checker.
+- Completion status with failures is proved to 24 steps in its job (26 steps by hand), and the unbounded proof covers only the ok case. Exactness is proved only while the picked failure is the only one so far. With several failures the proof shows only that each owed one is reported, with its status or a worse one, and ``a_status_exact`` checks exactness in simulation. Two slices and two links are covered by the checker only. The status of INV_RANGE, which the range walk reports, is not in these proofs, and neither is which writes fail or time out, which is the link's part. In the slots proof a release belongs to the group whose completion arrives while its slot is active, and that the slots queue and start releases in the right group rests on the slots job's order and exactly-once properties.
+- Line counts are not proved in the release module. The slots proof shows only that a release carries the lines its group reported. The scope unit testbench checks every release's lines against its own record of the passes.
+- The MSHR table and the fill engine are proved unbounded at 4 MSHRs only. At the full 128 they are proved to 20 steps from reset (``mshr_bound``, ``make formal-long``), which covers allocation, a fill and its release for the two tracked MSHRs, but not long histories. Neither ``abc pdr`` nor k-induction with the engine's invariants finished within ten minutes on the unbounded form at 128. Every entry of the table has the same logic, and 4 MSHRs leave room for the two tracked ones and two others in any state, but the free-entry encoder over 128 entries and the per-generation counts at their full width are covered only by the bounded proof and by simulation. The proofs hold given the neighbours' rules stated above. The compare-stage proof shows the pin and join rules among them, and the join proof shows that the commit stage appends only to a live MSHR of the appended line. The commit stage's other rules are not proved.
+- The join rule is proved as one property across the tag read, compare and commit stages, the tag array, the MSHR table and the fill engine, at 4 MSHRs. At 128 MSHRs only the table's own properties are proved, and only to 20 steps (``mshr_bound``). The tag RAM macros are not in the proof. The harness takes the RAM to return a row in the next cycle as it was before that cycle's write, which is the wrapper's stated behaviour. The init walk is not in the proof either, and the tag RAM starts with any contents. Reset is applied in the first cycle only, so a reset in mid-traffic is checked in simulation only. The job runs on the large build's package, in which the tag carries the slice bit. The same proof with the small build's package (``BTH_SMALL``, no slice bit) also passed when run by hand. The simulation checker ``bth_slice_join_chk`` checks the property and the invariants above at full size in the slice and top-level tests, which bind it (``a_join_own_line``, ``a_frame_holds_line``, ``a_open_alloc_frame``, ``a_append_frame_kept``, ``a_partial_keeps_tag``, ``a_two_step_alloc``, ``a_phase_alloc``, ``a_commit_write_set`` and ``a_phase_tag_written``, with ``a_append_live`` in the MSHR checker).
+- Only the arbiter's part of the retry queue's wait for a free MSHR is proved. The end-to-end rule, that a retry waiting for a free MSHR gets one within a bound once one frees, is not proved, and by reasoning it does not hold as a fixed bound for one given retry. The starvation count keeps a release out of the compare stage of its own cycle, but operations granted before the retry (port loads while the retry yields, or other retries) can take the freed MSHR in the compare stage, and when the table shows no free MSHR the retry's yield count starts again and the head moves to the back of the queue. The design states no bound in cycles for this wait. The retry checker measures it in simulation and does not check it, and ``slice_retry_pressure_fixed`` shows a load that waited 1,267 cycles from the first free while 268 MSHRs were freed. The simulation checkers check only the arbiter's bound (``a_retry_grant_bound``).
