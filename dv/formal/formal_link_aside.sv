@@ -8,6 +8,13 @@ module formal_link_aside
     parameter bit ORDER = 1'b1,
     parameter bit FENCES = 1'b1,
     parameter bit DEPARTURES = 1'b1,
+    parameter bit PROGRESS = 1'b0,
+    parameter bit PROGRESS_INVARIANTS = 1'b1,
+    parameter bit RESET_ANY = 1'b0,
+    parameter int ANSWER_BOUND = 4,
+    parameter int CHANNEL_GAP = 1,
+    parameter int EXPIRED_AHEAD = 1,
+    parameter int HEAD_WAIT = ANSWER_BOUND + 2 + (EXPIRED_AHEAD + 1) * CHANNEL_GAP + EXPIRED_AHEAD,
     localparam int TRACKED_TRACKERS = 4,
     localparam int PICK_W = $clog2(TRACKED_TRACKERS),
     localparam int ENTRY_W = $clog2(ROWS + 1)
@@ -62,10 +69,27 @@ module formal_link_aside
   track_state_e second_state_q;
   stamp_t now_q;
 
-  // Reset in the first cycle only
+  // Reset in the first cycle, and with RESET_ANY in any later cycle as well
   always_ff @(posedge clk) started_q <= 1'b1;
-  always_comb assume (rst_n == started_q);
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end else if (!RESET_ANY) begin
+      assume (rst_n);
+    end
+  end
   assign checks_on = started_q && rst_n;
+
+  // Every reset starts a new epoch, which each request carries in ctx[3]
+  logic reset_epoch_q = 1'b0;
+  logic rst_n_prev_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_n_prev_q <= rst_n;
+    if (rst_n_prev_q && !rst_n) begin
+      reset_epoch_q <= !reset_epoch_q;
+    end
+  end
 
   // Eight lines on address bits 0, 1 and 20, so that pairs such as 0 and 5
   // are different lines of one hash
@@ -113,6 +137,7 @@ module formal_link_aside
     next_request.kind      = next_kind;
     next_request.line_addr = line_of(next_line);
     next_request.ctx       = ctx_t'(next_mark);
+    next_request.ctx[3]    = RESET_ANY && reset_epoch_q;
     if (next_kind == LREQ_ATOMIC || (next_kind == LREQ_WRITE && next_marked)) begin
       next_request.atom_op = ATOM_ADD;
     end
@@ -345,9 +370,9 @@ module formal_link_aside
   assign aside_left = u_issue.g_slice[0].u_aside.aside_left;
 
   function automatic logic [2:0] departures(logic [1:0] mark);
-    return 3'(rd_valid && rd_msg.ctx == ctx_t'(mark)) + 3'(wr_valid && wr_msg.ctx == ctx_t'(mark))
-        + 3'(fill_discarded && discard.ctx == ctx_t'(mark))
-        + 3'(write_discarded && write_discard.ctx == ctx_t'(mark));
+    return 3'(rd_valid && rd_msg.ctx[1:0] == mark) + 3'(wr_valid && wr_msg.ctx[1:0] == mark)
+        + 3'(fill_discarded && discard.ctx[1:0] == mark)
+        + 3'(write_discarded && write_discard.ctx[1:0] == mark);
   endfunction
 
   assign first_leaves  = departures(2'd1);
@@ -602,6 +627,183 @@ module formal_link_aside
   end
 
   // ---------------------------------------------------------------------------
+  // Progress
+  // ---------------------------------------------------------------------------
+  // The fairness the bound rests on. The channels, their trackers and the
+  // discard slots are all open at least once in every CHANNEL_GAP + 1
+  // cycles. Each write tracker is answered at most ANSWER_BOUND cycles after
+  // its allocation, one answer a cycle. An expired aside write yields its
+  // discard slot to at most EXPIRED_AHEAD expired slice heads.
+  localparam int WAIT_W = $clog2(HEAD_WAIT + 2) + 1;
+  localparam int AGE_W = $clog2(ANSWER_BOUND + 2);
+
+  logic                          channel_open;
+  logic [$clog2(CHANNEL_GAP+2)-1:0] closed_q;
+  logic [AGE_W-1:0]              tracker_age_q [TRACKED_TRACKERS];
+  logic                          aside_yield;
+  logic [$clog2(EXPIRED_AHEAD+2)-1:0] yield_count_q;
+  logic [WAIT_W-1:0]             aside_wait_q;
+  logic                          aside_free;
+  logic                          aside_blocked;
+  logic [WAIT_W-1:0]             since_free_q;
+
+  assign channel_open = link_running && read_credit_available && write_credit_available
+      && read_tracker_free && write_free && discard_ready && write_discard_ready;
+  assign aside_yield = u_issue.write_candidate_aside[0] && u_issue.discard_fill_pick[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_q      <= '0;
+      yield_count_q <= '0;
+      aside_wait_q  <= '0;
+    end else begin
+      closed_q <= channel_open ? '0 : closed_q + 1'b1;
+      if (aside_left || !u_issue.g_slice[0].u_aside.aside_valid) begin
+        yield_count_q <= '0;
+        aside_wait_q  <= '0;
+      end else begin
+        yield_count_q <= yield_count_q + aside_yield;
+        aside_wait_q  <= aside_wait_q + 1'b1;
+      end
+    end
+  end
+
+  // Cycles the aside head has waited with its line free
+  assign aside_blocked = u_issue.g_slice[0].aside_blocked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_free_q <= '0;
+    end else if (aside_left || !u_issue.g_slice[0].u_aside.aside_valid) begin
+      since_free_q <= '0;
+    end else if (!aside_blocked) begin
+      since_free_q <= since_free_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int tracker = 0; tracker < TRACKED_TRACKERS; tracker++) begin
+        tracker_age_q[tracker] <= '0;
+      end
+    end else begin
+      for (int tracker = 0; tracker < TRACKED_TRACKERS; tracker++) begin
+        if (write_alloc && write_pick == PICK_W'(tracker)) begin
+          tracker_age_q[tracker] <= '0;
+        end else if (tracker_live_q[tracker] && tracker_age_q[tracker] <= AGE_W'(ANSWER_BOUND)) begin
+          tracker_age_q[tracker] <= tracker_age_q[tracker] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // The aside head is free to leave when its channel is open and its line
+  // free, or when it has expired and its discard slot takes it
+  assign aside_free = (u_issue.read_from_aside[0] && link_running && read_credit_available
+      && read_tracker_free)
+      || (u_issue.write_from_aside[0] && link_running && write_credit_available && write_free)
+      || (u_issue.fill_candidate_aside[0] && discard_ready)
+      || (u_issue.write_candidate_aside[0] && write_discard_ready && !u_issue.discard_fill_pick[0]);
+
+  always_comb begin
+    if (checks_on && PROGRESS) begin
+      assume (channel_open || closed_q < CHANNEL_GAP);
+      for (int tracker = 0; tracker < TRACKED_TRACKERS; tracker++) begin
+        if (tracker_live_q[tracker] && tracker_age_q[tracker] >= AGE_W'(ANSWER_BOUND)) begin
+          assume (answer_valid && answer_tracker == PICK_W'(tracker));
+        end
+      end
+      if (aside_yield) begin
+        assume (yield_count_q < EXPIRED_AHEAD);
+      end
+
+      // A free aside head leaves at once, and every aside head leaves
+      // within HEAD_WAIT cycles
+      if (aside_free) begin
+        assert (aside_left);
+      end
+      if (u_issue.g_slice[0].u_aside.aside_valid) begin
+        assert (aside_wait_q < WAIT_W'(HEAD_WAIT));
+      end
+      // Invariants for induction. A write of the aside head's hash was
+      // allocated before the head came up, and none is allocated while it
+      // waits, so it waits on its line for at most ANSWER_BOUND + 1 cycles,
+      // and from then on only for closed channels and yields.
+      if (PROGRESS_INVARIANTS) begin
+        assert (closed_q <= CHANNEL_GAP);
+        assert (yield_count_q <= EXPIRED_AHEAD);
+        for (int tracker = 0; tracker < TRACKED_TRACKERS; tracker++) begin
+          if (tracker_live_q[tracker]) begin
+            assert (tracker_age_q[tracker] <= AGE_W'(ANSWER_BOUND));
+            if (u_issue.g_slice[0].u_aside.aside_valid
+                && tracker_hash_q[tracker] == head_hash[1]) begin
+              assert (int'(tracker_age_q[tracker]) >= int'(aside_wait_q));
+              assert (since_free_q == '0);
+            end
+          end
+        end
+        if (u_issue.g_slice[0].u_aside.aside_valid) begin
+          assert (int'(aside_wait_q) <= int'(since_free_q) + ANSWER_BOUND + 1);
+          assert (int'(since_free_q) <= int'(yield_count_q) * (CHANNEL_GAP + 1) + int'(closed_q));
+        end else begin
+          assert (aside_wait_q == '0 && since_free_q == '0 && yield_count_q == '0);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reset in mid-traffic
+  // ---------------------------------------------------------------------------
+  // Nothing that entered before a reset leaves after it, and the aside queue,
+  // its line table, fences and ages come up empty
+  logic aside_busy_prev_q = 1'b0;
+  logic reset_hit_aside_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    aside_busy_prev_q <= rst_n && u_issue.g_slice[0].u_aside.aside_valid;
+    if (started_q && !rst_n && aside_busy_prev_q) begin
+      reset_hit_aside_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (checks_on && RESET_ANY) begin
+      cover (reset_hit_aside_q && aside_left);
+      cover (reset_hit_aside_q && aside_left && first_state_q == TRACK_ASIDE
+          && first_position_q == '0);
+    end
+  end
+
+  always_comb begin
+    if (checks_on && RESET_ANY) begin
+      if (rd_valid) begin
+        assert (rd_msg.ctx[3] == reset_epoch_q);
+      end
+      if (wr_valid) begin
+        assert (wr_msg.ctx[3] == reset_epoch_q);
+      end
+      if (fill_discarded) begin
+        assert (discard.ctx[3] == reset_epoch_q);
+      end
+      if (write_discarded) begin
+        assert (write_discard.ctx[3] == reset_epoch_q);
+      end
+      if (!rst_n_prev_q) begin
+        assert (!u_issue.g_slice[0].u_aside.aside_valid);
+        assert (u_issue.g_slice[0].u_aside.u_queue.count_q == '0);
+        assert (u_issue.g_slice[0].u_aside.slot_live == '0);
+        assert (!u_issue.g_slice[0].u_aside.head_fence_q.valid);
+        assert (!u_issue.g_slice[0].u_aside.aside_fence_q.valid);
+        for (int slot = 0; slot < ASIDE_SLOTS; slot++) begin
+          assert (!u_issue.g_slice[0].u_aside.slot_fence_q[slot].valid);
+        end
+        assert (!u_issue.g_slice[0].head_seen_q && !u_issue.g_slice[0].u_aside.aside_seen_q);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Invariants for induction
   // ---------------------------------------------------------------------------
   // The aside queue read in its own order: the head register, then the rows
@@ -654,7 +856,7 @@ module formal_link_aside
   end
 
   always_comb begin
-    if (checks_on && (ORDER || FENCES)) begin
+    if (checks_on && (ORDER || FENCES || PROGRESS)) begin
       // Queue bookkeeping
       assert (int'(aside_count_q) == int'(queue_head_valid) + int'(queue_stored));
       assert (aside_count_q <= ENTRY_W'(ROWS));

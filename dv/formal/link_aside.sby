@@ -1,26 +1,46 @@
 # bth_link_issue with one slice queue and its aside queue at four rows (in
 # flops), four line slots and the far-atomic fences, against four modelled
 # write trackers. Departures closes by abc pdr, the order and fence tasks by
-# k-induction on the invariants of the harness.
+# k-induction on the invariants of the harness. The progress task bounds the
+# aside head's wait under the harness's fairness assumptions, and the tight
+# task shows the bound is reached. The reset task lets reset fall in any cycle.
 [tasks]
 departures
 order
 fences
+progress
+progress_tight
+reset
+reset_cover
 
 [options]
 mode prove
 order: depth 3
 fences: depth 3
+progress: depth 3
+progress_tight: mode bmc
+progress_tight: depth 16
+progress_tight: expect fail
+reset_cover: mode cover
+reset_cover: depth 16
 
 [engines]
 departures: abc pdr
 order: smtbmc yices
 fences: smtbmc yices
+progress: smtbmc yices
+progress_tight: smtbmc yices
+reset: abc pdr
+reset_cover: smtbmc yices
 
 [script]
 departures: read_slang -G ORDER=0 -G FENCES=0 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
 order: read_slang -G DEPARTURES=0 -G FENCES=0 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
 fences: read_slang -G DEPARTURES=0 -G ORDER=0 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
+progress: read_slang -G DEPARTURES=0 -G ORDER=0 -G FENCES=0 -G PROGRESS=1 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
+progress_tight: read_slang -G DEPARTURES=0 -G ORDER=0 -G FENCES=0 -G PROGRESS=1 -G PROGRESS_INVARIANTS=0 -G HEAD_WAIT=8 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
+reset: read_slang -G ORDER=0 -G FENCES=0 -G RESET_ANY=1 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
+reset_cover: read_slang -G ORDER=0 -G FENCES=0 -G RESET_ANY=1 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
 prep -top formal_link_aside
 flatten
 opt_clean -purge

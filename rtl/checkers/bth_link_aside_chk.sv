@@ -233,6 +233,25 @@ module bth_link_aside_chk
       head_guard_left && aside_guard_left |-> atomic_follows_aside)
   else $error("two marked writes leave with the aside one's atomic at the slice head");
 
+  // A reset empties the queue, its line table and its fences. Rows from
+  // before it stay in the register file, and the shadow, emptied by the same
+  // reset, shows by the order checks above that none of them leaves.
+  logic first_cycle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_cycle_q <= 1'b1;
+    end else begin
+      first_cycle_q <= 1'b0;
+    end
+  end
+
+  a_aside_empty_after_reset :
+  assert property (@(posedge clk) disable iff (checks_off)
+      first_cycle_q |-> !aside_valid && slot_live == '0 && !head_fence_q.valid
+      && !aside_fence_q.valid)
+  else $error("aside queue not empty in the first cycle after reset");
+
   // Cases the tests must reach
   c_aside_full :
   cover property (@(posedge clk) disable iff (checks_off)

@@ -54,7 +54,16 @@ bind bth_link_issue bth_link_issue_chk #(
     .discard_fill_pick        (discard_fill_pick),
     .discard_write_pick       (discard_write_pick),
     .stamp_q                  (stamp_q),
-    .stamp_expired_q          (stamp_expired_q)
+    .stamp_expired_q          (stamp_expired_q),
+    .link_running             (link_running),
+    .read_credit_available    (read_credit_available),
+    .write_credit_available   (write_credit_available),
+    .track_issue_read_free    (track_issue_read_free),
+    .track_issue_write_free   (track_issue_write_free),
+    .read_from_aside          (read_from_aside),
+    .write_from_aside         (write_from_aside),
+    .fill_candidate_aside     (fill_candidate_aside),
+    .write_candidate_aside    (write_candidate_aside)
 );
 
 bind bth_link_aside bth_link_aside_chk #(

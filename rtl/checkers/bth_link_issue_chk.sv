@@ -34,7 +34,16 @@ module bth_link_issue_chk
     input logic            [NUM_SLICES-1:0] discard_fill_pick,
     input logic            [NUM_SLICES-1:0] discard_write_pick,
     input stamp_t                           stamp_q,
-    input logic            [2**STAMP_W-1:0] stamp_expired_q
+    input logic            [2**STAMP_W-1:0] stamp_expired_q,
+    input logic                             link_running,
+    input logic                             read_credit_available,
+    input logic                             write_credit_available,
+    input logic                             track_issue_read_free,
+    input logic                             track_issue_write_free,
+    input logic            [NUM_SLICES-1:0] read_from_aside,
+    input logic            [NUM_SLICES-1:0] write_from_aside,
+    input logic            [NUM_SLICES-1:0] fill_candidate_aside,
+    input logic            [NUM_SLICES-1:0] write_candidate_aside
 );
 
   logic checks_off;
@@ -156,6 +165,45 @@ module bth_link_issue_chk
 
     c_aside_discarded :
     cover property (@(posedge clk) disable iff (checks_off) aside_discarded[slice]);
+
+    // An aside head that is free to leave goes within NUM_SLICES such
+    // cycles: sent once its line is free and its channel open, where the
+    // round robin passes it over at most NUM_SLICES - 1 times, or discarded
+    // once expired, when its discard slot is ready and takes no older request
+    // of another slice and, for a write, no expired read of its own slice head
+    logic                          aside_free_send;
+    logic                          aside_free_discard;
+    logic                          aside_free;
+    logic                          aside_left;
+    logic                          aside_blocked;
+    logic [$clog2(NUM_SLICES+1)-1:0] aside_passed_q;
+
+    assign aside_free_send = (read_from_aside[slice] && link_running && read_credit_available
+        && track_issue_read_free) || (write_from_aside[slice] && link_running
+        && write_credit_available && track_issue_write_free);
+    assign aside_free_discard = (fill_candidate_aside[slice] && cmp_issue_discard_ready
+        && (discard_fill_pick & ~(NUM_SLICES'(1) << slice)) == '0)
+        || (write_candidate_aside[slice] && cmp_issue_write_discard_ready
+        && !discard_fill_pick[slice] && (discard_write_pick & ~(NUM_SLICES'(1) << slice)) == '0);
+    assign aside_free = aside_free_send || aside_free_discard;
+    assign aside_left = aside_sent[slice] || aside_discarded[slice];
+    assign aside_blocked = track_issue_head_match[NUM_SLICES+slice] != '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        aside_passed_q <= '0;
+      end else if (aside_left || aside_blocked) begin
+        aside_passed_q <= '0;
+      end else if (aside_free) begin
+        aside_passed_q <= aside_passed_q + 1'b1;
+      end
+    end
+
+    a_aside_free_leaves :
+    assert property (@(posedge clk) disable iff (checks_off)
+        aside_free && !aside_left |-> aside_passed_q < $bits(aside_passed_q)'(NUM_SLICES - 1))
+    else $error("slice %0d aside head passed over %0d times while free to leave", slice,
+                aside_passed_q + 1'b1);
 
     bth_handshake_chk #(
         .WIDTH($bits(slice_link_req_t))
