@@ -74,6 +74,7 @@ FORMAL_JOBS := fifo:flop fifo:ram ram_queue:flop ram_queue:macro rr_arb:four rr_
   port_order:bmc port_order:cover port_walk link_track xbar_rsp scope_counter:context \
   scope_counter:shared link_aside:departures link_aside:order \
   mshr:small mshr:frame tag_lookup tag_array tag_arb:retry
+FORMAL_JOBS += link_aside:progress link_aside:reset link_aside:reset_cover link_aside_two:cover
 # Cover runs of the scope engine's long proofs, so that CI sees their harnesses
 # still reach a completion of each tracked release
 FORMAL_JOBS += scope_release:cover scope_slots:cover
@@ -82,6 +83,7 @@ FORMAL_LONG_JOBS := mshr:bound scope link_aside:fences
 # The scope engine's release groups take abc pdr several minutes per task, and
 # its command slots' induction about two minutes on the loaded machine
 FORMAL_LONG_JOBS += scope_release:drain scope_release:bound scope_slots:prove
+FORMAL_LONG_JOBS += link_aside:progress_tight link_aside_two:bounded
 FORMAL_TIMEOUT := 600
 FORMAL_LONG_TIMEOUT := 2400
 formal_name = $(subst :,_,$(1))

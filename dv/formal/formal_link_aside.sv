@@ -631,9 +631,9 @@ module formal_link_aside
   // ---------------------------------------------------------------------------
   // The fairness the bound rests on. The channels, their trackers and the
   // discard slots are all open at least once in every CHANNEL_GAP + 1
-  // cycles. Each write tracker is answered at most ANSWER_BOUND cycles after
-  // its allocation, one answer a cycle. An expired aside write yields its
-  // discard slot to at most EXPIRED_AHEAD expired slice heads.
+  // cycles. Each write tracker is answered at most ANSWER_BOUND + 1 cycles
+  // after the cycle of its allocation, one answer a cycle. An expired aside
+  // write yields its discard slot to at most EXPIRED_AHEAD expired slice heads.
   localparam int WAIT_W = $clog2(HEAD_WAIT + 2) + 1;
   localparam int AGE_W = $clog2(ANSWER_BOUND + 2);
 

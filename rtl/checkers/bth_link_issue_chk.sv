@@ -46,6 +46,8 @@ module bth_link_issue_chk
     input logic            [NUM_SLICES-1:0] write_candidate_aside
 );
 
+  localparam int PASS_W = $clog2(NUM_SLICES + 1);
+
   logic checks_off;
 
   assign checks_off = !rst_n;
@@ -176,7 +178,7 @@ module bth_link_issue_chk
     logic                          aside_free;
     logic                          aside_left;
     logic                          aside_blocked;
-    logic [$clog2(NUM_SLICES+1)-1:0] aside_passed_q;
+    logic [PASS_W-1:0]             aside_passed_q;
 
     assign aside_free_send = (read_from_aside[slice] && link_running && read_credit_available
         && track_issue_read_free) || (write_from_aside[slice] && link_running
@@ -195,15 +197,14 @@ module bth_link_issue_chk
       end else if (aside_left || aside_blocked) begin
         aside_passed_q <= '0;
       end else if (aside_free) begin
-        aside_passed_q <= aside_passed_q + 1'b1;
+        aside_passed_q <= aside_passed_q + PASS_W'(1);
       end
     end
 
     a_aside_free_leaves :
     assert property (@(posedge clk) disable iff (checks_off)
-        aside_free && !aside_left |-> aside_passed_q < $bits(aside_passed_q)'(NUM_SLICES - 1))
-    else $error("slice %0d aside head passed over %0d times while free to leave", slice,
-                aside_passed_q + 1'b1);
+        aside_free && !aside_left |-> aside_passed_q != PASS_W'(NUM_SLICES - 1))
+    else $error("slice %0d aside head passed over while free to leave", slice);
 
     bth_handshake_chk #(
         .WIDTH($bits(slice_link_req_t))
