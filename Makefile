@@ -74,7 +74,7 @@ FORMAL_JOBS := fifo:flop fifo:ram ram_queue:flop ram_queue:macro rr_arb:four rr_
   port_order:bmc port_order:cover port_walk link_track xbar_rsp scope_counter:context \
   scope_counter:shared link_aside:departures link_aside:order \
   mshr:small mshr:frame tag_lookup tag_array tag_arb:retry
-FORMAL_JOBS += link_aside:progress link_aside:reset link_aside:reset_cover link_aside_two:cover
+FORMAL_JOBS += link_aside:progress link_aside:reset link_aside:reset_cover link_aside:reset_rows link_aside_two:cover
 # Cover runs of the scope engine's long proofs, so that CI sees their harnesses
 # still reach a completion of each tracked release
 FORMAL_JOBS += scope_release:cover scope_slots:cover

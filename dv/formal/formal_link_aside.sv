@@ -832,8 +832,20 @@ module formal_link_aside
   assign queue_read_base = u_issue.g_slice[0].u_aside.u_queue.read_pointer_q
       + POINTER_W'(u_issue.g_slice[0].u_aside.u_queue.read_step_q);
 
-  for (genvar row = 0; row < ROWS; row++) begin : g_row
-    assign queue_rows[row] = row_t'(u_issue.g_slice[0].u_aside.u_queue.u_ram.g_flop.storage_q[row]);
+  // The rows are read from the flop body, so the tasks that read them keep
+  // the queue small enough for flops
+  row_t queue_read_data;
+
+  if (ORDER || FENCES || PROGRESS) begin : g_rows
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      assign queue_rows[row] = row_t'(u_issue.g_slice[0].u_aside.u_queue.u_ram.g_flop.storage_q[row]);
+    end
+    assign queue_read_data = row_t'(u_issue.g_slice[0].u_aside.u_queue.u_ram.g_flop.read_data_q);
+  end else begin : g_no_rows
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      assign queue_rows[row] = '0;
+    end
+    assign queue_read_data = '0;
   end
 
   always_comb begin
@@ -868,8 +880,7 @@ module formal_link_aside
       assert (u_issue.g_slice[0].u_aside.u_queue.write_room_q == (aside_count_q != ENTRY_W'(ROWS)));
       if (u_issue.g_slice[0].u_aside.u_queue.stored_ready_q) begin
         assert (queue_stored != '0);
-        assert (row_t'(u_issue.g_slice[0].u_aside.u_queue.u_ram.g_flop.read_data_q)
-            == queue_rows[queue_read_base]);
+        assert (queue_read_data == queue_rows[queue_read_base]);
       end
 
       // Line table against the rows
