@@ -75,6 +75,7 @@ FORMAL_JOBS := fifo:flop fifo:ram ram_queue:flop ram_queue:macro rr_arb:four rr_
   scope_counter:shared link_aside:departures link_aside:order \
   mshr:small mshr:frame tag_lookup tag_array tag_arb:retry
 FORMAL_JOBS += scope_walk:prove scope_walk:bound scope_walk:prove_small scope_walk:bound_small scope_walk:cover
+FORMAL_JOBS += link_aside:progress link_aside:reset link_aside:reset_cover link_aside:reset_rows link_aside_two:cover
 # Cover runs of the scope engine's long proofs, so that CI sees their harnesses
 # still reach a completion of each tracked release, and the release status
 # proof's ok case, which closes in under a minute
@@ -86,6 +87,7 @@ FORMAL_LONG_JOBS := mshr:bound scope link_aside:fences
 FORMAL_LONG_JOBS += scope_release:drain scope_release:bound scope_slots:prove
 FORMAL_LONG_JOBS += join:prove
 FORMAL_LONG_JOBS += scope_release:status
+FORMAL_LONG_JOBS += link_aside:progress_tight link_aside_two:bounded
 FORMAL_TIMEOUT := 600
 FORMAL_LONG_TIMEOUT := 2400
 formal_name = $(subst :,_,$(1))
