@@ -406,6 +406,22 @@ What is proved
      - one slice, 4 aside rows in flops, 4 line slots, 4 modelled write trackers, data fields cut
      - Departures: each tracked request leaves exactly once (sent on rd or wr, or taken by a discard slot), from the slice head or from the aside head at its own place in the aside order, and nothing else carries its mark. Nothing is sent while a write of its line hash is outstanding. Order: two requests of one line hash leave in the order they entered, never in one cycle. Fences: a far atomic behind its marked writeback is sent only after that write was acknowledged, and a far atomic that is not behind a failed writeback is discarded only once it has expired.
      - unbounded: departures by ``abc pdr``, order and fences by k-induction (``smtbmc yices``, depth 3), fences in ``make formal-long``
+   * - ``bth_link_issue`` with ``bth_link_aside``, progress
+     - one slice, 4 aside rows in flops, 4 modelled write trackers, data fields cut
+     - Under the fairness assumptions given in Progress of the aside head, the aside head is sent or discarded within H + 2 + (E + 1) G + E cycles of reaching the head, which is 9 cycles at H = 4, G = 1 and E = 1. An aside head that is free to leave (its line free and its channel open, or expired with its discard slot ready and not taken by its own slice head) leaves in that cycle.
+     - unbounded, k-induction (``smtbmc yices``, depth 3, ``link_aside_progress``). With a bound of 8 the tight task fails at step 13 as expected (``link_aside_progress_tight``, bounded, 16 steps, ``make formal-long``)
+   * - ``bth_link_issue`` with ``bth_link_aside``, reset
+     - as the departures task, with reset in any cycle
+     - No request that entered before a reset is sent, or taken by a discard slot, after it. In the first cycle after a reset the aside queue holds nothing, no line slot is live, no fence is set and no age is held. Every tracked request leaves exactly once across resets.
+     - unbounded, ``abc pdr`` (``link_aside_reset``), with a cover run (``link_aside_reset_cover``)
+   * - ``bth_link_issue`` with ``bth_link_aside``, reset at full depth
+     - as the reset task, with the builds' 32 aside rows in the register-file models
+     - The properties of the row above.
+     - bounded, 10 steps from reset (``smtbmc yices``, ``link_aside_reset_rows``)
+   * - ``bth_link_issue``, two slices
+     - two slice queues, 2 aside rows each in flops, 4 modelled write trackers, slice 1's lines sharing their hashes with slice 0's
+     - Nothing is sent while a write of its line hash is outstanding, from either slice. A discard slot takes no request while another slice offers an older one of its class, and the write slot leaves out the slice that the fill slot took. A free aside head is passed over at most once by the round robin and leaves in the next free cycle, and a free expired aside head leaves at once.
+     - bounded, 20 steps from reset (``smtbmc yices``, ``link_aside_two_bounded``, ``make formal-long``), with a cover run (``link_aside_two_cover``)
    * - ``bth_port_order``
      - 128 slots and 256 IDs, with issues to slots 0 to 3 and IDs 0 and 1
      - Every taken line, head, waiting successor and successor read from the link RAM is the oldest live slot of its ID, and a successor has the ID of the slot taken before it. A successor is never a head, and an issued slot is in no list. Only live slots are listed or offered, and only live slots are live tails, except a successor taken in the previous cycle. The pick is an answered head. An oldest slot that is not listed is in the link pipeline, is the successor being read, or is a slot whose link was undone. It is listed within 2 cycles, and a held one is shown within 2 cycles once a younger slot of its ID follows it or its hold is clear.
@@ -521,7 +537,7 @@ Each of the faults below was planted in a copy of the RTL outside the repository
 
 The arbiter bound counts the cycles in which the pipeline takes an operation, while the retry at the head waits for a free MSHR and sees one. Those cycles can go to the scan's flushes and an urgent scrub, which take up to three slots in four, and to a due scrub, and in the port's slot the retry yields to a port request up to three times and takes its round-robin turn against the range walk. The bound of 23 is the smallest that holds: with 22 the proof fails at step 24. The harness keeps the queue head steady until it is popped, as the retry queue does.
 
-The times below were measured with ``make formal JOBS=2`` on the shared 8-core machine while other builds ran (load average 7 to 9), in two runs where the order table's jobs differed. The port's init walk, response crossbar and counter jobs were added later and timed alone and in a third run of the whole target, at a load average of 9 to 13, in which the order table's bounded proof took 93 seconds. With more jobs in parallel the target takes little more than that proof. The MSHR, compare-stage, tag array and arbiter jobs were added next and timed alone and in two runs of the whole target at load averages of 17 to 21. In the first, without the tag array, the order table's bounded proof took 185 seconds and the four new jobs 67 seconds together. In the second, with all five, the order table's bounded proof took 292 seconds, close to what was then the 300-second limit of a job, and the five new jobs 155 seconds together. A job may now take 600 seconds. The range walk, join and status jobs came after these runs of the whole target. Their rows give the load at which they were timed, with processor time in parentheses.
+The times below were measured with ``make formal JOBS=2`` on the shared 8-core machine while other builds ran (load average 7 to 9), in two runs where the order table's jobs differed. The port's init walk, response crossbar and counter jobs were added later and timed alone and in a third run of the whole target, at a load average of 9 to 13, in which the order table's bounded proof took 93 seconds. With more jobs in parallel the target takes little more than that proof. The MSHR, compare-stage, tag array and arbiter jobs were added next and timed alone and in two runs of the whole target at load averages of 17 to 21. In the first, without the tag array, the order table's bounded proof took 185 seconds and the four new jobs 67 seconds together. In the second, with all five, the order table's bounded proof took 292 seconds, close to what was then the 300-second limit of a job, and the five new jobs 155 seconds together. A job may now take 600 seconds. The range walk, join, status and later aside queue jobs came after these runs of the whole target. Their rows give the load at which they were timed, with processor time in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -538,6 +554,12 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
      - 12
    * - ``link_aside_departures``, ``link_aside_order``
      - 50 and 35 as single jobs, 124 to 150 and 69 to 114 within the whole target, at load averages of 13 to 19
+   * - ``link_aside_progress``, ``link_aside_reset``, ``link_aside_reset_cover``, ``link_aside_reset_rows``
+     - 26 (21), 33 (28), 8 (7), 11 (10), at a load average of 16 to 20
+   * - ``link_aside_two_cover``
+     - 11 (10), at a load average of 16 to 20
+   * - ``link_aside_progress_tight``, ``link_aside_two_bounded`` (``make formal-long``)
+     - 70 (71), 491 (492), at a load average of 16 to 20
    * - ``port_order_bmc``, ``port_order_cover``
      - 55 to 72, 16 to 20
    * - ``port_walk``
@@ -571,7 +593,7 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
    * - whole target
      - 71 to 91 before the last nine jobs, 139 before the MSHR, compare-stage, tag array and arbiter jobs, 296 and 513 with them, and 341 with the scope cover runs but without those, all before the range walk and status jobs
 
-Two bounded proofs take minutes and run in ``make formal-long``, outside CI, because CI has no time to spare for them: ``mshr_bound`` took 151 to 253 seconds and ``scope`` 92 to 119 seconds on the loaded machine, over two runs of each. With the fill engine's tag-write rule added, ``mshr_bound`` took 433 seconds in one run at a load average near 20. The aside queue's fence proof (``link_aside_fences``) is unbounded but took 385 to 575 seconds at a load average of 15 to 18, so it runs there too. The join proof (``join_prove``) runs there as well. A release of a tracked MSHR after its fill is reached from step 4 on, as a run of a copy of the harness that asserts it never happens showed. A bounded proof passes when no property fails within its depth, and the depth is part of its result.
+Two bounded proofs take minutes and run in ``make formal-long``, outside CI, because CI has no time to spare for them: ``mshr_bound`` took 151 to 253 seconds and ``scope`` 92 to 119 seconds on the loaded machine, over two runs of each. With the fill engine's tag-write rule added, ``mshr_bound`` took 433 seconds in one run at a load average near 20. The aside queue's fence proof (``link_aside_fences``) is unbounded but took 385 to 575 seconds at a load average of 15 to 18, so it runs there too. On the harness with the progress and reset tasks it took 52 seconds (51 of processor time) at a load average of 16 to 20. The join proof (``join_prove``) runs there as well. A release of a tracked MSHR after its fill is reached from step 4 on, as a run of a copy of the harness that asserts it never happens showed. A bounded proof passes when no property fails within its depth, and the depth is part of its result.
 
 The three scope proofs and the status proof with failures (``scope_release_status``) run in ``make formal-long`` as well, and their cover runs (``scope_release_cover``, ``scope_slots_cover``, ``scope_release_status_cover``) in ``make formal``, so that CI sees both harnesses still reach a completion of every tracked release. On the machine at a load average of 13 to 22, ``scope_release_drain`` took 892 and 1,033 seconds of wall-clock time (178 and 159 seconds of processor time), ``scope_release_bound`` 42 to 195 seconds over three runs (21 to 44), and ``scope_slots_prove`` 172 and 199 seconds (60 and 74). The cover runs took 9 to 17 and 32 to 56 seconds. With the REL_ACQ pairing in the slots harness, the scope jobs ran once more together, three at a time at a load average of 17 to 23: ``scope_slots_prove`` took 412 seconds (78 of processor time), ``scope_slots_cover`` 85 (19), ``scope_release_drain`` 1,525 (306), ``scope_release_bound`` 140 (22), ``scope_release_cover`` 28 (5) and the whole-engine ``scope`` job 550 (94). The whole of ``make formal JOBS=2`` with the cover runs took 341 seconds at a load average of about 20, in which the order table's bounded proof alone took 213 seconds. The release tasks are unbounded ``abc pdr`` proofs, which CI has no time for, and the slots induction is over the 120 seconds that a CI job may take on that machine. The drain task took most of what was then the 1,200-second limit of ``make formal-long``, although its processor time is small, so a job of that target may now take 2,400 seconds.
 
@@ -703,12 +725,80 @@ The first run of ``link_aside`` found a fault in ``bth_link_aside``. Marked writ
 
 The three tasks fail on planted faults in a copy of the RTL. With the old fence the fence task fails at step 6 (the aside fence does not hold its write's status). With the slot hit left out of the head's block the order property fails at step 4, and with a discarded aside head not popped a tracked request leaves twice at step 4.
 
+Progress of the aside head
+--------------------------
+
+The progress task (``link_aside_progress``) states its fairness as assumptions on the harness's inputs, each within what the interface specification allows:
+
+* The link runs, both channels have credits and trackers, and both discard slots are ready, together at least once in every G + 1 cycles (G is ``CHANNEL_GAP``). G = 0 is the condition of the answer bound in Waiting requests and other lines.
+* Every write tracker is answered at most H + 1 cycles after the cycle of its allocation, one answer a cycle (H is ``ANSWER_BOUND``). A timeout still leaves the tracker held until its answer.
+* An expired write at the aside head yields its discard slot to at most E expired reads or far atomics at its own slice head (E is ``EXPIRED_AHEAD``).
+
+The bound has three parts. A write of the aside head's line hash was allocated before the head came up, because a slice head of that hash stands aside behind it, so the head waits on its line for at most H + 1 cycles. Once its line is free it stays free, and the head leaves in the first cycle in which its channel is open and it does not yield. Gaps and yields can put that off by at most (E + 1) G + E cycles. The induction rests on invariants that the harness asserts as well. They are the queue and line-table invariants of the order task, that a live tracker is never older than H, that a live tracker of the head's hash is at least as old as the head's wait while no cycle of the wait has yet passed with the line free, and that the cycles waited with the line free are at most the yields times G + 1 plus the current run of closed cycles.
+
+With G = E = 0 the aside head leaves within H + 2 cycles, one cycle after the latest answer. Here H + 1 is counted in the unit, from the cycle a write takes its tracker to the cycle its answer frees it. That is the home agent's H plus the link's path out and back, which this proof does not contain. Each write or far atomic of the line hash ahead of a request therefore costs one turn of at most H + 2 cycles at the aside head, against the H + 16 of the specification's bound. A request of another line hash ahead of it costs one turn too, which the specification takes out by starting the bound when the last of them leaves. A request that stands aside behind p others leaves within (p + 1) (H + 2 + (E + 1) G + E) + p cycles, because the aside queue shows its next row within one cycle of a pop (the ``bth_ram_queue`` proof). That sum is argued, not proved as one property.
+
+The tight task (``link_aside_progress_tight``) runs without the invariants and with a bound of 8 cycles in place of 9, and finds the late head at step 13, so the bound of 9 is reached.
+
+The third assumption cannot be dropped. Nothing in the unit bounds how often an expired aside write gives up its discard slot, because the write slot skips the slice whose head the fill slot takes, and a run of expired reads at the slice head holds the expired write aside for as long as the run lasts. We saw this by reading the discard choice. In the bridge the run is bounded by what the slice queue held when those reads expired, since a request that enters later expires T after its entry, and by the link's intake limit. That bound is not proved, and whether such a delay can push the write's timeout answer past 1.25 T + 16 cycles was not examined.
+
+Aside queue reset
+-----------------
+
+The reset task (``link_aside_reset``) lets ``rst_n`` fall in any cycle after the first. Each request carries in ctx[3] an epoch that the harness flips at every reset, and no request on the rd or wr channel or in a discard slot may carry an older one. The harness resets its model of the slice queue head with the link, as the crossbar's queue is reset, because the bridge has one reset. The aside queue's rows have no reset, so after a reset they still hold the requests from before it, and the proof shows that the queue's reset counts and pointers keep every one of them from being shown. The departure properties run in the same task, so each tracked request also leaves exactly once across resets. The cover run (``link_aside_reset_cover``) reaches, at step 9, a reset that falls while a request is aside, followed by a request that stands aside and leaves after it.
+
+``link_aside_reset_rows`` runs the same task at the builds' 32 rows, held in the ``fakeregfile_32x46`` models, for 10 steps only. A run to 40 steps, enough to fill the queue before a reset, had reached step 16 after 11 minutes and was stopped. In 10 steps only a few requests can stand aside before a reset, so what this adds to the 4-row proof is the register-file model itself, whose rows and read data start with any contents.
+
+Aside queue at two slices
+-------------------------
+
+Every line belongs to one slice, so two slices share no line and their requests have no same-line order. They meet on the line hash, on the two channels and on the discard slots, and the two-slice harness (``formal_link_aside_two.sv``) checks those. Slice 1's lines set address bits 2 and 22, which cancel in the hash, so each of them collides with a line of slice 0. The cover run (``link_aside_two_cover``) reaches an aside head of slice 0 held by a write from slice 1, a free aside head passed over by the round robin and taken on its next free cycle, and the two discard slots taking requests of different slices in one cycle.
+
+The harness did not close unbounded. ``abc pdr`` on all its properties had not finished after 30 minutes, and on the discard order and round-robin properties alone it had not finished after 15 minutes, when both runs were stopped. k-induction on those two properties, with an invariant that a passed-over aside head's arbiter points at its slice, failed its induction step at depth 6 on unreachable states, and was not taken further. The two-slice properties are therefore a bounded proof of 20 steps (``link_aside_two_bounded``), which is past every cover of the harness (step 5 at most). The progress bound is not proved at two slices, because there an aside head can also wait behind writes of the other slice's lines of its hash, which the round robin lets alternate.
+
+The older tasks also pass on the harness with the progress and reset tasks added: ``link_aside_departures`` in 42 seconds (27 of processor time), ``link_aside_order`` in 44 (29) and ``link_aside_fences`` in 52 (51).
+
+Aside queue checks in simulation
+--------------------------------
+
+The checkers carry the same rules in simulation. ``a_aside_free_leaves`` in the link issue checker counts, per slice, the cycles since its last block in which the aside head is free to leave and does not, and allows at most NUM_SLICES - 1 of them. ``a_aside_empty_after_reset`` in the aside checker checks the queue, the line slots and the fences in the first cycle after reset. That no row from before a reset leaves is checked by the existing order checks of the aside checker, whose shadow is emptied by the same reset. The answer bound and the fairness cannot be assumed in simulation, so the bound in cycles is proved only. The 55 link unit tests pass with both assertions on both builds (``make test TEST_REGISTRATIONS=dv/tests/link.mk``). With the write channel planted to go only in cycles without a read, 29 of the 55 fail, every one on ``a_aside_free_leaves``.
+
+Each fault below was planted in a copy of the RTL outside the repository and run as a bounded proof of its harness. The progress runs had the harness's induction invariants switched off (``PROGRESS_INVARIANTS=0``), so that the bound itself fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - planted fault
+     - job
+     - fails at
+   * - an aside read goes only when the slice head cannot be sent
+     - ``link_aside``, progress
+     - step 13, the aside head waits past 9 cycles
+   * - the write channel goes only in cycles without a read
+     - ``link_aside``, progress
+     - step 4, a free aside write not taken
+   * - the aside queue's stored count resets to one
+     - ``link_aside``, reset
+     - step 3, a row from before the reset sent on rd. With the departure checks on it fails at step 3 too, as a request leaving twice
+   * - the line slots' counts reset to one
+     - ``link_aside``, reset
+     - step 1, a line slot live after reset
+   * - the aside queue's stored count resets to one, at 32 rows
+     - ``link_aside``, reset_rows
+     - step 3, a request leaving twice
+   * - the discard slots take the youngest expired request instead of the oldest
+     - ``link_aside_two``
+     - step 2, a fill discard while the other slice offers an older one
+   * - the round robin keeps its priority at the lowest slice
+     - ``link_aside_two``
+     - step 5, a free aside head of slice 1 passed over twice
+
 What is not proved
 ------------------
 
 - The order table's slot and ID counts are package constants, so it cannot be built small. Its harness issues to four slots and two IDs, but the table's three RAMs keep their full depth with arbitrary contents, and ``abc pdr`` did not finish. The proof is therefore bounded at ten steps, because a run at eleven steps (the job with its depth raised, run by hand) took 143 seconds on the loaded machine, and ``abc bmc3`` needed over eight minutes for nine steps. A slot lost after a late case would break the 2-cycle bound only after the tenth step, so the harness also checks directly that an oldest slot which is not listed is on its way to a list. A cover run of the same harness (``port_order_cover``) shows what fits in the ten steps: a successor taken at once (step 6) and after waiting in its register (step 7), a waiting successor sent back to the heads (step 8), a link undone by a successor take in the same cycle (step 7), and a taken slot issued again behind a live slot of its ID (step 6). Longer histories, such as a list of three slots or a slot reused twice, may not fit and are left to simulation. After reset the table writes its 256 tail rows empty before the port takes a transfer, which is far past ten steps, so the script cuts the walk's done flag free and the harness takes the walk as done from the first cycle out of reset. The tail RAM then starts with any contents, a harder start than the empty rows. The walk has a proof of its own (``port_walk``), which shows that the walk leaves every other register at its reset value and every tail row empty, so the two proofs together cover the table from reset. The walk proof frees the RAMs' read data, because it reads none of their contents, and takes 30 seconds where the RAM models made it twice as long. The bound checker runs the same properties at full size in the port's unit tests and in every top-level test, except the no-loss check, which reads the link pipeline and is proved only. The checker also allows any slot taken in the previous cycle to remain a live tail, while the proof allows it only for a taken successor.
 - The link trackers are proved at their full count, because the count is a package constant, and only for allocation and release. Their ages, timeout engines and tables are not proved.
-- The link's request side (``link_aside``) is proved for one slice queue and its aside queue, at 4 aside rows (the ``ASIDE_ROWS`` parameter of ``bth_link_issue``, 32 in both builds), so the rows sit in flops and the register-file model is not in the proof. Its read timing is covered by the ``bth_ram_queue`` proof in the 32x46 model. A first harness at 32 rows in the macro models did not close: ``abc pdr`` had proved 11 of its 19 properties after nine minutes, and ``abc bmc3`` reached 11 steps in ten minutes. At 4 rows ``abc pdr`` closed the departure properties but not the order and fence properties in twenty minutes, so those two are proved by k-induction on invariants that the harness states. The slice queue is modelled by its output register, because its order is proved on its own (``bth_ram_queue``). Two slices, the round-robin grants between them and the discard order by stamp across slices are not in the proof. The write trackers are modelled by their rules with four of them: allocation only when offered free, an answer (any status) only for a live tracker, and one timeout while live, after which the tracker stays live for its late answer. Stamps of new heads and the age tick are free, so expiry may come at any time, and credits, tracker offers and the discard slots' ready are free. Reset is applied in the first cycle only. The link reset message is tied off. Liveness is not proved: that a request aside leaves at all depends on the trackers answering or on expiry, and the unit tests check it (``aside_expiry``, ``aside_full``). The fence property covers the far atomic that follows a tracked writeback and any far atomic whose predecessor is not a marked writeback; a far atomic behind an untracked marked writeback is covered only through the choice of the tracked pair. The induction tasks rest on invariants in the harness, which are asserted too: the queue's count is its head plus its stored rows and its pointers agree, every line slot counts exactly its rows and holds their hash, live slots hold distinct hashes, a marked writeback in the rows is followed by its atomic, and the fences hold the status of their writes.
+- The link's request side (``link_aside``) is proved for one slice queue and its aside queue, at 4 aside rows (the ``ASIDE_ROWS`` parameter of ``bth_link_issue``, 32 in both builds), and for two slices at 2 rows each, so the rows sit in flops. Only the 10-step reset task (``link_aside_reset_rows``) has the register-file model in the proof. Otherwise the 32-row queue's read timing is covered by the ``bth_ram_queue`` proof in the 32x46 model, and the queue at full depth by simulation only. A first harness at 32 rows in the macro models did not close: ``abc pdr`` had proved 11 of its 19 properties after nine minutes, and ``abc bmc3`` reached 11 steps in ten minutes. At 4 rows ``abc pdr`` closed the departure properties but not the order and fence properties in twenty minutes, so those two are proved by k-induction on invariants that the harness states. The slice queue is modelled by its output register, because its order is proved on its own (``bth_ram_queue``). Two slices, the round-robin grants between them and the discard order by stamp across slices are proved to 20 steps only. The write trackers are modelled by their rules with four of them: allocation only when offered free, an answer (any status) only for a live tracker, and one timeout while live, after which the tracker stays live for its late answer. Stamps of new heads and the age tick are free, so expiry may come at any time, and credits, tracker offers and the discard slots' ready are free. Reset is applied in any cycle in the reset tasks and in the first cycle only in the others. The link reset message is tied off. The aside head's progress is proved under the fairness of the progress task at H = 4, G = 1 and E = 1, and a request further back is bounded by the sum argued in Progress of the aside head, not by a proof of its own. The progress bound is proved at one slice only. The path between the wire and the tracker release, which turns the unit's H into the home agent's H, is not in the proof, so the interface specification's answer bound is still checked only by the top-level tests. The fence property covers the far atomic that follows a tracked writeback and any far atomic whose predecessor is not a marked writeback; a far atomic behind an untracked marked writeback is covered only through the choice of the tracked pair. The induction tasks rest on invariants in the harness, which are asserted too: the queue's count is its head plus its stored rows and its pointers agree, every line slot counts exactly its rows and holds their hash, live slots hold distinct hashes, a marked writeback in the rows is followed by its atomic, and the fences hold the status of their writes.
 - The FIFOs and queues are proved at 2 bits of data and the depths above. A wider word adds no behaviour, because the data is only stored and moved, but a depth that is not tried (a RAM body split over several macro rows, for example) is covered by simulation only.
 - The response crossbar is proved at two slices and two ports. An earlier harness that carried the whole response did not close, neither with ``abc pdr`` in five minutes nor by k-induction. The response is now cut to the fields that the properties read (the port, the status, the slice in the slot's low bit and a 2-bit tag above it), and ``abc pdr`` closes in about 16 seconds. The other fields are only stored and moved with these. The request and fill crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above.
 - The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close: ``abc pdr`` had not finished after ten minutes, and ``abc bmc3`` takes about two minutes for ten steps and several times as long for each step more, so ``scope`` stays a bounded proof of ten steps (reset and nine cycles) in ``make formal-long``. Those steps are too few for a system-scope release to complete, because its old epoch is tested only after the settle time, seven cycles after its flip. The release, drain, order, exactly-once and empty-release rules are proved unbounded on the engine's two parts instead (``scope_release`` and ``scope_slots``), and they hold for the whole engine only by the argument above, which joins the two proofs at the interface that each harness models. Both parts run at two contexts, one slice and one link. The slots proof keeps the command queue idle, cuts tags to 3 bits and lets at most three operations be in flight, so it uses the three lowest slots only. Range invalidations and commands from the control unit are therefore not in the slots proof, and completions of the two sources are not ordered against each other, because they leave on ports of their own. A release still waits for an older REL_ACQ of its contexts from the other source, and that wait is checked in simulation only. That an operation completes at all is proved only for the empty release, by its bound, and for the range walk, by its own bound with no write at all. For every other operation the proofs show that it is never lost, so it completes once its group drains, its acquire gets the generation bump and the completion port takes it, and how long that takes depends on the slices and links. The rules are also checked in simulation at full size by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_post_order``, ``a_post_after_rel_acq``, ``a_operations_held``, ``a_empty_release_bound``, ``a_flip_after_drain``, ``a_no_late_increment``), where ``a_empty_release_bound`` watches a release accepted into an idle, clean engine and drops it when a write of its counters arrives or the completion port stalls, and by the scope unit test ``empty_latency``.
