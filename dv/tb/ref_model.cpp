@@ -284,6 +284,17 @@ bool Model::far_atomic_error_allowed(uint64_t line, Cycle accepted, Cycle answer
   return false;
 }
 
+// A write of the byte failed without landing, and no store that completed
+// before the request was accepted rewrote the byte after it
+bool Model::failed_write_stands(const LineRec& rec, int offset, Cycle accepted) const {
+  if (!rec.degraded[offset]) return false;
+  for (const StorePtr& store : rec.stores)
+    if (!store->failed && store->done < accepted && store->accepted > rec.degraded[offset] &&
+        ((store->mask >> offset) & 1))
+      return false;
+  return true;
+}
+
 // A far atomic may have expired in its link, or its writeback there, which
 // is aged from no earlier than the atomic's acceptance
 bool Model::far_atomic_may_expire(uint64_t line, Cycle accepted, Cycle answered) const {
@@ -298,25 +309,21 @@ bool Model::far_atomic_refusal_allowed(const AxiTxn& txn, Cycle answered) {
   StoreRec* store = txn.stores.empty() ? nullptr : txn.stores.front().get();
   if (store && store->refusal) return store->refusal == 1;
   const uint64_t line = txn.ax.addr >> 6;
-  FenceFault* claim = nullptr;
-  for (FenceFault& item : fence_faults_) {
-    const Fault& fault = item.fault;
-    if (item.claimed || fault.op != kMsgAtom || fault.line != line || fault.arrived < txn.accepted ||
-        fault.arrived > answered)
-      continue;
-    if (store && (fault.ctx != store->ctx || fault.operand != store->atom_operand)) continue;
-    claim = &item;
-    break;
-  }
-  if (!claim)
+  // Oldest unclaimed failure of the given kind that arrived while the atomic
+  // was outstanding
+  auto first_unclaimed = [&](int op) -> FenceFault* {
     for (FenceFault& item : fence_faults_) {
       const Fault& fault = item.fault;
-      if (item.claimed || fault.op != kMsgWr || fault.line != line || fault.arrived < txn.accepted ||
+      if (item.claimed || fault.op != op || fault.line != line || fault.arrived < txn.accepted ||
           fault.arrived > answered)
         continue;
-      claim = &item;
-      break;
+      if (op == kMsgAtom && store && (fault.ctx != store->ctx || fault.operand != store->atom_operand)) continue;
+      return &item;
     }
+    return nullptr;
+  };
+  FenceFault* claim = first_unclaimed(kMsgAtom);
+  if (!claim) claim = first_unclaimed(kMsgWr);
   bool allowed = true;
   ++fence_figures.refused;
   if (claim) {
@@ -487,15 +494,7 @@ void Model::read_beat(AxiTxn& txn, int beat) {
     static const LineRec empty;
     if (!rec) rec = &empty;
     wildcard = store_values(*rec, offset, txn.accepted, rbeat.time, txn.accepted, allowed, any_completed);
-    bool use_home = !any_completed;
-    if (rec->degraded[offset]) {
-      bool rewritten = false;
-      for (const StorePtr& store : rec->stores)
-        if (!store->failed && store->done < txn.accepted && store->accepted > rec->degraded[offset] &&
-            ((store->mask >> offset) & 1))
-          rewritten = true;
-      if (!rewritten) use_home = true;
-    }
+    bool use_home = !any_completed || failed_write_stands(*rec, offset, txn.accepted);
     // A write of the byte may have expired unsent in a link held up by lost or
     // late answers, before the cache gave the byte up, and the release that
     // reports it may still be to come. Such a write aged T in its queue after
@@ -565,16 +564,8 @@ void Model::atomic_old_value(AxiTxn& txn) {
     const bool wildcard =
         store_values(rec, offset + index, txn.accepted, rbeat.time, txn.accepted, allowed, any_completed, &txn);
     // A write of the byte that failed without landing may have taken the
-    // only copy, as for a load, unless a store rewrote the byte after it
-    bool use_home = !any_completed;
-    if (rec.degraded[offset + index]) {
-      bool rewritten = false;
-      for (const StorePtr& store : rec.stores)
-        if (!store->failed && store->done < txn.accepted && store->accepted > rec.degraded[offset + index] &&
-            ((store->mask >> (offset + index)) & 1))
-          rewritten = true;
-      if (!rewritten) use_home = true;
-    }
+    // only copy, as for a load
+    const bool use_home = !any_completed || failed_write_stands(rec, offset + index, txn.accepted);
     if (use_home) home_values(rec, line, offset + index, acquire_window_start(txn.accepted), rbeat.time, allowed);
     const uint8_t seen = rbeat.data[lane + index];
     if (!wildcard && !allowed.count(seen))

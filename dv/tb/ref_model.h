@@ -179,6 +179,7 @@ class Model {
   bool far_atomic_error_allowed(uint64_t line, Cycle accepted, Cycle answered) const;
   bool far_atomic_refusal_allowed(const AxiTxn& txn, Cycle answered);
   bool far_atomic_may_expire(uint64_t line, Cycle accepted, Cycle answered) const;
+  bool failed_write_stands(const LineRec& rec, int offset, Cycle accepted) const;
   bool line_poisoned(uint64_t line, Cycle answered) const;
   bool status_allowed(int status, Cycle after, Cycle before) const;
   bool failure_reported_after(Cycle time) const;
