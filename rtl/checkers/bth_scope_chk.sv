@@ -346,10 +346,6 @@ module bth_scope_chk
   cmpl_status_e                    owed_shared_next  [NUM_CTX];
   cmpl_status_e                    owed_done;
 
-  function automatic cmpl_status_e worse(cmpl_status_e a, cmpl_status_e b);
-    return (a > b) ? a : b;
-  endfunction
-
   always_comb begin
     shared_worst = CMPL_OK;
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -358,14 +354,14 @@ module bth_scope_chk
     end
     for (int l = 0; l < NUM_LINKS; l++) begin
       if (link_scope_ack_valid_p1[l] && link_scope_ack_p1[l].acct.shared) begin
-        shared_worst = worse(shared_worst, link_scope_ack_p1[l].status);
+        shared_worst = status_worst(shared_worst, link_scope_ack_p1[l].status);
       end
       for (int c = 0; c < NUM_CTX; c++) begin
         for (int e = 0; e < 2; e++) begin
           if (link_scope_ack_valid_p1[l] && !link_scope_ack_p1[l].acct.shared &&
               link_scope_ack_p1[l].acct.ctx == CTX_W'(c) && link_scope_ack_p1[l].acct.epoch == 1'(e))
           begin
-            ack_worst[c][e] = worse(ack_worst[c][e], link_scope_ack_p1[l].status);
+            ack_worst[c][e] = status_worst(ack_worst[c][e], link_scope_ack_p1[l].status);
           end
         end
       end
@@ -388,7 +384,7 @@ module bth_scope_chk
           if (count_flip[c] && count_epoch[c] != 1'(e)) begin
             epoch_worst_q[c][e] <= ack_worst[c][e];
           end else begin
-            epoch_worst_q[c][e] <= worse(epoch_worst_q[c][e], ack_worst[c][e]);
+            epoch_worst_q[c][e] <= status_worst(epoch_worst_q[c][e], ack_worst[c][e]);
           end
         end
         if (count_flip[c]) begin
@@ -425,18 +421,18 @@ module bth_scope_chk
     for (int c = 0; c < NUM_CTX; c++) begin
       owed_next_next[c] = (group_complete[c] || group_complete[ALL_GROUP]) ? CMPL_OK
           : owed_next_q[c];
-      owed_shared_next[c] = worse((group_complete[c] || group_complete[ALL_GROUP]) ? CMPL_OK
+      owed_shared_next[c] = status_worst((group_complete[c] || group_complete[ALL_GROUP]) ? CMPL_OK
           : owed_shared_q[c], shared_worst);
       if (drain_event[c]) begin
         if (took_own_q[c]) begin
-          owed_group_next[c] = worse(owed_group_next[c], epoch_worst_q[c][!count_epoch[c]]);
+          owed_group_next[c] = status_worst(owed_group_next[c], epoch_worst_q[c][!count_epoch[c]]);
         end
         if (took_all_q[c]) begin
           owed_group_next[ALL_GROUP] =
-              worse(owed_group_next[ALL_GROUP], epoch_worst_q[c][!count_epoch[c]]);
+              status_worst(owed_group_next[ALL_GROUP], epoch_worst_q[c][!count_epoch[c]]);
         end
         if (!took_own_q[c] && !took_all_q[c]) begin
-          owed_next_next[c] = worse(owed_next_next[c], epoch_worst_q[c][!count_epoch[c]]);
+          owed_next_next[c] = status_worst(owed_next_next[c], epoch_worst_q[c][!count_epoch[c]]);
         end
       end
     end
@@ -462,11 +458,11 @@ module bth_scope_chk
     if (release_slots_done_all) begin
       owed_done = owed_group_q[ALL_GROUP];
       for (int c = 0; c < NUM_CTX; c++) begin
-        owed_done = worse(owed_done, worse(owed_next_q[c], owed_shared_q[c]));
+        owed_done = status_worst(owed_done, status_worst(owed_next_q[c], owed_shared_q[c]));
       end
     end else if (32'(release_slots_done_ctx) < NUM_CTX) begin
-      owed_done = worse(owed_group_q[32'(release_slots_done_ctx)],
-                        worse(owed_next_q[32'(release_slots_done_ctx)],
+      owed_done = status_worst(owed_group_q[32'(release_slots_done_ctx)],
+                        status_worst(owed_next_q[32'(release_slots_done_ctx)],
                               owed_shared_q[32'(release_slots_done_ctx)]));
     end else begin
       owed_done = CMPL_OK;

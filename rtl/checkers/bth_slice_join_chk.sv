@@ -112,6 +112,11 @@ module bth_slice_join_chk
   assign append_entry = row_way(row_q[commit_set], commit_cmd.way);
   assign append_kept  = append_entry.valid && append_entry.tag == line_tag(commit_line);
 
+  // The commit stage's row with its write applied, for the MSHRs of its set
+  tag_row_t commit_row;
+
+  assign commit_row = tag_row_apply(row_q[commit_intended_write.set], commit_intended_write);
+
   always_comb begin
     tag_row_t   row;
     /* verilator lint_off UNUSEDSIGNAL */
@@ -122,10 +127,8 @@ module bth_slice_join_chk
 
     frame_lost = 1'b0;
     for (int index = 0; index < MSHRS; index++) begin
-      row = row_q[set_q[index]];
-      if (commit_intended_write.enable && commit_intended_write.set == set_q[index]) begin
-        row = tag_row_apply(row, commit_intended_write);
-      end
+      row = (commit_intended_write.enable && commit_intended_write.set == set_q[index]) ? commit_row
+          : row_q[set_q[index]];
       entry = row_way(row, way_q[index]);
       frame_line = line_from_tag(entry.tag, set_q[index]);
       line = (alloc_open && commit_cmd.mshr == mshr_id_t'(index)) ? commit_line : line_q[index];
