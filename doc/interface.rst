@@ -214,7 +214,11 @@ A failed write of a shared line is reported once to every context. When its answ
 Range invalidation
 ------------------
 
-INV_RANGE (command queue only) writes back every dirty byte of the range, of any context, drops every line of the range, and completes after every write to the range that was sent before the command completes has been acknowledged. To guarantee that, it waits for every outstanding write of every context, and reports the worst status among all the writes it drained, without clearing their sticky status. Lines is the number of lines it wrote back. A line of the range with a fill in flight is dropped after the fill.
+INV_RANGE (command queue only) writes back every dirty byte of the range, of any context, and drops every line of the range. Lines is the number of lines it wrote back. A line of the range with a fill in flight is dropped after the fill.
+
+It completes only after three kinds of write have been answered or have timed out: every write of any context that was outstanding when it was accepted, every write of bytes of the range that were dirty at that time, and every writeback of its own walk. It may also wait for writes sent later. Once it completes, no write of bytes that the range held dirty at its acceptance can still reach a home socket.
+
+Its status is the worst among the answers to writes of any context that arrive from its acceptance until the last answer to a write it must wait for, where a timeout counts as an answer with status timeout. Answers that arrive in the 16 cycles before its acceptance, or after that last answer and before its completion, may be counted too. INV_RANGE clears no sticky status, so a failure it reports is also reported by a release (see Sticky status). For example, a write-through of context 6 answered with ERR before the INV_RANGE was accepted is reported only by the next release of context 6, while one answered as the INV_RANGE waits for an older write of context 2 is reported by both.
 
 Link ports
 ==========
