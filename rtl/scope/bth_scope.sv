@@ -255,6 +255,7 @@ module bth_scope
   // Range walk
   bth_scope_range #(
       .NUM_SLICES(NUM_SLICES),
+      .NUM_LINKS (NUM_LINKS),
       .NUM_CTX   (NUM_CTX)
   ) u_range (
       .clk                       (clk),
@@ -272,9 +273,10 @@ module bth_scope
       .slice_scope_inv_idle_p1   (slice_scope_inv_idle_p1),
       .slice_scope_inc_valid_p1  (slice_scope_inc_valid_p1),
       .slice_scope_inc_p1        (slice_scope_inc_p1),
+      .link_scope_ack_valid_p1   (link_scope_ack_valid_p1),
+      .link_scope_ack_p1         (link_scope_ack_p1),
       .count_range_drain_ready   (count_drain_ready),
       .count_range_flip          (count_flip),
-      .count_range_drained_status(count_drained_status),
       .range_count_flip_request  (range_count_flip_request),
       .range_release_flipped     (range_release_flipped)
   );

@@ -2,12 +2,14 @@
 // to its own slice, and a range of 512 lines per slice or more is walked set
 // by set in every slice at once, with the range in every operation. Once every
 // slice is idle again we flip and drain every counter, so the command also
-// waits for writes to the range that were already in flight.
+// waits for writes to the range that were already in flight. Its status is the
+// worst acknowledgement of any counter seen from the start to the completion.
 module bth_scope_range
   import bth_pkg::*;
   import bth_scope_pkg::*;
 #(
     parameter int unsigned NUM_SLICES = BUILD_SLICES,
+    parameter int unsigned NUM_LINKS = BUILD_LINKS,
     parameter int unsigned NUM_CTX = BUILD_CTX,
     localparam int unsigned NUM_COUNTERS = NUM_CTX + 1
 ) (
@@ -28,10 +30,12 @@ module bth_scope_range
     input  logic                            slice_scope_inv_idle_p1   [  NUM_SLICES],
     input  logic                            slice_scope_inc_valid_p1  [  NUM_SLICES],
     input  acct_inc_t                       slice_scope_inc_p1        [  NUM_SLICES],
+    // Links
+    input  logic                            link_scope_ack_valid_p1   [   NUM_LINKS],
+    input  link_scope_ack_t                 link_scope_ack_p1         [   NUM_LINKS],
     // Counters
     input  logic         [NUM_COUNTERS-1:0] count_range_drain_ready,
     input  logic         [NUM_COUNTERS-1:0] count_range_flip,
-    input  cmpl_status_e                    count_range_drained_status[NUM_COUNTERS],
     output logic         [NUM_COUNTERS-1:0] range_count_flip_request,
     output logic         [     NUM_CTX-1:0] range_release_flipped
 );
@@ -71,7 +75,7 @@ module bth_scope_range
   logic                              slices_idle;
   logic         [  NUM_COUNTERS-1:0] drained;
   logic                              complete;
-  cmpl_status_e                      capture;
+  cmpl_status_e                      ack_worst;
   logic         [SCOPE_AMOUNT_W-1:0] inv_inc;
   inv_op_t                           op;
 
@@ -153,13 +157,9 @@ module bth_scope_range
 
   // Flip and drain every counter
   always_comb begin
-    capture = CMPL_OK;
     for (int x = 0; x < NUM_COUNTERS; x++) begin
       drained[x] = drain_q[x] == DRAIN_DONE;
       range_count_flip_request[x] = drain_q[x] == DRAIN_REQUEST;
-      if (drain_q[x] == DRAIN_FLIPPED && count_range_drain_ready[x]) begin
-        capture = status_worst(capture, count_range_drained_status[x]);
-      end
     end
   end
 
@@ -218,7 +218,19 @@ module bth_scope_range
     end
   end
 
-  // Status and writebacks of the walk
+  // Status and writebacks of the walk. We take the status from the
+  // acknowledgements themselves, because an epoch's own status can be cleared
+  // by a release's flip before the walk drains it, and can hold failures
+  // answered before the walk started.
+  always_comb begin
+    ack_worst = CMPL_OK;
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      if (link_scope_ack_valid_p1[l]) begin
+        ack_worst = status_worst(ack_worst, link_scope_ack_p1[l].status);
+      end
+    end
+  end
+
   always_comb begin
     inv_inc = '0;
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -232,9 +244,9 @@ module bth_scope_range
     if (!rst_n) begin
       status_q <= CMPL_OK;
     end else if (slots_range_start) begin
-      status_q <= CMPL_OK;
-    end else if (capture > status_q) begin
-      status_q <= capture;
+      status_q <= ack_worst;
+    end else if (state_q != RANGE_IDLE && ack_worst > status_q) begin
+      status_q <= ack_worst;
     end
   end
 
