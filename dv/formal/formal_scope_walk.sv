@@ -34,7 +34,6 @@ module formal_scope_walk
     input acct_inc_t       [NUM_SLICES-1:0] inc,
     input logic            [  COUNTERS-1:0] free_flip,
     input logic            [  COUNTERS-1:0] free_drain_ready,
-    input cmpl_status_e    [  COUNTERS-1:0] free_drained_status,
     input logic            [  COUNTERS-1:0] release_flip_request,
     input logic                             ack_valid,
     input link_scope_ack_t                  ack,
@@ -116,6 +115,7 @@ module formal_scope_walk
 
   bth_scope_range #(
       .NUM_SLICES(NUM_SLICES),
+      .NUM_LINKS (1),
       .NUM_CTX   (NUM_CTX)
   ) u_range (
       .clk                       (clk),
@@ -133,9 +133,10 @@ module formal_scope_walk
       .slice_scope_inv_idle_p1   (idle_p1),
       .slice_scope_inc_valid_p1  (inc_valid_p1),
       .slice_scope_inc_p1        (inc_p1),
+      .link_scope_ack_valid_p1   (ack_valid_p1),
+      .link_scope_ack_p1         (ack_p1),
       .count_range_drain_ready   (drain_ready),
       .count_range_flip          (flip),
-      .count_range_drained_status(drained_status),
       .range_count_flip_request  (flip_request),
       .range_release_flipped     (release_flipped)
   );
@@ -154,8 +155,7 @@ module formal_scope_walk
     assign drain_ready = free_drain_ready;
     assign epoch = '0;
     assign counter_empty = '0;
-    for (genvar x = 0; x < COUNTERS; x++) begin : g_status
-      assign drained_status[x] = free_drained_status[x];
+    for (genvar x = 0; x < COUNTERS; x++) begin : g_settle
       assign settle[x] = '0;
     end
 
@@ -366,6 +366,26 @@ module formal_scope_walk
   end
 
   // ---------------------------------------------------------------------------
+  // Acknowledgements while the walk runs
+  // ---------------------------------------------------------------------------
+  // The walk reports the worst acknowledgement of any counter that reaches it
+  // from its start cycle to the cycle before its completion.
+  cmpl_status_e ack_worst_q;
+  cmpl_status_e ack_now;
+
+  assign ack_now = ack_valid_p1[0] ? ack_p1[0].status : CMPL_OK;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_worst_q <= CMPL_OK;
+    end else if (start) begin
+      ack_worst_q <= ack_now;
+    end else if (running_q) begin
+      ack_worst_q <= status_worst(ack_worst_q, ack_now);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Handshake to the slices
   // ---------------------------------------------------------------------------
   logic    [NUM_SLICES-1:0] waiting_q;
@@ -430,6 +450,7 @@ module formal_scope_walk
         assert (owed_q == '0);
         assert (after_flip_q == '1 && after_drain_q == '1);
         assert (done_lines == lines_q);
+        assert (done_status == ack_worst_q);
       end
     end
   end
@@ -457,6 +478,9 @@ module formal_scope_walk
     if (checks_on && WALK_CHECKS && INVARIANTS) begin
       assert (u_range.state_q <= 3'd4);
       assert (u_range.lines_q == lines_q);
+      if (running_q) begin
+        assert (u_range.status_q == ack_worst_q);
+      end
       if (running_q) begin
         assert (u_range.base_q == command_base_q);
         assert (u_range.by_set_q == (64'(command_length_q) >= CACHE_SETS));

@@ -60,6 +60,7 @@ module bth_scope_chk
     input logic       [             31:0] slots_range_len,
     input logic                           range_slots_idle,
     input logic                           range_slots_done_valid,
+    input cmpl_status_e                   range_slots_done_status,
     input logic       [      LINES_W-1:0] range_slots_done_lines,
     input logic       [ NUM_COUNTERS-1:0] range_count_flip_request,
     input slice_scope_t                   slice_scope_stat           [  NUM_SLICES]
@@ -808,6 +809,8 @@ module bth_scope_chk
   logic       [     LINES_W-1:0] walk_lines_q;
   logic       [     LINES_W+1:0] walk_lines_sum;
   logic                          walk_last_in_range;
+  cmpl_status_e                  walk_ack_now;
+  cmpl_status_e                  walk_status_q;
 
   always_comb begin
     walk_line_fire = 1'b0;
@@ -911,6 +914,26 @@ module bth_scope_chk
     end
   end
 
+  // Worst acknowledgement of any counter from the start cycle on
+  always_comb begin
+    walk_ack_now = CMPL_OK;
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      if (link_scope_ack_valid_p1[l]) begin
+        walk_ack_now = status_worst(walk_ack_now, link_scope_ack_p1[l].status);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_status_q <= CMPL_OK;
+    end else if (slots_range_start) begin
+      walk_status_q <= walk_ack_now;
+    end else if (walk_running_q) begin
+      walk_status_q <= status_worst(walk_status_q, walk_ack_now);
+    end
+  end
+
   assign walk_last_in_range = walk_length_q == '0 || walk_wrapped_q || !walk_in_range(
       walk_next_line_q, walk_base_q, walk_length_q
   );
@@ -928,6 +951,16 @@ module bth_scope_chk
   assert property (@(posedge clk) disable iff (checks_off)
       range_slots_done_valid |-> range_slots_done_lines == walk_lines_q)
   else $error("range walk reports %0d lines, counted %0d", range_slots_done_lines, walk_lines_q);
+
+  a_walk_status :
+  assert property (@(posedge clk) disable iff (checks_off)
+      range_slots_done_valid |-> range_slots_done_status == walk_status_q)
+  else
+    $error(
+        "range walk reports status %0d, its acknowledgements since the start give %0d",
+        range_slots_done_status,
+        walk_status_q
+    );
 
   a_walk_done_after_drain :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -1166,6 +1199,7 @@ bind bth_scope bth_scope_chk #(
     .slots_range_len            (slots_range_len),
     .range_slots_idle           (range_slots_idle),
     .range_slots_done_valid     (range_slots_done_valid),
+    .range_slots_done_status    (range_slots_done_status),
     .range_slots_done_lines     (range_slots_done_lines),
     .range_count_flip_request   (range_count_flip_request),
     .slice_scope_stat           (slice_scope_stat)
