@@ -6,7 +6,7 @@ SCOPE_TB_HARNESS := dv/tests/scope/scope_env.cpp dv/tests/scope/tb_scope.cpp
 SCOPE_DIRECTED := empty_latency second_during_pass shared_after_pass eviction_failure shared_failure \
   shared_failure_once range_waits acquire_window range_walks dev_scope all_release lines_saturate reset_midway \
   rel_acq_order rel_acq_all_order rel_acq_other_ctx rel_acq_all_chain rel_acq_cross_source \
-  range_after_release_flip
+  range_after_release_flip range_skips_earlier_failure range_counts_later_failure
 
 TESTS += scope_large_build scope_small_build
 scope_large_build.top := bth_scope_tb

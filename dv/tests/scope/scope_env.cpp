@@ -831,7 +831,10 @@ void Env::check_range(const Cmd& c) {
   const long done = c.first_valid;
   const uint64_t limit = range_limit(c.base, c.len);
 
-  // Writes in flight at acceptance, whatever their counter
+  // Writes in flight at acceptance, whatever their counter. The latest answer
+  // among the writes it must wait for closes the part of its status window
+  // that must be counted.
+  long last_waited = c.accept - 1;
   for (size_t i = 0; i < writes.size(); i++) {
     const Write& w = writes[i];
     if (w.issue >= c.accept) continue;
@@ -840,6 +843,7 @@ void Env::check_range(const Cmd& c) {
            c.tag, done, i, w.issue);
       break;
     }
+    last_waited = std::max(last_waited, w.acked);
   }
 
   // Dirty lines of the range written back and acknowledged
@@ -854,6 +858,7 @@ void Env::check_range(const Cmd& c) {
            (unsigned long long)item.addr);
       break;
     }
+    last_waited = std::max(last_waited, writes[item.write].acked);
   }
 
   // Its own writebacks, counted and acknowledged. The next range command is
@@ -863,17 +868,33 @@ void Env::check_range(const Cmd& c) {
     if (d.is_range() && d.accept > c.accept) window_end = std::min(window_end, d.accept);
   }
   long expected = 0;
-  int available = ST_OK;
   for (const Write& w : writes) {
     if (w.from_inv && w.issue >= c.accept && w.issue < window_end) {
       expected++;
       if (w.acked < 0 || w.acked >= done) fail("range writeback not acknowledged before completion");
+      last_waited = std::max(last_waited, w.acked);
     }
-    if (w.acked >= 0 && w.acked < done) available = worst(available, w.status);
   }
   expected = std::min<long>(expected, 0xffff);
   if (c.lines != expected) fail("range tag 0x%02x lines %d, expected %ld", c.tag, c.lines, expected);
-  if (c.status > available) fail("range tag 0x%02x status %d with no such failure", c.tag, c.status);
+
+  // Status: every answer of any counter from acceptance to the last answer it
+  // waited for counts. Answers up to kRangeEarly cycles before acceptance, and
+  // from that last answer to the completion, may count.
+  status_checks++;
+  int owed = ST_OK;
+  int available = ST_OK;
+  for (const Write& w : writes) {
+    if (w.acked < 0 || w.acked >= done || w.acked < c.accept - kRangeEarly) continue;
+    available = worst(available, w.status);
+    if (w.acked >= c.accept && w.acked <= last_waited) owed = worst(owed, w.status);
+  }
+  if (c.status < owed) {
+    fail("range tag 0x%02x status %d, an answer %d arrived while it waited", c.tag, c.status, owed);
+  }
+  if (c.status > available) {
+    fail("range tag 0x%02x status %d, worst answer in its window is %d", c.tag, c.status, available);
+  }
 
   // Every line or every set reached its slice
   const int index = int(&c - &cmds[0]);

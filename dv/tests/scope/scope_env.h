@@ -37,6 +37,9 @@ constexpr int kSets = 512;
 constexpr int kGenMask = 15;
 constexpr int kSrcSop = 0;
 constexpr int kSrcCmd = 1;
+// Answers this many cycles before an INV_RANGE's acceptance may count in its
+// status (interface specification, Range invalidation)
+constexpr long kRangeEarly = 16;
 
 enum Op { OP_REL = 0, OP_ACQ = 1, OP_REL_ACQ = 2, OP_INV = 3 };
 enum Scope { SCOPE_DEV = 0, SCOPE_SYS = 1 };

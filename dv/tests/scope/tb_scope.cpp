@@ -295,6 +295,52 @@ void test_range_after_release_flip(Env& env, Result& result) {
                    std::to_string(env.cmds[release].status);
 }
 
+// A failure answered well before the range is left to the next release of
+// its context, although the range drains the epoch that holds it
+void test_range_skips_earlier_failure(Env& env, Result& result) {
+  wait_init(env);
+  env.force_next_write(ST_LINK_ERR, 5);
+  env.write_through(0, 3, false);
+  env.run(60);
+  expect(env, env.writes.size() == 1 && env.writes[0].acked >= 0, "the write-through was not answered");
+  const uint64_t base = env.cfg.addr_base + 64;
+  int range = env.issue(kSrcCmd, OP_INV, 0, false, SCOPE_SYS, base, 4);
+  env.wait_done(range, 2000);
+  expect(env, env.cmds[range].status == ST_OK, "range status %d, expected ok", env.cmds[range].status);
+  int release = complete(env, kSrcSop, OP_REL, 3);
+  expect(env, env.cmds[release].status == ST_LINK_ERR, "release status %d, expected link error",
+         env.cmds[release].status);
+  result.figures = "range status " + std::to_string(env.cmds[range].status) + ", release status " +
+                   std::to_string(env.cmds[release].status);
+}
+
+// A write sent after the range's own flip of its counter, and answered with
+// ERR while the range still waits for an older write, counts in its status
+void test_range_counts_later_failure(Env& env, Result& result) {
+  wait_init(env);
+  env.force_next_write(ST_OK, 400);
+  env.write_through(0, 7, false);
+  env.run(3);
+  const uint64_t base = env.cfg.addr_base + 64;
+  int range = env.issue(kSrcCmd, OP_INV, 0, false, SCOPE_SYS, base, 4);
+  env.run_until([&] { return env.cmds[range].accept >= 0; }, 200, "range acceptance");
+  env.run(60);
+  env.force_next_write(ST_LINK_ERR, 50);
+  env.write_through(kSlices - 1, 5, false);
+  env.wait_done(range, 2000);
+  const Cmd& c = env.cmds[range];
+  const Write& late = env.writes.back();
+  expect(env, late.issue > c.accept + 40 && late.acked < c.first_valid,
+         "the late write was issued at %ld and answered at %ld, range accepted %ld and completed %ld",
+         late.issue, late.acked, c.accept, c.first_valid);
+  expect(env, c.status == ST_LINK_ERR, "range status %d, expected link error", c.status);
+  int release = complete(env, kSrcSop, OP_REL, 5);
+  expect(env, env.cmds[release].status == ST_LINK_ERR, "release status %d, expected link error",
+         env.cmds[release].status);
+  result.figures = "range status " + std::to_string(c.status) + ", release status " +
+                   std::to_string(env.cmds[release].status);
+}
+
 // Walk modes, routing and coverage; the checks sit in the scoreboard
 void test_range_walks(Env& env, Result&) {
   env.cfg.p_inv_ready = 0.5;
@@ -670,6 +716,8 @@ int main(int argc, char** argv) {
   else if (test == "acquire_window") test_acquire_window(env, result);
   else if (test == "range_walks") test_range_walks(env, result);
   else if (test == "range_after_release_flip") test_range_after_release_flip(env, result);
+  else if (test == "range_skips_earlier_failure") test_range_skips_earlier_failure(env, result);
+  else if (test == "range_counts_later_failure") test_range_counts_later_failure(env, result);
   else if (test == "dev_scope") test_dev_scope(env, result);
   else if (test == "all_release") test_all_release(env, result);
   else if (test == "lines_saturate") test_lines_saturate(env, result);
