@@ -124,6 +124,8 @@ The scan checker asserts the first model-checked invariant in every cycle: every
 
 Each context and the shared-line counter have two counters, one per epoch. A write carries its counter and epoch, and its acknowledgement decrements the same counter. When the pass is done in every slice, the engine flips the epochs of the pass's contexts and of the shared counter, waits a few cycles for increments already on their way, and completes the release when the old epoch's counters are zero. So a release waits for exactly the writes that could carry its bytes, including earlier writebacks and write-throughs, and never for writes issued after its pass.
 
+A range invalidation flips and drains every counter in the same way once its walk is done and the slices are idle, but it takes its status from the acknowledgements themselves. Every acknowledgement of any counter that reaches the engine from the cycle the walk starts until it completes counts, whether or not the walk waits for that write. An epoch's own status would not do for two reasons. A release can flip the counter first, so the write the walk waits for sits in the epoch the release ended, and the walk's own flip then reopens that epoch with a clean status. And an epoch keeps a failure answered long before the walk started until it reopens, so the walk would report it too.
+
 An acquire bumps the generation in every slice in the same cycle. A background scrub walks the sets and clears full-valid on every way of an old generation, so that a generation value can be reused safely. An acquire that would reuse a generation the scrub has not yet retired waits, and the scrub then takes priority over the ports. A scrub pass reports the generation that was current when it took its first set, and it reports its wrap at most 4 cycles after its last set (3 in the slice testbench's slice_scrub_lead), so the next pass may take its first set before the previous pass has reported.
 
 Link

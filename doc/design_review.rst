@@ -269,4 +269,4 @@ The aside queue's proof (the model-checking note, Fault found: two marked writes
 
 The seed sweep found another case that no review had listed, in the release order. A REL_ACQ's release drains a failed writeback of its context, takes the failure into its own status and clears the context's sticky status, and its completion then waits for its acquire. A plain release of that context accepted in that wait had its own work done at once and completed with ok status ahead of the REL_ACQ, so nothing had reported the lost store when it completed. Releases of one context now complete in acceptance order with REL_ACQ included, and a release of all contexts that waits for a REL_ACQ holds the later releases of every context, because it may have drained a failure of any of them (interface specification, Releases and acquires). top_random_link_errors_seed64 and _seed84 (the sweep's seeds), top_rel_acq_holds_later_release, top_rel_acq_all_holds_other_contexts and top_rel_acq_spares_other_context on both builds, the scope tests rel_acq_order, rel_acq_all_order, rel_acq_other_ctx, rel_acq_all_chain and rel_acq_cross_source on both builds, and the slots proof (scope_slots:prove, which pairs a REL_ACQ with a later plain release) cover it.
 
-The range walk's proof (the model-checking note, the range walk) found a case that is still open. INV_RANGE reports the status of the epochs that its own flips end. When a release flips a counter before the walk does, a write that the walk drains sits in the epoch the release ended, so the release reports the failure and the walk's flip reopens that epoch with a clean status. INV_RANGE then completes with ok although a write it drained failed, against the interface specification (Range invalidation). The fix belongs in the walk's status capture and is not made in this release. The formal search scope_walk_status and the scope tests range_after_release_flip on both builds show the case and are listed as known failing, and the case stands in the README's known issues.
+The range walk's proof (the model-checking note, the range walk) found a case that no review had listed. INV_RANGE reported the status of the epochs that its own flips ended. When a release flipped a counter before the walk did, a write that the walk drained sat in the epoch the release ended, so the release reported the failure and the walk's flip reopened that epoch with a clean status. INV_RANGE then completed with ok although a write it drained had failed. Taking the old epoch's status at every flip instead would report failures answered long before the command, which the epoch keeps until it reopens. The walk now takes the worst acknowledgement of any counter that reaches the engine between its start and its completion, and the interface specification (Range invalidation) states which writes it waits for and which answers its status counts. The scope tests range_after_release_flip, range_skips_earlier_failure and range_counts_later_failure on both builds, the random scope tests with their two-sided status check, the checker's a_walk_status and the range walk's proof (scope_walk:prove, and the status search scope_walk_status) cover it.
