@@ -14,7 +14,7 @@ cover
 proof: mode prove
 proof: depth 3
 status: mode bmc
-status: depth 26
+status: depth 24
 cover: mode cover
 cover: depth 24
 

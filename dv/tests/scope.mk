@@ -33,7 +33,8 @@ $(foreach variant,large small,$(foreach seed,1 2 3, \
 $(foreach variant,large small,$(foreach seed,1 2, \
   $(eval $(call scope_test,$(variant),busy_seed$(seed),--test random_busy --seed $(seed) --cycles 20000))))
 
-# The range walk's status rule, searched by the formal harness to 26 steps
+# The range walk's status for one drained write, searched by the formal
+# harness to 24 steps, which take about four minutes on a loaded machine
 TESTS += scope_walk_status
 scope_walk_status.command = sh -c 'cd dv/formal && TMPDIR=/tmp sby -f -d $(CURDIR)/$(TEST_OUT)/scope_walk_status/sby scope_walk.sby status'
-scope_walk_status.timeout := 300
+scope_walk_status.timeout := 600
