@@ -13,31 +13,31 @@ module bth_scope_range
     parameter int unsigned NUM_CTX = BUILD_CTX,
     localparam int unsigned NUM_COUNTERS = NUM_CTX + 1
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                               clk,
+    input  logic                               rst_n,
     // Command slots
-    input  logic                            slots_range_start,
-    input  line_addr_t                      slots_range_base,
-    input  logic         [            31:0] slots_range_len,
-    output logic                            range_slots_idle,
-    output logic                            range_slots_done_valid,
-    output cmpl_status_e                    range_slots_done_status,
-    output logic         [     LINES_W-1:0] range_slots_done_lines,
+    input  logic                               slots_range_start,
+    input  line_addr_t                         slots_range_base,
+    input  logic            [            31:0] slots_range_len,
+    output logic                               range_slots_idle,
+    output logic                               range_slots_done_valid,
+    output cmpl_status_e                       range_slots_done_status,
+    output logic            [     LINES_W-1:0] range_slots_done_lines,
     // Slices
-    output logic                            scope_slice_inv_valid     [  NUM_SLICES],
-    output inv_op_t                         scope_slice_inv           [  NUM_SLICES],
-    input  logic                            slice_scope_inv_ready     [  NUM_SLICES],
-    input  logic                            slice_scope_inv_idle_p1   [  NUM_SLICES],
-    input  logic                            slice_scope_inc_valid_p1  [  NUM_SLICES],
-    input  acct_inc_t                       slice_scope_inc_p1        [  NUM_SLICES],
+    output logic                               scope_slice_inv_valid   [NUM_SLICES],
+    output inv_op_t                            scope_slice_inv         [NUM_SLICES],
+    input  logic                               slice_scope_inv_ready   [NUM_SLICES],
+    input  logic                               slice_scope_inv_idle_p1 [NUM_SLICES],
+    input  logic                               slice_scope_inc_valid_p1[NUM_SLICES],
+    input  acct_inc_t                          slice_scope_inc_p1      [NUM_SLICES],
     // Links
-    input  logic                            link_scope_ack_valid_p1   [   NUM_LINKS],
-    input  link_scope_ack_t                 link_scope_ack_p1         [   NUM_LINKS],
+    input  logic                               link_scope_ack_valid_p1 [ NUM_LINKS],
+    input  link_scope_ack_t                    link_scope_ack_p1       [ NUM_LINKS],
     // Counters
-    input  logic         [NUM_COUNTERS-1:0] count_range_drain_ready,
-    input  logic         [NUM_COUNTERS-1:0] count_range_flip,
-    output logic         [NUM_COUNTERS-1:0] range_count_flip_request,
-    output logic         [     NUM_CTX-1:0] range_release_flipped
+    input  logic            [NUM_COUNTERS-1:0] count_range_drain_ready,
+    input  logic            [NUM_COUNTERS-1:0] count_range_flip,
+    output logic            [NUM_COUNTERS-1:0] range_count_flip_request,
+    output logic            [     NUM_CTX-1:0] range_release_flipped
 );
 
   // A range with at least this many lines is walked by set
