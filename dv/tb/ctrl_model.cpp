@@ -139,6 +139,8 @@ bool CtrlModel::ring(const CmdPtr& cmd) {
   cmd->sop.command = true;
   cmd->sop.queued = env_.now;
   cmd->sop.accepted = env_.now;
+  // The release queue takes far more than eight operations
+  cmd->prompt = open_.size() + static_cast<size_t>(env_.sop.open()) < 8;
   const bool system = cmd->op.scope == kScopeSystem;
   if (cmd->op.op == kSopInvRange) {
     const int lines = range_lines(cmd->base >> 6, cmd->length, cmd.get());
@@ -228,10 +230,12 @@ void CtrlModel::record_popped(uint32_t record) {
   if (cmd->expected_lines >= 0 && lines != cmd->expected_lines)
     env_.error("%s ctx %d%s tag %#x: lines %d, the model counts %d", op_name(cmd->op.op), cmd->op.ctx,
                cmd->op.all ? " (all)" : "", tag, lines, cmd->expected_lines);
-  if (cmd->op.op == kSopInvRange)
+  if (cmd->op.op == kSopInvRange) {
     check_range(*cmd);
-  else
+    env_.model.range_completed(cmd->sop, cmd->prompt);
+  } else {
     env_.model.sop_completed(cmd->sop);
+  }
 }
 
 // Every dirty byte of the range is at home once the command completes ok

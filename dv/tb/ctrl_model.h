@@ -39,6 +39,7 @@ struct CmdTxn {
   bool dropped = false;
   bool done = false;
   bool abandoned = false;
+  bool prompt = false;  // few operations open at the doorbell, so it left the queue at once
   int expected_lines = -1;
   int expected_status = -1;  // -1 leaves the status to the release rules
   uint32_t record = 0;

@@ -955,6 +955,49 @@ void Model::check_fault_reports(const SopTxn& op) {
   }
 }
 
+// INV_RANGE drains every write outstanding at its acceptance, of any
+// context, and reports the worst status among them and the writes it sends
+void Model::range_completed(const SopTxn& op, bool prompt) {
+  const Cmpl& cmpl = op.cmpl;
+  if (cmpl.status != kStatusOk && !status_allowed(cmpl.status, op.accepted, env_.now))
+    env_.error("INV_RANGE tag %#x: status %d, and no write failed that way while it ran", cmpl.tag, cmpl.status);
+  if (!prompt) return;
+
+  // A failure that reached the bridge within a few cycles of the doorbell may
+  // have ended before the command left its queue
+  constexpr Cycle kAcceptSlack = 16;
+  for (const Fault& fault : faults_) {
+    if (fault.op != kMsgWr || fault.arrived <= reset_time_ || fault.arrived >= op.accepted) continue;
+    int owed = severity_of(fault.kind);
+    Cycle ended = fault.answered;
+    switch (fault.kind) {
+      case FaultKind::kErr:
+      case FaultKind::kPoison:
+        // An answer after T may find the write expired, with timeout status
+        if (fault.answered - fault.arrived >= timeout_floor(fault.arrived, fault.answered)) {
+          owed = kStatusTimeout;
+          ended = fault.arrived + timeout_floor(fault.arrived, fault.answered);
+        }
+        break;
+      // We age a write from its arrival at home, which is late by its wait in
+      // the link, so a test that expects a timeout keeps the link idle
+      case FaultKind::kLost:
+        ended = fault.arrived + timeout_floor(fault.arrived, env_.now);
+        break;
+      case FaultKind::kLate:
+        if (fault.answered - fault.arrived <= timeout_max() + 16) continue;
+        ended = fault.arrived + timeout_floor(fault.arrived, fault.answered);
+        break;
+    }
+    if (ended <= op.accepted + kAcceptSlack || ended >= op.completed) continue;
+    ++figures.range_failures_owed;
+    if (cmpl.status < owed)
+      env_.error("INV_RANGE tag %#x (rung at %" PRIu64 "): status %d, but write of ctx %d line %#" PRIx64
+                 " sent at %" PRIu64 " was outstanding and failed with status %d at %" PRIu64,
+                 cmpl.tag, op.accepted, cmpl.status, fault.ctx, fault.line, fault.arrived, owed, ended);
+  }
+}
+
 // Home events
 void Model::home_changed(int, uint64_t line, uint64_t mask, const uint8_t* data, HomeSource source) {
   LineRec& rec = line_rec(line);

@@ -112,6 +112,7 @@ struct Figures {
   uint64_t obligation_bytes = 0;
   uint64_t excused_bytes = 0;
   uint64_t error_responses_allowed = 0;
+  uint64_t range_failures_owed = 0;  // failed writes an INV_RANGE had to report
 };
 
 class Model {
@@ -130,6 +131,9 @@ class Model {
   // Scope operations
   void sop_accepted(SopTxn& op);
   void sop_completed(SopTxn& op);
+  // An INV_RANGE command's record. `prompt` when it left the command queue
+  // within a few cycles of its doorbell.
+  void range_completed(const SopTxn& op, bool prompt);
 
   // Home events
   void home_changed(int link, uint64_t line, uint64_t mask, const uint8_t* data, HomeSource source);
