@@ -187,6 +187,7 @@ TOP_TEST(top_shared_failure_reported_once, 200000) {
   env.run_until([&] { return shared_arrived != kNever; }, 2000, "the writeback of the shared line");
 
   // Release Y of ctx 1 is accepted while that writeback is outstanding
+  env.run(20);
   SopPtr drainer = env.release(1);
   env.run_until([&] { return drainer->accepted != kNever; }, 200, "acceptance of the second release of ctx 1");
   env.wait(first, 20000);
