@@ -134,19 +134,26 @@ TOP_TEST(top_range_status_after_release_shared, 200000) { range_after_release(en
 TOP_TEST(top_range_status_after_release_poison, 200000) { range_after_release(env, Failure::kPoison, false); }
 TOP_TEST(top_range_status_after_release_timeout, 200000) { range_after_release(env, Failure::kTimeout, false); }
 
-// A failed writeback of a shared line, answered while a release of ctx 1 that
-// did not wait for it is still open, behind a slow write of its own. That
-// release completes well after the answer and reports the failure, and a
-// later release of ctx 1, which drains the writeback's shared epoch, must not
-// report it again. Ctx 2's release sent the writeback and reports it, and
-// ctx 3, which never stored, hears of it once too.
-TOP_TEST(top_shared_failure_reported_once, 200000) {
-  env.start();
-  const uint64_t own = line_on_link(0, 0x3C0, 4);
-  const uint64_t shared = line_on_link(kLinks - 1, 0x3C4, 12);
+namespace {
+
+// Cycles after a write's answer within which a release that did not wait for
+// it may leave its failure to the next release
+constexpr Cycle kReportMargin = 16;
+
+// A failed writeback of a shared line, answered while a release X of ctx 1
+// that did not wait for it is still open, behind a slow write of its own. A
+// later release Y of ctx 1 drains the writeback's shared epoch and completes
+// after X. Exactly one of them reports the failure. X must be the one when it
+// completes more than 16 cycles after the ERR, and Y when X completes first. Release Z of ctx 2
+// sent the writeback and reports it, and ctx 3, which never stored, hears of
+// it once too. The own write's extra delay sets how long after the ERR X
+// completes. Returns whether the releases met as the case needs.
+bool shared_failure_round(Env& env, int round, int own_delay, bool must_meet) {
+  const uint64_t own = line_on_link(0, 0x3C0 + 8 * static_cast<uint64_t>(round), 4);
+  const uint64_t shared = line_on_link(kLinks - 1, 0x3C4 + 8 * static_cast<uint64_t>(round), 12);
   SlowWrite slow;
   slow.line = own;
-  slow.delay = 1800;
+  slow.delay = own_delay;
   Cycle shared_arrived = kNever;
   Cycle shared_answered = kNever;
   for (auto& agent : env.home) {
@@ -169,8 +176,8 @@ TOP_TEST(top_shared_failure_reported_once, 200000) {
     };
   }
 
-  // Release X of ctx 1 writes its own line and waits for the slow ACK
-  TxnPtr store = env.store(0, own * kLineBytes, pattern(32, 1), 1);
+  // Release X writes the own line and waits for the slow ACK
+  TxnPtr store = env.store(0, own * kLineBytes, pattern(32, round + 1), 1);
   env.wait(store);
   expect_okay(env, store, "store of ctx 1");
   SopPtr first = env.release(1);
@@ -178,45 +185,75 @@ TOP_TEST(top_shared_failure_reported_once, 200000) {
   env.run(100);
 
   // The shared line, dirtied by both contexts after X's pass, goes home with
-  // release Z of ctx 2
-  std::vector<TxnPtr> stores{env.store(0, shared * kLineBytes, pattern(8, 2), 1),
-                             env.store(1 % kPorts, shared * kLineBytes + 32, pattern(8, 3), 2)};
+  // release Z
+  std::vector<TxnPtr> stores{env.store(0, shared * kLineBytes, pattern(8, round + 2), 1),
+                             env.store(1 % kPorts, shared * kLineBytes + 32, pattern(8, round + 3), 2)};
   env.wait_all(stores);
   for (const TxnPtr& txn : stores) expect_okay(env, txn, "store to the shared line");
   SopPtr sender = env.release(2);
   env.run_until([&] { return shared_arrived != kNever; }, 2000, "the writeback of the shared line");
 
-  // Release Y of ctx 1 is accepted while that writeback is outstanding
+  // Release Y is accepted while that writeback is outstanding
   env.run(20);
   SopPtr drainer = env.release(1);
   env.run_until([&] { return drainer->accepted != kNever; }, 200, "acceptance of the second release of ctx 1");
   env.wait(first, 20000);
   env.wait(drainer, 20000);
   env.wait(sender, 20000);
-
-  // The order of events the case needs
-  const bool built = first->done && drainer->done && shared_answered != kNever && slow.answered != kNever &&
-                     first->accepted < shared_arrived && sender->accepted < shared_arrived &&
-                     drainer->accepted > shared_arrived &&
-                     drainer->accepted < shared_answered && first->completed > shared_answered + 64 &&
-                     drainer->completed > first->completed;
-  env.note("X accepted %" PRIu64 " completed %" PRIu64 ", shared WR %" PRIu64 " ERR %" PRIu64 ", Y accepted %" PRIu64
-           " completed %" PRIu64 ", slow ACK %" PRIu64,
-           first->accepted, first->completed, shared_arrived, shared_answered, drainer->accepted, drainer->completed,
-           slow.answered);
-  if (!built) env.error("the releases and the failed writeback did not meet as the case needs, so it was not exercised");
-
-  // X is the first release of ctx 1 to complete after the ERR, more than 16
-  // cycles after it, so it reports the failure and Y must not report it again
-  expect_exact(env, first, kStatusLinkErr, "release X of ctx 1, open across the ERR");
-  expect_exact(env, drainer, kStatusOk, "release Y of ctx 1, which drained the failed writeback");
-  expect_exact(env, sender, kStatusLinkErr, "release of ctx 2 that sent the writeback");
   clear_hooks(env);
+
+  const bool met = first->done && drainer->done && shared_answered != kNever && slow.answered != kNever &&
+                   first->accepted < shared_arrived && sender->accepted < shared_arrived &&
+                   drainer->accepted > shared_arrived && drainer->accepted < shared_answered &&
+                   drainer->completed > first->completed;
+  env.note("round %d: X accepted %" PRIu64 " completed %" PRIu64 " status %d, shared WR %" PRIu64 " ERR %" PRIu64
+           ", Y accepted %" PRIu64 " completed %" PRIu64 " status %d, slow ACK %" PRIu64,
+           round, first->accepted, first->completed, first->cmpl.status, shared_arrived, shared_answered,
+           drainer->accepted, drainer->completed, drainer->cmpl.status, slow.answered);
+  if (!met && must_meet)
+    env.error("round %d: the releases and the failed writeback did not meet as the case needs", round);
+
+  if (met && first->completed <= shared_answered) {
+    // X completed before the failure, so Y reports it
+    expect_exact(env, first, kStatusOk, "release X of ctx 1, completed ahead of the ERR");
+    expect_exact(env, drainer, kStatusLinkErr, "release Y of ctx 1, which drained the failed writeback");
+  } else if (met && first->completed > shared_answered + kReportMargin) {
+    expect_exact(env, first, kStatusLinkErr, "release X of ctx 1, open across the ERR");
+    expect_exact(env, drainer, kStatusOk, "release Y of ctx 1, which drained the failed writeback");
+  } else if (met) {
+    const int reports = (first->cmpl.status == kStatusLinkErr) + (drainer->cmpl.status == kStatusLinkErr);
+    const int clean = (first->cmpl.status == kStatusOk) + (drainer->cmpl.status == kStatusOk);
+    if (reports != 1 || clean != 1)
+      env.error("round %d: X (status %d) completed within %" PRIu64 " cycles of the ERR and Y (status %d) after it, "
+                "and exactly one of them must report it",
+                round, first->cmpl.status, kReportMargin, drainer->cmpl.status);
+  }
+  expect_exact(env, sender, kStatusLinkErr, "release of ctx 2 that sent the writeback");
   expect_exact(env, env.release(3), kStatusLinkErr, "first release of ctx 3");
   expect_exact(env, env.release(3), kStatusOk, "second release of ctx 3");
   expect_exact(env, env.release(1), kStatusOk, "third release of ctx 1");
   expect_exact(env, env.release(2), kStatusOk, "second release of ctx 2");
   full_flush(env);
+  return met;
+}
+
+}  // namespace
+
+// X completes about 1,400 cycles after the ERR
+TOP_TEST(top_shared_failure_reported_once, 200000) {
+  env.start();
+  shared_failure_round(env, 0, 1800, true);
+}
+
+// X completes from just before the ERR to about 40 cycles after it, across
+// the margin
+TOP_TEST(top_shared_failure_reported_once_sweep, 400000) {
+  env.start();
+  int met = 0;
+  int rounds = 0;
+  for (int delay = 416; delay <= 462; delay += 2, ++rounds) met += shared_failure_round(env, rounds, delay, false);
+  if (met < rounds / 2) env.error("only %d of %d rounds met as the case needs", met, rounds);
+  env.note("%d of %d rounds met as the case needs", met, rounds);
 }
 
 }  // namespace tb
