@@ -1,13 +1,16 @@
-// Request side of one link with one slice queue and its aside queue, against
-// a model of the write trackers, with two tracked requests
+// Request side of one link with its slice queues and aside queues, against a
+// model of the write trackers, with two tracked requests of one slice
 module formal_link_aside
   import bth_pkg::*;
   import bth_link_pkg::*;
 #(
+    parameter int SLICES = 1,
     parameter int ROWS = 4,
     parameter bit ORDER = 1'b1,
     parameter bit FENCES = 1'b1,
     parameter bit DEPARTURES = 1'b1,
+    parameter bit ROUNDS = 1'b0,
+    parameter bit ROUND_INVARIANTS = 1'b1,
     parameter bit PROGRESS = 1'b0,
     parameter bit PROGRESS_INVARIANTS = 1'b1,
     parameter bit RESET_ANY = 1'b0,
@@ -17,29 +20,31 @@ module formal_link_aside
     parameter int HEAD_WAIT = ANSWER_BOUND + 2 + (EXPIRED_AHEAD + 1) * CHANNEL_GAP + EXPIRED_AHEAD,
     localparam int TRACKED_TRACKERS = 4,
     localparam int PICK_W = $clog2(TRACKED_TRACKERS),
-    localparam int ENTRY_W = $clog2(ROWS + 1)
+    localparam int ENTRY_W = $clog2(ROWS + 1),
+    localparam int SLICE_W = SLICES > 1 ? $clog2(SLICES) : 1
 ) (
     input logic clk,
     input logic rst_n,
 
     // Link and channel state
-    input logic link_running,
-    input logic read_credit_available,
-    input logic write_credit_available,
-    input logic read_tracker_free,
-    input logic write_tracker_offered,
+    input logic              link_running,
+    input logic              read_credit_available,
+    input logic              write_credit_available,
+    input logic              read_tracker_free,
+    input logic              write_tracker_offered,
     input logic [PICK_W-1:0] write_pick,
-    input logic tick,
-    input logic discard_ready,
-    input logic write_discard_ready,
+    input logic              tick,
+    input logic              discard_ready,
+    input logic              write_discard_ready,
 
-    // Next request of the slice queue
-    input logic             next_valid,
-    input lreq_kind_e       next_kind,
-    input logic             next_marked,
-    input logic       [2:0] next_line,
-    input stamp_t           next_stamp,
-    input logic       [1:0] next_mark,
+    // Next request of each slice queue, and the mark of the tracked slice's
+    input logic       [SLICES-1:0]      next_valid,
+    input lreq_kind_e [SLICES-1:0]      next_kind,
+    input logic       [SLICES-1:0]      next_marked,
+    input logic       [SLICES-1:0][2:0] next_line,
+    input stamp_t     [SLICES-1:0]      next_stamp,
+    input logic       [       1:0]      next_mark,
+    input logic       [SLICE_W-1:0]      tracked_pick,
 
     // Answers and timeouts of the write trackers
     input logic              answer_valid,
@@ -62,6 +67,18 @@ module formal_link_aside
     WRITE_ACKED,
     WRITE_FAILED
   } write_fate_e;
+
+  typedef struct packed {
+    logic [ASIDE_SLOT_W-1:0] slot;
+    stamp_t                  stamp;
+    slice_link_req_t         request;
+  } row_t;
+
+  localparam int POINTER_W = $clog2(ROWS);
+
+  if ((PROGRESS || RESET_ANY) && SLICES != 1) begin : g_slices_check
+    $error("formal_link_aside: the progress and reset tasks run at one slice");
+  end
 
   logic started_q = 1'b0;
   logic checks_on;
@@ -91,101 +108,140 @@ module formal_link_aside
     end
   end
 
+  // The slice whose requests carry the marks, picked in the reset cycle and
+  // held from then on
+  logic [SLICE_W-1:0] tracked_q = '0;
+
+  always_ff @(posedge clk) begin
+    if (!started_q) begin
+      tracked_q <= tracked_pick;
+    end
+  end
+
+  always_comb begin
+    assume (int'(tracked_pick) < SLICES);
+    assume (int'(tracked_q) < SLICES);
+  end
+
   // Eight lines on address bits 0, 1 and 20, so that pairs such as 0 and 5
-  // are different lines of one hash
-  function automatic line_addr_t line_of(logic [2:0] line);
+  // are different lines of one hash. Each line belongs to one slice. Slice 1
+  // sets address bits 2 and 22, which cancel in the hash, so every line of
+  // slice 1 shares its hash with a line of slice 0.
+  function automatic line_addr_t line_of(int slice, logic [2:0] line);
     line_addr_t address;
     address     = '0;
     address[0]  = line[0];
     address[1]  = line[1];
     address[20] = line[2];
+    if (slice == 1) begin
+      address[2]  = 1'b1;
+      address[22] = 1'b1;
+    end
     return address;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Slice queue head
+  // Slice queue heads
   // ---------------------------------------------------------------------------
-  // The queue is proved in order on its own, so its head is modelled here as
-  // a register that holds each request until the link takes it. Data fields
-  // are cut to zero, and ctx carries the mark of a tracked request.
-  logic            head_valid_q;
-  slice_link_req_t head_q;
-  stamp_t          head_stamp_q;
-  logic      [2:0] head_line_q;
-  logic      [1:0] head_mark_q;
-  logic            head_load;
-  logic            last_marked_q;
-  logic            head_after_marked_q;
-  logic            last_moved_q;
-  logic      [2:0] last_line_q;
-  logic      [1:0] last_mark_q;
-  slice_link_req_t next_request;
+  // Each slice queue is proved in order on its own, so its head is modelled
+  // here as a register that holds each request until the link takes it. Data
+  // fields are cut to zero, and ctx carries the mark of a tracked request.
+  logic            head_valid_q       [SLICES];
+  slice_link_req_t head_q             [SLICES];
+  stamp_t          head_stamp_q       [SLICES];
+  logic      [2:0] head_line_q        [SLICES];
+  logic      [1:0] head_mark_q        [SLICES];
+  logic            head_load          [SLICES];
+  logic            last_marked_q      [SLICES];
+  logic            head_after_marked_q[SLICES];
+  logic            last_moved_q       [SLICES];
+  logic      [2:0] last_line_q        [SLICES];
+  logic      [1:0] last_mark_q        [SLICES];
 
-  logic            lreq_valid         [1];
-  slice_link_req_t lreq               [1];
-  stamp_t          lreq_stamp         [1];
-  logic            lreq_ready         [1];
+  logic            lreq_valid         [SLICES];
+  slice_link_req_t lreq               [SLICES];
+  stamp_t          lreq_stamp         [SLICES];
+  logic            lreq_ready         [SLICES];
   stamp_t          link_stamp;
 
-  assign lreq_valid[0] = head_valid_q;
-  assign lreq[0]       = head_q;
-  assign lreq_stamp[0] = head_stamp_q;
-  assign head_load     = !head_valid_q || lreq_ready[0];
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_head
+    slice_link_req_t next_request;
+    slice_link_req_t idle_request;
+    logic      [1:0] mark;
 
-  always_comb begin
-    next_request           = '0;
-    next_request.kind      = next_kind;
-    next_request.line_addr = line_of(next_line);
-    next_request.ctx       = ctx_t'(next_mark);
-    next_request.ctx[3]    = RESET_ANY && reset_epoch_q;
-    if (next_kind == LREQ_ATOMIC || (next_kind == LREQ_WRITE && next_marked)) begin
-      next_request.atom_op = ATOM_ADD;
+    assign lreq_valid[slice] = head_valid_q[slice];
+    assign lreq[slice]       = head_q[slice];
+    assign lreq_stamp[slice] = head_stamp_q[slice];
+    assign head_load[slice]  = !head_valid_q[slice] || lreq_ready[slice];
+    assign mark = int'(tracked_q) == slice ? next_mark : 2'd0;
+
+    always_comb begin
+      idle_request           = '0;
+      idle_request.line_addr = line_of(slice, 3'd0);
+      idle_request.slice     = SLICE_ID_W'(slice);
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_valid_q  <= 1'b0;
-      head_q        <= '0;
-      head_stamp_q  <= '0;
-      head_line_q   <= '0;
-      head_mark_q   <= '0;
-      last_marked_q <= 1'b0;
-      head_after_marked_q <= 1'b0;
-      last_line_q   <= '0;
-      last_mark_q   <= '0;
-    end else if (head_load) begin
-      head_valid_q <= next_valid;
-      head_q       <= next_request;
-      head_stamp_q <= next_stamp;
-      head_line_q  <= next_line;
-      head_mark_q  <= next_mark;
-      head_after_marked_q <= last_marked_q;
-      if (next_valid) begin
-        last_marked_q <= next_kind == LREQ_WRITE && next_marked;
-        last_line_q   <= next_line;
-        last_mark_q   <= next_mark;
+    always_comb begin
+      next_request           = '0;
+      next_request.kind      = next_kind[slice];
+      next_request.line_addr = line_of(slice, next_line[slice]);
+      next_request.slice     = SLICE_ID_W'(slice);
+      next_request.ctx       = ctx_t'(mark);
+      next_request.ctx[3]    = RESET_ANY && reset_epoch_q;
+      if (next_kind[slice] == LREQ_ATOMIC || (next_kind[slice] == LREQ_WRITE && next_marked[slice])) begin
+        next_request.atom_op = ATOM_ADD;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_valid_q[slice]        <= 1'b0;
+        head_q[slice]              <= idle_request;
+        head_stamp_q[slice]        <= '0;
+        head_line_q[slice]         <= '0;
+        head_mark_q[slice]         <= '0;
+        last_marked_q[slice]       <= 1'b0;
+        head_after_marked_q[slice] <= 1'b0;
+        last_line_q[slice]         <= '0;
+        last_mark_q[slice]         <= '0;
+      end else if (head_load[slice]) begin
+        head_valid_q[slice]        <= next_valid[slice];
+        head_q[slice]              <= next_request;
+        head_stamp_q[slice]        <= next_stamp[slice];
+        head_line_q[slice]         <= next_line[slice];
+        head_mark_q[slice]         <= mark;
+        head_after_marked_q[slice] <= last_marked_q[slice];
+        if (next_valid[slice]) begin
+          last_marked_q[slice] <= next_kind[slice] == LREQ_WRITE && next_marked[slice];
+          last_line_q[slice]   <= next_line[slice];
+          last_mark_q[slice]   <= mark;
+        end
+      end
+    end
+
+    // Whether the last request taken from the slice queue stood aside
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        last_moved_q[slice] <= 1'b0;
+      end else if (head_valid_q[slice] && lreq_ready[slice]) begin
+        last_moved_q[slice] <= u_issue.head_moved[slice];
+      end
+    end
+
+    // The slice pushes a marked writeback and its far atomic back to back
+    always_comb begin
+      if (checks_on && head_load[slice] && next_valid[slice]) begin
+        assume (next_kind[slice] != 2'd3);
+        if (last_marked_q[slice]) begin
+          assume (next_kind[slice] == LREQ_ATOMIC && next_line[slice] == last_line_q[slice]);
+        end
       end
     end
   end
 
-  // Whether the last request taken from the slice queue stood aside
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_moved_q <= 1'b0;
-    end else if (head_valid_q && lreq_ready[0]) begin
-      last_moved_q <= u_issue.head_moved[0];
-    end
-  end
-
-  // The slice pushes a marked writeback and its far atomic back to back.
-  // Each tracked mark is given once, the first ahead of the second.
+  // Each tracked mark is given once, the first ahead of the second
   always_comb begin
-    if (checks_on && head_load && next_valid) begin
-      assume (next_kind != 2'd3);
-      if (last_marked_q) begin
-        assume (next_kind == LREQ_ATOMIC && next_line == last_line_q);
-      end
+    if (checks_on && head_load[tracked_q] && next_valid[tracked_q]) begin
       assume (next_mark != 2'd3);
       if (next_mark == 2'd1) begin
         assume (first_state_q == TRACK_AHEAD);
@@ -212,8 +268,8 @@ module formal_link_aside
   logic       [        TRACKERS-1:0] write_failed;
   logic                              write_free;
   logic       [       TRACKER_W-1:0] write_index;
-  line_hash_t                        head_hash            [2];
-  logic       [        TRACKERS-1:0] head_match           [2];
+  line_hash_t                        head_hash            [2*SLICES];
+  logic       [        TRACKERS-1:0] head_match           [2*SLICES];
   logic                              write_alloc;
   line_hash_t                        write_hash;
 
@@ -250,7 +306,7 @@ module formal_link_aside
   assign write_release = TRACKERS'(release_small);
   assign write_failed  = TRACKERS'(failed_small);
 
-  for (genvar row = 0; row < 2; row++) begin : g_match
+  for (genvar row = 0; row < 2 * SLICES; row++) begin : g_match
     for (genvar tracker = 0; tracker < TRACKERS; tracker++) begin : g_tracker
       if (tracker < TRACKED_TRACKERS) begin : g_live
         assign head_match[row][tracker] = tracker_live_q[tracker]
@@ -303,7 +359,7 @@ module formal_link_aside
   link_msg_t       wr_msg;
 
   bth_link_issue #(
-      .NUM_SLICES(1),
+      .NUM_SLICES(SLICES),
       .ASIDE_ROWS(ROWS)
   ) u_issue (
       .clk                          (clk),
@@ -350,24 +406,228 @@ module formal_link_aside
   );
 
   // ---------------------------------------------------------------------------
+  // Aside queues
+  // ---------------------------------------------------------------------------
+  // Each aside queue is read in its own order: the head register, then the
+  // rows from the read base. Only a queue of flops has rows to read, so the
+  // tasks that read them keep the queue small.
+  localparam bit READ_ROWS = ORDER || FENCES || PROGRESS || ROUNDS;
+
+  logic                        aside_valid      [SLICES];
+  logic                        aside_left       [SLICES];
+  logic                        aside_seen       [SLICES];
+  age_t                        aside_age        [SLICES];
+  logic                        head_seen        [SLICES];
+  age_t                        head_age         [SLICES];
+  logic                        follows_aside    [SLICES];
+  logic       [ ENTRY_W-1:0]   aside_count_q    [SLICES];
+  row_t       [    ROWS-1:0]   logical          [SLICES];
+  fence_t                      head_fence       [SLICES];
+  fence_t                      aside_fence      [SLICES];
+  fence_t     [ASIDE_SLOTS-1:0] slot_fence      [SLICES];
+
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_view
+    logic                 queue_head_valid;
+    row_t                 queue_head;
+    logic [  ENTRY_W-1:0] queue_stored;
+    logic [POINTER_W-1:0] queue_read_base;
+    row_t                 queue_rows     [ROWS];
+    row_t                 queue_read_data;
+    row_t [    ROWS-1:0]  rows;
+    logic [  ENTRY_W-1:0] slot_count     [ASIDE_SLOTS];
+
+    assign aside_valid[slice]   = u_issue.g_slice[slice].u_aside.aside_valid;
+    assign aside_left[slice]    = u_issue.g_slice[slice].u_aside.aside_left;
+    assign aside_seen[slice]    = u_issue.g_slice[slice].u_aside.aside_seen_q;
+    assign aside_age[slice]     = u_issue.g_slice[slice].u_aside.aside_age_q;
+    assign head_seen[slice]     = u_issue.g_slice[slice].head_seen_q;
+    assign head_age[slice]      = u_issue.g_slice[slice].head_age_q;
+    assign follows_aside[slice] = u_issue.g_slice[slice].u_aside.atomic_follows_aside;
+    assign head_fence[slice]    = u_issue.g_slice[slice].u_aside.head_fence_q;
+    assign aside_fence[slice]   = u_issue.g_slice[slice].u_aside.aside_fence_q;
+    for (genvar slot = 0; slot < ASIDE_SLOTS; slot++) begin : g_slot_fence
+      assign slot_fence[slice][slot] = u_issue.g_slice[slice].u_aside.slot_fence_q[slot];
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        aside_count_q[slice] <= '0;
+      end else begin
+        aside_count_q[slice] <= aside_count_q[slice] + ENTRY_W'(u_issue.head_moved[slice])
+            - ENTRY_W'(aside_left[slice]);
+      end
+    end
+
+    assign queue_head_valid = u_issue.g_slice[slice].u_aside.u_queue.head_valid_q;
+    assign queue_head = row_t'(u_issue.g_slice[slice].u_aside.u_queue.head_data_q);
+    assign queue_stored = ENTRY_W'(u_issue.g_slice[slice].u_aside.u_queue.stored_count_q);
+    assign queue_read_base = u_issue.g_slice[slice].u_aside.u_queue.read_pointer_q
+        + POINTER_W'(u_issue.g_slice[slice].u_aside.u_queue.read_step_q);
+
+    if (READ_ROWS) begin : g_rows
+      for (genvar row = 0; row < ROWS; row++) begin : g_row
+        assign queue_rows[row] =
+            row_t'(u_issue.g_slice[slice].u_aside.u_queue.u_ram.g_flop.storage_q[row]);
+      end
+      assign queue_read_data = row_t'(u_issue.g_slice[slice].u_aside.u_queue.u_ram.g_flop.read_data_q);
+    end else begin : g_no_rows
+      for (genvar row = 0; row < ROWS; row++) begin : g_row
+        assign queue_rows[row] = '0;
+      end
+      assign queue_read_data = '0;
+    end
+
+    always_comb begin
+      for (int index = 0; index < ROWS; index++) begin
+        if (queue_head_valid) begin
+          rows[index] = index == 0 ? queue_head
+              : queue_rows[POINTER_W'(queue_read_base + POINTER_W'(index - 1))];
+        end else begin
+          rows[index] = queue_rows[POINTER_W'(queue_read_base + POINTER_W'(index))];
+        end
+      end
+      for (int slot = 0; slot < ASIDE_SLOTS; slot++) begin
+        slot_count[slot] = '0;
+        for (int index = 0; index < ROWS; index++) begin
+          if (ENTRY_W'(index) < aside_count_q[slice] && rows[index].slot == ASIDE_SLOT_W'(slot)) begin
+            slot_count[slot] = slot_count[slot] + ENTRY_W'(1);
+          end
+        end
+      end
+    end
+
+    assign logical[slice] = rows;
+
+    always_comb begin
+      if (checks_on) begin
+        assert (aside_count_q[slice] == u_issue.g_slice[slice].u_aside.u_queue.count_q);
+      end
+    end
+
+    // Invariants for induction. These tie each queue, its line table and the
+    // marks together. They hold only for rows in flops (ROWS up to 4 here).
+    always_comb begin
+      if (checks_on && READ_ROWS) begin
+        // Queue bookkeeping
+        assert (int'(aside_count_q[slice]) == int'(queue_head_valid) + int'(queue_stored));
+        assert (aside_count_q[slice] <= ENTRY_W'(ROWS));
+        assert (u_issue.g_slice[slice].u_aside.u_queue.write_pointer_q
+            == POINTER_W'(queue_read_base + POINTER_W'(queue_stored)));
+        if (!u_issue.g_slice[slice].u_aside.u_queue.active_q) begin
+          assert (aside_count_q[slice] == '0 && !u_issue.g_slice[slice].u_aside.u_queue.stored_ready_q);
+        end
+        assert (u_issue.g_slice[slice].u_aside.u_queue.write_room_q
+            == (aside_count_q[slice] != ENTRY_W'(ROWS)));
+        if (u_issue.g_slice[slice].u_aside.u_queue.stored_ready_q) begin
+          assert (queue_stored != '0);
+          assert (queue_read_data == queue_rows[queue_read_base]);
+        end
+
+        // Line table against the rows
+        for (int slot = 0; slot < ASIDE_SLOTS; slot++) begin
+          assert (u_issue.g_slice[slice].u_aside.slot_entries_q[slot] == slot_count[slot]);
+        end
+        for (int slot = 0; slot < ASIDE_SLOTS; slot++) begin
+          for (int other = slot + 1; other < ASIDE_SLOTS; other++) begin
+            assert (!(u_issue.g_slice[slice].u_aside.slot_live[slot]
+                && u_issue.g_slice[slice].u_aside.slot_live[other]
+                && u_issue.g_slice[slice].u_aside.slot_hash_q[slot]
+                == u_issue.g_slice[slice].u_aside.slot_hash_q[other]));
+          end
+        end
+        for (int index = 0; index < ROWS; index++) begin
+          if (ENTRY_W'(index) < aside_count_q[slice]) begin
+            assert (u_issue.g_slice[slice].u_aside.slot_hash_q[rows[index].slot]
+                == line_hash(rows[index].request.line_addr));
+            assert (rows[index].request.slice == SLICE_ID_W'(slice));
+          end
+        end
+        assert (head_q[slice].ctx == ctx_t'(head_mark_q[slice]));
+        assert (head_q[slice].line_addr == line_of(slice, head_line_q[slice]));
+        assert (head_q[slice].slice == SLICE_ID_W'(slice));
+
+        // Only the tracked slice carries marks
+        if (int'(tracked_q) != slice) begin
+          assert (head_mark_q[slice] == '0 && last_mark_q[slice] == '0);
+          for (int index = 0; index < ROWS; index++) begin
+            if (ENTRY_W'(index) < aside_count_q[slice]) begin
+              assert (rows[index].request.ctx[1:0] == 2'd0);
+            end
+          end
+        end
+        if (aside_seen[slice]) begin
+          assert (queue_head_valid);
+        end
+      end
+    end
+
+    // A marked writeback is followed by its far atomic, in the rows too
+    always_comb begin
+      if (checks_on && FENCES) begin
+        for (int index = 0; index < ROWS; index++) begin
+          if (ENTRY_W'(index) < aside_count_q[slice] && row_marked(rows[index])) begin
+            if (ENTRY_W'(index + 1) < aside_count_q[slice]) begin
+              assert (rows[index+1].request.kind == LREQ_ATOMIC
+                  && rows[index+1].request.line_addr == rows[index].request.line_addr);
+            end else begin
+              if (head_valid_q[slice]) begin
+                assert (head_q[slice].kind == LREQ_ATOMIC && head_after_marked_q[slice]
+                    && head_q[slice].line_addr == rows[index].request.line_addr);
+              end else begin
+                assert (last_moved_q[slice] && last_marked_q[slice]
+                    && line_of(slice, last_line_q[slice]) == rows[index].request.line_addr);
+              end
+            end
+          end
+        end
+        if (head_valid_q[slice] && head_after_marked_q[slice]) begin
+          assert (head_q[slice].kind == LREQ_ATOMIC);
+        end
+        if (head_valid_q[slice]) begin
+          assert (last_marked_q[slice]
+              == (head_q[slice].kind == LREQ_WRITE && head_q[slice].atom_op != ATOM_NONE));
+          assert (last_line_q[slice] == head_line_q[slice]
+              && last_mark_q[slice] == head_mark_q[slice]);
+        end
+        if (head_q[slice].kind == LREQ_ATOMIC) begin
+          assert (head_q[slice].atom_op != ATOM_NONE);
+        end
+        if (head_q[slice].kind == LREQ_READ) begin
+          assert (head_q[slice].atom_op == ATOM_NONE);
+        end
+        // The slice head's fence belongs to the atomic behind a marked write
+        if (head_fence[slice].valid) begin
+          if (head_valid_q[slice]) begin
+            assert (head_q[slice].kind == LREQ_ATOMIC && head_after_marked_q[slice]);
+          end else begin
+            assert (last_marked_q[slice]);
+          end
+        end
+        if (aside_fence[slice].valid) begin
+          assert (aside_count_q[slice] != '0 && rows[0].request.kind == LREQ_ATOMIC);
+        end
+      end
+    end
+  end
+
+  function automatic logic row_marked(row_t row);
+    return row.request.kind == LREQ_WRITE && row.request.atom_op != ATOM_NONE;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Departures
   // ---------------------------------------------------------------------------
   // A request leaves the link's queues when it goes on the rd or wr channel or
   // into a discard slot. Standing aside is followed inside the unit.
   logic                    fill_discarded;
   logic                    write_discarded;
-  logic                    head_moved;
-  logic                    aside_left;
-  logic      [ENTRY_W-1:0] aside_count_q;
   logic      [        2:0] first_leaves;
   logic      [        2:0] second_leaves;
   logic                    first_departs;
   logic                    second_departs;
 
-  assign fill_discarded = discard_valid && discard_ready;
+  assign fill_discarded  = discard_valid && discard_ready;
   assign write_discarded = write_discard_valid && write_discard_ready;
-  assign head_moved = u_issue.head_moved[0];
-  assign aside_left = u_issue.g_slice[0].u_aside.aside_left;
 
   function automatic logic [2:0] departures(logic [1:0] mark);
     return 3'(rd_valid && rd_msg.ctx[1:0] == mark) + 3'(wr_valid && wr_msg.ctx[1:0] == mark)
@@ -378,17 +638,38 @@ module formal_link_aside
   assign first_leaves  = departures(2'd1);
   assign second_leaves = departures(2'd2);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aside_count_q <= '0;
-    end else begin
-      aside_count_q <= aside_count_q + ENTRY_W'(head_moved) - ENTRY_W'(aside_left);
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Tracked requests
   // ---------------------------------------------------------------------------
+  // The tracked slice's head, its aside queue and its rows
+  logic                       track_load;
+  logic                       track_ready;
+  logic                       track_moved;
+  logic                       track_left;
+  logic                       track_head_valid;
+  slice_link_req_t            track_head;
+  logic         [        2:0] track_head_line;
+  logic         [        1:0] track_head_mark;
+  logic         [ENTRY_W-1:0] track_count;
+  row_t         [   ROWS-1:0] track_rows;
+  logic                       track_last_marked;
+  logic         [        2:0] track_last_line;
+  logic         [        1:0] track_last_mark;
+
+  assign track_load        = head_load[tracked_q] && next_valid[tracked_q];
+  assign track_ready       = lreq_ready[tracked_q];
+  assign track_moved       = u_issue.head_moved[tracked_q];
+  assign track_left        = aside_left[tracked_q];
+  assign track_head_valid  = head_valid_q[tracked_q];
+  assign track_head        = head_q[tracked_q];
+  assign track_head_line   = head_line_q[tracked_q];
+  assign track_head_mark   = head_mark_q[tracked_q];
+  assign track_count       = aside_count_q[tracked_q];
+  assign track_rows        = logical[tracked_q];
+  assign track_last_marked = last_marked_q[tracked_q];
+  assign track_last_line   = last_line_q[tracked_q];
+  assign track_last_mark   = last_mark_q[tracked_q];
+
   logic         [ENTRY_W-1:0] first_position_q;
   logic         [ENTRY_W-1:0] second_position_q;
   logic         [        2:0] first_line_q;
@@ -402,47 +683,47 @@ module formal_link_aside
   logic                       second_after_marked_q;
 
   // Where the tracked request leaves from in this cycle
-  assign first_departs = (first_state_q == TRACK_HEAD && lreq_ready[0] && !head_moved)
-      || (first_state_q == TRACK_ASIDE && aside_left && first_position_q == '0);
-  assign second_departs = (second_state_q == TRACK_HEAD && lreq_ready[0] && !head_moved)
-      || (second_state_q == TRACK_ASIDE && aside_left && second_position_q == '0);
+  assign first_departs = (first_state_q == TRACK_HEAD && track_ready && !track_moved)
+      || (first_state_q == TRACK_ASIDE && track_left && first_position_q == '0);
+  assign second_departs = (second_state_q == TRACK_HEAD && track_ready && !track_moved)
+      || (second_state_q == TRACK_ASIDE && track_left && second_position_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_state_q    <= TRACK_AHEAD;
-      first_position_q <= '0;
-      first_line_q     <= '0;
-      first_kind_q     <= LREQ_READ;
-      first_marked_q   <= 1'b0;
-      first_from_head_q <= 1'b0;
+      first_state_q          <= TRACK_AHEAD;
+      first_position_q       <= '0;
+      first_line_q           <= '0;
+      first_kind_q           <= LREQ_READ;
+      first_marked_q         <= 1'b0;
+      first_from_head_q      <= 1'b0;
       first_follower_aside_q <= 1'b0;
     end else begin
       case (first_state_q)
         TRACK_AHEAD: begin
-          if (head_load && next_valid && next_mark == 2'd1) begin
-            first_state_q  <= TRACK_HEAD;
-            first_line_q   <= next_line;
-            first_kind_q   <= next_kind;
-            first_marked_q <= next_kind == LREQ_WRITE && next_marked;
-            first_from_head_q <= 1'b0;
+          if (track_load && next_mark == 2'd1) begin
+            first_state_q          <= TRACK_HEAD;
+            first_line_q           <= next_line[tracked_q];
+            first_kind_q           <= next_kind[tracked_q];
+            first_marked_q         <= next_kind[tracked_q] == LREQ_WRITE && next_marked[tracked_q];
+            first_from_head_q      <= 1'b0;
             first_follower_aside_q <= 1'b0;
           end
         end
         TRACK_HEAD: begin
-          if (lreq_ready[0] && head_moved) begin
+          if (track_ready && track_moved) begin
             first_state_q    <= TRACK_ASIDE;
-            first_position_q <= aside_count_q - ENTRY_W'(aside_left);
-          end else if (lreq_ready[0]) begin
+            first_position_q <= track_count - ENTRY_W'(track_left);
+          end else if (track_ready) begin
             first_state_q          <= TRACK_GONE;
             first_from_head_q      <= 1'b1;
             first_follower_aside_q <= 1'b0;
           end
         end
         TRACK_ASIDE: begin
-          if (aside_left) begin
+          if (track_left) begin
             if (first_position_q == '0) begin
               first_state_q          <= TRACK_GONE;
-              first_follower_aside_q <= u_issue.g_slice[0].u_aside.atomic_follows_aside;
+              first_follower_aside_q <= follows_aside[tracked_q];
             end else begin
               first_position_q <= first_position_q - ENTRY_W'(1);
             end
@@ -464,24 +745,24 @@ module formal_link_aside
     end else begin
       case (second_state_q)
         TRACK_AHEAD: begin
-          if (head_load && next_valid && next_mark == 2'd2) begin
+          if (track_load && next_mark == 2'd2) begin
             second_state_q        <= TRACK_HEAD;
-            second_line_q         <= next_line;
-            second_kind_q         <= next_kind;
-            second_after_first_q  <= last_mark_q == 2'd1;
-            second_after_marked_q <= last_marked_q;
+            second_line_q         <= next_line[tracked_q];
+            second_kind_q         <= next_kind[tracked_q];
+            second_after_first_q  <= track_last_mark == 2'd1;
+            second_after_marked_q <= track_last_marked;
           end
         end
         TRACK_HEAD: begin
-          if (lreq_ready[0] && head_moved) begin
+          if (track_ready && track_moved) begin
             second_state_q    <= TRACK_ASIDE;
-            second_position_q <= aside_count_q - ENTRY_W'(aside_left);
-          end else if (lreq_ready[0]) begin
+            second_position_q <= track_count - ENTRY_W'(track_left);
+          end else if (track_ready) begin
             second_state_q <= TRACK_GONE;
           end
         end
         TRACK_ASIDE: begin
-          if (aside_left) begin
+          if (track_left) begin
             if (second_position_q == '0) begin
               second_state_q <= TRACK_GONE;
             end else begin
@@ -541,10 +822,9 @@ module formal_link_aside
       second_stamp_q   <= '0;
       second_elapsed_q <= '0;
     end else begin
-      second_fresh_q <= second_state_q == TRACK_AHEAD && head_load && next_valid
-          && next_mark == 2'd2;
-      if (second_state_q == TRACK_AHEAD && head_load && next_valid && next_mark == 2'd2) begin
-        second_stamp_q <= next_stamp;
+      second_fresh_q <= second_state_q == TRACK_AHEAD && track_load && next_mark == 2'd2;
+      if (second_state_q == TRACK_AHEAD && track_load && next_mark == 2'd2) begin
+        second_stamp_q <= next_stamp[tracked_q];
       end
       second_elapsed_q <= (tick && second_elapsed < 7'd64) ? second_elapsed + 7'd1 : second_elapsed;
     end
@@ -571,12 +851,11 @@ module formal_link_aside
     if (checks_on) begin
       // Model alignment
       assert (link_stamp == now_q);
-      assert (aside_count_q == u_issue.g_slice[0].u_aside.u_queue.count_q);
       if (first_state_q == TRACK_ASIDE) begin
-        assert (first_position_q < aside_count_q);
+        assert (first_position_q < track_count);
       end
       if (second_state_q == TRACK_ASIDE) begin
-        assert (second_position_q < aside_count_q);
+        assert (second_position_q < track_count);
         if (first_state_q == TRACK_ASIDE) begin
           assert (first_position_q < second_position_q);
         end
@@ -591,12 +870,13 @@ module formal_link_aside
       end
 
       // Requests of one line hash leave in the order they entered
-      if (ORDER && second_leaves != '0
-          && line_hash(line_of(second_line_q)) == line_hash(line_of(first_line_q))) begin
+      if (ORDER && second_leaves != '0 && line_hash(line_of(int'(tracked_q), second_line_q))
+          == line_hash(line_of(int'(tracked_q), first_line_q))) begin
         assert (first_state_q == TRACK_GONE);
       end
 
-      // Nothing is sent while a write of its line hash is outstanding
+      // Nothing is sent while a write of its line hash is outstanding, from
+      // any slice
       if (rd_valid) begin
         assert (rd_msg.op == MSG_RD);
         for (int tracker = 0; tracker < TRACKED_TRACKERS; tracker++) begin
@@ -625,6 +905,143 @@ module formal_link_aside
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Slices against each other
+  // ---------------------------------------------------------------------------
+  // Expired requests of one class are discarded oldest first across the
+  // slices: no other slice offers an older one of that class in the cycle a
+  // discard slot takes a request. The write slot leaves out the slice that
+  // the fill slot took.
+  always_comb begin
+    if (checks_on && ROUNDS) begin
+      for (int slice = 0; slice < SLICES; slice++) begin
+        for (int other = 0; other < SLICES; other++) begin
+          if (other != slice && fill_discarded && u_issue.discard_fill_pick[slice]
+              && u_issue.fill_candidate[other]) begin
+            assert (u_issue.fill_elapsed[other] <= u_issue.fill_elapsed[slice]);
+          end
+          if (other != slice && write_discarded && u_issue.discard_write_pick[slice]
+              && u_issue.write_candidate[other] && !u_issue.discard_fill_pick[other]) begin
+            assert (u_issue.write_elapsed[other] <= u_issue.write_elapsed[slice]);
+          end
+        end
+        if (fill_discarded && u_issue.discard_fill_pick[slice]) begin
+          assert (discard.slice == SLICE_ID_W'(slice));
+        end
+        if (write_discarded && u_issue.discard_write_pick[slice]) begin
+          assert (write_discard.slice == SLICE_ID_W'(slice));
+        end
+      end
+    end
+  end
+
+  // An aside head that is free to leave is passed over at most once by the
+  // round robin between the slices, and a free expired one leaves at once
+  logic [SLICES-1:0] aside_passed_q;
+
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_free
+    logic aside_free_send;
+    logic aside_free_discard;
+    logic fill_taken_elsewhere;
+    logic write_taken_elsewhere;
+    logic aside_expired;
+    logic aside_read;
+    logic favoured;
+
+    always_comb begin
+      fill_taken_elsewhere  = 1'b0;
+      write_taken_elsewhere = 1'b0;
+      for (int other = 0; other < SLICES; other++) begin
+        if (other != slice) begin
+          fill_taken_elsewhere  = fill_taken_elsewhere || u_issue.discard_fill_pick[other];
+          write_taken_elsewhere = write_taken_elsewhere || u_issue.discard_write_pick[other];
+        end
+      end
+    end
+
+    assign aside_free_send = (u_issue.read_from_aside[slice] && link_running
+        && read_credit_available && read_tracker_free)
+        || (u_issue.write_from_aside[slice] && link_running && write_credit_available
+        && write_free);
+    assign aside_free_discard = (u_issue.fill_candidate_aside[slice] && discard_ready
+        && !fill_taken_elsewhere)
+        || (u_issue.write_candidate_aside[slice] && write_discard_ready
+        && !u_issue.discard_fill_pick[slice] && !write_taken_elsewhere);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        aside_passed_q[slice] <= 1'b0;
+      end else if (aside_left[slice] || u_issue.g_slice[slice].aside_blocked) begin
+        aside_passed_q[slice] <= 1'b0;
+      end else if (aside_free_send || aside_free_discard) begin
+        aside_passed_q[slice] <= 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (checks_on && ROUNDS) begin
+        if (aside_free_discard) begin
+          assert (aside_left[slice]);
+        end
+        if (aside_free_send && aside_passed_q[slice]) begin
+          assert (aside_left[slice]);
+        end
+        cover (aside_free_send && !aside_left[slice]);
+        cover (aside_free_send && aside_passed_q[slice] && aside_left[slice]);
+      end
+    end
+
+    // Invariants for induction. A passed-over aside head stays at the head
+    // of its queue, and the arbiter of its channel turns to its slice next
+    // unless it has expired since. Expiry lasts until the head leaves, by
+    // its held age, the expiry map of the stamps and its fences.
+    assign aside_expired = u_issue.aside_expired[slice];
+    assign aside_read = u_issue.g_slice[slice].aside_head.kind == LREQ_READ;
+    if (SLICES == 2) begin : g_favoured
+      assign favoured = (aside_read ? u_issue.u_read_arb.priority_mask_q[1]
+          : u_issue.u_write_arb.priority_mask_q[1]) == (slice == 1);
+    end else begin : g_favoured
+      assign favoured = 1'b1;
+    end
+
+    always_comb begin
+      if (checks_on && ROUNDS && ROUND_INVARIANTS) begin
+        if (aside_passed_q[slice]) begin
+          assert (aside_valid[slice]);
+          if (!aside_expired) begin
+            assert (favoured);
+          end
+        end
+        if (aside_seen[slice] && aside_valid[slice]) begin
+          assert (u_issue.g_slice[slice].u_aside.aside_age_q <= AGE_EXPIRED);
+        end
+        if (aside_valid[slice]) begin
+          assert (u_issue.g_slice[slice].u_aside.slot_live[logical[slice][0].slot]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (checks_on && ROUNDS && ROUND_INVARIANTS) begin
+      assert (!u_issue.u_read_arb.priority_mask_q[0] && !u_issue.u_write_arb.priority_mask_q[0]);
+    end
+  end
+
+  // Cases the proof must reach: a slice's aside head held by a write of the
+  // other slice's line of the same hash, and both discard slots taking one
+  // request each from different slices
+  if (SLICES == 2) begin : g_two_covers
+    always_comb begin
+      if (checks_on && ROUNDS) begin
+        cover (aside_valid[0] && u_issue.g_slice[0].aside_blocked && wr_valid
+            && wr_msg.line_addr[2]);
+        cover (fill_discarded && write_discarded && discard.slice != write_discard.slice);
+      end
+    end
+  end
+
 
   // ---------------------------------------------------------------------------
   // Progress
@@ -658,7 +1075,7 @@ module formal_link_aside
       aside_wait_q  <= '0;
     end else begin
       closed_q <= channel_open ? '0 : closed_q + 1'b1;
-      if (aside_left || !u_issue.g_slice[0].u_aside.aside_valid) begin
+      if (aside_left[0] || !aside_valid[0]) begin
         yield_count_q <= '0;
         aside_wait_q  <= '0;
       end else begin
@@ -674,7 +1091,7 @@ module formal_link_aside
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_free_q <= '0;
-    end else if (aside_left || !u_issue.g_slice[0].u_aside.aside_valid) begin
+    end else if (aside_left[0] || !aside_valid[0]) begin
       since_free_q <= '0;
     end else if (!aside_blocked) begin
       since_free_q <= since_free_q + 1'b1;
@@ -720,9 +1137,9 @@ module formal_link_aside
       // A free aside head leaves at once, and every aside head leaves
       // within HEAD_WAIT cycles
       if (aside_free) begin
-        assert (aside_left);
+        assert (aside_left[0]);
       end
-      if (u_issue.g_slice[0].u_aside.aside_valid) begin
+      if (aside_valid[0]) begin
         assert (aside_wait_q < WAIT_W'(HEAD_WAIT));
       end
       // Invariants for induction. A write of the aside head's hash was
@@ -735,14 +1152,14 @@ module formal_link_aside
         for (int tracker = 0; tracker < TRACKED_TRACKERS; tracker++) begin
           if (tracker_live_q[tracker]) begin
             assert (tracker_age_q[tracker] <= AGE_W'(ANSWER_BOUND));
-            if (u_issue.g_slice[0].u_aside.aside_valid
+            if (aside_valid[0]
                 && tracker_hash_q[tracker] == head_hash[1]) begin
               assert (int'(tracker_age_q[tracker]) >= int'(aside_wait_q));
               assert (since_free_q == '0);
             end
           end
         end
-        if (u_issue.g_slice[0].u_aside.aside_valid) begin
+        if (aside_valid[0]) begin
           assert (int'(aside_wait_q) <= int'(since_free_q) + ANSWER_BOUND + 1);
           assert (int'(since_free_q) <= int'(yield_count_q) * (CHANNEL_GAP + 1) + int'(closed_q));
         end else begin
@@ -761,7 +1178,7 @@ module formal_link_aside
   logic reset_hit_aside_q = 1'b0;
 
   always_ff @(posedge clk) begin
-    aside_busy_prev_q <= rst_n && u_issue.g_slice[0].u_aside.aside_valid;
+    aside_busy_prev_q <= rst_n && aside_valid[0];
     if (started_q && !rst_n && aside_busy_prev_q) begin
       reset_hit_aside_q <= 1'b1;
     end
@@ -769,8 +1186,8 @@ module formal_link_aside
 
   always_comb begin
     if (checks_on && RESET_ANY) begin
-      cover (reset_hit_aside_q && aside_left);
-      cover (reset_hit_aside_q && aside_left && first_state_q == TRACK_ASIDE
+      cover (reset_hit_aside_q && aside_left[0]);
+      cover (reset_hit_aside_q && aside_left[0] && first_state_q == TRACK_ASIDE
           && first_position_q == '0);
     end
   end
@@ -790,7 +1207,7 @@ module formal_link_aside
         assert (write_discard.ctx[3] == reset_epoch_q);
       end
       if (!rst_n_prev_q) begin
-        assert (!u_issue.g_slice[0].u_aside.aside_valid);
+        assert (!aside_valid[0]);
         assert (u_issue.g_slice[0].u_aside.u_queue.count_q == '0);
         assert (u_issue.g_slice[0].u_aside.slot_live == '0);
         assert (!u_issue.g_slice[0].u_aside.head_fence_q.valid);
@@ -803,133 +1220,34 @@ module formal_link_aside
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Invariants for induction
-  // ---------------------------------------------------------------------------
-  // The aside queue read in its own order: the head register, then the rows
-  // from the read base. These tie the queue, the line table and the tracked
-  // requests together, so that the order and fence properties close by
-  // k-induction. They hold only for rows in flops (ROWS up to 4 here).
-  typedef struct packed {
-    logic [ASIDE_SLOT_W-1:0] slot;
-    stamp_t                  stamp;
-    slice_link_req_t         request;
-  } row_t;
-
-  localparam int POINTER_W = $clog2(ROWS);
-
-  logic                   queue_head_valid;
-  row_t                   queue_head;
-  logic [ ENTRY_W-1:0]    queue_stored;
-  logic [POINTER_W-1:0]   queue_read_base;
-  row_t                   queue_rows     [ROWS];
-  row_t                   logical        [ROWS];
-  logic [ ENTRY_W-1:0]    slot_count     [ASIDE_SLOTS];
-
-  assign queue_head_valid = u_issue.g_slice[0].u_aside.u_queue.head_valid_q;
-  assign queue_head = row_t'(u_issue.g_slice[0].u_aside.u_queue.head_data_q);
-  assign queue_stored = ENTRY_W'(u_issue.g_slice[0].u_aside.u_queue.stored_count_q);
-  assign queue_read_base = u_issue.g_slice[0].u_aside.u_queue.read_pointer_q
-      + POINTER_W'(u_issue.g_slice[0].u_aside.u_queue.read_step_q);
-
-  // The rows are read from the flop body, so the tasks that read them keep
-  // the queue small enough for flops
-  row_t queue_read_data;
-
-  if (ORDER || FENCES || PROGRESS) begin : g_rows
-    for (genvar row = 0; row < ROWS; row++) begin : g_row
-      assign queue_rows[row] = row_t'(u_issue.g_slice[0].u_aside.u_queue.u_ram.g_flop.storage_q[row]);
-    end
-    assign queue_read_data = row_t'(u_issue.g_slice[0].u_aside.u_queue.u_ram.g_flop.read_data_q);
-  end else begin : g_no_rows
-    for (genvar row = 0; row < ROWS; row++) begin : g_row
-      assign queue_rows[row] = '0;
-    end
-    assign queue_read_data = '0;
-  end
-
+  // Where each tracked request is, and nowhere else
   always_comb begin
-    for (int index = 0; index < ROWS; index++) begin
-      if (queue_head_valid) begin
-        logical[index] = index == 0 ? queue_head
-            : queue_rows[POINTER_W'(queue_read_base + POINTER_W'(index - 1))];
-      end else begin
-        logical[index] = queue_rows[POINTER_W'(queue_read_base + POINTER_W'(index))];
-      end
-    end
-    for (int slot = 0; slot < ASIDE_SLOTS; slot++) begin
-      slot_count[slot] = '0;
+    if (checks_on && READ_ROWS) begin
       for (int index = 0; index < ROWS; index++) begin
-        if (ENTRY_W'(index) < aside_count_q && logical[index].slot == ASIDE_SLOT_W'(slot)) begin
-          slot_count[slot] = slot_count[slot] + ENTRY_W'(1);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    if (checks_on && (ORDER || FENCES || PROGRESS)) begin
-      // Queue bookkeeping
-      assert (int'(aside_count_q) == int'(queue_head_valid) + int'(queue_stored));
-      assert (aside_count_q <= ENTRY_W'(ROWS));
-      assert (u_issue.g_slice[0].u_aside.u_queue.write_pointer_q
-          == POINTER_W'(queue_read_base + POINTER_W'(queue_stored)));
-      if (!u_issue.g_slice[0].u_aside.u_queue.active_q) begin
-        assert (aside_count_q == '0 && !u_issue.g_slice[0].u_aside.u_queue.stored_ready_q);
-      end
-      assert (u_issue.g_slice[0].u_aside.u_queue.write_room_q == (aside_count_q != ENTRY_W'(ROWS)));
-      if (u_issue.g_slice[0].u_aside.u_queue.stored_ready_q) begin
-        assert (queue_stored != '0);
-        assert (queue_read_data == queue_rows[queue_read_base]);
-      end
-
-      // Line table against the rows
-      for (int slot = 0; slot < ASIDE_SLOTS; slot++) begin
-        assert (u_issue.g_slice[0].u_aside.slot_entries_q[slot] == slot_count[slot]);
-      end
-      for (int slot = 0; slot < ASIDE_SLOTS; slot++) begin
-        for (int other = slot + 1; other < ASIDE_SLOTS; other++) begin
-          assert (!(u_issue.g_slice[0].u_aside.slot_live[slot]
-              && u_issue.g_slice[0].u_aside.slot_live[other]
-              && u_issue.g_slice[0].u_aside.slot_hash_q[slot]
-              == u_issue.g_slice[0].u_aside.slot_hash_q[other]));
-        end
-      end
-      for (int index = 0; index < ROWS; index++) begin
-        if (ENTRY_W'(index) < aside_count_q) begin
-          assert (u_issue.g_slice[0].u_aside.slot_hash_q[logical[index].slot]
-              == line_hash(logical[index].request.line_addr));
-        end
-      end
-
-      // Tracked requests: where each one is, and nowhere else
-      for (int index = 0; index < ROWS; index++) begin
-        if (ENTRY_W'(index) < aside_count_q) begin
+        if (ENTRY_W'(index) < track_count) begin
           if (first_state_q == TRACK_ASIDE && ENTRY_W'(index) == first_position_q) begin
-            assert (logical[index].request.ctx == ctx_t'(1));
-            assert (logical[index].request.line_addr == line_of(first_line_q));
-            assert (logical[index].request.kind == first_kind_q);
+            assert (track_rows[index].request.ctx == ctx_t'(1));
+            assert (track_rows[index].request.line_addr == line_of(int'(tracked_q), first_line_q));
+            assert (track_rows[index].request.kind == first_kind_q);
           end else begin
-            assert (logical[index].request.ctx != ctx_t'(1));
+            assert (track_rows[index].request.ctx != ctx_t'(1));
           end
           if (second_state_q == TRACK_ASIDE && ENTRY_W'(index) == second_position_q) begin
-            assert (logical[index].request.ctx == ctx_t'(2));
-            assert (logical[index].request.line_addr == line_of(second_line_q));
-            assert (logical[index].request.kind == second_kind_q);
+            assert (track_rows[index].request.ctx == ctx_t'(2));
+            assert (track_rows[index].request.line_addr == line_of(int'(tracked_q), second_line_q));
+            assert (track_rows[index].request.kind == second_kind_q);
           end else begin
-            assert (logical[index].request.ctx != ctx_t'(2));
+            assert (track_rows[index].request.ctx != ctx_t'(2));
           end
         end
       end
-      assert ((head_valid_q && head_mark_q == 2'd1) == (first_state_q == TRACK_HEAD));
-      assert ((head_valid_q && head_mark_q == 2'd2) == (second_state_q == TRACK_HEAD));
-      assert (head_q.ctx == ctx_t'(head_mark_q));
-      assert (head_q.line_addr == line_of(head_line_q));
+      assert ((track_head_valid && track_head_mark == 2'd1) == (first_state_q == TRACK_HEAD));
+      assert ((track_head_valid && track_head_mark == 2'd2) == (second_state_q == TRACK_HEAD));
       if (first_state_q == TRACK_HEAD) begin
-        assert (head_line_q == first_line_q && head_q.kind == first_kind_q);
+        assert (track_head_line == first_line_q && track_head.kind == first_kind_q);
       end
       if (second_state_q == TRACK_HEAD) begin
-        assert (head_line_q == second_line_q && head_q.kind == second_kind_q);
+        assert (track_head_line == second_line_q && track_head.kind == second_kind_q);
       end
       if (second_state_q != TRACK_AHEAD) begin
         assert (first_state_q == TRACK_ASIDE || first_state_q == TRACK_GONE);
@@ -937,12 +1255,7 @@ module formal_link_aside
     end
   end
 
-  // Fences against the fate of the first request's write, and the rule that
-  // a marked writeback is followed by its far atomic in the aside rows too
-  function automatic logic row_marked(row_t row);
-    return row.request.kind == LREQ_WRITE && row.request.atom_op != ATOM_NONE;
-  endfunction
-
+  // Fences against the fate of the first request's write
   function automatic logic fence_matches(fence_t fence);
     case (first_fate_q)
       WRITE_SENT:   return fence.valid && !fence.failed && fence.tracker == TRACKER_W'(first_tracker_q);
@@ -952,46 +1265,49 @@ module formal_link_aside
     endcase
   endfunction
 
-  fence_t                  head_fence;
-  fence_t                  aside_fence;
-  fence_t                  slot_fence     [ASIDE_SLOTS];
+  fence_t                  track_head_fence;
+  fence_t                  track_aside_fence;
+  fence_t [ASIDE_SLOTS-1:0] track_slot_fence;
   row_t                    second_row;
   logic                    second_first_in_slot;
   logic                    pair;
 
-  assign head_fence  = u_issue.g_slice[0].u_aside.head_fence_q;
-  assign aside_fence = u_issue.g_slice[0].u_aside.aside_fence_q;
-  for (genvar slot = 0; slot < ASIDE_SLOTS; slot++) begin : g_slot_fence
-    assign slot_fence[slot] = u_issue.g_slice[0].u_aside.slot_fence_q[slot];
-  end
-  assign second_row = logical[second_position_q[POINTER_W-1:0]];
+  assign track_head_fence  = head_fence[tracked_q];
+  assign track_aside_fence = aside_fence[tracked_q];
+  assign track_slot_fence  = slot_fence[tracked_q];
+  assign second_row = track_rows[second_position_q[POINTER_W-1:0]];
   assign pair = second_after_first_q && first_marked_q;
 
   always_comb begin
     second_first_in_slot = 1'b1;
     for (int index = 0; index < ROWS; index++) begin
-      if (ENTRY_W'(index) < second_position_q && logical[index].slot == second_row.slot) begin
+      if (ENTRY_W'(index) < second_position_q && track_rows[index].slot == second_row.slot) begin
         second_first_in_slot = 1'b0;
+      end
+    end
+  end
+
+  // Ticks and the expiry map of the stamps
+  always_comb begin
+    if (checks_on && (FENCES || ROUNDS)) begin
+      for (int stamp = 0; stamp < 2 ** STAMP_W; stamp++) begin
+        assert (u_issue.stamp_expired_q[stamp] == (elapsed_age(now_q - stamp_t'(stamp)) == AGE_EXPIRED));
       end
     end
   end
 
   always_comb begin
     if (checks_on && FENCES) begin
-      // Ticks and ages
-      for (int stamp = 0; stamp < 2 ** STAMP_W; stamp++) begin
-        assert (u_issue.stamp_expired_q[stamp] == (elapsed_age(now_q - stamp_t'(stamp)) == AGE_EXPIRED));
-      end
       if (second_state_q == TRACK_HEAD || second_state_q == TRACK_ASIDE) begin
         if (!second_fresh_q && second_elapsed_q < 7'd64) begin
           assert (stamp_t'(now_q - second_stamp_q) == second_elapsed_q[STAMP_W-1:0]);
         end
       end
       if (second_state_q == TRACK_HEAD) begin
-        assert (head_stamp_q == second_stamp_q);
-        assert (u_issue.g_slice[0].head_seen_q == !second_fresh_q);
+        assert (head_stamp_q[tracked_q] == second_stamp_q);
+        assert (head_seen[tracked_q] == !second_fresh_q);
         if (!second_fresh_q) begin
-          assert (7'(u_issue.g_slice[0].head_age_q)
+          assert (7'(head_age[tracked_q])
               == (second_elapsed_q >= 7'(AGE_EXPIRED) ? 7'(AGE_EXPIRED) : second_elapsed_q));
         end
       end else begin
@@ -999,21 +1315,17 @@ module formal_link_aside
       end
       if (second_state_q == TRACK_ASIDE) begin
         assert (second_row.stamp == second_stamp_q);
-        if (second_position_q == '0 && u_issue.g_slice[0].u_aside.aside_seen_q) begin
-          assert (queue_head_valid);
-          assert (7'(u_issue.g_slice[0].u_aside.aside_age_q)
+        if (second_position_q == '0 && aside_seen[tracked_q]) begin
+          assert (7'(aside_age[tracked_q])
               <= (second_elapsed_q >= 7'(AGE_EXPIRED) ? 7'(AGE_EXPIRED) : second_elapsed_q));
         end
-      end
-      if (u_issue.g_slice[0].u_aside.aside_seen_q) begin
-        assert (queue_head_valid);
       end
 
       // The fate of the first request's write against the tracker model
       if (first_fate_q == WRITE_SENT) begin
         assert (first_state_q == TRACK_GONE && first_kind_q != LREQ_READ);
         assert (tracker_live_q[first_tracker_q] && !tracker_timed_out_q[first_tracker_q]);
-        assert (tracker_hash_q[first_tracker_q] == line_hash(line_of(first_line_q)));
+        assert (tracker_hash_q[first_tracker_q] == line_hash(line_of(int'(tracked_q), first_line_q)));
       end
       assert ((first_fate_q == WRITE_WAITING) == (first_state_q != TRACK_GONE));
       if (first_from_head_q) begin
@@ -1026,48 +1338,18 @@ module formal_link_aside
         assert (first_fate_q != WRITE_WAITING);
       end
 
-      // A marked writeback is followed by its far atomic
-      for (int index = 0; index < ROWS; index++) begin
-        if (ENTRY_W'(index) < aside_count_q && row_marked(logical[index])) begin
-          if (ENTRY_W'(index + 1) < aside_count_q) begin
-            assert (logical[index + 1].request.kind == LREQ_ATOMIC
-                && logical[index + 1].request.line_addr == logical[index].request.line_addr);
-          end else begin
-            if (head_valid_q) begin
-              assert (head_q.kind == LREQ_ATOMIC && head_after_marked_q
-                  && head_q.line_addr == logical[index].request.line_addr);
-            end else begin
-              assert (last_moved_q && last_marked_q
-                  && line_of(last_line_q) == logical[index].request.line_addr);
-            end
-          end
-        end
-      end
-      if (head_valid_q && head_after_marked_q) begin
-        assert (head_q.kind == LREQ_ATOMIC);
-      end
-      if (head_valid_q) begin
-        assert (last_marked_q == (head_q.kind == LREQ_WRITE && head_q.atom_op != ATOM_NONE));
-        assert (last_line_q == head_line_q && last_mark_q == head_mark_q);
-      end
-      if (head_q.kind == LREQ_ATOMIC) begin
-        assert (head_q.atom_op != ATOM_NONE);
-      end
-      if (head_q.kind == LREQ_READ) begin
-        assert (head_q.atom_op == ATOM_NONE);
-      end
       if (first_marked_q) begin
         assert (first_kind_q == LREQ_WRITE);
       end
       if (first_state_q == TRACK_ASIDE) begin
-        assert (row_marked(logical[first_position_q[POINTER_W-1:0]]) == first_marked_q);
+        assert (row_marked(track_rows[first_position_q[POINTER_W-1:0]]) == first_marked_q);
       end
       if (first_state_q == TRACK_HEAD) begin
-        assert ((head_q.atom_op != ATOM_NONE && head_q.kind == LREQ_WRITE) == first_marked_q);
+        assert ((track_head.atom_op != ATOM_NONE && track_head.kind == LREQ_WRITE) == first_marked_q);
       end
       if (second_state_q == TRACK_HEAD) begin
-        assert (head_after_marked_q == second_after_marked_q);
-        assert (last_mark_q == 2'd2);
+        assert (head_after_marked_q[tracked_q] == second_after_marked_q);
+        assert (track_last_mark == 2'd2);
       end
       if (second_state_q != TRACK_AHEAD && second_after_first_q) begin
         assert (first_state_q != TRACK_AHEAD && second_after_marked_q == first_marked_q);
@@ -1075,47 +1357,39 @@ module formal_link_aside
           assert (second_kind_q == LREQ_ATOMIC && second_line_q == first_line_q);
         end
       end
-      if (last_mark_q == 2'd1) begin
-        assert (first_state_q != TRACK_AHEAD && last_marked_q == first_marked_q
-            && last_line_q == first_line_q && second_state_q == TRACK_AHEAD);
-        if (!head_valid_q) begin
+      if (track_last_mark == 2'd1) begin
+        assert (first_state_q != TRACK_AHEAD && track_last_marked == first_marked_q
+            && track_last_line == first_line_q && second_state_q == TRACK_AHEAD);
+        if (!track_head_valid) begin
           assert (first_state_q != TRACK_HEAD
-              && last_moved_q == !(first_state_q == TRACK_GONE && first_from_head_q));
+              && last_moved_q[tracked_q] == !(first_state_q == TRACK_GONE && first_from_head_q));
         end
       end
-      if (last_mark_q == 2'd2) begin
-        assert (second_state_q != TRACK_AHEAD && last_line_q == second_line_q);
+      if (track_last_mark == 2'd2) begin
+        assert (second_state_q != TRACK_AHEAD && track_last_line == second_line_q);
       end
-      if (last_mark_q == 2'd1 && first_state_q == TRACK_ASIDE) begin
-        assert (ENTRY_W'(first_position_q + 1) == aside_count_q);
+      if (track_last_mark == 2'd1 && first_state_q == TRACK_ASIDE) begin
+        assert (ENTRY_W'(first_position_q + 1) == track_count);
       end
-      if (last_mark_q == 2'd2 && second_state_q == TRACK_ASIDE) begin
-        assert (ENTRY_W'(second_position_q + 1) == aside_count_q);
+      if (track_last_mark == 2'd2 && second_state_q == TRACK_ASIDE) begin
+        assert (ENTRY_W'(second_position_q + 1) == track_count);
       end
-      assert (last_mark_q != 2'd3);
+      assert (track_last_mark != 2'd3);
 
-      // The slice head's fence belongs to the atomic behind a marked write
-      if (head_fence.valid) begin
-        if (head_valid_q) begin
-          assert (head_q.kind == LREQ_ATOMIC && head_after_marked_q);
-        end else begin
-          assert (last_marked_q);
-        end
+      if (first_marked_q && first_state_q == TRACK_GONE && track_last_mark == 2'd1) begin
+        assert (!first_follower_aside_q && fence_matches(track_head_fence));
       end
-      if (first_marked_q && first_state_q == TRACK_GONE && last_mark_q == 2'd1) begin
-        assert (!first_follower_aside_q && fence_matches(head_fence));
-      end
-      if (first_marked_q && first_state_q != TRACK_AHEAD && last_mark_q == 2'd1) begin
-        assert (!head_valid_q || first_state_q == TRACK_HEAD);
+      if (first_marked_q && first_state_q != TRACK_AHEAD && track_last_mark == 2'd1) begin
+        assert (!track_head_valid || first_state_q == TRACK_HEAD);
       end
 
       // A write sent from the slice head had no request of its hash aside,
       // and none stands aside before its atomic reaches the head
       if (first_state_q == TRACK_GONE && first_marked_q && !first_follower_aside_q
-          && (last_mark_q == 2'd1 || (second_state_q == TRACK_HEAD && second_after_first_q))) begin
+          && (track_last_mark == 2'd1 || (second_state_q == TRACK_HEAD && second_after_first_q))) begin
         for (int index = 0; index < ROWS; index++) begin
-          if (ENTRY_W'(index) < aside_count_q) begin
-            assert (line_hash(logical[index].request.line_addr) != line_hash(line_of(first_line_q)));
+          if (ENTRY_W'(index) < track_count) begin
+            assert (line_hash(track_rows[index].request.line_addr) != line_hash(line_of(int'(tracked_q), first_line_q)));
           end
         end
       end
@@ -1124,23 +1398,23 @@ module formal_link_aside
       if (second_state_q == TRACK_HEAD && pair) begin
         assert (first_state_q == TRACK_ASIDE || first_state_q == TRACK_GONE);
         if (first_state_q == TRACK_GONE) begin
-          assert (!first_follower_aside_q && fence_matches(head_fence));
+          assert (!first_follower_aside_q && fence_matches(track_head_fence));
         end else begin
-          assert (ENTRY_W'(first_position_q + 1) == aside_count_q);
+          assert (ENTRY_W'(first_position_q + 1) == track_count);
         end
       end
       if (second_state_q == TRACK_ASIDE && pair) begin
         if (first_state_q == TRACK_ASIDE) begin
           assert (ENTRY_W'(first_position_q + 1) == second_position_q);
-          assert (logical[first_position_q[POINTER_W-1:0]].slot == second_row.slot);
+          assert (track_rows[first_position_q[POINTER_W-1:0]].slot == second_row.slot);
         end else if (!first_follower_aside_q) begin
-          assert (second_first_in_slot && fence_matches(slot_fence[second_row.slot]));
+          assert (second_first_in_slot && fence_matches(track_slot_fence[second_row.slot]));
         end else begin
-          assert (second_position_q == '0 && fence_matches(aside_fence));
+          assert (second_position_q == '0 && fence_matches(track_aside_fence));
         end
       end
       if (second_state_q == TRACK_ASIDE && second_position_q != '0) begin
-        if (row_marked(logical[second_position_q[POINTER_W-1:0] - POINTER_W'(1)])) begin
+        if (row_marked(track_rows[second_position_q[POINTER_W-1:0] - POINTER_W'(1)])) begin
           assert (second_after_marked_q);
           if (second_after_first_q) begin
             assert (first_state_q == TRACK_ASIDE
@@ -1148,20 +1422,17 @@ module formal_link_aside
           end
         end
       end
-      if (second_state_q == TRACK_ASIDE && second_position_q == '0 && aside_fence.valid) begin
+      if (second_state_q == TRACK_ASIDE && second_position_q == '0 && track_aside_fence.valid) begin
         assert (second_after_marked_q);
         if (second_after_first_q) begin
           assert (first_follower_aside_q && first_state_q == TRACK_GONE);
         end
       end
-      if (second_state_q == TRACK_ASIDE && second_first_in_slot && slot_fence[second_row.slot].valid) begin
+      if (second_state_q == TRACK_ASIDE && second_first_in_slot && track_slot_fence[second_row.slot].valid) begin
         assert (second_after_marked_q);
         if (second_after_first_q) begin
           assert (!first_follower_aside_q && first_state_q == TRACK_GONE);
         end
-      end
-      if (aside_fence.valid) begin
-        assert (aside_count_q != '0 && logical[0].request.kind == LREQ_ATOMIC);
       end
     end
   end

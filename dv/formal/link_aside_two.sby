@@ -1,24 +1,32 @@
-# bth_link_issue with two slice queues and their aside queues at two rows,
-# against four modelled write trackers: the same-line rule across slices,
-# the discard order by stamp and the round robin seen from an aside head.
-# abc pdr did not close these in half an hour, so they are bounded.
+# The request side of link_aside with two slice queues and their aside queues
+# at two rows each, the smallest size that keeps both slices. The tracked
+# requests belong to either slice, and slice 1's lines share their hashes with
+# slice 0's. All tasks close by k-induction on the harness's invariants.
 [tasks]
-bounded
+order
+fences
+rounds
 cover
 
 [options]
-bounded: mode bmc
-bounded: depth 20
+order: mode prove
+order: depth 3
+fences: mode prove
+fences: depth 3
+rounds: mode prove
+rounds: depth 3
 cover: mode cover
 cover: depth 12
 
 [engines]
-bounded: smtbmc yices
-cover: smtbmc yices
+smtbmc yices
 
 [script]
-read_slang bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside_two.sv --top formal_link_aside_two
-prep -top formal_link_aside_two
+order: read_slang -G SLICES=2 -G ROWS=2 -G FENCES=0 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
+fences: read_slang -G SLICES=2 -G ROWS=2 -G DEPARTURES=0 -G ORDER=0 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
+rounds: read_slang -G SLICES=2 -G ROWS=2 -G DEPARTURES=0 -G ORDER=0 -G FENCES=0 -G ROUNDS=1 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
+cover: read_slang -G SLICES=2 -G ROWS=2 -G ROUNDS=1 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
+prep -top formal_link_aside
 flatten
 opt_clean -purge
 opt -full
@@ -38,4 +46,4 @@ setundef -anyseq
 ../../rtl/common/bth_ram_queue.sv
 ../../rtl/link/bth_link_aside.sv
 ../../rtl/link/bth_link_issue.sv
-formal_link_aside_two.sv
+formal_link_aside.sv
