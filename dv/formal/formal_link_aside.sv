@@ -13,6 +13,8 @@ module formal_link_aside
     parameter bit ROUND_INVARIANTS = 1'b1,
     parameter bit PROGRESS = 1'b0,
     parameter bit PROGRESS_INVARIANTS = 1'b1,
+    parameter bit BEHIND = 1'b0,
+    parameter int BEHIND_SLACK = 0,
     parameter bit RESET_ANY = 1'b0,
     parameter int ANSWER_BOUND = 4,
     parameter int CHANNEL_GAP = 1,
@@ -1040,6 +1042,18 @@ module formal_link_aside
         cover (fill_discarded && write_discarded && discard.slice != write_discard.slice);
       end
     end
+
+    // Tracked requests of slice 1: the second leaves the aside queue behind
+    // the first of its hash, and a far atomic is sent behind its
+    // acknowledged writeback
+    always_comb begin
+      if (checks_on && tracked_q == SLICE_W'(1)) begin
+        cover (second_departs && second_state_q == TRACK_ASIDE && first_state_q == TRACK_GONE
+            && line_hash(line_of(1, second_line_q)) == line_hash(line_of(1, first_line_q)));
+        cover (wr_valid && wr_msg.ctx == ctx_t'(2) && second_fenced_by_first
+            && first_fate_q == WRITE_ACKED);
+      end
+    end
   end
 
 
@@ -1165,6 +1179,57 @@ module formal_link_aside
         end else begin
           assert (aside_wait_q == '0 && since_free_q == '0 && yield_count_q == '0);
         end
+      end
+    end
+  end
+
+  // A request that stands aside behind others waits for each of them to
+  // leave the aside head. The queue shows its next row in the cycle after a
+  // pop, except when its only stored row was written in the cycle before,
+  // which costs one cycle at most once for each request, just after it
+  // stands aside. The second tracked request is followed from the cycle
+  // after it stands aside, behind the rows counted at that point.
+  localparam int BEHIND_W = $clog2((ROWS + 1) * (HEAD_WAIT + 1) + BEHIND_SLACK + 2) + 1;
+
+  logic [BEHIND_W-1:0] second_aside_wait_q;
+  logic [ ENTRY_W-1:0] second_entry_q;
+  int                  behind_bound;
+  logic                behind_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_aside_wait_q <= '0;
+      second_entry_q      <= '0;
+    end else if (second_state_q == TRACK_HEAD && track_ready && track_moved) begin
+      second_aside_wait_q <= '0;
+      second_entry_q      <= track_count - ENTRY_W'(track_left);
+    end else if (second_state_q == TRACK_ASIDE && second_aside_wait_q != '1) begin
+      second_aside_wait_q <= second_aside_wait_q + 1'b1;
+    end
+  end
+
+  assign behind_bound = (int'(second_entry_q) + 1) * HEAD_WAIT + int'(second_entry_q) + BEHIND_SLACK;
+  assign behind_gap = !u_issue.g_slice[0].u_aside.u_queue.stored_ready_q
+      && u_issue.g_slice[0].u_aside.u_queue.stored_count_q != '0 && second_position_q != '0;
+
+  always_comb begin
+    if (checks_on && PROGRESS && BEHIND && second_state_q == TRACK_ASIDE) begin
+      assert (int'(second_aside_wait_q) < behind_bound);
+      if (PROGRESS_INVARIANTS) begin
+        assert (second_position_q <= second_entry_q);
+        if (aside_valid[0]) begin
+          assert (int'(second_aside_wait_q) + HEAD_WAIT - 1 - int'(aside_wait_q)
+              + int'(second_position_q) * HEAD_WAIT + int'(behind_gap) < behind_bound);
+        end else begin
+          assert (int'(second_aside_wait_q) + HEAD_WAIT
+              + int'(second_position_q) * HEAD_WAIT < behind_bound);
+        end
+      end
+    end
+    if (checks_on && PROGRESS && BEHIND && PROGRESS_INVARIANTS) begin
+      if (!u_issue.g_slice[0].u_aside.u_queue.head_valid_q
+          && u_issue.g_slice[0].u_aside.u_queue.stored_count_q != '0) begin
+        assert (u_issue.g_slice[0].u_aside.u_queue.stored_ready_q);
       end
     end
   end

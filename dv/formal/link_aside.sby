@@ -3,7 +3,8 @@
 # write trackers. Departures closes by abc pdr, the order and fence tasks by
 # k-induction on the invariants of the harness. The progress task bounds the
 # aside head's wait under the harness's fairness assumptions, and the tight
-# task shows the bound is reached. The reset task lets reset fall in any cycle,
+# task shows the bound is reached. The behind task bounds the wait of a request
+# that stands aside behind others. The reset task lets reset fall in any cycle,
 # and reset_rows runs it for 10 steps at the builds' 32 rows in the macro models.
 [tasks]
 departures
@@ -11,6 +12,7 @@ order
 fences
 progress
 progress_tight
+behind
 reset
 reset_cover
 reset_rows
@@ -20,6 +22,7 @@ mode prove
 order: depth 3
 fences: depth 3
 progress: depth 3
+behind: depth 3
 progress_tight: mode bmc
 progress_tight: depth 16
 progress_tight: expect fail
@@ -34,6 +37,7 @@ order: smtbmc yices
 fences: smtbmc yices
 progress: smtbmc yices
 progress_tight: smtbmc yices
+behind: smtbmc yices
 reset: abc pdr
 reset_cover: smtbmc yices
 reset_rows: smtbmc yices
@@ -43,6 +47,7 @@ departures: read_slang -G ORDER=0 -G FENCES=0 bth_pkg.sv bth_link_pkg.sv bth_rr_
 order: read_slang -G DEPARTURES=0 -G FENCES=0 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
 fences: read_slang -G DEPARTURES=0 -G ORDER=0 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
 progress: read_slang -G DEPARTURES=0 -G ORDER=0 -G FENCES=0 -G PROGRESS=1 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
+behind: read_slang -G DEPARTURES=0 -G ORDER=0 -G FENCES=0 -G PROGRESS=1 -G BEHIND=1 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
 progress_tight: read_slang -G DEPARTURES=0 -G ORDER=0 -G FENCES=0 -G PROGRESS=1 -G PROGRESS_INVARIANTS=0 -G HEAD_WAIT=8 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
 reset: read_slang -G ORDER=0 -G FENCES=0 -G RESET_ANY=1 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
 reset_rows: read_slang -G ROWS=32 -G ORDER=0 -G FENCES=0 -G RESET_ANY=1 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
