@@ -950,6 +950,8 @@ module formal_link_aside
     logic aside_expired;
     logic aside_read;
     logic favoured;
+    logic [1:0] passes_q;
+    logic       passes_open_q;
 
     always_comb begin
       fill_taken_elsewhere  = 1'b0;
@@ -991,6 +993,24 @@ module formal_link_aside
         end
         cover (aside_free_send && !aside_left[slice]);
         cover (aside_free_send && aside_passed_q[slice] && aside_left[slice]);
+        cover (aside_free_send && !aside_left[slice] && passes_q == 2'd2 && passes_open_q);
+      end
+    end
+
+    // The same aside head passed over again each time a write of the other
+    // slice took its line hash in between
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passes_q      <= '0;
+        passes_open_q <= 1'b1;
+      end else if (aside_left[slice] || !aside_valid[slice]) begin
+        passes_q      <= '0;
+        passes_open_q <= 1'b1;
+      end else if (aside_free_send && passes_open_q) begin
+        passes_q      <= passes_q + (passes_q != 2'd3);
+        passes_open_q <= 1'b0;
+      end else if (u_issue.g_slice[slice].aside_blocked) begin
+        passes_open_q <= 1'b1;
       end
     end
 
