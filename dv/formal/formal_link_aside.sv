@@ -19,7 +19,8 @@ module formal_link_aside
     parameter int ANSWER_BOUND = 4,
     parameter int CHANNEL_GAP = 1,
     parameter int EXPIRED_AHEAD = 1,
-    parameter int HEAD_WAIT = ANSWER_BOUND + 2 + (EXPIRED_AHEAD + 1) * CHANNEL_GAP + EXPIRED_AHEAD,
+    parameter int HEAD_WAIT = ANSWER_BOUND + 2 + (EXPIRED_AHEAD + 1) * CHANNEL_GAP + EXPIRED_AHEAD
+        + (SLICES - 1) * (CHANNEL_GAP + 1),
     localparam int TRACKED_TRACKERS = 4,
     localparam int PICK_W = $clog2(TRACKED_TRACKERS),
     localparam int ENTRY_W = $clog2(ROWS + 1),
@@ -78,8 +79,8 @@ module formal_link_aside
 
   localparam int POINTER_W = $clog2(ROWS);
 
-  if ((PROGRESS || RESET_ANY) && SLICES != 1) begin : g_slices_check
-    $error("formal_link_aside: the progress and reset tasks run at one slice");
+  if ((RESET_ANY || BEHIND) && SLICES != 1) begin : g_slices_check
+    $error("formal_link_aside: the reset and behind tasks run at one slice");
   end
 
   logic started_q = 1'b0;
@@ -418,6 +419,7 @@ module formal_link_aside
   logic                        aside_valid      [SLICES];
   logic                        aside_left       [SLICES];
   logic                        aside_seen       [SLICES];
+  logic       [SLICES-1:0]     aside_blocked_all;
   age_t                        aside_age        [SLICES];
   logic                        head_seen        [SLICES];
   age_t                        head_age         [SLICES];
@@ -441,6 +443,7 @@ module formal_link_aside
     assign aside_valid[slice]   = u_issue.g_slice[slice].u_aside.aside_valid;
     assign aside_left[slice]    = u_issue.g_slice[slice].u_aside.aside_left;
     assign aside_seen[slice]    = u_issue.g_slice[slice].u_aside.aside_seen_q;
+    assign aside_blocked_all[slice] = u_issue.g_slice[slice].aside_blocked;
     assign aside_age[slice]     = u_issue.g_slice[slice].u_aside.aside_age_q;
     assign head_seen[slice]     = u_issue.g_slice[slice].head_seen_q;
     assign head_age[slice]      = u_issue.g_slice[slice].head_age_q;
@@ -877,6 +880,12 @@ module formal_link_aside
         assert (first_state_q == TRACK_GONE);
       end
 
+      // The trackers take the hash of the write on the wire
+      assert (wr_valid == write_alloc);
+      if (write_alloc) begin
+        assert (write_hash == line_hash(wr_msg.line_addr));
+      end
+
       // Nothing is sent while a write of its line hash is outstanding, from
       // any slice
       if (rd_valid) begin
@@ -941,6 +950,8 @@ module formal_link_aside
   // An aside head that is free to leave is passed over at most once by the
   // round robin between the slices, and a free expired one leaves at once
   logic [SLICES-1:0] aside_passed_q;
+  logic [SLICES-1:0] free_send_all;
+  logic [SLICES-1:0] free_discard_all;
 
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_free
     logic aside_free_send;
@@ -972,6 +983,8 @@ module formal_link_aside
         && !fill_taken_elsewhere)
         || (u_issue.write_candidate_aside[slice] && write_discard_ready
         && !u_issue.discard_fill_pick[slice] && !write_taken_elsewhere);
+    assign free_send_all[slice] = aside_free_send;
+    assign free_discard_all[slice] = aside_free_discard;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -1084,7 +1097,11 @@ module formal_link_aside
   // discard slots are all open at least once in every CHANNEL_GAP + 1
   // cycles. Each write tracker is answered at most ANSWER_BOUND + 1 cycles
   // after the cycle of its allocation, one answer a cycle. An expired aside
-  // write yields its discard slot to at most EXPIRED_AHEAD expired slice heads.
+  // head yields its discard slot to at most EXPIRED_AHEAD expired requests,
+  // of its own slice head or of other slices. With two slices, no write of
+  // its line hash leaves another slice while it waits, which the round robin
+  // would otherwise allow without bound. The aside head watched is that of
+  // the tracked slice.
   localparam int WAIT_W = $clog2(HEAD_WAIT + 2) + 1;
   localparam int AGE_W = $clog2(ANSWER_BOUND + 2);
 
@@ -1097,35 +1114,62 @@ module formal_link_aside
   logic                          aside_free;
   logic                          aside_blocked;
   logic [WAIT_W-1:0]             since_free_q;
+  logic                          watched_valid;
+  logic                          watched_left;
+  line_hash_t                    watched_hash;
+  logic                          other_fill_pick;
+  logic                          other_write_pick;
+  logic                          aside_pass;
+  logic [1:0]                    pass_count_q;
+
+  assign watched_valid = aside_valid[tracked_q];
+  assign watched_left  = aside_left[tracked_q];
+  assign watched_hash  = head_hash[SLICES+int'(tracked_q)];
+  assign aside_blocked = aside_blocked_all[tracked_q];
+  assign aside_pass    = free_send_all[tracked_q] && !watched_left;
+
+  always_comb begin
+    other_fill_pick  = 1'b0;
+    other_write_pick = 1'b0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      if (slice != int'(tracked_q)) begin
+        other_fill_pick  = other_fill_pick || u_issue.discard_fill_pick[slice];
+        other_write_pick = other_write_pick || u_issue.discard_write_pick[slice];
+      end
+    end
+  end
 
   assign channel_open = link_running && read_credit_available && write_credit_available
       && read_tracker_free && write_free && discard_ready && write_discard_ready;
-  assign aside_yield = u_issue.write_candidate_aside[0] && u_issue.discard_fill_pick[0];
+  assign aside_yield = (u_issue.write_candidate_aside[tracked_q]
+      && (u_issue.discard_fill_pick[tracked_q] || other_write_pick))
+      || (u_issue.fill_candidate_aside[tracked_q] && other_fill_pick);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       closed_q      <= '0;
       yield_count_q <= '0;
       aside_wait_q  <= '0;
+      pass_count_q  <= '0;
     end else begin
       closed_q <= channel_open ? '0 : closed_q + 1'b1;
-      if (aside_left[0] || !aside_valid[0]) begin
+      if (watched_left || !watched_valid) begin
         yield_count_q <= '0;
         aside_wait_q  <= '0;
+        pass_count_q  <= '0;
       end else begin
         yield_count_q <= yield_count_q + aside_yield;
         aside_wait_q  <= aside_wait_q + 1'b1;
+        pass_count_q  <= pass_count_q + (aside_pass && pass_count_q != 2'd3);
       end
     end
   end
 
   // Cycles the aside head has waited with its line free
-  assign aside_blocked = u_issue.g_slice[0].aside_blocked;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_free_q <= '0;
-    end else if (aside_left[0] || !aside_valid[0]) begin
+    end else if (watched_left || !watched_valid) begin
       since_free_q <= '0;
     end else if (!aside_blocked) begin
       since_free_q <= since_free_q + 1'b1;
@@ -1148,13 +1192,11 @@ module formal_link_aside
     end
   end
 
-  // The aside head is free to leave when its channel is open and its line
-  // free, or when it has expired and its discard slot takes it
-  assign aside_free = (u_issue.read_from_aside[0] && link_running && read_credit_available
-      && read_tracker_free)
-      || (u_issue.write_from_aside[0] && link_running && write_credit_available && write_free)
-      || (u_issue.fill_candidate_aside[0] && discard_ready)
-      || (u_issue.write_candidate_aside[0] && write_discard_ready && !u_issue.discard_fill_pick[0]);
+  // The aside head is free to leave when it has expired and its discard slot
+  // takes it, or when its channel is open and its line free. With two slices
+  // the round robin may pass it over once.
+  assign aside_free = free_discard_all[tracked_q]
+      || (free_send_all[tracked_q] && int'(pass_count_q) == SLICES - 1);
 
   always_comb begin
     if (checks_on && PROGRESS) begin
@@ -1167,13 +1209,16 @@ module formal_link_aside
       if (aside_yield) begin
         assume (yield_count_q < EXPIRED_AHEAD);
       end
+      if (SLICES > 1 && watched_valid && write_alloc && !u_issue.aside_sent[tracked_q]) begin
+        assume (write_hash != watched_hash);
+      end
 
       // A free aside head leaves at once, and every aside head leaves
       // within HEAD_WAIT cycles
       if (aside_free) begin
-        assert (aside_left[0]);
+        assert (watched_left);
       end
-      if (aside_valid[0]) begin
+      if (watched_valid) begin
         assert (aside_wait_q < WAIT_W'(HEAD_WAIT));
       end
       // Invariants for induction. A write of the aside head's hash was
@@ -1186,18 +1231,23 @@ module formal_link_aside
         for (int tracker = 0; tracker < TRACKED_TRACKERS; tracker++) begin
           if (tracker_live_q[tracker]) begin
             assert (tracker_age_q[tracker] <= AGE_W'(ANSWER_BOUND));
-            if (aside_valid[0]
-                && tracker_hash_q[tracker] == head_hash[1]) begin
+            if (watched_valid && tracker_hash_q[tracker] == watched_hash) begin
               assert (int'(tracker_age_q[tracker]) >= int'(aside_wait_q));
               assert (since_free_q == '0);
             end
           end
         end
-        if (aside_valid[0]) begin
+        assert (int'(pass_count_q) < SLICES);
+        if (watched_valid) begin
           assert (int'(aside_wait_q) <= int'(since_free_q) + ANSWER_BOUND + 1);
-          assert (int'(since_free_q) <= int'(yield_count_q) * (CHANNEL_GAP + 1) + int'(closed_q));
+          assert (int'(since_free_q) <= (int'(yield_count_q) + int'(pass_count_q)) * (CHANNEL_GAP + 1)
+              + int'(closed_q));
+          if (pass_count_q != '0) begin
+            assert (aside_passed_q[tracked_q] && since_free_q != '0);
+          end
         end else begin
-          assert (aside_wait_q == '0 && since_free_q == '0 && yield_count_q == '0);
+          assert (aside_wait_q == '0 && since_free_q == '0 && yield_count_q == '0
+              && pass_count_q == '0);
         end
       end
     end
@@ -1228,7 +1278,7 @@ module formal_link_aside
     end
   end
 
-  assign behind_bound = (int'(second_entry_q) + 1) * HEAD_WAIT + int'(second_entry_q) + BEHIND_SLACK;
+  assign behind_bound = (int'(second_entry_q) + 1) * HEAD_WAIT + 1 + BEHIND_SLACK;
   assign behind_gap = !u_issue.g_slice[0].u_aside.u_queue.stored_ready_q
       && u_issue.g_slice[0].u_aside.u_queue.stored_count_q != '0 && second_position_q != '0;
 

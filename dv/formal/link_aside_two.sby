@@ -1,11 +1,14 @@
 # The request side of link_aside with two slice queues and their aside queues
 # at two rows each, the smallest size that keeps both slices. The tracked
 # requests belong to either slice, and slice 1's lines share their hashes with
-# slice 0's. All tasks close by k-induction on the harness's invariants.
+# slice 0's. All tasks close by k-induction on the harness's invariants. The
+# progress task adds to the one-slice fairness that no other slice sends a
+# write of the aside head's line hash while it waits.
 [tasks]
 order
 fences
 rounds
+progress
 cover
 
 [options]
@@ -15,6 +18,8 @@ fences: mode prove
 fences: depth 3
 rounds: mode prove
 rounds: depth 3
+progress: mode prove
+progress: depth 3
 cover: mode cover
 cover: depth 12
 
@@ -25,6 +30,7 @@ smtbmc yices
 order: read_slang -G SLICES=2 -G ROWS=2 -G FENCES=0 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
 fences: read_slang -G SLICES=2 -G ROWS=2 -G DEPARTURES=0 -G ORDER=0 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
 rounds: read_slang -G SLICES=2 -G ROWS=2 -G DEPARTURES=0 -G ORDER=0 -G FENCES=0 -G ROUNDS=1 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
+progress: read_slang -G SLICES=2 -G ROWS=2 -G DEPARTURES=0 -G ORDER=0 -G FENCES=0 -G ROUNDS=1 -G PROGRESS=1 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
 cover: read_slang -G SLICES=2 -G ROWS=2 -G ROUNDS=1 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
 prep -top formal_link_aside
 flatten
