@@ -89,6 +89,7 @@ FORMAL_LONG_JOBS += join:prove
 FORMAL_LONG_JOBS += scope_release:status
 FORMAL_LONG_JOBS += link_aside:progress_tight link_aside:behind
 FORMAL_LONG_JOBS += link_aside_two:order link_aside_two:fences link_aside_two:rounds link_aside_two:progress
+FORMAL_LONG_JOBS += link_aside_two:progress_tight
 FORMAL_TIMEOUT := 600
 FORMAL_LONG_TIMEOUT := 2400
 formal_name = $(subst :,_,$(1))

@@ -40,13 +40,14 @@ module formal_link_aside
     input logic              discard_ready,
     input logic              write_discard_ready,
 
-    // Next request of each slice queue, and the mark of the tracked slice's
-    input logic       [SLICES-1:0]      next_valid,
-    input lreq_kind_e [SLICES-1:0]      next_kind,
-    input logic       [SLICES-1:0]      next_marked,
-    input logic       [SLICES-1:0][2:0] next_line,
-    input stamp_t     [SLICES-1:0]      next_stamp,
-    input logic       [       1:0]      next_mark,
+    // Next request of each slice queue, the mark for the tracked slice and
+    // the choice of that slice
+    input logic       [ SLICES-1:0]      next_valid,
+    input lreq_kind_e [ SLICES-1:0]      next_kind,
+    input logic       [ SLICES-1:0]      next_marked,
+    input logic       [ SLICES-1:0][2:0] next_line,
+    input stamp_t     [ SLICES-1:0]      next_stamp,
+    input logic       [        1:0]      next_mark,
     input logic       [SLICE_W-1:0]      tracked_pick,
 
     // Answers and timeouts of the write trackers
