@@ -14,7 +14,6 @@ module formal_link_aside
     parameter bit PROGRESS = 1'b0,
     parameter bit PROGRESS_INVARIANTS = 1'b1,
     parameter bit BEHIND = 1'b0,
-    parameter int BEHIND_SLACK = 0,
     parameter bit RESET_ANY = 1'b0,
     parameter int ANSWER_BOUND = 4,
     parameter int CHANNEL_GAP = 1,
@@ -1260,7 +1259,7 @@ module formal_link_aside
   // which costs one cycle at most once for each request, just after it
   // stands aside. The second tracked request is followed from the cycle
   // after it stands aside, behind the rows counted at that point.
-  localparam int BEHIND_W = $clog2((ROWS + 1) * (HEAD_WAIT + 1) + BEHIND_SLACK + 2) + 1;
+  localparam int BEHIND_W = $clog2((ROWS + 1) * (HEAD_WAIT + 1) + 2) + 1;
 
   logic [BEHIND_W-1:0] second_aside_wait_q;
   logic [ ENTRY_W-1:0] second_entry_q;
@@ -1279,7 +1278,7 @@ module formal_link_aside
     end
   end
 
-  assign behind_bound = (int'(second_entry_q) + 1) * HEAD_WAIT + 1 + BEHIND_SLACK;
+  assign behind_bound = (int'(second_entry_q) + 1) * HEAD_WAIT + 1;
   assign behind_gap = !u_issue.g_slice[0].u_aside.u_queue.stored_ready_q
       && u_issue.g_slice[0].u_aside.u_queue.stored_count_q != '0 && second_position_q != '0;
 
