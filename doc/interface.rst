@@ -357,7 +357,7 @@ PSTRB selects the bytes that a write changes. In a RW register a byte lane whose
 ======  ==============  ====  ==========  ===================================================================================================================================
 offset  name            type  reset       contents
 ======  ==============  ====  ==========  ===================================================================================================================================
-0x000   ID              RO    see below   [7:0] 0x01 version, [11:8] ports, [15:12] slices, [19:16] links, [24:20] contexts
+0x000   ID              RO    see below   [7:0] 0x02 version, [11:8] ports, [15:12] slices, [19:16] links, [24:20] contexts
 0x004   STATUS          RO    0x00400000  [0] init done, [2:1] link up per link, [8] command queue full, [22:16] command queue free entries, [30:24] completion queue entries
 0x010   CMD_OP          RW    0x00000000  [1:0] op, [4] all, [11:8] ctx, [16] scope (1 system), [31:24] tag
 0x014   CMD_BASE_LO     RW    0x00000000  [31:6] base address bits 31:6

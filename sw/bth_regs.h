@@ -5,7 +5,7 @@
 #include <stdint.h>
 
 /* Release */
-#define BTH_RELEASE         "1.0"
+#define BTH_RELEASE         "1.1"
 
 /* Offsets */
 #define BTH_ID              0x000u
@@ -39,6 +39,7 @@
 /* ID */
 #define BTH_ID_VERSION(v)   ((v) & 0xFFu)
 #define BTH_ID_VERSION_1_0  0x01u
+#define BTH_ID_VERSION_1_1  0x02u
 #define BTH_ID_PORTS(v)     (((v) >> 8) & 0xFu)
 #define BTH_ID_SLICES(v)    (((v) >> 12) & 0xFu)
 #define BTH_ID_LINKS(v)     (((v) >> 16) & 0xFu)
@@ -100,8 +101,8 @@
 #define BTH_IRQ_CMD_DROPPED       (1u << 3)
 
 /* Reset values, and queue depths */
-#define BTH_ID_RESET_LARGE        0x01022401u
-#define BTH_ID_RESET_SMALL        0x00811201u
+#define BTH_ID_RESET_LARGE        0x01022402u
+#define BTH_ID_RESET_SMALL        0x00811202u
 #define BTH_STATUS_RESET          0x00400000u
 #define BTH_CMD_OP_RESET          0x00000000u
 #define BTH_CMD_BASE_LO_RESET     0x00000000u

@@ -6,7 +6,7 @@ package bth_ctrl_pkg;
   localparam int unsigned CMD_QUEUE_DEPTH = 64;
   localparam int unsigned CMPL_QUEUE_DEPTH = 64;
   localparam int unsigned QUEUE_COUNT_W = $clog2(CMD_QUEUE_DEPTH + 1);  // 7
-  localparam logic [7:0] ID_VERSION = 8'h01;
+  localparam logic [7:0] ID_VERSION = 8'h02;
 
   typedef logic [APB_ADDR_W-1:0] reg_addr_t;
   typedef logic [APB_DATA_W-1:0] reg_data_t;
