@@ -418,10 +418,18 @@ What is proved
      - as the reset task, with the builds' 32 aside rows in the register-file models
      - The properties of the row above.
      - bounded, 10 steps from reset (``smtbmc yices``, ``link_aside_reset_rows``)
+   * - ``bth_link_issue`` with ``bth_link_aside``, behind the aside head
+     - as the progress task
+     - Under the fairness of the progress task, a request that stands aside behind p others leaves within (p + 1) W + 1 cycles of standing aside, where W = H + 2 + (E + 1) G + E is the aside head's bound (9 cycles, so 37 at p = 3, the most that 4 rows hold).
+     - unbounded, k-induction (``smtbmc yices``, depth 3, ``link_aside_behind``, ``make formal-long``)
    * - ``bth_link_issue``, two slices
-     - two slice queues, 2 aside rows each in flops, 4 modelled write trackers, slice 1's lines sharing their hashes with slice 0's
-     - Nothing is sent while a write of its line hash is outstanding, from either slice. A discard slot takes no request while another slice offers an older one of its class, and the write slot leaves out the slice that the fill slot took. A free aside head is passed over at most once by the round robin and leaves in the next free cycle, and a free expired aside head leaves at once.
-     - bounded, 20 steps from reset (``smtbmc yices``, ``link_aside_two_bounded``, ``make formal-long``), with a cover run (``link_aside_two_cover``)
+     - two slice queues, 2 aside rows each in flops, 4 line slots each, 4 modelled write trackers, slice 1's lines sharing their hashes with slice 0's, the tracked requests in either slice
+     - The departure, order and fence properties of the one-slice row, for the requests of either slice. Nothing is sent while a write of its line hash is outstanding, from either slice, and the trackers take the hash of the write on the wire. A discard slot takes no request while another slice offers an older one of its class, and the write slot leaves out the slice that the fill slot took. A free aside head is passed over at most once by the round robin and leaves in the next free cycle, and a free expired aside head leaves at once.
+     - unbounded, k-induction (``smtbmc yices``, depth 3): ``link_aside_two_order`` (departures and order), ``link_aside_two_fences`` and ``link_aside_two_rounds``, in ``make formal-long``, with a cover run (``link_aside_two_cover``)
+   * - ``bth_link_issue``, two slices, progress
+     - as the row above
+     - Under the fairness of the progress task, with its E counting expired requests of either slice that take the aside head's discard slot first, and with no write of the aside head's line hash sent from the other slice while it waits, the aside head is sent or discarded within H + 3 + (E + 2) G + E cycles, which is 11 cycles at H = 4, G = 1 and E = 1.
+     - unbounded, k-induction (``smtbmc yices``, depth 3, ``link_aside_two_progress``, ``make formal-long``). With a bound of 10 the tight task fails at step 15 (``link_aside_two_progress_tight``, bounded, 16 steps)
    * - ``bth_port_order``
      - 128 slots and 256 IDs, with issues to slots 0 to 3 and IDs 0 and 1
      - Every taken line, head, waiting successor and successor read from the link RAM is the oldest live slot of its ID, and a successor has the ID of the slot taken before it. A successor is never a head, and an issued slot is in no list. Only live slots are listed or offered, and only live slots are live tails, except a successor taken in the previous cycle. The pick is an answered head. An oldest slot that is not listed is in the link pipeline, is the successor being read, or is a slot whose link was undone. It is listed within 2 cycles, and a held one is shown within 2 cycles once a younger slot of its ID follows it or its hold is clear.
@@ -466,10 +474,14 @@ What is proved
      - full size, every neighbour free
      - A retry at the queue head that waits for a free MSHR and sees one is granted within 23 cycles in which the pipeline takes an operation.
      - unbounded, ``abc pdr``
+   * - ``bth_slice_retry``, ``bth_slice_tag_arb`` and ``bth_slice_mshr``, the wait for a free MSHR
+     - 4 MSHRs, a retry queue of 3 entries (4 slots), starvation after 2 releases, the tag pipeline's read, compare and commit stages modelled with free stalls and free outcomes (every load or atomic may need an MSHR or push a plain retry), the other sources of the arbiter and the fill engine's releases free (a release only of a live MSHR), the release hold free
+     - A reserved retry finds a free MSHR at the compare stage. A followed retry that waits for a free MSHR, once it has seen after its starvation as many releases as it was owed then (one for each reserved retry in flight and each waiting entry ahead of it, and one for itself), has enough free MSHRs in every cycle until it is granted (one for each reserved retry in flight, each starved entry ahead of it and itself). The queue takes every push, and the harness's order model agrees with the queue's count and head.
+     - bounded, 14 steps from reset (``abc bmc3``, ``retry_bound_bound``, ``make formal``)
    * - ``bth_scope``
-     - 2 contexts, one slice and one link, command queue idle, tags cut to 3 bits
-     - Every completion belongs to an operation in flight, and only the current epoch of each counter and the one before hold writes. The harness also states the order, drain and empty-release rules, which these steps do not reach. The two jobs below prove them on the engine's parts.
-     - bounded, 10 steps from reset (``abc bmc3``), ``make formal-long``
+     - 2 contexts, one slice and one link, command queue idle, tags cut to 3 bits, at most 3 operations in flight
+     - Every completion belongs to an operation in flight, and only the current epoch of each counter and the one before hold writes. A tracked release completes once, two system-scope releases of one context complete in acceptance order, and at its completion the first one has no write of its context or of the shared lines outstanding in an epoch up to its reference. An empty release completes within 24 cycles of its acceptance. A system-scope release completes from step 15 on, so the drain rule is checked on the earliest completions only, and the order and empty-release rules cannot fail within the depth. The two jobs below prove them unbounded on the engine's parts.
+     - bounded, 16 steps from reset (``smtbmc bitwuzla``), ``make formal-long``
    * - ``bth_scope_release`` with the counters
      - 2 contexts and the shared lines, one slice and one link, behind a copy of the engine's input register, the command slots and the range walk free
      - A group completes only after it has flushed (started clean, or its pass ended), after a flip of each of its counters since then, and with no write of those counters outstanding in an epoch up to the one current at the flush. A pass starts only for an open group that has not flushed, and one at a time. A group that is not open starts in the cycle a release of it is queued, releases join an open group only before it flushes, and a group of context ALL takes no join. Task ``bound``, with no write at all: a group that starts clean completes within 19 cycles of its start.
@@ -481,21 +493,25 @@ What is proved
    * - ``bth_scope_release`` with the counters
      - as above
      - For any one failed acknowledgement, also one that follows others, every group completion that owes it reports that status or a worse one. While the picked failure is the only one so far, every completion reports exactly what it owes, so a failure is never reported to a group that does not owe it and never twice to one context.
-     - bounded, 24 steps from reset (``smtbmc yices``, ``scope_release_status``), ``make formal-long``
+     - bounded, 34 steps from reset (``smtbmc bitwuzla``, ``scope_release_status``), ``make formal-long``
    * - ``bth_scope_slots``
      - 2 contexts, command queue idle, tags cut to 3 bits, at most 3 operations in flight
      - Every completion belongs to an operation in flight. A tracked operation is held in exactly one slot or in the completion register from its acceptance until it completes, and it completes once. Two system-scope releases of one context, or of context ALL, complete in acceptance order, whether each is a plain release or a REL_ACQ. A release accepted while the engine holds nothing is queued for its group from the next cycle, and its completion leaves 2 cycles after the group completes. The tracked operation's completion carries the status and lines of the group completion that ends its slot's active state when it is a system-scope REL or REL_ACQ, and ok with 0 lines otherwise.
      - unbounded, k-induction (``smtbmc yices``), ``make formal-long``
    * - ``bth_scope_range``
      - 2 slices, and 1 slice in the small build's package, 2 contexts and the shared lines, full line addresses and 512 sets, behind a copy of the engine's input register, slices and counters free within their rules
-     - The walk offers operations, holds counters and completes only while a command runs, and it is idle exactly while none runs, also after a reset in any cycle. An operation waits with its payload until its slice takes it. Every operation carries exactly the command's range, ended early at the top of the address space, and a line operation goes to the line's own slice and lies in the range. No line is visited twice, and at completion every line of the range has been visited, by its own operation or by its set's operation in its slice. The walk completes only after every slice has shown idle since its last operation, and then every counter has flipped and drained. Its lines are the writebacks the walk counted. Task ``bound``, with no write at all: the walk completes within one cycle per line of its length, at most 1,024, plus 24, counting only cycles in which every slice is idle and takes what it is offered.
-     - unbounded, k-induction (``smtbmc yices``, depth 3), ``scope_walk_prove`` and ``scope_walk_bound``, and ``scope_walk_prove_small`` and ``scope_walk_bound_small`` for the small build, with a cover run
+     - The walk offers operations, holds counters and completes only while a command runs, and it is idle exactly while none runs, also after a reset in any cycle. An operation waits with its payload until its slice takes it. Every operation carries exactly the command's range, ended early at the top of the address space, and a line operation goes to the line's own slice and lies in the range. No line is visited twice, and at completion every line of the range has been visited, by its own operation or by its set's operation in its slice. The walk completes only after every slice has shown idle since its last operation, and then every counter has flipped and drained. Its lines are the writebacks the walk counted, and its status is the worst acknowledgement that passed the engine's input from its start to the cycle before its completion. Task ``bound``, with no write at all: the walk completes within one cycle per line of its length, at most 1,024, plus 24, counting only cycles in which every slice is idle and takes what it is offered.
+     - unbounded, k-induction (``smtbmc yices``, depth 3), ``scope_walk_prove`` and ``scope_walk_bound``, and ``scope_walk_prove_small`` and ``scope_walk_bound_small`` for the small build, with a cover run. The status of one drained write is a bounded search of 24 steps (``scope_walk_status``, a registered test)
 
 The order table's harness takes at most one slot a cycle, the pick or the successor only while it is offered, and a head by name only while it is offered and is not the pick, because the engine names the head whose answer arrives in that cycle. A slot is issued again no sooner than two cycles after its take, since it is released from the read or retire stage and then reserved, and an answered live slot stays answered. A successor waiting in its register counts as a listed and shown slot, as in the bound checker. The bound of 2 cycles is what the link pipeline gives. A slot is live in the model from the cycle after its issue and is linked or made a head two cycles later, when it leaves stage B. A link undone by a successor take in the same cycle makes the slot a head one cycle after it becomes the oldest, and a waiting successor that is passed over goes back to the heads in the next cycle. A held head loses its live-tail flag when the younger slot leaves stage B, two cycles after that slot is live.
 
 The two scope jobs split the engine where the command slots meet the release groups, and each harness models the other side by the rules that side keeps. The slots harness lets a group start only while a release of it is queued, and complete only after it started and never in its start cycle. The release harness lets the slots offer releases of every kind in any cycle and the range walk request flips at any time, which covers whatever the slots and the walk do. Each harness drives the other part's signals directly, so the short wiring in ``bth_scope`` between them (the input register, which the release harness copies) is checked by review only. Writes follow the counters' proof: a write is stamped with an epoch its counter showed within the settle time, and is acknowledged once.
 
 Together the two jobs give the engine's rules at two contexts. A release is accepted before its group starts or it joins the group, and the group flushes no earlier than that, so at its completion no write of its context or of the shared lines counted in an epoch up to the one current at its acceptance is outstanding, and its own pass's writes have drained too. An empty release, accepted while the engine holds nothing with its context and the shared lines clean and no write of either counter outstanding, is queued in the next cycle. Its group starts in that same cycle, because the group is idle, and completes at most 19 cycles later. The completion leaves 2 cycles after that, so the release completes within 22 cycles of its acceptance, inside the 24 cycles of the interface specification. The 19 cycles are the settle time twice (a flip of its counter made just before the start by another group or by the range walk must settle before the group's own flip, which settles in turn), the request and drain cycles, and a cycle each lost to the completion of the other context and of an ALL group in the completion arbiter. With a bound of 18 the proof finds that case, and the cover run reaches a completion at the bound. The bound task lets no write arrive at all, because with writes of the other counters allowed ``abc pdr`` passed once in 608 seconds and ran out of the 1,200 seconds once on the loaded machine. Writes of the other counters change only when the other groups complete, and the task already lets those groups start, and the range walk flip, in any cycle. The completion arbiter then costs the empty release at most one cycle for the other context and one for an ALL group, whenever they complete. So we expect the bound to hold with such writes too, but that case is argued, not proved. The architecture note's budget of 13 cycles, which is what an empty release takes on a quiet engine, leaves out a flip that is still settling at the start.
+
+The whole-engine job (``scope``) runs the command slots, the release groups, the range walk, the acquire unit and the counters together, against one model of the outstanding writes of each counter epoch. It keeps at most three operations in flight, as the slots proof does, which roughly halves the solver's time per step. Under ``smtbmc bitwuzla`` it reaches 16 steps from reset, which took 1,239 seconds (928 of processor time) at a load average of 15 to 20, so a deeper job would not fit in about 20 minutes. Each step past 12 costs about twice the step before (step 14 took about 5 minutes and step 15 about 9). A tracked system-scope release first completes at step 15. A copy of the harness that asserts that the first tracked release never completes, searching steps 14 to 19, failed at step 15, and the same copy for the empty release, searching from step 12, also failed at step 15. The empty-release bound of 24 cycles cannot be exceeded within 16 steps, and the order rule needs a second release of a context, so both rest on the two part proofs.
+
+``abc pdr`` did not close the whole engine. With the three-operation limit it ran for 25 minutes (656 seconds by its own clock) and was stopped at frame 19, with none of its properties proved and 12 of them timed out in their frames. k-induction with invariants that tie the slots, the release groups and the counters to the harness's model of writes and tags was not tried. Without the limit, step 9 took ``abc bmc3`` 74 seconds, ``btor btormc`` about a minute and ``smtbmc bitwuzla`` about 15 seconds, and a cover run under ``smtbmc yices`` spent over a minute on it. With the limit, ``smtbmc boolector`` and bitwuzla with ``--stbv`` were slower than plain bitwuzla. A copy with the range walk replaced by an idle stub was hardly faster, so the walk's 42-bit addresses are not what costs the time.
 
 A REL_ACQ completes only after its acquire, and on the first design a plain release of its context, or a release of context ALL, accepted after it completed first whenever the acquire waited for the scrub window. The slots proof found this case at step 7, when the interface specification did not yet say whether a REL_ACQ counts as a release for the order rule. The seed sweep later showed its cost: the REL_ACQ's release had taken a failed write of the context and cleared its sticky status, so the later release completed ok before anything reported the failure. The specification now keeps the order with a REL_ACQ included.
 
@@ -553,13 +569,15 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
    * - ``link_track``
      - 12
    * - ``link_aside_departures``, ``link_aside_order``
-     - 50 and 35 as single jobs, 124 to 150 and 69 to 114 within the whole target, at load averages of 13 to 19
+     - 42 (34), 22 (22), one job at a time at a load average of 15 to 16
    * - ``link_aside_progress``, ``link_aside_reset``, ``link_aside_reset_cover``, ``link_aside_reset_rows``
-     - 26 (21), 33 (28), 8 (7), 11 (10), at a load average of 16 to 20
+     - 22 (21), 31 (28), 9 (8), 26 (19), one job at a time at a load average of 15 to 16
    * - ``link_aside_two_cover``
-     - 11 (10), at a load average of 16 to 20
-   * - ``link_aside_progress_tight``, ``link_aside_two_bounded`` (``make formal-long``)
-     - 70 (71), 491 (492), at a load average of 16 to 20
+     - 38 (26), at a load average of 15 to 16
+   * - ``link_aside_fences``, ``link_aside_progress_tight`` (``make formal-long``)
+     - 83 (82), 67 (66), one job at a time at a load average of 15 to 16
+   * - ``link_aside_behind``, ``link_aside_two_order``, ``link_aside_two_fences``, ``link_aside_two_rounds``, ``link_aside_two_progress``, ``link_aside_two_progress_tight`` (``make formal-long``)
+     - 19 (17), 13 (13), 28 (26), 18 (17), 18 (16), 360 (349), one job at a time at a load average of 15 to 18
    * - ``port_order_bmc``, ``port_order_cover``
      - 55 to 72, 16 to 20
    * - ``port_walk``
@@ -576,16 +594,22 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
      - 49 to 69
    * - ``tag_arb_retry``
      - 7 to 19
+   * - ``retry_bound_bound``
+     - 52 (32), beside a ``make test`` run with two jobs
    * - ``scope_release_cover``, ``scope_slots_cover``
      - 9 to 17, 32 to 56
    * - ``scope_walk_prove``, ``scope_walk_bound``, ``scope_walk_cover``
-     - 11 to 52, 19 to 90, 4 to 8 (12 to 19, 20 to 33 and 2 to 3), in three runs at a load average of 17 to 21
+     - 17, 29 and 2 seconds of processor time, within ``make formal`` at a load average of 10 to 13
    * - ``scope_walk_prove_small``, ``scope_walk_bound_small``
-     - 13, 24 (15 and 26), in one run
+     - 16 and 18 seconds of processor time, in the same run
+   * - ``scope_walk_status``, a registered test
+     - 186 (136), at a load average of about 15
    * - ``scope_release_status_ok``, ``scope_release_status_cover``
      - 51 (50), 19 (17), each alone at a load average of 14 to 20
    * - ``scope_release_status`` (``make formal-long``)
-     - 367 (359), alone at a load average of 14 to 20
+     - 724 (545), at a load average of 15 to 18
+   * - ``scope`` (``make formal-long``)
+     - 1,239 (928), at a load average of 15 to 20
    * - ``scope_slots_prove`` (``make formal-long``) and ``scope_slots_cover``, with the status properties
      - 106 (100), 26 (21), each alone at a load average of 14 to 20
    * - ``join_prove`` (``make formal-long``)
@@ -593,7 +617,7 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
    * - whole target
      - 71 to 91 before the last nine jobs, 139 before the MSHR, compare-stage, tag array and arbiter jobs, 296 and 513 with them, and 341 with the scope cover runs but without those, all before the range walk and status jobs
 
-Two bounded proofs take minutes and run in ``make formal-long``, outside CI, because CI has no time to spare for them: ``mshr_bound`` took 151 to 253 seconds and ``scope`` 92 to 119 seconds on the loaded machine, over two runs of each. With the fill engine's tag-write rule added, ``mshr_bound`` took 433 seconds in one run at a load average near 20. The aside queue's fence proof (``link_aside_fences``) is unbounded but took 385 to 575 seconds at a load average of 15 to 18, so it runs there too. On the harness with the progress and reset tasks it took 52 seconds (51 of processor time) at a load average of 16 to 20. The join proof (``join_prove``) runs there as well. A release of a tracked MSHR after its fill is reached from step 4 on, as a run of a copy of the harness that asserts it never happens showed. A bounded proof passes when no property fails within its depth, and the depth is part of its result.
+Two bounded proofs take minutes and run in ``make formal-long``, outside CI, because CI has no time to spare for them: ``mshr_bound`` took 151 to 253 seconds on the loaded machine over two runs, and ``scope`` took 1,239 seconds (928 of processor time) at 16 steps, at a load average of 15 to 20. With the fill engine's tag-write rule added, ``mshr_bound`` took 433 seconds in one run at a load average near 20. The aside queue's fence proof (``link_aside_fences``) is unbounded but took 385 to 575 seconds at a load average of 15 to 18, so it runs there too. On the harness with the progress and reset tasks it took 52 seconds (51 of processor time) at a load average of 16 to 20. The join proof (``join_prove``), the task behind the aside head (``link_aside_behind``) and the two-slice aside jobs run there as well. A release of a tracked MSHR after its fill is reached from step 4 on, as a run of a copy of the harness that asserts it never happens showed. A bounded proof passes when no property fails within its depth, and the depth is part of its result.
 
 The three scope proofs and the status proof with failures (``scope_release_status``) run in ``make formal-long`` as well, and their cover runs (``scope_release_cover``, ``scope_slots_cover``, ``scope_release_status_cover``) in ``make formal``, so that CI sees both harnesses still reach a completion of every tracked release. On the machine at a load average of 13 to 22, ``scope_release_drain`` took 892 and 1,033 seconds of wall-clock time (178 and 159 seconds of processor time), ``scope_release_bound`` 42 to 195 seconds over three runs (21 to 44), and ``scope_slots_prove`` 172 and 199 seconds (60 and 74). The cover runs took 9 to 17 and 32 to 56 seconds. With the REL_ACQ pairing in the slots harness, the scope jobs ran once more together, three at a time at a load average of 17 to 23: ``scope_slots_prove`` took 412 seconds (78 of processor time), ``scope_slots_cover`` 85 (19), ``scope_release_drain`` 1,525 (306), ``scope_release_bound`` 140 (22), ``scope_release_cover`` 28 (5) and the whole-engine ``scope`` job 550 (94). The whole of ``make formal JOBS=2`` with the cover runs took 341 seconds at a load average of about 20, in which the order table's bounded proof alone took 213 seconds. The release tasks are unbounded ``abc pdr`` proofs, which CI has no time for, and the slots induction is over the 120 seconds that a CI job may take on that machine. The drain task took most of what was then the 1,200-second limit of ``make formal-long``, although its processor time is small, so a job of that target may now take 2,400 seconds.
 
@@ -621,11 +645,20 @@ Each proof of the scope engine fails on a fault planted in a copy of the RTL out
      - ``scope_release``, status
      - step 11, a shared-line failure owed and not reported
    * - the range walk's drained status is not folded into the sticky status
-     - ``scope_release``, status (``abc pdr``)
-     - step 22, a failure that only the range walk drained is never reported
+     - ``scope_release``, status
+     - step 19, a failure that only the range walk drained is never reported
    * - a context group also takes the drained shared epoch's status
      - ``scope_release``, status
      - step 13, a shared-line failure reported twice to one context
+   * - the old epoch tests drained without waiting for the settle time
+     - ``scope``
+     - step 6, writes counted in a third epoch of a counter
+   * - a context group completes without waiting for its holds on its own and the shared counter
+     - ``scope``
+     - step 6, a release completes with a write of its epoch outstanding
+   * - a posted command slot is not freed
+     - ``scope``
+     - step 5, a completion of no operation in flight
    * - completions posted without the age order
      - ``scope_slots``
      - step 4, the tracked operation is no longer held in exactly one place
@@ -668,6 +701,9 @@ Each proof of the scope engine fails on a fault planted in a copy of the RTL out
    * - a set walk ends one set early
      - ``scope_walk``, prove
      - the induction step fails on the set walk's invariants, which fails the job
+   * - the walk takes the status of the epochs that its own flips end (the design before release 1.1)
+     - ``scope_walk``
+     - step 12 with the invariants left out (``smtbmc yices``), and step 20 in the ``status`` task
 
 Range walk
 ----------
@@ -688,7 +724,11 @@ The bound task adds the age against the walk's pointer, the quiet count and each
 
 The cover run (``scope_walk_cover``) reaches a completion of a three-line walk that visits the tracked line (step 13), of an empty range (step 12), of a walk after a reset in mid-walk (step 15) and of a four-line range that runs past the top of the address space (step 13), and it reaches a set operation held by its slice (step 3). A set walk takes 512 steps, so its completion is shown by the proof only. For the same reason the planted fault that ends a set walk early was run through the proof. The other walk faults were run as bounded searches (``abc bmc3``, and ``smtbmc yices`` for the missing reset), over ranges of at most two lines for the drain, reset and bound faults.
 
-The walk does not meet the status rule of the interface specification (Range invalidation). INV_RANGE must report the worst status of the writes it drained, but the walk takes its status only from the epochs that its own flips end. A write that was outstanding when the walk started, or that the walk wrote back, sits in the epoch current at that time. When a release group flips that counter before the walk does, the release ends the write's epoch. The walk still waits for the write, because its own flip needs that epoch drained, but its flip reopens the epoch and clears its status, and the walk reports the status of the next epoch. The failure is then reported by the release, and INV_RANGE completes with ok. The ``status`` task tracks one write, outstanding at the start or written back by the walk, and finds this at step 20 in a few seconds: a writeback of the walk is answered POISON, and the walk completes ok. A copy of the harness that stamps every write with its counter's current epoch, run outside the repository, also fails at step 20, with a write outstanding at the start that timed out, so the delay of the epoch broadcast plays no part. The task is a bounded search of 26 steps over ranges of at most two lines. It is registered as the test ``scope_walk_status`` and listed as known failing. The scope unit test ``range_after_release_flip`` builds the same case on the whole engine, with a write-through of context 6 that the link answers with ERR after 400 cycles, a release of context 6 that flips its counter, and an INV_RANGE accepted 20 cycles later. The range completes after the answer, as it must, but with status ok while the release reports link error. The test expects link error and is listed as known failing on both builds.
+The walk takes its status from the acknowledgements themselves. From the cycle it starts until it completes, it keeps the worst status of every acknowledgement that passes the engine's input register, whatever its counter and epoch, and it reports that at completion. Before release 1.1 it took the status of the epochs that its own flips ended, and the ``status`` task found the fault at step 20. A release group flipped the counter of a write that the walk had to wait for, so the write sat in the epoch that the release ended. The release reported the failure, and the walk's own flip reopened that epoch with a clean status, so INV_RANGE completed ok. Taking the old epoch's status at every flip instead would have reported failures answered long before the command, which an epoch keeps until it reopens. The interface specification (Range invalidation) now names the answers that count, from the acceptance to the last answer of a write the walk must wait for, and the answers that may count.
+
+The ``prove`` tasks check the rule exactly at the engine's input. At completion the status equals the worst acknowledgement seen from the start cycle to the cycle before completion, with the walk's held status equal to the worst so far as an induction invariant. Together with the drain rule of the same proof and the counters' proof, every write that the walk must wait for is acknowledged between its start and its completion, so its status is counted. The ``status`` task still checks the two halves as one property for one tracked write, outstanding at the start or written back by the walk, with the three counters of the RTL and release groups that request flips in any cycle. It is a bounded search of 24 steps over ranges of at most two lines, registered as the test ``scope_walk_status``, which took 186 seconds (136 of processor time) at a load average of about 15. At 26 steps it ran past the test's former limit of 300 seconds (it was at step 25 after four and a half minutes), so the job keeps 24 steps, four past the shortest failing trace of the old walk, with a limit of 600 seconds. ``abc pdr`` did not close the task as an unbounded proof, and was stopped after six minutes (two minutes of its own time on the loaded machine) with its frames still open at 19. On a copy of the old walk outside the repository, the ``status`` task fails at step 20 against the new harness, and the ``prove`` task's properties, searched without the induction's invariants to 24 steps over ranges of at most two lines (``smtbmc yices``), fail at step 12 on the new status property.
+
+The scope checker carries the same rule at full size (``a_walk_status``). The scope testbench checks an INV_RANGE's status from both sides. Every answer from its acceptance to the last answer of a write it must wait for must count, and nothing worse than the answers from 16 cycles before its acceptance to its completion may. Three directed scope tests pass on both builds. In ``range_after_release_flip`` a write-through of context 6 is answered with ERR after 400 cycles, a release of context 6 flips its counter, and an INV_RANGE accepted 20 cycles later must report link error. In ``range_skips_earlier_failure`` a failure answered before the INV_RANGE is left to the next release, and the INV_RANGE must complete ok. In ``range_counts_later_failure`` a write-through sent 60 cycles after the acceptance is answered with ERR while the INV_RANGE still waits for an older write, and it must count.
 
 Completion status
 -----------------
@@ -704,7 +744,7 @@ The shared-line rule is stricter than the specification, which lets a release th
 
 The status tasks pick a failure at its acknowledgement and follow it through its epoch's flip and drain. A group's hold on a counter waits from the cycle after the group's flush point, and the holds waiting at a flip take it, so the harness knows which groups took each flip without reading the group registers. The range walk is not free in these tasks. It starts a hold on every counter at once while idle, its holds flip and drain by the counter's rules, and it ends when all of them have drained, as ``bth_scope_range`` does. With the walk's flip requests and flipped flags free, as in the drain task, the walk could flip a counter without the release hearing of it, and the harness would lose a failure that the design cannot lose. The drain properties are left to the drain task.
 
-``abc pdr`` did not close the two properties with failures. On the full status task it ran for 28 minutes (27 minutes of processor time) and proved 30 of its 32 properties, the counters' invariants and the ok property among them, while the other two stayed open near frame 19. The ok property therefore has a task of its own (``scope_release_status_ok``), and the other two are a bounded proof of 24 steps (``scope_release_status``). That depth reaches every route of the rule. The cover run (``scope_release_status_cover``) reaches a report of a shared-line failure, of a failure taken by a context group and by an ALL group at step 11, and of a failure that only the range walk drained at step 19. A route that needs more than one pass of a group, such as a failure owed by the next release after a completed one, is proved only as far as it fits in 24 steps, and the checker checks it in simulation. The ``scope_release_status`` job was also run once by hand at 26 steps and passed in 929 seconds (924 of processor time). Its last step alone took almost six minutes, so the job keeps 24 steps.
+``abc pdr`` did not close the two properties with failures. On the full status task it ran for 28 minutes (27 minutes of processor time) and proved 30 of its 32 properties, the counters' invariants and the ok property among them, while the other two stayed open near frame 19. The ok property therefore has a task of its own (``scope_release_status_ok``), and the other two are a bounded proof of 34 steps (``scope_release_status``, ``smtbmc bitwuzla``). Bitwuzla passed 34 steps in 724 seconds (545 of processor time) at a load average of 15 to 18, where yices had needed 929 seconds for 26, and its steps past 30 took one to two minutes each. The cover run (``scope_release_status_cover``) reaches a report of a shared-line failure, of a failure taken by a context group and by an ALL group at step 11, and of a failure that only the range walk drained at step 19. A route that needs more than one pass of a group, such as a failure owed by the next release after a completed one, is proved only as far as it fits in 34 steps, and the checker checks it in simulation.
 
 The slots harness drives the group completion's status and lines freely. Its induction needed two more invariants, which it asserts. A tracked release has taken its group's completion exactly while its slot waits for the bump or is done, and from then on the slot and the completion register hold what it took.
 
@@ -716,7 +756,7 @@ The scope checker carries the same rules at full size for every failure rather t
 
 They hold in the 46 scope unit runs of both builds, which pass in both simulators, and in 53 top-level runs of both builds. Those include ``top_random_link_errors`` on seeds 1 and 2 of both builds and seeds 3, 8, 23, 64 and 84 of the small build, ``top_random_lost_answers``, ``top_random_reset``, the sticky-status and shared-failure cases and the four REL_ACQ order tests.
 
-The first and third status faults of the table above were run as bounded proofs of 16 steps, in 6 and 13 seconds, and the second with ``abc pdr``, which found its trace in 763 seconds. Each ran with the status task's harness. The checker also fails on two of them, run in the scope unit tests on a copy of the RTL. With the sticky status left out, ``a_status_reports_owed`` fails in each of the three runs tried (``shared_failure`` and ``shared_failure_once`` of the small build, and the random run on seed 1 of the large build). With the drained shared epoch taken as well, all 46 runs were tried, and only ``a_status_exact`` fails, in four of the ten random runs. Every directed test passes on that fault. By our reading none of them lets a release of the context that did not wait for a failed shared write complete after the write's answer and ahead of the release that drains the write's epoch, which is the case that fault gets wrong, so that case has no directed test.
+The three status faults of the table above were run through the ``status`` task at 34 steps under bitwuzla. The sticky status left out fails at step 11 (26 seconds), the shared epoch's status taken as well at step 13 (23 seconds, on the exactness property), and the range walk's drained status left out of the sticky status at step 19 (147 seconds), which only ``abc pdr`` had found before, at step 22. The three whole-engine faults took 27 to 61 seconds each. No fault was planted for the whole-engine order rule, because its first reachable case lies past the depth. The checker also fails on two of the status faults, run in the scope unit tests on a copy of the RTL. With the sticky status left out, ``a_status_reports_owed`` fails in each of the three runs tried (``shared_failure`` and ``shared_failure_once`` of the small build, and the random run on seed 1 of the large build). With the drained shared epoch taken as well, all 46 runs were tried, and only ``a_status_exact`` fails, in four of the ten random runs. Every scope directed test passes on that fault. The case that fault gets wrong, a release of the context that did not wait for a failed shared write completing after the write's answer and ahead of the release that drains the write's epoch, is built at the top level by ``top_shared_failure_reported_once`` and its sweep. They were not run against the fault, but it would make the later release complete with link error where they require ok.
 
 Fault found: two marked writes in one cycle
 -------------------------------------------
@@ -736,11 +776,12 @@ The progress task (``link_aside_progress``) states its fairness as assumptions o
 
 The bound has three parts. A write of the aside head's line hash was allocated before the head came up, because a slice head of that hash stands aside behind it, so the head waits on its line for at most H + 1 cycles. Once its line is free it stays free, and the head leaves in the first cycle in which its channel is open and it does not yield. Gaps and yields can put that off by at most (E + 1) G + E cycles. The induction rests on invariants that the harness asserts as well. They are the queue and line-table invariants of the order task, that a live tracker is never older than H, that a live tracker of the head's hash is at least as old as the head's wait while no cycle of the wait has yet passed with the line free, and that the cycles waited with the line free are at most the yields times G + 1 plus the current run of closed cycles.
 
-With G = E = 0 the aside head leaves within H + 2 cycles, one cycle after the latest answer. Here H + 1 is counted in the unit, from the cycle a write takes its tracker to the cycle its answer frees it. That is the home agent's H plus the link's path out and back, which this proof does not contain. Each write or far atomic of the line hash ahead of a request therefore costs one turn of at most H + 2 cycles at the aside head, against the H + 16 of the specification's bound. A request of another line hash ahead of it costs one turn too, which the specification takes out by starting the bound when the last of them leaves. A request that stands aside behind p others leaves within (p + 1) (H + 2 + (E + 1) G + E) + p cycles, because the aside queue shows its next row within one cycle of a pop (the ``bth_ram_queue`` proof). That sum is argued, not proved as one property.
+With G = E = 0 the aside head leaves within H + 2 cycles, one cycle after the latest answer. Here H + 1 is counted in the unit, from the cycle a write takes its tracker to the cycle its answer frees it. That is the home agent's H plus the link's path out and back, which this proof does not contain. Each write or far atomic of the line hash ahead of a request therefore costs one turn of at most H + 2 cycles at the aside head, against the H + 16 of the specification's bound. A request of another line hash ahead of it costs one turn too, which the specification takes out by starting the bound when the last of them leaves. 
+A request that stands aside behind p others leaves within (p + 1) W + 1 cycles of standing aside, where W is the aside head's bound (``link_aside_behind``). The harness follows the second tracked request from the cycle after it stands aside, behind the p rows counted then. The queue shows its next row in the cycle after a pop, except when its only stored row was written in the cycle before. That costs one cycle, and only while the tracked request is that row, just after it stands aside. The induction adds one invariant on the queue (a queue whose head register is empty and that holds stored rows has its next row ready) and one on the tracked request: its wait so far, plus what the aside head may still wait, plus W for each row still ahead of it, plus one while that gap can still come, stays below the bound. This is one cycle per row tighter than the sum we argued before, (p + 1) W + p. Whether it is reached for p of 1 or more was not shown, because a cover at H = 1 and G = E = 0 did not reach p = 1 at the bound within 16 steps.
 
 The tight task (``link_aside_progress_tight``) runs without the invariants and with a bound of 8 cycles in place of 9, and finds the late head at step 13, so the bound of 9 is reached.
 
-The third assumption cannot be dropped. Nothing in the unit bounds how often an expired aside write gives up its discard slot, because the write slot skips the slice whose head the fill slot takes, and a run of expired reads at the slice head holds the expired write aside for as long as the run lasts. We saw this by reading the discard choice. In the bridge the run is bounded by what the slice queue held when those reads expired, since a request that enters later expires T after its entry, and by the link's intake limit. That bound is not proved, and whether such a delay can push the write's timeout answer past 1.25 T + 16 cycles was not examined.
+At one slice the third assumption holds in the design with E = 0. Since release 1.1 a slice gives its one discard of the cycle to an expired write aside ahead of an expired read or far atomic at its slice head, because the write entered first, so an expired aside write never gives up its discard slot to its own slice head, and the harness's assumption is never used. It stays in the harness, so that the proof would still state its bound if the discard choice changed. No property of the harness states the new rule. The aside jobs of ``make formal`` were run on the design with it, on the harness as it was before the two-slice rework, and pass. At two slices E still counts older expired requests of the other slice (see Aside queue at two slices).
 
 Aside queue reset
 -----------------
@@ -752,11 +793,19 @@ The reset task (``link_aside_reset``) lets ``rst_n`` fall in any cycle after the
 Aside queue at two slices
 -------------------------
 
-Every line belongs to one slice, so two slices share no line and their requests have no same-line order. They meet on the line hash, on the two channels and on the discard slots, and the two-slice harness (``formal_link_aside_two.sv``) checks those. Slice 1's lines set address bits 2 and 22, which cancel in the hash, so each of them collides with a line of slice 0. The cover run (``link_aside_two_cover``) reaches an aside head of slice 0 held by a write from slice 1, a free aside head passed over by the round robin and taken on its next free cycle, and the two discard slots taking requests of different slices in one cycle.
+Every line belongs to one slice, so two slices share no line and their requests have no same-line order. They meet on the line hash, on the two channels and on the discard slots. One harness (``formal_link_aside.sv``) builds the link with one slice queue or two. With two it checks the rules between the slices as well as every one-slice property for the requests of either slice. The solver picks the tracked slice in the reset cycle, and only that slice's requests carry the marks. Slice 1's lines set address bits 2 and 22, which cancel in the hash, so each of them collides with a line of slice 0. The two-slice tasks run at 2 aside rows per slice, so that a row can wait behind each aside head.
 
-The harness did not close unbounded. ``abc pdr`` on all its properties had not finished after 30 minutes, and on the discard order and round-robin properties alone it had not finished after 15 minutes, when both runs were stopped. k-induction on those two properties, with an invariant that a passed-over aside head's arbiter points at its slice, failed its induction step at depth 6 on unreachable states, and was not taken further. The two-slice properties are therefore a bounded proof of 20 steps (``link_aside_two_bounded``), which is past every cover of the harness (step 5 at most). The progress bound is not proved at two slices, because there an aside head can also wait behind writes of the other slice's lines of its hash, which the round robin lets alternate.
+An earlier two-slice harness did not close. ``abc pdr`` had not finished after 30 minutes, and k-induction failed on unreachable states. It lacked the queue, line-table and mark invariants that the one-slice harness states, which now hold for each slice, and the expiry map of the stamps. The round robin needs three more, which the harness asserts as well. A passed-over aside head is still at the head of its queue, and unless it has expired since, the arbiter of its channel gives its slice the priority. Bit 0 of each arbiter's priority mask is clear. An aside head's held age is never past the expired value, and its line slot is live. With these, every two-slice task closes at depth 3 in about a minute, and the jobs replace the bounded proof of 20 steps.
 
-The older tasks also pass on the harness with the progress and reset tasks added: ``link_aside_departures`` in 42 seconds (27 of processor time), ``link_aside_order`` in 44 (29) and ``link_aside_fences`` in 52 (51).
+The trackers' hash is checked against the write on the wire, in every task of both sizes. Before, the harness took the hash from the unit, so a tracker given the wrong hash went unseen. The issue checker already holds the same rule in simulation (``a_write_hash``).
+
+The cover run (``link_aside_two_cover``) reaches an aside head of slice 0 held by a write from slice 1, a free aside head passed over by the round robin and taken on its next free cycle, and the two discard slots taking requests of different slices in one cycle. With the marks in slice 1 it reaches a request leaving the aside queue behind an older one of its hash and a far atomic sent behind its acknowledged writeback.
+
+Without a rule on the other slice's writes the aside head has no bound. The round robin passes it over at most once while its line is free, but a write of the other slice to a line of the same hash, sent in that cycle, holds it until that write is answered. If its own slice head sends on the same channel meanwhile, the priority moves to the other slice again, and the next such write passes it once more. The cover run reaches one aside head passed over three times in this way, at step 8. Nothing in the unit limits how often this repeats while the other slice keeps sending writes of lines that share the hash, so the head can wait until it expires. The progress task (``link_aside_two_progress``) therefore assumes that no write of the watched aside head's hash leaves the other slice while it waits. Its E also counts expired requests of the other slice, which the discard slots take first when they are older. The round robin may then pass the head over once, which adds G + 1 cycles to the one-slice bound. The induction adds to the progress invariants a count of these passes, at most one, and the rule that a passed-over head keeps the arbiter's priority. The tight task (``link_aside_two_progress_tight``) runs without the progress invariants and with a bound of 10 cycles in place of 11, and finds the late head at step 15, so the bound of 11 is reached.
+
+The two-slice jobs and ``link_aside_behind`` were proved on the link as it was before the timeout answers went into age order, which changed the discard choice described under Progress of the aside head. They have not yet been run on the design of this tree.
+
+The one-slice tasks ran again on the shared harness, one job at a time, and pass (times in the table above).
 
 Aside queue checks in simulation
 --------------------------------
@@ -786,25 +835,53 @@ Each fault below was planted in a copy of the RTL outside the repository and run
    * - the aside queue's stored count resets to one, at 32 rows
      - ``link_aside``, reset_rows
      - step 3, a request leaving twice
+   * - the slot hit left out of the head's block
+     - ``link_aside_two``, order
+     - step 4, the second tracked request leaves twice, and before the first of its hash
+   * - a discarded aside head not popped
+     - ``link_aside_two``, order
+     - step 4, a tracked request leaves twice
+   * - an aside read counted as sent whichever slice the read grant took
+     - ``link_aside_two``, order
+     - step 4, a tracked request leaves twice
+   * - the aside fence takes the slice head's status when both leave
+     - ``link_aside_two``, fences
+     - step 6, the fence behind an aside write does not hold its write's status
    * - the discard slots take the youngest expired request instead of the oldest
-     - ``link_aside_two``
+     - ``link_aside_two``, rounds
      - step 2, a fill discard while the other slice offers an older one
    * - the round robin keeps its priority at the lowest slice
-     - ``link_aside_two``
-     - step 5, a free aside head of slice 1 passed over twice
+     - ``link_aside_two``, rounds
+     - step 5, a free aside head of the other slice passed over twice
+   * - the write tracker takes the hash of slice 0's head whatever it sends
+     - ``link_aside_two``, rounds
+     - step 2, the tracker's hash is not that of the write on the wire
+   * - an aside read goes only when the slice head cannot be sent
+     - ``link_aside``, behind
+     - step 13, the aside head waits past 9 cycles
+   * - the round robin keeps its priority at the lowest slice
+     - ``link_aside_two``, progress
+     - step 5, a passed-over aside head whose arbiter does not turn to its slice
+   * - the write channel goes only in cycles without a read
+     - ``link_aside_two``, progress
+     - step 5, the same
+
+The two-slice and behind faults were run as bounded searches of their task's harness with every assertion of that task on, the induction invariants included, except that the behind and progress runs had the progress invariants off. Several of them first fail one of the other invariants or a property of another group in the same task, as the last column says. The one-slice faults of the table were run again on the shared harness and fail at the steps listed there (order 4, departures 4, fences 6, progress 13 and 4, reset 3 and 1, reset_rows 3). All 18 runs took 4 to 83 seconds each.
+
+Two faults were not caught. With the write slot allowed to take the slice that the fill slot took, neither ``link_aside_two_fences`` nor ``link_aside_two_order`` found anything in 12 steps. By reading, a slice may then give up its aside head and its slice head in one cycle, one in each slot, and both leave correctly, because each fence takes the status of its own write. The rule stays in the RTL, but no proof shows that it is needed. With the aside queue refilling its head only in the cycle after a pop, the behind task at H = 1 and G = E = 0 found nothing in 16 steps, but that run checked the earlier bound of (p + 1) W + p, which allows one such cycle for each row ahead. Against the present bound it fails only in a trace where the rows ahead and the request itself all wait their whole W, and a run of 18 steps was stopped unfinished.
 
 What is not proved
 ------------------
 
 - The order table's slot and ID counts are package constants, so it cannot be built small. Its harness issues to four slots and two IDs, but the table's three RAMs keep their full depth with arbitrary contents, and ``abc pdr`` did not finish. The proof is therefore bounded at ten steps, because a run at eleven steps (the job with its depth raised, run by hand) took 143 seconds on the loaded machine, and ``abc bmc3`` needed over eight minutes for nine steps. A slot lost after a late case would break the 2-cycle bound only after the tenth step, so the harness also checks directly that an oldest slot which is not listed is on its way to a list. A cover run of the same harness (``port_order_cover``) shows what fits in the ten steps: a successor taken at once (step 6) and after waiting in its register (step 7), a waiting successor sent back to the heads (step 8), a link undone by a successor take in the same cycle (step 7), and a taken slot issued again behind a live slot of its ID (step 6). Longer histories, such as a list of three slots or a slot reused twice, may not fit and are left to simulation. After reset the table writes its 256 tail rows empty before the port takes a transfer, which is far past ten steps, so the script cuts the walk's done flag free and the harness takes the walk as done from the first cycle out of reset. The tail RAM then starts with any contents, a harder start than the empty rows. The walk has a proof of its own (``port_walk``), which shows that the walk leaves every other register at its reset value and every tail row empty, so the two proofs together cover the table from reset. The walk proof frees the RAMs' read data, because it reads none of their contents, and takes 30 seconds where the RAM models made it twice as long. The bound checker runs the same properties at full size in the port's unit tests and in every top-level test, except the no-loss check, which reads the link pipeline and is proved only. The checker also allows any slot taken in the previous cycle to remain a live tail, while the proof allows it only for a taken successor.
-- The link trackers are proved at their full count, because the count is a package constant, and only for allocation and release. Their ages, timeout engines and tables are not proved.
-- The link's request side (``link_aside``) is proved for one slice queue and its aside queue, at 4 aside rows (the ``ASIDE_ROWS`` parameter of ``bth_link_issue``, 32 in both builds), and for two slices at 2 rows each, so the rows sit in flops. Only the 10-step reset task (``link_aside_reset_rows``) has the register-file model in the proof. Otherwise the 32-row queue's read timing is covered by the ``bth_ram_queue`` proof in the 32x46 model, and the queue at full depth by simulation only. A first harness at 32 rows in the macro models did not close: ``abc pdr`` had proved 11 of its 19 properties after nine minutes, and ``abc bmc3`` reached 11 steps in ten minutes. At 4 rows ``abc pdr`` closed the departure properties but not the order and fence properties in twenty minutes, so those two are proved by k-induction on invariants that the harness states. The slice queue is modelled by its output register, because its order is proved on its own (``bth_ram_queue``). Two slices, the round-robin grants between them and the discard order by stamp across slices are proved to 20 steps only. The write trackers are modelled by their rules with four of them: allocation only when offered free, an answer (any status) only for a live tracker, and one timeout while live, after which the tracker stays live for its late answer. Stamps of new heads and the age tick are free, so expiry may come at any time, and credits, tracker offers and the discard slots' ready are free. Reset is applied in any cycle in the reset tasks and in the first cycle only in the others. The link reset message is tied off. The aside head's progress is proved under the fairness of the progress task at H = 4, G = 1 and E = 1, and a request further back is bounded by the sum argued in Progress of the aside head, not by a proof of its own. The progress bound is proved at one slice only. The path between the wire and the tracker release, which turns the unit's H into the home agent's H, is not in the proof, so the interface specification's answer bound is still checked only by the top-level tests. The fence property covers the far atomic that follows a tracked writeback and any far atomic whose predecessor is not a marked writeback; a far atomic behind an untracked marked writeback is covered only through the choice of the tracked pair. The induction tasks rest on invariants in the harness, which are asserted too: the queue's count is its head plus its stored rows and its pointers agree, every line slot counts exactly its rows and holds their hash, live slots hold distinct hashes, a marked writeback in the rows is followed by its atomic, and the fences hold the status of their writes.
+- The link trackers are proved at their full count, because the count is a package constant, and only for allocation and release. Their ages, timeout engines and tables are not proved, and neither is the age order of the timeout answers. The link checker asserts the timeout answer bound of 1.25 T + 16 cycles for every timeout answer in simulation.
+- The link's request side (``link_aside``) is proved for one slice queue and its aside queue, at 4 aside rows (the ``ASIDE_ROWS`` parameter of ``bth_link_issue``, 32 in both builds), and for two slices at 2 rows each, so the rows sit in flops. Only the 10-step reset task (``link_aside_reset_rows``) has the register-file model in the proof. Otherwise the 32-row queue's read timing is covered by the ``bth_ram_queue`` proof in the 32x46 model, and the queue at full depth by simulation only. A first harness at 32 rows in the macro models did not close: ``abc pdr`` had proved 11 of its 19 properties after nine minutes, and ``abc bmc3`` reached 11 steps in ten minutes. At 4 rows ``abc pdr`` closed the departure properties but not the order and fence properties in twenty minutes, so those two are proved by k-induction on invariants that the harness states. The slice queue is modelled by its output register, because its order is proved on its own (``bth_ram_queue``). Two slices are proved at 2 aside rows each, unbounded, on the same harness as one slice. The write trackers are modelled by their rules with four of them: allocation only when offered free, an answer (any status) only for a live tracker, and one timeout while live, after which the tracker stays live for its late answer. Stamps of new heads and the age tick are free, so expiry may come at any time, and credits, tracker offers and the discard slots' ready are free. Reset is applied in any cycle in the reset tasks and in the first cycle only in the others. The link reset message is tied off. The aside head's progress and the bound behind it are proved under the fairness of the progress task at H = 4, G = 1 and E = 1. The bound behind the aside head is proved at one slice only, and at two slices the aside head's bound holds only while the other slice sends no write of its line hash (see Aside queue at two slices). The path between the wire and the tracker release, which turns the unit's H into the home agent's H, is not in the proof, so the interface specification's answer bound is checked only in simulation, by the top-level tests and the link unit tests. The fence property covers the far atomic that follows a tracked writeback and any far atomic whose predecessor is not a marked writeback; a far atomic behind an untracked marked writeback is covered only through the choice of the tracked pair. The induction tasks rest on invariants in the harness, which are asserted too: the queue's count is its head plus its stored rows and its pointers agree, every line slot counts exactly its rows and holds their hash, live slots hold distinct hashes, a marked writeback in the rows is followed by its atomic, and the fences hold the status of their writes.
 - The FIFOs and queues are proved at 2 bits of data and the depths above. A wider word adds no behaviour, because the data is only stored and moved, but a depth that is not tried (a RAM body split over several macro rows, for example) is covered by simulation only.
 - The response crossbar is proved at two slices and two ports. An earlier harness that carried the whole response did not close, neither with ``abc pdr`` in five minutes nor by k-induction. The response is now cut to the fields that the properties read (the port, the status, the slice in the slot's low bit and a 2-bit tag above it), and ``abc pdr`` closes in about 16 seconds. The other fields are only stored and moved with these. The request and fill crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above.
-- The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close: ``abc pdr`` had not finished after ten minutes, and ``abc bmc3`` takes about two minutes for ten steps and several times as long for each step more, so ``scope`` stays a bounded proof of ten steps (reset and nine cycles) in ``make formal-long``. Those steps are too few for a system-scope release to complete, because its old epoch is tested only after the settle time, seven cycles after its flip. The release, drain, order, exactly-once and empty-release rules are proved unbounded on the engine's two parts instead (``scope_release`` and ``scope_slots``), and they hold for the whole engine only by the argument above, which joins the two proofs at the interface that each harness models. Both parts run at two contexts, one slice and one link. The slots proof keeps the command queue idle, cuts tags to 3 bits and lets at most three operations be in flight, so it uses the three lowest slots only. Range invalidations and commands from the control unit are therefore not in the slots proof, and completions of the two sources are not ordered against each other, because they leave on ports of their own. A release still waits for an older REL_ACQ of its contexts from the other source, and that wait is checked in simulation only. That an operation completes at all is proved only for the empty release, by its bound, and for the range walk, by its own bound with no write at all. For every other operation the proofs show that it is never lost, so it completes once its group drains, its acquire gets the generation bump and the completion port takes it, and how long that takes depends on the slices and links. The rules are also checked in simulation at full size by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_post_order``, ``a_post_after_rel_acq``, ``a_operations_held``, ``a_empty_release_bound``, ``a_flip_after_drain``, ``a_no_late_increment``), where ``a_empty_release_bound`` watches a release accepted into an idle, clean engine and drops it when a write of its counters arrives or the completion port stalls, and by the scope unit test ``empty_latency``.
-- The range walk is proved on its own (``scope_walk``) at two contexts, with two slices and with the small build's one. Its slices are modelled by the rules it relies on. A slice that shows idle has counted every writeback of the operations it took, and a set operation makes the slice check every way of the set against the range it carries. The slices' own range walk (``bth_slice_tag_inv`` and the revisit queue) has no proof. The counters are free in the main task and rest on their own proof. The bound holds only with no write at all, because a write's answer has no bound at the walk, and its figure of 24 was shown to be the smallest only at two slices. The status rule fails, as described under Range walk, and the lines are proved to be the walk's counted writebacks, not the lines the slices actually wrote. The scope checker carries the same rules at full size and is bound in the scope unit tests and the top-level builds (``a_walk_idle``, ``a_walk_quiet_when_idle``, ``a_walk_idle_no_op``, ``a_walk_op_range``, ``a_walk_line_order``, ``a_walk_set_order``, ``a_walk_every_line``, ``a_walk_every_set``, ``a_walk_done_after_drain``, ``a_walk_lines`` and ``a_walk_bound``, with the handshake check it already had). It checks visits through the walk's order, line operations in address order from the base and set operations in set order in each slice, which implies each line exactly once. Its bound watches only walks that start with every counter empty and see no write. The status rule is not in the checker.
-- Completion status with failures is proved to 24 steps in its job (26 steps by hand), and the unbounded proof covers only the ok case. Exactness is proved only while the picked failure is the only one so far. With several failures the proof shows only that each owed one is reported, with its status or a worse one, and ``a_status_exact`` checks exactness in simulation. Two slices and two links are covered by the checker only. The status of INV_RANGE, which the range walk reports, is not in these proofs, and neither is which writes fail or time out, which is the link's part. In the slots proof a release belongs to the group whose completion arrives while its slot is active, and that the slots queue and start releases in the right group rests on the slots job's order and exactly-once properties.
+- The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close under ``abc pdr``, so ``scope`` stays a bounded proof, of 16 steps under ``smtbmc bitwuzla`` with at most three operations in flight, in ``make formal-long``. A system-scope release first completes at step 15, because its old epoch is tested only after the settle time, seven cycles after its flip. The whole-engine proof therefore sees the drain rule on the earliest completions only, and never reaches a second release of a context or the end of the empty-release bound. The release, drain, order, exactly-once and empty-release rules are proved unbounded on the engine's two parts instead (``scope_release`` and ``scope_slots``), and they hold for the whole engine only by the argument above, which joins the two proofs at the interface that each harness models. Both parts run at two contexts, one slice and one link. The slots proof keeps the command queue idle, cuts tags to 3 bits and lets at most three operations be in flight, so it uses the three lowest slots only. Range invalidations and commands from the control unit are therefore not in the slots proof, and completions of the two sources are not ordered against each other, because they leave on ports of their own. A release still waits for an older REL_ACQ of its contexts from the other source, and that wait is checked in simulation only. That an operation completes at all is proved only for the empty release, by its bound, and for the range walk, by its own bound with no write at all. For every other operation the proofs show that it is never lost, so it completes once its group drains, its acquire gets the generation bump and the completion port takes it, and how long that takes depends on the slices and links. The rules are also checked in simulation at full size by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_post_order``, ``a_post_after_rel_acq``, ``a_operations_held``, ``a_empty_release_bound``, ``a_flip_after_drain``, ``a_no_late_increment``), where ``a_empty_release_bound`` watches a release accepted into an idle, clean engine and drops it when a write of its counters arrives or the completion port stalls, and by the scope unit test ``empty_latency``.
+- The range walk is proved on its own (``scope_walk``) at two contexts, with two slices and with the small build's one. Its slices are modelled by the rules it relies on. A slice that shows idle has counted every writeback of the operations it took, and a set operation makes the slice check every way of the set against the range it carries. The slices' own range walk (``bth_slice_tag_inv`` and the revisit queue) has no proof. The counters are free in the main task and rest on their own proof. The bound holds only with no write at all, because a write's answer has no bound at the walk, and its figure of 24 was shown to be the smallest only at two slices. Its status is proved to be the worst acknowledgement between its start and its completion, and the status of one drained write is searched to 24 steps, as described under Range walk. The lines are proved to be the walk's counted writebacks, not the lines the slices actually wrote. The scope checker carries the same rules at full size and is bound in the scope unit tests and the top-level builds (``a_walk_idle``, ``a_walk_quiet_when_idle``, ``a_walk_idle_no_op``, ``a_walk_op_range``, ``a_walk_line_order``, ``a_walk_set_order``, ``a_walk_every_line``, ``a_walk_every_set``, ``a_walk_done_after_drain``, ``a_walk_lines`` and ``a_walk_bound``, with the handshake check it already had). It checks visits through the walk's order, line operations in address order from the base and set operations in set order in each slice, which implies each line exactly once. Its bound watches only walks that start with every counter empty and see no write. The checker carries the status rule as ``a_walk_status``.
+- Completion status with failures is proved to 34 steps in its job, and the unbounded proof covers only the ok case. Exactness is proved only while the picked failure is the only one so far. With several failures the proof shows only that each owed one is reported, with its status or a worse one, and ``a_status_exact`` checks exactness in simulation. Two slices and two links are covered by the checker only. The status of INV_RANGE, which the range walk reports, is not in these proofs, and neither is which writes fail or time out, which is the link's part. In the slots proof a release belongs to the group whose completion arrives while its slot is active, and that the slots queue and start releases in the right group rests on the slots job's order and exactly-once properties.
 - Line counts are not proved in the release module. The slots proof shows only that a release carries the lines its group reported. The scope unit testbench checks every release's lines against its own record of the passes.
 - The MSHR table and the fill engine are proved unbounded at 4 MSHRs only. At the full 128 they are proved to 20 steps from reset (``mshr_bound``, ``make formal-long``), which covers allocation, a fill and its release for the two tracked MSHRs, but not long histories. Neither ``abc pdr`` nor k-induction with the engine's invariants finished within ten minutes on the unbounded form at 128. Every entry of the table has the same logic, and 4 MSHRs leave room for the two tracked ones and two others in any state, but the free-entry encoder over 128 entries and the per-generation counts at their full width are covered only by the bounded proof and by simulation. The proofs hold given the neighbours' rules stated above. The compare-stage proof shows the pin and join rules among them, and the join proof shows that the commit stage appends only to a live MSHR of the appended line. The commit stage's other rules are not proved.
 - The join rule is proved as one property across the tag read, compare and commit stages, the tag array, the MSHR table and the fill engine, at 4 MSHRs. At 128 MSHRs only the table's own properties are proved, and only to 20 steps (``mshr_bound``). The tag RAM macros are not in the proof. The harness takes the RAM to return a row in the next cycle as it was before that cycle's write, which is the wrapper's stated behaviour. The init walk is not in the proof either, and the tag RAM starts with any contents. Reset is applied in the first cycle only, so a reset in mid-traffic is checked in simulation only. The job runs on the large build's package, in which the tag carries the slice bit. The same proof with the small build's package (``BTH_SMALL``, no slice bit) also passed when run by hand. The simulation checker ``bth_slice_join_chk`` checks the property and the invariants above at full size in the slice and top-level tests, which bind it (``a_join_own_line``, ``a_frame_holds_line``, ``a_open_alloc_frame``, ``a_append_frame_kept``, ``a_partial_keeps_tag``, ``a_two_step_alloc``, ``a_phase_alloc``, ``a_commit_write_set`` and ``a_phase_tag_written``, with ``a_append_live`` in the MSHR checker).
-- Only the arbiter's part of the retry queue's wait for a free MSHR is proved. The end-to-end rule, that a retry waiting for a free MSHR gets one within a bound once one frees, is not proved, and by reasoning it does not hold as a fixed bound for one given retry. The starvation count keeps a release out of the compare stage of its own cycle, but operations granted before the retry (port loads while the retry yields, or other retries) can take the freed MSHR in the compare stage, and when the table shows no free MSHR the retry's yield count starts again and the head moves to the back of the queue. The design states no bound in cycles for this wait. The retry checker measures it in simulation and does not check it, and ``slice_retry_pressure_fixed`` shows a load that waited 1,267 cycles from the first free while 268 MSHRs were freed. The simulation checkers check only the arbiter's bound (``a_retry_grant_bound``).
+- The wait of a retry for a free MSHR is proved only to 14 steps from reset, at 4 MSHRs, a queue of 3 entries and starvation after 2 releases (``retry_bound_bound``). ``abc pdr`` had not closed the unbounded form after ten minutes, and ``abc bmc3`` slows sharply past 12 steps (52 seconds for the 14). The builds have 128 MSHRs, 16 entries and starvation after 64 releases, so the proof reaches only short histories: a followed retry can starve and be owed a few releases within 14 steps, but not a long run of them. The tag pipeline is a model of its stages and outcomes, not the RTL, and the queue holds no entry that waits for the release of its MSHR, so rotation past such entries is not in the proof. The proof is in releases only. In cycles, the arbiter proof (``tag_arb_retry``) bounds a starved head's turn at 23 cycles in which the pipeline takes an operation, and the time taken by the entries ahead of it is measured in simulation only. The retry checker checks the same release bound with the slice's full sizes in every slice and top-level test. A copy of the RTL with the reservation taken out of the compare stage (``reserve_take_found`` set to the plain free flag, so that any operation may take the MSHR kept for a reserved retry) fails the bounded task at step 12, on the reserved retry that finds no free MSHR.
