@@ -509,7 +509,7 @@ The two scope jobs split the engine where the command slots meet the release gro
 
 Together the two jobs give the engine's rules at two contexts. A release is accepted before its group starts or it joins the group, and the group flushes no earlier than that, so at its completion no write of its context or of the shared lines counted in an epoch up to the one current at its acceptance is outstanding, and its own pass's writes have drained too. An empty release, accepted while the engine holds nothing with its context and the shared lines clean and no write of either counter outstanding, is queued in the next cycle. Its group starts in that same cycle, because the group is idle, and completes at most 19 cycles later. The completion leaves 2 cycles after that, so the release completes within 22 cycles of its acceptance, inside the 24 cycles of the interface specification. The 19 cycles are the settle time twice (a flip of its counter made just before the start by another group or by the range walk must settle before the group's own flip, which settles in turn), the request and drain cycles, and a cycle each lost to the completion of the other context and of an ALL group in the completion arbiter. With a bound of 18 the proof finds that case, and the cover run reaches a completion at the bound. The bound task lets no write arrive at all, because with writes of the other counters allowed ``abc pdr`` passed once in 608 seconds and ran out of the 1,200 seconds once on the loaded machine. Writes of the other counters change only when the other groups complete, and the task already lets those groups start, and the range walk flip, in any cycle. The completion arbiter then costs the empty release at most one cycle for the other context and one for an ALL group, whenever they complete. So we expect the bound to hold with such writes too, but that case is argued, not proved. The architecture note's budget of 13 cycles, which is what an empty release takes on a quiet engine, leaves out a flip that is still settling at the start.
 
-The whole-engine job (``scope``) runs the command slots, the release groups, the range walk, the acquire unit and the counters together, against one model of the outstanding writes of each counter epoch. It keeps at most three operations in flight, as the slots proof does, which roughly halves the solver's time per step. Under ``smtbmc bitwuzla`` it reaches 16 steps from reset, which took 1,239 seconds (928 of processor time) at a load average of 15 to 20, so a deeper job would not fit in about 20 minutes. Each step past 12 costs about twice the step before (step 14 took about 5 minutes and step 15 about 9). A tracked system-scope release first completes at step 15. A copy of the harness that asserts that the first tracked release never completes, searching steps 14 to 19, failed at step 15, and the same copy for the empty release, searching from step 12, also failed at step 15. The empty-release bound of 24 cycles cannot be exceeded within 16 steps, and the order rule needs a second release of a context, so both rest on the two part proofs.
+The whole-engine job (``scope``) runs the command slots, the release groups, the range walk, the acquire unit and the counters together, against one model of the outstanding writes of each counter epoch. It keeps at most three operations in flight, as the slots proof does, which roughly halves the solver's time per step. Under ``smtbmc bitwuzla`` it reaches 16 steps from reset, which took 1,239 seconds (928 of processor time) at a load average of 15 to 20, so a deeper job would not fit in about 20 minutes, and this one uses about half of the 2,400 seconds that a job of ``make formal-long`` may take. Each step past 12 costs about twice the step before (step 14 took about 5 minutes and step 15 about 9). A tracked system-scope release first completes at step 15. A copy of the harness that asserts that the first tracked release never completes, searching steps 14 to 19, failed at step 15. So did the same copy for the empty release, searching from step 12, and for a first release that completes after a flip of its context's counter since its reference, searching step 15 only, so the drain check meets a completion whose reference epoch was flipped and could still hold a write. The same copy for the second tracked release passed 16 steps (1,316 seconds), so no second release of a context completes within the depth and the order rule is not reached. The empty-release bound of 24 cycles cannot be exceeded within 16 steps either. Both rules rest on the two part proofs.
 
 ``abc pdr`` did not close the whole engine. With the three-operation limit it ran for 25 minutes (656 seconds by its own clock) and was stopped at frame 19, with none of its properties proved and 12 of them timed out in their frames. k-induction with invariants that tie the slots, the release groups and the counters to the harness's model of writes and tags was not tried. Without the limit, step 9 took ``abc bmc3`` 74 seconds, ``btor btormc`` about a minute and ``smtbmc bitwuzla`` about 15 seconds, and a cover run under ``smtbmc yices`` spent over a minute on it. With the limit, ``smtbmc boolector`` and bitwuzla with ``--stbv`` were slower than plain bitwuzla. A copy with the range walk replaced by an idle stub was hardly faster, so the walk's 42-bit addresses are not what costs the time.
 
