@@ -781,7 +781,7 @@ A request that stands aside behind p others leaves within (p + 1) W + 1 cycles o
 
 The tight task (``link_aside_progress_tight``) runs without the invariants and with a bound of 8 cycles in place of 9, and finds the late head at step 13, so the bound of 9 is reached.
 
-At one slice the third assumption holds in the design with E = 0. Since release 1.1 a slice gives its one discard of the cycle to an expired write aside ahead of an expired read or far atomic at its slice head, because the write entered first, so an expired aside write never gives up its discard slot to its own slice head, and the harness's assumption is never used. It stays in the harness, so that the proof would still state its bound if the discard choice changed. No property of the harness states the new rule. The aside jobs of ``make formal`` were run on the design with it, on the harness as it was before the two-slice rework, and pass. At two slices E still counts older expired requests of the other slice (see Aside queue at two slices).
+At one slice the third assumption holds in the design with E = 0. Since release 1.1 a slice gives its one discard of the cycle to an expired write aside ahead of an expired read or far atomic at its slice head, because the write entered first. By our reading of the discard choice, an expired aside write therefore never gives up its discard slot to its own slice head, and the harness's assumption never binds. It stays in the harness, so that the proof would still state its bound if the discard choice changed. No property of the harness states the new rule. The aside jobs of ``make formal`` were run on the design with it, on the harness as it was before the two-slice rework, and pass. At two slices E still counts older expired requests of the other slice (see Aside queue at two slices).
 
 Aside queue reset
 -----------------
