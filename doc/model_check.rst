@@ -776,7 +776,8 @@ The progress task (``link_aside_progress``) states its fairness as assumptions o
 
 The bound has three parts. A write of the aside head's line hash was allocated before the head came up, because a slice head of that hash stands aside behind it, so the head waits on its line for at most H + 1 cycles. Once its line is free it stays free, and the head leaves in the first cycle in which its channel is open and it does not yield. Gaps and yields can put that off by at most (E + 1) G + E cycles. The induction rests on invariants that the harness asserts as well. They are the queue and line-table invariants of the order task, that a live tracker is never older than H, that a live tracker of the head's hash is at least as old as the head's wait while no cycle of the wait has yet passed with the line free, and that the cycles waited with the line free are at most the yields times G + 1 plus the current run of closed cycles.
 
-With G = E = 0 the aside head leaves within H + 2 cycles, one cycle after the latest answer. Here H + 1 is counted in the unit, from the cycle a write takes its tracker to the cycle its answer frees it. That is the home agent's H plus the link's path out and back, which this proof does not contain. Each write or far atomic of the line hash ahead of a request therefore costs one turn of at most H + 2 cycles at the aside head, against the H + 16 of the specification's bound. A request of another line hash ahead of it costs one turn too, which the specification takes out by starting the bound when the last of them leaves. 
+With G = E = 0 the aside head leaves within H + 2 cycles, one cycle after the latest answer. Here H + 1 is counted in the unit, from the cycle a write takes its tracker to the cycle its answer frees it. That is the home agent's H plus the link's path out and back, which this proof does not contain. Each write or far atomic of the line hash ahead of a request therefore costs one turn of at most H + 2 cycles at the aside head, against the H + 16 of the specification's bound. A request of another line hash ahead of it costs one turn too, which the specification takes out by starting the bound when the last of them leaves.
+
 A request that stands aside behind p others leaves within (p + 1) W + 1 cycles of standing aside, where W is the aside head's bound (``link_aside_behind``). The harness follows the second tracked request from the cycle after it stands aside, behind the p rows counted then. The queue shows its next row in the cycle after a pop, except when its only stored row was written in the cycle before. That costs one cycle, and only while the tracked request is that row, just after it stands aside. The induction adds one invariant on the queue (a queue whose head register is empty and that holds stored rows has its next row ready) and one on the tracked request: its wait so far, plus what the aside head may still wait, plus W for each row still ahead of it, plus one while that gap can still come, stays below the bound. This is one cycle per row tighter than the sum we argued before, (p + 1) W + p. Whether it is reached for p of 1 or more was not shown, because a cover at H = 1 and G = E = 0 did not reach p = 1 at the bound within 16 steps.
 
 The tight task (``link_aside_progress_tight``) runs without the invariants and with a bound of 8 cycles in place of 9, and finds the late head at step 13, so the bound of 9 is reached.
