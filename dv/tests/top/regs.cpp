@@ -69,7 +69,7 @@ uint32_t wait_record(Env& env, Cycle limit) {
 
 TOP_TEST(top_regs_reset_values, 100000) {
   env.start();
-  const uint32_t id = 0x01u | (static_cast<uint32_t>(kPorts) << 8) | (static_cast<uint32_t>(kSlices) << 12) |
+  const uint32_t id = 0x02u | (static_cast<uint32_t>(kPorts) << 8) | (static_cast<uint32_t>(kSlices) << 12) |
                       (static_cast<uint32_t>(kLinks) << 16) | (static_cast<uint32_t>(kContexts) << 20);
   expect_register(env, kRegId, 0x01FFFFFF, id, "ID");
   expect_register(env, kRegStatus, 0x7F0107, 0x1u | (((1u << kLinks) - 1) << 1) | (64u << 16), "STATUS");
