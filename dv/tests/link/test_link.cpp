@@ -260,6 +260,8 @@ struct Scenario {
   int cmp_idle_pct = 5;         // cycles in which the home sends nothing
   uint64_t stall_start = 0;     // window in which the home answers nothing
   uint64_t stall_length = 0;
+  // Windows, first cycle and end, in which no read credit goes back
+  std::vector<std::pair<int64_t, int64_t>> read_credit_holds;
   uint64_t ack_delay = 40;      // cycles from LRST to LRST_ACK
   int stale_per_reset = 0;      // stale answers sent after a reset
   bool replay_reset_ack = false; // the LRST_ACK of the handshake before a reset comes again
@@ -315,6 +317,7 @@ struct Request {
 
   int64_t push_cycle = -1;
   int64_t entry_cycle = -1;      // push into its slice-to-link queue
+  int64_t head_cycle = -1;       // left the head of that queue, sent or aside
   int64_t send_cycle = -1;
   int tag = -1;
 
@@ -338,6 +341,11 @@ struct Request {
   bool prompt = false;            // must be sent within a few cycles of entry
   bool entered_down = false;      // pushed while its link was down
   int64_t bound = 0;              // cycles from entry to its answer at most, if set
+  // Checked against the answer bound of system-scope loads and atomics, with
+  // its start moved to the departure of mover, an older request of another
+  // line hash aside
+  bool answer_bound = false;
+  const Request* mover = nullptr;
 };
 
 // One request of a script, offered from cycle at on
@@ -352,6 +360,8 @@ struct Step {
   bool lost = false;
   bool prompt = false;
   int64_t bound = 0;
+  bool answer_bound = false;
+  bool mover = false;   // stands aside ahead of a request with answer_bound
 };
 
 int expected_status(Kind kind, int op) {
@@ -547,6 +557,9 @@ class Bench {
   void check_unsent_timeout(const Request* request);
   void finish_request(Request* request, int status);
   void check_deadlines();
+  void check_answer_bounds();
+  void count_requests_ahead_of_writes();
+  bool read_credit_held() const;
   bool quiet() const;
   void report();
   LineState& line_state(uint64_t line);
@@ -577,6 +590,10 @@ class Bench {
   std::unordered_map<uint64_t, LineState> memory_;
   std::array<std::deque<Step>, kSlices> script_;
   std::array<Request*, kSlices> last_pushed_{};
+  std::array<const Request*, kSlices> last_mover_{};
+  // Per link, messages on the rd and wr channels up to and including each cycle
+  std::array<std::vector<uint64_t>, kLinks> message_history_;
+  int64_t home_latency_max_ = 0;  // H, from a request on the wire to its answer
   uint64_t refused_atomics_ = 0;
   uint64_t issued_ = 0;
   uint64_t next_id_ = 1;
@@ -590,6 +607,7 @@ class Bench {
   uint64_t timeouts_seen_ = 0;
   uint64_t edge_answers_ = 0;    // answers in the last three cycles before T
   int64_t worst_overrun_ = INT64_MIN;
+  std::array<int64_t, 3> worst_overrun_kind_{INT64_MIN, INT64_MIN, INT64_MIN};
   int64_t worst_early_ = INT64_MAX;
   uint64_t late_drops_expected_ = 0;
   uint64_t bogus_sent_ = 0;
@@ -741,6 +759,12 @@ void Bench::generate_step(const Step& step) {
   request->forced_lost = step.lost;
   request->prompt = step.prompt;
   request->bound = step.bound;
+  if (step.mover) last_mover_[step.slice] = request.get();
+  if (step.answer_bound) {
+    request->answer_bound = true;
+    request->mover = last_mover_[step.slice];
+    last_mover_[step.slice] = nullptr;
+  }
   if (request->kind != kWrite) {
     if (fake.free_mshrs.empty()) {
       fail("script: slice %d has no MSHR free", step.slice);
@@ -752,7 +776,12 @@ void Bench::generate_step(const Step& step) {
     fake.by_mshr[request->mshr] = request.get();
   }
   if (request->kind == kWrite) {
-    request->acct = int(random_.below(64));
+    if (s_.unique_acct) {
+      request->acct = free_accts_.front();
+      free_accts_.pop_front();
+    } else {
+      request->acct = int(random_.below(64));
+    }
     request->mask = random_.next() | 1;
     if (step.marked) {
       // A marked writeback carries the op of the far atomic behind it
@@ -878,6 +907,92 @@ void Bench::build_script() {
         const int position = order[index][1];
         add(at + index, 0, kAtomic, line + uint64_t(chain) * 2, kMsgData, 144).bound = position * (144 + 24) + 16;
       }
+    } else if (name == "aside_write_expiry" || name == "aside_write_expiry_writes"
+               || name == "aside_write_expiry_other" || name == "aside_write_expiry_both") {
+      // One to 31 writes wait aside on slice 0 behind a lost write of their
+      // line and expire there, while younger requests of slice 0 expire in
+      // the same few ticks: reads of other lines held at the slice head for
+      // want of a read credit, whose discards take the slice's discard slot,
+      // or writes of other lines sent on the wire and answered only after
+      // they expire, whose timeouts take the write answer path. Two forms
+      // put the writes on slice 1, one of them with the reads on slice 0 as
+      // well. The phase
+      // of the round against the age tick and the gap between the aside
+      // writes and the requests behind them vary.
+      const int64_t at = start + round * 400 + round % 16;
+      const int writes_list[6] = {1, 2, 4, 8, 16, 31};
+      const int writes = writes_list[round % 6];
+      const int gap = (round / 6) % 3;
+      const bool reads_behind = name == "aside_write_expiry" || name == "aside_write_expiry_both";
+      const int writes_slice = name == "aside_write_expiry_writes" ? 0 : name == "aside_write_expiry" ? -1 : 1;
+      if (reads_behind) {
+        s_.read_credit_holds.push_back({at - 1, at + 240});
+        for (int index = 0; index < s_.rd_grant; ++index) {
+          add(at + index, 0, kRead, line + 0x2000 + uint64_t(index) * 2, kMsgData, 20);
+        }
+      }
+      const int64_t first = at + (reads_behind ? s_.rd_grant : 0);
+      add(first, 0, kWrite, line, -1, 0).lost = true;
+      for (int index = 0; index < writes; ++index) add(first + 1 + index, 0, kWrite, line, kMsgAck, 20);
+      for (int index = 0; index < 40 && reads_behind; ++index) {
+        add(first + 1 + writes + gap + index, 0, kRead, line + 0x1000 + uint64_t(index) * 2, kMsgData, 20);
+      }
+      if (writes_slice >= 0 && writes_slice < kSlices) {
+        const int64_t behind = writes_slice == 0 ? first + 1 + writes + gap : first;
+        for (int index = 0; index < 40; ++index) {
+          add(behind + index, writes_slice, kWrite, line + 0x3000 + uint64_t(index) * 2, kMsgAck, 150);
+        }
+      }
+    } else if (name == "aside_bound_writes") {
+      // A load or far atomic behind 1 to 32 writes and far atomics of its
+      // line, the first on the wire and the rest aside, so j runs from 2 to
+      // 33. Every home answer takes the same time.
+      const int64_t at = start + round * 2400;
+      const int ahead = 1 + round;
+      for (int slice = 0; slice < kSlices; ++slice) {
+        for (int index = 0; index < ahead; ++index) {
+          const Kind kind = index % 3 == 2 ? kAtomic : kWrite;
+          add(at + index, slice, kind, line, kind == kWrite ? kMsgAck : kMsgData, s_.latency);
+        }
+        add(at + ahead, slice, round % 2 ? kAtomic : kRead, line, kMsgData, s_.latency).answer_bound = true;
+      }
+    } else if (name == "aside_bound_behind") {
+      // Requests of one or two other line hashes stand aside ahead of the
+      // writes of a line, mixed with them, 31 requests aside in all, and a
+      // load or far atomic of the line stands aside as the 32nd. Its start
+      // moves to the departure of the last request of another hash, and j
+      // counts the writes of its line still unanswered then.
+      const int64_t at = start + round * 3000;
+      const int others_list[7] = {1, 2, 4, 8, 16, 24, 29};
+      const uint64_t other = line + 0x40;
+      const uint64_t third = line + 0x80;
+      const bool with_third = round % 2;
+      const int others = std::min(others_list[round % 7], 29 - int(with_third));
+      const int own = 31 - others - int(with_third);
+      for (int slice = 0; slice < kSlices; ++slice) {
+        int64_t cycle = at;
+        add(cycle++, slice, kWrite, other, kMsgAck, s_.latency);
+        if (with_third) add(cycle++, slice, kWrite, third, kMsgAck, s_.latency);
+        add(cycle++, slice, kWrite, line, kMsgAck, s_.latency);
+        add(cycle++, slice, kRead, other, kMsgData, s_.latency).mover = true;
+        if (with_third) add(cycle++, slice, kAtomic, third, kMsgData, s_.latency).mover = true;
+        add(cycle++, slice, kWrite, line, kMsgAck, s_.latency);
+        int others_left = others - 1;
+        int own_left = own - 1;
+        for (int index = 0; others_left > 0 || own_left > 0; ++index) {
+          if (others_left > 0) {
+            const Kind kind = index % 3 == 1 ? kWrite : kRead;
+            add(cycle++, slice, kind, other, kind == kWrite ? kMsgAck : kMsgData, s_.latency).mover = true;
+            others_left--;
+          }
+          if (own_left > 0) {
+            const Kind kind = index % 4 == 3 ? kAtomic : kWrite;
+            add(cycle++, slice, kind, line, kind == kWrite ? kMsgAck : kMsgData, s_.latency);
+            own_left--;
+          }
+        }
+        add(cycle, slice, round % 4 < 2 ? kRead : kAtomic, line, kMsgData, s_.latency).answer_bound = true;
+      }
     } else if (name == "aside_expiry") {
       // Four lines whose writes the home never answers, and a read of one of
       // them every cycle, so that every read waits aside and expires there,
@@ -914,8 +1029,11 @@ void Bench::drive() {
     Slice& fake = slices_[slice];
     if (!s_.script.empty()) {
       auto& steps = script_[slice];
+      // With a counter per write, a write waits for a free counter
+      const bool counter_free = !s_.unique_acct || steps.empty() || steps.front().kind != kWrite
+                                || !free_accts_.empty();
       if (!fake.pending && !reset_asserted_ && init_done_at_ >= 0 && !steps.empty()
-          && steps.front().at <= int64_t(g_cycle)) {
+          && steps.front().at <= int64_t(g_cycle) && counter_free) {
         generate_step(steps.front());
         steps.pop_front();
       }
@@ -955,7 +1073,7 @@ void Bench::drive() {
 
     bool stalled = g_cycle >= s_.stall_start && g_cycle < s_.stall_start + s_.stall_length;
     bool credit_now = !random_.percent(s_.credit_stall_pct) && !stalled;
-    if (home.state == kRun && credit_now && take_due(home.rd_returns)) {
+    if (home.state == kRun && credit_now && !read_credit_held() && take_due(home.rd_returns)) {
       home.bridge_rd_credits++;
       set_bits(dut.rd_credit, link, 1, 1);
     }
@@ -1049,6 +1167,7 @@ void Bench::drive() {
     if (answer.request) {
       Request* request = answer.request;
       request->home_answer_cycle = int64_t(g_cycle);
+      home_latency_max_ = std::max(home_latency_max_, int64_t(g_cycle) - request->send_cycle);
       int64_t before_timeout = request->entry_cycle + int64_t(cfg_.timeout) - int64_t(g_cycle);
       if (before_timeout >= 1 && before_timeout <= 3) edge_answers_++;
       home.tags.erase(answer.tag);
@@ -1529,6 +1648,7 @@ void Bench::check_timeout_answer(Request* request, int status, int64_t cycle) {
   int64_t elapsed = cycle - request->entry_cycle;
   worst_early_ = std::min(worst_early_, elapsed - int64_t(cfg_.timeout));
   worst_overrun_ = std::max(worst_overrun_, elapsed - int64_t(bound_high()));
+  worst_overrun_kind_[request->kind] = std::max(worst_overrun_kind_[request->kind], elapsed - int64_t(bound_high()));
   if (elapsed < int64_t(cfg_.timeout)) {
     fail("request %" PRIu64 " timed out %" PRId64 " cycles after entry, timeout %u", request->id, elapsed,
          cfg_.timeout);
@@ -1539,8 +1659,10 @@ void Bench::check_timeout_answer(Request* request, int status, int64_t cycle) {
   }
   if (request->send_cycle < 0 && !(request->guard && !guard_ok(request->guard))) check_unsent_timeout(request);
   if (s_.strict_timeout && elapsed > int64_t(bound_high())) {
-    fail("request %" PRIu64 " (kind %d, %s) timeout answer %" PRId64 " cycles after entry, bound %" PRIu64,
-         request->id, request->kind, request->send_cycle < 0 ? "unsent" : "sent", elapsed, bound_high());
+    fail("request %" PRIu64 " (kind %d, %s, slice %d, line %011" PRIx64 ", entry %" PRId64
+         ") timeout answer %" PRId64 " cycles after entry, bound %" PRIu64,
+         request->id, request->kind, request->send_cycle < 0 ? "unsent" : "sent", request->slice, request->line,
+         request->entry_cycle, elapsed, bound_high());
   }
 }
 
@@ -1732,6 +1854,127 @@ void Bench::check_deadlines() {
   }
 }
 
+bool Bench::read_credit_held() const {
+  for (const auto& hold : s_.read_credit_holds) {
+    if (int64_t(g_cycle) >= hold.first && int64_t(g_cycle) < hold.second) return true;
+  }
+  return false;
+}
+
+// Answer bound of a system-scope load or atomic, 32 + j (H + 16) + n cycles,
+// taken here from the request's entry into its slice-to-link queue to its
+// fill. The port adds cycles on both sides, so a request over the bound here
+// is over it at the ports too. H is the slowest home answer of the run. j
+// counts the request and the writes and far atomics of its line hash ahead of
+// it on its link that were unanswered at the start, n the messages on the rd
+// and wr channels from the start to its own, both ends counted.
+// In the aside write expiry cases: the younger requests of a write's link
+// answered with timeout from T after the write's entry until its own timeout
+// answer. Reads count only on the write's slice, whose discard slot they
+// take. A run where no write met any of them has not built the case.
+void Bench::count_requests_ahead_of_writes() {
+  uint64_t most_reads = 0;
+  uint64_t most_writes = 0;
+  uint64_t writes = 0;
+  uint64_t met = 0;
+  for (const auto& stored : store_) {
+    const Request* write = stored.get();
+    if (write->kind != kWrite || write->forced_lost || !write->done || write->abandoned
+        || write->answer_status != kTimeout || write->send_cycle >= 0) {
+      continue;
+    }
+    const int64_t expiry = write->entry_cycle + int64_t(cfg_.timeout);
+    uint64_t reads = 0;
+    uint64_t other_writes = 0;
+    for (const auto& other_stored : store_) {
+      const Request* other = other_stored.get();
+      if (other == write || other->link != write->link || other->answer_status != kTimeout) continue;
+      if (other->entry_cycle < write->entry_cycle || (other->entry_cycle == write->entry_cycle && other->id < write->id)) {
+        continue;
+      }
+      if (other->done_cycle < expiry || other->done_cycle >= write->done_cycle) continue;
+      if (other->kind == kRead && other->slice == write->slice) reads++;
+      if (other->kind == kWrite) other_writes++;
+    }
+    std::printf("aside write %" PRIu64 " slice %d: timeout answer %" PRId64 " cycles after entry, after %" PRIu64
+                " younger reads of its slice and %" PRIu64 " younger writes answered with timeout since T\n",
+                write->id, write->slice, write->done_cycle - write->entry_cycle, reads, other_writes);
+    most_reads = std::max(most_reads, reads);
+    most_writes = std::max(most_writes, other_writes);
+    writes++;
+    met += reads + other_writes > 0;
+  }
+  std::printf("aside writes expired unsent: %" PRIu64 ", %" PRIu64 " of them answered after younger timeouts, "
+              "at most %" PRIu64 " reads and %" PRIu64 " writes\n", writes, met, most_reads, most_writes);
+  if (met == 0) fail("no aside write was answered after a younger timeout, so the case was not built");
+}
+
+void Bench::check_answer_bounds() {
+  uint64_t checked = 0;
+  int64_t smallest = INT64_MAX;
+  int64_t most_aside = 0;
+  for (const auto& stored : store_) {
+    const Request* request = stored.get();
+    if (!request->answer_bound || request->abandoned) continue;
+    if (!request->done || request->send_cycle < 0 || request->answer_status != kOk) {
+      fail("request %" PRIu64 " (line %011" PRIx64 ") under the answer bound was %s", request->id, request->line,
+           !request->done ? "never answered" : request->send_cycle < 0 ? "never sent" : "answered with an error");
+      continue;
+    }
+    int64_t start = request->entry_cycle;
+    const Request* mover = request->mover;
+    if (mover) {
+      const int64_t left = mover->send_cycle >= 0 ? mover->send_cycle : mover->done_cycle;
+      if (left < 0) fail("request %" PRIu64 ": the request aside ahead of it never left", request->id);
+      start = std::max(start, left);
+    }
+    int64_t j = 1;
+    const uint32_t hash = line_hash(request->line);
+    for (const auto& other_stored : store_) {
+      const Request* other = other_stored.get();
+      if (other == request || other->link != request->link || other->kind == kRead || other->abandoned) continue;
+      if (other->entry_cycle < 0 || other->entry_cycle > request->entry_cycle) continue;
+      if (other->entry_cycle == request->entry_cycle && other->id > request->id) continue;
+      if (line_hash(other->line) != hash) continue;
+      if (other->home_answer_cycle >= 0 && other->home_answer_cycle < start) continue;
+      if (other->done && other->done_cycle < start) continue;
+      j++;
+    }
+    const auto& history = message_history_[request->link];
+    const int64_t n = int64_t(history[size_t(request->send_cycle)]) - (start > 0 ? int64_t(history[size_t(start - 1)]) : 0);
+    const int64_t bound = 32 + j * (home_latency_max_ + 16) + n;
+    const int64_t latency = request->done_cycle - start;
+    // Requests of its slice and link that had left the queue head but not
+    // the link when it left the head, itself included: those aside
+    int64_t aside = 0;
+    for (const auto& other_stored : store_) {
+      const Request* other = other_stored.get();
+      if (other->link != request->link || other->slice != request->slice || other->head_cycle < 0) continue;
+      if (other->head_cycle > request->head_cycle) continue;
+      const int64_t left = other->send_cycle >= 0 ? other->send_cycle : other->done_cycle;
+      aside += other == request || left > request->head_cycle;
+    }
+    most_aside = std::max(most_aside, aside);
+    std::printf("answer bound: request %" PRIu64 " (%s, slice %d) aside %" PRId64 " j %" PRId64 " n %" PRId64
+                " start +%" PRId64 " latency %" PRId64 " bound %" PRId64 " margin %" PRId64 "\n",
+                request->id, request->kind == kRead ? "load" : "far atomic", request->slice, aside, j, n,
+                start - request->entry_cycle, latency, bound, bound - latency);
+    if (latency > bound) {
+      fail("request %" PRIu64 " (line %011" PRIx64 ") answered %" PRId64 " cycles after its start, bound %" PRId64
+           " (j %" PRId64 ", H %" PRId64 ", n %" PRId64 ")",
+           request->id, request->line, latency, bound, j, home_latency_max_, n);
+    }
+    smallest = std::min(smallest, bound - latency);
+    checked++;
+  }
+  if (checked) {
+    std::printf("answer bound: %" PRIu64 " requests checked at H = %" PRId64 ", smallest margin %" PRId64
+                " cycles, up to %" PRId64 " requests aside\n",
+                checked, home_latency_max_, smallest, most_aside);
+    if (most_aside < 32) fail("no checked request stood aside as the 32nd, so the case was not built");
+  }
+}
+
 // -----------------------------------------------------------------------------
 // Sample outputs and update the model
 // -----------------------------------------------------------------------------
@@ -1797,7 +2040,10 @@ void Bench::sample_and_update() {
           fail("link %d slice %d: queue head with nothing pushed", link, slice);
           continue;
         }
-        if (ready) queue.pop_front();
+        if (ready) {
+          queue.front()->head_cycle = int64_t(g_cycle);
+          queue.pop_front();
+        }
       } else if (ready) {
         fail("link %d slice %d: head taken while not valid", link, slice);
       }
@@ -1836,6 +2082,13 @@ void Bench::sample_and_update() {
       int type = int(get_bits(dut.err_type, link * 4, 4));
       books_[link].err_events[type & 7]++;
     }
+  }
+
+  for (int link = 0; link < kLinks; ++link) {
+    auto& history = message_history_[link];
+    const uint64_t before = history.empty() ? 0 : history.back();
+    history.resize(g_cycle + 1, before);
+    history[g_cycle] = before + get_bits(dut.rd_valid, link, 1) + get_bits(dut.wr_valid, link, 1);
   }
 
   for (int link = 0; link < kLinks; ++link) {
@@ -2008,6 +2261,12 @@ void Bench::report() {
                 " cycles %s the bound of 1.25 T + 16 (T = %u)\n",
                 timeouts_seen_, worst_early_, std::abs(worst_overrun_), worst_overrun_ > 0 ? "past" : "inside",
                 cfg_.timeout);
+    const char* kind_name[] = {"read", "write", "far atomic"};
+    for (int kind = 0; kind < 3; ++kind) {
+      if (worst_overrun_kind_[kind] == INT64_MIN) continue;
+      std::printf("  latest %s timeout answer %" PRId64 " cycles %s the bound\n", kind_name[kind],
+                  std::abs(worst_overrun_kind_[kind]), worst_overrun_kind_[kind] > 0 ? "past" : "inside");
+    }
   }
   if (s_.measure_throughput) {
     // The write target applies to a stream of writes only
@@ -2168,6 +2427,8 @@ int Bench::run() {
            link, book.err_events[kErrBeforeAck], homes_[link].drops_total, homes_[link].drops_cut_by_reset);
     }
   }
+  check_answer_bounds();
+  if (s_.script.rfind("aside_write_expiry", 0) == 0) count_requests_ahead_of_writes();
   report();
   if (!s_.script.empty()) std::printf("far atomics refused after a failed writeback: %" PRIu64 "\n", refused_atomics_);
   std::printf("%s: %" PRIu64 " cycles, %" PRIu64 " requests, %" PRIu64 " answered, %" PRIu64 " resets, %" PRIu64
@@ -2385,7 +2646,9 @@ bool make_scenario(const std::string& name, Scenario& s) {
   }
   if (name == "aside_ack_sweep" || name == "aside_fence_race" || name == "aside_fence_tick"
       || name == "aside_fence_pair" || name == "aside_fence_once" || name == "aside_full" || name == "aside_reset" || name == "aside_expiry"
-      || name == "aside_chains") {
+      || name == "aside_chains" || name == "aside_write_expiry" || name == "aside_write_expiry_writes"
+      || name == "aside_write_expiry_other" || name == "aside_write_expiry_both"
+      || name == "aside_bound_writes" || name == "aside_bound_behind") {
     // Directed cases of the aside queue, every line on link 0
     s.script = name;
     s.one_link = true;
@@ -2408,6 +2671,20 @@ bool make_scenario(const std::string& name, Scenario& s) {
     if (name == "aside_reset") {
       s.rounds = 24;
       s.resets = 3;
+    }
+    if (name.rfind("aside_write_expiry", 0) == 0) {
+      s.unique_acct = true;
+      s.timeout = 64;
+      s.init_delay = 8;
+      s.ack_delay = 16;
+      s.rd_grant = 4;
+      s.strict_timeout = true;
+    }
+    if (name == "aside_bound_writes" || name == "aside_bound_behind") {
+      s.timeout = 8192;
+      s.latency = 40;
+      s.rounds = name == "aside_bound_writes" ? 32 : 35;
+      s.max_cycles = 400000;
     }
     if (name == "aside_expiry") {
       s.timeout = 64;
