@@ -907,24 +907,26 @@ void Bench::build_script() {
         const int position = order[index][1];
         add(at + index, 0, kAtomic, line + uint64_t(chain) * 2, kMsgData, 144).bound = position * (144 + 24) + 16;
       }
-    } else if (name == "aside_write_expiry" || name == "aside_write_expiry_writes"
-               || name == "aside_write_expiry_other" || name == "aside_write_expiry_both") {
-      // One to 31 writes wait aside on slice 0 behind a lost write of their
-      // line and expire there, while younger requests of slice 0 expire in
-      // the same few ticks: reads of other lines held at the slice head for
-      // want of a read credit, whose discards take the slice's discard slot,
-      // or writes of other lines sent on the wire and answered only after
-      // they expire, whose timeouts take the write answer path. Two forms
-      // put the writes on slice 1, one of them with the reads on slice 0 as
-      // well. The phase
-      // of the round against the age tick and the gap between the aside
-      // writes and the requests behind them vary.
-      const int64_t at = start + round * 400 + round % 16;
+    } else if (name.rfind("aside_write_expiry", 0) == 0) {
+      // One to 31 writes wait aside on slice 0 behind a write of their line
+      // that is answered only after it has expired, and expire there, while
+      // younger requests expire in the same few ticks: reads of other lines
+      // held at the head of slice 0 for want of a read credit, whose
+      // discards take the slice's discard slot, or writes of other lines
+      // sent on the wire and answered after they expire, whose timeouts take
+      // the write answer path. Three forms put those writes on slice 1, one
+      // of them with the reads on slice 0 as well and one at T = 256 with
+      // 120 writes. The phase of the round against the age tick and the gap
+      // between the aside writes and the requests behind them vary.
+      const bool slow = name == "aside_write_expiry_other_slow";
+      const int late = int(bound_high()) + 54;
+      const int64_t at = start + round * (slow ? 1600 : 400) + round % 16;
       const int writes_list[6] = {1, 2, 4, 8, 16, 31};
       const int writes = writes_list[round % 6];
       const int gap = (round / 6) % 3;
       const bool reads_behind = name == "aside_write_expiry" || name == "aside_write_expiry_both";
       const int writes_slice = name == "aside_write_expiry_writes" ? 0 : name == "aside_write_expiry" ? -1 : 1;
+      const int writes_behind = slow ? 120 : 40;
       if (reads_behind) {
         s_.read_credit_holds.push_back({at - 1, at + 240});
         for (int index = 0; index < s_.rd_grant; ++index) {
@@ -932,15 +934,15 @@ void Bench::build_script() {
         }
       }
       const int64_t first = at + (reads_behind ? s_.rd_grant : 0);
-      add(first, 0, kWrite, line, -1, 0).lost = true;
+      add(first, 0, kWrite, line, kMsgAck, 2 * int(cfg_.timeout) + 64);
       for (int index = 0; index < writes; ++index) add(first + 1 + index, 0, kWrite, line, kMsgAck, 20);
       for (int index = 0; index < 40 && reads_behind; ++index) {
         add(first + 1 + writes + gap + index, 0, kRead, line + 0x1000 + uint64_t(index) * 2, kMsgData, 20);
       }
       if (writes_slice >= 0 && writes_slice < kSlices) {
         const int64_t behind = writes_slice == 0 ? first + 1 + writes + gap : first;
-        for (int index = 0; index < 40; ++index) {
-          add(behind + index, writes_slice, kWrite, line + 0x3000 + uint64_t(index) * 2, kMsgAck, 150);
+        for (int index = 0; index < writes_behind; ++index) {
+          add(behind + index, writes_slice, kWrite, line + 0x3000 + uint64_t(index) * 2, kMsgAck, late);
         }
       }
     } else if (name == "aside_bound_writes") {
@@ -2647,7 +2649,8 @@ bool make_scenario(const std::string& name, Scenario& s) {
   if (name == "aside_ack_sweep" || name == "aside_fence_race" || name == "aside_fence_tick"
       || name == "aside_fence_pair" || name == "aside_fence_once" || name == "aside_full" || name == "aside_reset" || name == "aside_expiry"
       || name == "aside_chains" || name == "aside_write_expiry" || name == "aside_write_expiry_writes"
-      || name == "aside_write_expiry_other" || name == "aside_write_expiry_both"
+      || name == "aside_write_expiry_other" || name == "aside_write_expiry_other_slow"
+      || name == "aside_write_expiry_both"
       || name == "aside_bound_writes" || name == "aside_bound_behind") {
     // Directed cases of the aside queue, every line on link 0
     s.script = name;
@@ -2674,7 +2677,7 @@ bool make_scenario(const std::string& name, Scenario& s) {
     }
     if (name.rfind("aside_write_expiry", 0) == 0) {
       s.unique_acct = true;
-      s.timeout = 64;
+      s.timeout = name == "aside_write_expiry_other_slow" ? 256 : 64;
       s.init_delay = 8;
       s.ack_delay = 16;
       s.rd_grant = 4;
