@@ -1863,13 +1863,6 @@ bool Bench::read_credit_held() const {
   return false;
 }
 
-// Answer bound of a system-scope load or atomic, 32 + j (H + 16) + n cycles,
-// taken here from the request's entry into its slice-to-link queue to its
-// fill. The port adds cycles on both sides, so a request over the bound here
-// is over it at the ports too. H is the slowest home answer of the run. j
-// counts the request and the writes and far atomics of its line hash ahead of
-// it on its link that were unanswered at the start, n the messages on the rd
-// and wr channels from the start to its own, both ends counted.
 // In the aside write expiry cases: the younger requests of a write's link
 // answered with timeout from T after the write's entry until its own timeout
 // answer. Reads count only on the write's slice, whose discard slot they
@@ -1891,9 +1884,9 @@ void Bench::count_requests_ahead_of_writes() {
     for (const auto& other_stored : store_) {
       const Request* other = other_stored.get();
       if (other == write || other->link != write->link || other->answer_status != kTimeout) continue;
-      if (other->entry_cycle < write->entry_cycle || (other->entry_cycle == write->entry_cycle && other->id < write->id)) {
-        continue;
-      }
+      const bool older = other->entry_cycle < write->entry_cycle
+                         || (other->entry_cycle == write->entry_cycle && other->id < write->id);
+      if (older) continue;
       if (other->done_cycle < expiry || other->done_cycle >= write->done_cycle) continue;
       if (other->kind == kRead && other->slice == write->slice) reads++;
       if (other->kind == kWrite) other_writes++;
@@ -1911,6 +1904,14 @@ void Bench::count_requests_ahead_of_writes() {
   if (met == 0) fail("no aside write was answered after a younger timeout, so the case was not built");
 }
 
+// Answer bound of a system-scope load or atomic, 32 + j (H + 16) + n cycles,
+// taken here from the request's entry into its slice-to-link queue to its
+// fill. The port adds cycles on both sides, so a request over the bound here
+// is over it at the ports too. H is the slowest home answer of the run. j
+// counts the request and the writes and far atomics of its line hash ahead of
+// it on its link that were unanswered at the start, n the messages on the rd
+// and wr channels from the start to its own, both ends counted. A request
+// aside is taken to leave in the cycle it reaches the wire.
 void Bench::check_answer_bounds() {
   uint64_t checked = 0;
   int64_t smallest = INT64_MAX;
@@ -1943,7 +1944,8 @@ void Bench::check_answer_bounds() {
       j++;
     }
     const auto& history = message_history_[request->link];
-    const int64_t n = int64_t(history[size_t(request->send_cycle)]) - (start > 0 ? int64_t(history[size_t(start - 1)]) : 0);
+    const int64_t before = start > 0 ? int64_t(history[size_t(start - 1)]) : 0;
+    const int64_t n = int64_t(history[size_t(request->send_cycle)]) - before;
     const int64_t bound = 32 + j * (home_latency_max_ + 16) + n;
     const int64_t latency = request->done_cycle - start;
     // Requests of its slice and link that had left the queue head but not
