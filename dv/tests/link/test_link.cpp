@@ -914,9 +914,10 @@ void Bench::build_script() {
       // held at the head of slice 0 for want of a read credit, whose
       // discards take the slice's discard slot, or writes of other lines
       // sent on the wire and answered after they expire, whose timeouts take
-      // the write answer path. Three forms put those writes on slice 1, one
-      // of them with the reads on slice 0 as well and one at T = 256 with
-      // 120 writes. The phase of the round against the age tick and the gap
+      // the write answer path. Four forms put those writes on slice 1, one
+      // of them with the reads on slice 0 as well, one at T = 256 with 120
+      // writes, and one with a write that expires at the slice head rather
+      // than aside. The phase of the round against the age tick and the gap
       // between the aside writes and the requests behind them vary.
       const bool slow = name == "aside_write_expiry_other_slow";
       const int late = int(bound_high()) + 54;
@@ -935,7 +936,17 @@ void Bench::build_script() {
       }
       const int64_t first = at + (reads_behind ? s_.rd_grant : 0);
       add(first, 0, kWrite, line, kMsgAck, 2 * int(cfg_.timeout) + 64);
-      for (int index = 0; index < writes; ++index) add(first + 1 + index, 0, kWrite, line, kMsgAck, 20);
+      if (name == "aside_write_expiry_head") {
+        // Two writes of the line aside keep a write of a second held line at
+        // the slice head, where it expires
+        add(first, 0, kWrite, line + 0x40, kMsgAck, 2 * int(cfg_.timeout) + 64);
+        add(first, 0, kWrite, line, kMsgAck, 20);
+        add(first, 0, kWrite, line, kMsgAck, 20);
+        add(first, 0, kWrite, line + 0x40, kMsgAck, 20);
+      }
+      for (int index = 0; index < writes && name != "aside_write_expiry_head"; ++index) {
+        add(first + 1 + index, 0, kWrite, line, kMsgAck, 20);
+      }
       for (int index = 0; index < 40 && reads_behind; ++index) {
         add(first + 1 + writes + gap + index, 0, kRead, line + 0x1000 + uint64_t(index) * 2, kMsgData, 20);
       }
@@ -1863,10 +1874,11 @@ bool Bench::read_credit_held() const {
   return false;
 }
 
-// In the aside write expiry cases: the younger requests of a write's link
-// answered with timeout from T after the write's entry until its own timeout
-// answer. Reads count only on the write's slice, whose discard slot they
-// take. A run where no write met any of them has not built the case.
+// In the aside write expiry cases: for each write that expired unsent, the
+// younger requests of its link answered with timeout from T after the
+// write's entry until its own timeout answer. Reads count only on the
+// write's slice, whose discard slot they take. A run where no write met any
+// of them has not built the case.
 void Bench::count_requests_ahead_of_writes() {
   uint64_t most_reads = 0;
   uint64_t most_writes = 0;
@@ -1891,17 +1903,19 @@ void Bench::count_requests_ahead_of_writes() {
       if (other->kind == kRead && other->slice == write->slice) reads++;
       if (other->kind == kWrite) other_writes++;
     }
-    std::printf("aside write %" PRIu64 " slice %d: timeout answer %" PRId64 " cycles after entry, after %" PRIu64
-                " younger reads of its slice and %" PRIu64 " younger writes answered with timeout since T\n",
-                write->id, write->slice, write->done_cycle - write->entry_cycle, reads, other_writes);
+    std::printf("unsent write %" PRIu64 " slice %d left its queue head %" PRId64 " cycles after entry: timeout answer %"
+                PRId64 " cycles after entry, after %" PRIu64 " younger reads of its slice and %" PRIu64
+                " younger writes answered with timeout since T\n",
+                write->id, write->slice, write->head_cycle - write->entry_cycle, write->done_cycle - write->entry_cycle,
+                reads, other_writes);
     most_reads = std::max(most_reads, reads);
     most_writes = std::max(most_writes, other_writes);
     writes++;
     met += reads + other_writes > 0;
   }
-  std::printf("aside writes expired unsent: %" PRIu64 ", %" PRIu64 " of them answered after younger timeouts, "
+  std::printf("writes expired unsent: %" PRIu64 ", %" PRIu64 " of them answered after younger timeouts, "
               "at most %" PRIu64 " reads and %" PRIu64 " writes\n", writes, met, most_reads, most_writes);
-  if (met == 0) fail("no aside write was answered after a younger timeout, so the case was not built");
+  if (met == 0) fail("no unsent write was answered after a younger timeout, so the case was not built");
 }
 
 // Answer bound of a system-scope load or atomic, 32 + j (H + 16) + n cycles,
@@ -2652,7 +2666,7 @@ bool make_scenario(const std::string& name, Scenario& s) {
       || name == "aside_fence_pair" || name == "aside_fence_once" || name == "aside_full" || name == "aside_reset" || name == "aside_expiry"
       || name == "aside_chains" || name == "aside_write_expiry" || name == "aside_write_expiry_writes"
       || name == "aside_write_expiry_other" || name == "aside_write_expiry_other_slow"
-      || name == "aside_write_expiry_both"
+      || name == "aside_write_expiry_head" || name == "aside_write_expiry_both"
       || name == "aside_bound_writes" || name == "aside_bound_behind") {
     // Directed cases of the aside queue, every line on link 0
     s.script = name;
