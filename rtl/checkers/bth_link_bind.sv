@@ -23,7 +23,29 @@ bind bth_link bth_link_chk #(
     .bth_link_wr_msg     (bth_link_wr_msg),
     .link_bth_cmp_valid  (link_bth_cmp_valid),
     .link_bth_cmp_msg    (link_bth_cmp_msg),
-    .bth_link_cmp_credit (bth_link_cmp_credit)
+    .bth_link_cmp_credit (bth_link_cmp_credit),
+    .cfg_timeout          (cfg.timeout),
+    .tick                 (track_issue_tick),
+    .stamp                (link_xbar_lreq_stamp),
+    .read_alloc           (issue_track_read_alloc),
+    .read_alloc_index     (track_issue_read_index),
+    .read_alloc_age       (issue_track_read_age),
+    .write_alloc          (issue_track_write_alloc),
+    .write_alloc_index    (track_issue_write_index),
+    .write_alloc_age      (issue_track_write_age),
+    .read_engine_go       (u_track.read_engine_go),
+    .read_engine_index    (u_track.read_expired_index),
+    .write_engine_go      (u_track.write_engine_go),
+    .write_engine_index   (u_track.write_expired_index),
+    .write_engine_atomic  (u_track.write_engine_atomic),
+    .discard_fire         (u_cmp.discard_fire),
+    .discard_elapsed      (issue_track_discard_elapsed),
+    .write_discard_fire   (u_cmp.write_discard_fire),
+    .write_discard_elapsed(issue_track_write_discard_elapsed),
+    .side_push            (u_cmp.side_push),
+    .link_xbar_fill_valid (link_xbar_fill_valid),
+    .xbar_link_fill_ready (xbar_link_fill_ready),
+    .link_xbar_fill_status(link_xbar_fill.status)
 );
 
 bind bth_link_issue bth_link_issue_chk #(

@@ -116,6 +116,8 @@ module bth_link
   logic                             issue_cmp_write_discard_valid;
   requester_info_t                  issue_cmp_write_discard;
   logic                             cmp_issue_write_discard_ready;
+  stamp_t                           issue_track_discard_elapsed;
+  stamp_t                           issue_track_write_discard_elapsed;
   logic                             cmp_track_fetch_valid;
   logic            [LINK_TAG_W-1:0] cmp_track_fetch_tag;
   logic                             cmp_track_lookup_valid;
@@ -242,6 +244,8 @@ module bth_link
       .issue_cmp_write_discard_valid(issue_cmp_write_discard_valid),
       .issue_cmp_write_discard      (issue_cmp_write_discard),
       .cmp_issue_write_discard_ready(cmp_issue_write_discard_ready),
+      .issue_track_discard_elapsed      (issue_track_discard_elapsed),
+      .issue_track_write_discard_elapsed(issue_track_write_discard_elapsed),
       .bth_link_rd_valid        (bth_link_rd_valid),
       .bth_link_rd_msg          (bth_link_rd_msg),
       .bth_link_wr_valid        (bth_link_wr_valid),
@@ -278,6 +282,10 @@ module bth_link
       .track_cmp_lookup_live    (track_cmp_lookup_live),
       .track_cmp_lookup_answered(track_cmp_lookup_answered),
       .track_cmp_lookup_info    (track_cmp_lookup_info),
+      .issue_track_discard_valid        (issue_cmp_discard_valid),
+      .issue_track_discard_elapsed      (issue_track_discard_elapsed),
+      .issue_track_write_discard_valid  (issue_cmp_write_discard_valid),
+      .issue_track_write_discard_elapsed(issue_track_write_discard_elapsed),
       .cmp_track_read_timeout_ready (cmp_track_read_timeout_ready),
       .track_cmp_read_timeout_valid (track_cmp_read_timeout_valid),
       .track_cmp_read_timeout_info  (track_cmp_read_timeout_info),

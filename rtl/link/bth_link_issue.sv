@@ -57,6 +57,8 @@ module bth_link_issue
     output logic            issue_cmp_write_discard_valid,
     output requester_info_t issue_cmp_write_discard,
     input  logic            cmp_issue_write_discard_ready,
+    output stamp_t          issue_track_discard_elapsed,
+    output stamp_t          issue_track_write_discard_elapsed,
 
     // Wire
     output logic      bth_link_rd_valid,
@@ -112,6 +114,8 @@ module bth_link_issue
   stamp_t          [NUM_SLICES-1:0] fill_elapsed;
   logic            [NUM_SLICES-1:0] write_candidate;
   logic            [NUM_SLICES-1:0] write_candidate_aside;
+  logic            [NUM_SLICES-1:0] write_older;
+  logic            [NUM_SLICES-1:0] fill_eligible;
   logic            [NUM_SLICES-1:0] write_eligible;
   stamp_t          [NUM_SLICES-1:0] write_elapsed;
   logic            [NUM_SLICES-1:0] discard_fill_pick;
@@ -294,6 +298,8 @@ module bth_link_issue
         || (head_discardable[slice] && !head_fill);
     assign write_elapsed[slice] = write_candidate_aside[slice] ? aside_elapsed[slice]
         : head_elapsed[slice];
+    assign write_older[slice] = write_candidate[slice]
+        && write_elapsed[slice] > fill_elapsed[slice];
 
     assign head_discarded[slice] = (discard_fill_pick[slice] && !fill_candidate_aside[slice]
         && cmp_issue_discard_ready) || (discard_write_pick[slice] && !write_candidate_aside[slice]
@@ -398,9 +404,10 @@ module bth_link_issue
   // Reads and far atomics are answered as fills and writes as write answers,
   // so each class has a discard slot of its own. Each slot takes the oldest
   // expired request of its class by stamp, so that two slice queues that
-  // expire together drain in entry order. The write slot skips the slice the
-  // fill slot took, so that a slice gives up one request per cycle and its
-  // far-atomic fence sees one departure.
+  // expire together drain in entry order. A slice gives up one request per
+  // cycle, so that its far-atomic fence sees one departure. The fill slot
+  // skips a slice whose write candidate is older than its fill candidate,
+  // and the write slot skips the slice the fill slot took.
   function automatic logic [NUM_SLICES-1:0] oldest_pick(logic [NUM_SLICES-1:0] candidate,
                                                         stamp_t [NUM_SLICES-1:0] elapsed);
     logic   [NUM_SLICES-1:0] pick;
@@ -417,23 +424,30 @@ module bth_link_issue
     return pick;
   endfunction
 
-  assign discard_fill_pick = oldest_pick(fill_candidate, fill_elapsed);
-  assign issue_cmp_discard_valid = fill_candidate != '0;
+  assign fill_eligible = fill_candidate & ~write_older;
+  assign discard_fill_pick = oldest_pick(fill_eligible, fill_elapsed);
+  assign issue_cmp_discard_valid = fill_eligible != '0;
   assign write_eligible = write_candidate & ~discard_fill_pick;
   assign discard_write_pick = oldest_pick(write_eligible, write_elapsed);
   assign issue_cmp_write_discard_valid = write_eligible != '0;
 
+  // The ticks since entry of each pick go to the timeout engines, which let
+  // an older unsent request ahead of their trackers
   always_comb begin
-    issue_cmp_discard       = '0;
-    issue_cmp_write_discard = '0;
+    issue_cmp_discard                 = '0;
+    issue_cmp_write_discard           = '0;
+    issue_track_discard_elapsed       = '0;
+    issue_track_write_discard_elapsed = '0;
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       if (discard_fill_pick[slice]) begin
+        issue_track_discard_elapsed = fill_elapsed[slice];
         issue_cmp_discard = requester(
           fill_candidate_aside[slice] ? aside_request[slice] : xbar_link_lreq[slice],
           SLICE_ID_W'(slice)
         );
       end
       if (discard_write_pick[slice]) begin
+        issue_track_write_discard_elapsed = write_elapsed[slice];
         issue_cmp_write_discard = requester(
           write_candidate_aside[slice] ? aside_request[slice] : xbar_link_lreq[slice],
           SLICE_ID_W'(slice)

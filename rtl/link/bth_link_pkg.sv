@@ -21,6 +21,20 @@ package bth_link_pkg;
     return (tick && age < AGE_EXPIRED) ? age + age_t'(1) : age;
   endfunction
 
+  // An expired tracker keeps counting ticks up to AGE_OVERDUE, so that the
+  // timeout engines can answer the oldest first. Ages from AGE_EXPIRED to
+  // AGE_OVERDUE all count as expired.
+  localparam age_t AGE_OVERDUE = 5'd21;
+  localparam int unsigned OVERDUE_LEVELS = int'(AGE_OVERDUE) - int'(AGE_EXPIRED) + 1;
+
+  function automatic age_t tracker_age_advance(age_t age, logic tick);
+    return (tick && age < AGE_OVERDUE) ? age + age_t'(1) : age;
+  endfunction
+
+  function automatic logic age_expired(age_t age);
+    return age >= AGE_EXPIRED && age <= AGE_OVERDUE;
+  endfunction
+
   // Tick count stored with each slice-to-link queue entry. The age of a new
   // queue head is the count's difference to its stamp. Every entry is younger
   // than the head in front of it, which leaves within a few cycles of its

@@ -5,7 +5,8 @@
 // the row. A tracker that expires is answered by the timeout engine but stays
 // held, with its hash, until its late answer arrives. Reads and writes have a
 // timeout engine each, so that a mass expiry drains at two answers per cycle,
-// as fast as trackers can be taken.
+// as fast as trackers can be taken. Each engine answers its oldest expired
+// tracker first, and gives way to an older unsent request of its answer path.
 module bth_link_track
   import bth_pkg::*;
   import bth_link_pkg::*;
@@ -47,6 +48,12 @@ module bth_link_track
     output logic                             track_cmp_lookup_live,
     output logic                             track_cmp_lookup_answered,
     output requester_info_t                  track_cmp_lookup_info,
+
+    // Oldest unsent expired request of each answer path, by ticks since entry
+    input logic   issue_track_discard_valid,
+    input stamp_t issue_track_discard_elapsed,
+    input logic   issue_track_write_discard_valid,
+    input stamp_t issue_track_write_discard_elapsed,
 
     // Timeout answers
     input  logic            cmp_track_read_timeout_ready,
@@ -104,6 +111,22 @@ module bth_link_track
   // Timeout engine
   logic            [ TRACKERS-1:0] read_expired;
   logic            [ TRACKERS-1:0] write_expired;
+  logic            [ TRACKERS-1:0] read_at_level         [OVERDUE_LEVELS];
+  logic            [ TRACKERS-1:0] write_at_level        [OVERDUE_LEVELS];
+  logic            [ TRACKERS-1:0] read_oldest;
+  logic            [ TRACKERS-1:0] write_oldest;
+  age_t                            read_level;
+  age_t                            write_level;
+  logic                            write_timeout_fill_q;
+  logic                            fill_slot_taken;
+  logic                            ack_slot_taken;
+  logic                            discard_waits;
+  logic                            write_discard_waits;
+  logic                            read_engine_yields;
+  logic                            write_fill_yields;
+  logic                            write_ack_yields;
+  logic                            write_fill_older;
+  logic                            read_fill_older;
   logic            [TRACKER_W-1:0] read_expired_index;
   logic            [TRACKER_W-1:0] write_expired_index;
   logic                            read_expired_found;
@@ -237,16 +260,42 @@ module bth_link_track
   // Timeout engine
   // ---------------------------------------------------------------------------
   // Each engine answers one expired tracker of its class per cycle, in cycles
-  // in which no completion of that class reads its table.
+  // in which no completion of that class reads its table. Expired trackers
+  // are grouped by age, and the engine takes the oldest group. Within a
+  // group the order does not matter, since its trackers entered within one
+  // tick of each other.
   for (genvar tracker = 0; tracker < TRACKERS; tracker++) begin : g_expired
-    assign read_expired[tracker]  = !read_free_q[tracker] && read_age_q[tracker] == AGE_EXPIRED;
-    assign write_expired[tracker] = !write_free_q[tracker] && write_age_q[tracker] == AGE_EXPIRED;
+    assign read_expired[tracker]  = !read_free_q[tracker] && age_expired(read_age_q[tracker]);
+    assign write_expired[tracker] = !write_free_q[tracker] && age_expired(write_age_q[tracker]);
+    for (genvar level = 0; level < OVERDUE_LEVELS; level++) begin : g_level
+      assign read_at_level[level][tracker] = !read_free_q[tracker]
+          && read_age_q[tracker] == AGE_EXPIRED + age_t'(level);
+      assign write_at_level[level][tracker] = !write_free_q[tracker]
+          && write_age_q[tracker] == AGE_EXPIRED + age_t'(level);
+    end
+  end
+
+  always_comb begin
+    read_oldest  = read_at_level[0];
+    read_level   = AGE_EXPIRED;
+    write_oldest = write_at_level[0];
+    write_level  = AGE_EXPIRED;
+    for (int level = 1; level < OVERDUE_LEVELS; level++) begin
+      if (read_at_level[level] != '0) begin
+        read_oldest = read_at_level[level];
+        read_level  = AGE_EXPIRED + age_t'(level);
+      end
+      if (write_at_level[level] != '0) begin
+        write_oldest = write_at_level[level];
+        write_level  = AGE_EXPIRED + age_t'(level);
+      end
+    end
   end
 
   bth_ffs #(
       .N(TRACKERS)
   ) u_read_expired_ffs (
-      .vector(read_expired),
+      .vector(read_oldest),
       .index (read_expired_index),
       .found (read_expired_found)
   );
@@ -254,7 +303,7 @@ module bth_link_track
   bth_ffs #(
       .N(TRACKERS)
   ) u_write_expired_ffs (
-      .vector(write_expired),
+      .vector(write_oldest),
       .index (write_expired_index),
       .found (write_expired_found)
   );
@@ -266,29 +315,49 @@ module bth_link_track
   assign read_pick_looked_up = fetched_q.read_table && read_expired_index == fetched_q.index;
   assign write_pick_looked_up = fetched_q.write_table && write_expired_index == fetched_q.index;
 
-  // A far atomic is answered as a fill, like a read, so the two engines
-  // take turns when both want the fill path in one cycle
+  // Unsent requests. An engine answer reaches its path a cycle after the
+  // engine goes, so an unsent request meets it there and waits. When that
+  // request is at least as old as the engine's group, the engine sits out
+  // this cycle and the request takes the path in the next. The write path
+  // counts a write completion under lookup as taken, which is the case
+  // unless it answers a far atomic.
+  assign fill_slot_taken = read_timeout_valid_q || (write_timeout_valid_q && write_timeout_fill_q);
+  assign ack_slot_taken = (write_timeout_valid_q && !write_timeout_fill_q) || fetched_q.write_table;
+  assign discard_waits = issue_track_discard_valid && fill_slot_taken;
+  assign write_discard_waits = issue_track_write_discard_valid && ack_slot_taken;
+  assign read_engine_yields = discard_waits
+      && issue_track_discard_elapsed >= stamp_t'(read_level);
+  assign write_fill_yields = discard_waits
+      && issue_track_discard_elapsed >= stamp_t'(write_level);
+  assign write_ack_yields = write_discard_waits
+      && issue_track_write_discard_elapsed >= stamp_t'(write_level);
+
+  // A far atomic is answered as a fill, like a read, so when both engines
+  // want the fill path the older group goes, and equal groups take turns
+  assign write_fill_older = write_level > read_level;
+  assign read_fill_older = read_level > write_level;
   assign write_engine_atomic = write_atomic_q[write_expired_index];
   assign write_engine_fill = !fetch_write_table && !write_pick_looked_up && write_expired_found
-      && write_engine_atomic && cmp_track_read_timeout_ready;
+      && write_engine_atomic && cmp_track_read_timeout_ready && !write_fill_yields;
   assign read_engine_wants = !fetch_read_table && !read_pick_looked_up
-      && cmp_track_read_timeout_ready && read_expired_found;
-  assign read_engine_go = read_engine_wants && !(write_engine_fill && prefer_write_fill_q);
+      && cmp_track_read_timeout_ready && read_expired_found && !read_engine_yields;
+  assign read_engine_go = read_engine_wants && !(write_engine_fill
+      && (write_fill_older || (!read_fill_older && prefer_write_fill_q)));
   assign write_engine_go = !fetch_write_table && !write_pick_looked_up && write_expired_found
-      && (!write_engine_atomic || (write_engine_fill && !read_engine_go));
+      && (write_engine_atomic ? write_engine_fill && !read_engine_go : !write_ack_yields);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prefer_write_fill_q <= 1'b0;
-    end else if (read_engine_wants && write_engine_fill) begin
+    end else if (read_engine_wants && write_engine_fill && !write_fill_older && !read_fill_older) begin
       prefer_write_fill_q <= read_engine_go;
     end
   end
 
-  // Completions in every cycle would starve an engine, so the answer side
-  // holds back completion credits while that happens
+  // Completions in every cycle would starve an engine or an unsent write, so
+  // the answer side holds back completion credits while that happens
   assign track_cmp_timeout_starved = (fetch_read_table && read_expired_found)
-      || (fetch_write_table && write_expired_found);
+      || (fetch_write_table && (write_expired_found || issue_track_write_discard_valid));
 
   always_comb begin
     read_answered  = '0;
@@ -313,9 +382,11 @@ module bth_link_track
     if (!rst_n) begin
       read_timeout_valid_q  <= 1'b0;
       write_timeout_valid_q <= 1'b0;
+      write_timeout_fill_q  <= 1'b0;
     end else begin
       read_timeout_valid_q  <= read_engine_go;
       write_timeout_valid_q <= write_engine_go;
+      write_timeout_fill_q  <= write_engine_go && write_engine_atomic;
     end
   end
 
@@ -371,7 +442,7 @@ module bth_link_track
       end else if (read_answered[tracker]) begin
         read_age_q[tracker] <= AGE_ANSWERED;
       end else if (tick && !read_free_q[tracker]) begin
-        read_age_q[tracker] <= age_advance(read_age_q[tracker], 1'b1);
+        read_age_q[tracker] <= tracker_age_advance(read_age_q[tracker], 1'b1);
       end
     end
 
@@ -383,7 +454,7 @@ module bth_link_track
       end else if (write_answered[tracker]) begin
         write_age_q[tracker] <= AGE_ANSWERED;
       end else if (tick && !write_free_q[tracker]) begin
-        write_age_q[tracker] <= age_advance(write_age_q[tracker], 1'b1);
+        write_age_q[tracker] <= tracker_age_advance(write_age_q[tracker], 1'b1);
       end
     end
 

@@ -1877,13 +1877,15 @@ bool Bench::read_credit_held() const {
 // In the aside write expiry cases: for each write that expired unsent, the
 // younger requests of its link answered with timeout from T after the
 // write's entry until its own timeout answer. Reads count only on the
-// write's slice, whose discard slot they take. A run where no write met any
-// of them has not built the case.
+// write's slice, whose discard slot they take. A run where no younger
+// timeout was answered between T and the bound after a write's entry, and
+// so could have gone ahead of it, has not built the case.
 void Bench::count_requests_ahead_of_writes() {
   uint64_t most_reads = 0;
   uint64_t most_writes = 0;
   uint64_t writes = 0;
   uint64_t met = 0;
+  uint64_t ahead = 0;
   for (const auto& stored : store_) {
     const Request* write = stored.get();
     if (write->kind != kWrite || write->forced_lost || !write->done || write->abandoned
@@ -1893,12 +1895,17 @@ void Bench::count_requests_ahead_of_writes() {
     const int64_t expiry = write->entry_cycle + int64_t(cfg_.timeout);
     uint64_t reads = 0;
     uint64_t other_writes = 0;
+    uint64_t contenders = 0;
     for (const auto& other_stored : store_) {
       const Request* other = other_stored.get();
       if (other == write || other->link != write->link || other->answer_status != kTimeout) continue;
       const bool older = other->entry_cycle < write->entry_cycle
                          || (other->entry_cycle == write->entry_cycle && other->id < write->id);
       if (older) continue;
+      if (other->done_cycle >= expiry && other->done_cycle <= write->entry_cycle + int64_t(bound_high())
+          && (other->kind == kWrite || other->slice == write->slice)) {
+        contenders++;
+      }
       if (other->done_cycle < expiry || other->done_cycle >= write->done_cycle) continue;
       if (other->kind == kRead && other->slice == write->slice) reads++;
       if (other->kind == kWrite) other_writes++;
@@ -1911,11 +1918,13 @@ void Bench::count_requests_ahead_of_writes() {
     most_reads = std::max(most_reads, reads);
     most_writes = std::max(most_writes, other_writes);
     writes++;
-    met += reads + other_writes > 0;
+    met += contenders > 0;
+    ahead += reads + other_writes > 0;
   }
-  std::printf("writes expired unsent: %" PRIu64 ", %" PRIu64 " of them answered after younger timeouts, "
-              "at most %" PRIu64 " reads and %" PRIu64 " writes\n", writes, met, most_reads, most_writes);
-  if (met == 0) fail("no unsent write was answered after a younger timeout, so the case was not built");
+  std::printf("writes expired unsent: %" PRIu64 ", %" PRIu64 " of them beside younger timeouts, %" PRIu64
+              " answered after younger timeouts, at most %" PRIu64 " reads and %" PRIu64 " writes\n",
+              writes, met, ahead, most_reads, most_writes);
+  if (met == 0) fail("no younger timeout was answered beside an unsent write's expiry, so the case was not built");
 }
 
 // Answer bound of a system-scope load or atomic, 32 + j (H + 16) + n cycles,
