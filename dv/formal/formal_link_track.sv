@@ -18,7 +18,11 @@ module formal_link_track
     input logic         [LINK_TAG_W-1:0] fetch_tag,
     input logic                          fetch_looked_up,
     input logic                          lookup_ack,
-    input logic                          timeout_ready
+    input logic                          timeout_ready,
+    input logic                          discard_valid,
+    input stamp_t                        discard_elapsed,
+    input logic                          write_discard_valid,
+    input stamp_t                        write_discard_elapsed
 );
 
   logic                        started_q = 1'b0;
@@ -81,6 +85,10 @@ module formal_link_track
       .track_cmp_lookup_live        (),
       .track_cmp_lookup_answered    (),
       .track_cmp_lookup_info        (),
+      .issue_track_discard_valid        (discard_valid),
+      .issue_track_discard_elapsed      (discard_elapsed),
+      .issue_track_write_discard_valid  (write_discard_valid),
+      .issue_track_write_discard_elapsed(write_discard_elapsed),
       .cmp_track_read_timeout_ready (timeout_ready),
       .track_cmp_read_timeout_valid (),
       .track_cmp_read_timeout_info  (),
