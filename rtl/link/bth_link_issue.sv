@@ -298,8 +298,7 @@ module bth_link_issue
         || (head_discardable[slice] && !head_fill);
     assign write_elapsed[slice] = write_candidate_aside[slice] ? aside_elapsed[slice]
         : head_elapsed[slice];
-    assign write_older[slice] = write_candidate[slice]
-        && write_elapsed[slice] > fill_elapsed[slice];
+    assign write_older[slice] = write_candidate_aside[slice] && !fill_candidate_aside[slice];
 
     assign head_discarded[slice] = (discard_fill_pick[slice] && !fill_candidate_aside[slice]
         && cmp_issue_discard_ready) || (discard_write_pick[slice] && !write_candidate_aside[slice]
@@ -405,9 +404,10 @@ module bth_link_issue
   // so each class has a discard slot of its own. Each slot takes the oldest
   // expired request of its class by stamp, so that two slice queues that
   // expire together drain in entry order. A slice gives up one request per
-  // cycle, so that its far-atomic fence sees one departure. The fill slot
-  // skips a slice whose write candidate is older than its fill candidate,
-  // and the write slot skips the slice the fill slot took.
+  // cycle, so that its far-atomic fence sees one departure. The write slot
+  // skips the slice the fill slot took, and the fill slot skips a slice whose
+  // write candidate stands aside while its fill candidate is at the slice
+  // head. The aside head entered first, so no stamps are compared here.
   function automatic logic [NUM_SLICES-1:0] oldest_pick(logic [NUM_SLICES-1:0] candidate,
                                                         stamp_t [NUM_SLICES-1:0] elapsed);
     logic   [NUM_SLICES-1:0] pick;
