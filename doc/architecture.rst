@@ -169,7 +169,7 @@ Host requests wait in a 32-entry buffer per link. The inbound unit takes a reque
 
 Every request is aged from its push into its slice-to-link queue, so a request stuck behind a lost answer, or queued behind write trackers held by late answers, still times out. Ages count ticks of a sixteenth of T. The link keeps a 6-bit tick count, each queue entry stores the count from its push, and the link takes a new head's age from the difference and holds it in a register from then on. The difference cannot wrap through its 64 ticks in practice, because an entry is younger than the head in front of it, and an expired head leaves through its discard slot within a few cycles. A far atomic behind a writeback that waited far past T in its queue is therefore discarded with its writeback, as the interface specification requires.
 
-Expired requests leave on two paths per link: fills (reads and far atomics) and write answers, one of each per cycle. Each path answers its requests in the order they entered, to within one tick. An expired tracker keeps counting ticks up to an age of 21, and its timeout engine takes the oldest age present, in any order within that age. The engine's search is the same first-one search as before, over the trackers of that age only. The discard slot of each class takes the oldest unsent expired request of either slice by stamp, and a slice whose expired write is older than its expired read gives its one departure of the cycle to the write. An engine's answer reaches its path one cycle after the engine goes, so an unsent request can find the path taken. When that request is at least as old as the engine's age group, the engine sits out the cycle and the request takes the path in the next. When both engines want the fill path, the older group goes first, and equal groups take turns. A completion that reads its tracker's row holds that class's engine for the cycle, and a late answer to a tracker already answered holds nothing.
+Expired requests leave on two paths per link: fills (reads and far atomics) and write answers, one of each per cycle. Each path answers its requests in the order they entered, to within one tick. An expired tracker keeps counting ticks up to an age of 21, and its timeout engine takes the oldest age present, in any order within that age. The engine's search is the same first-one search as before, over the trackers of that age only. The discard slot of each class takes the oldest unsent expired request of either slice by stamp, and a slice whose expired write stands aside while an expired read waits at its slice head gives its one departure of the cycle to the write, which entered first. An engine's answer reaches its path one cycle after the engine goes, so an unsent request can find the path taken. When that request is at least as old as the engine's age group, the engine sits out the cycle and the request takes the path in the next. When both engines want the fill path, the older group goes first, and equal groups take turns. A completion that reads its tracker's row holds that class's engine for the cycle, and a late answer to a tracker already answered holds nothing.
 
 In age order, a request that has expired waits only for requests of its class that entered no later than one tick after it. A path answers one request per cycle while any waits, and the intake limit lets at most T/8 - 4 more requests of a class in than there were cycles. An answer therefore leaves at most T + T/16 + 2 cycles for the expiry, T/16 for the tick and T/8 - 4 for the intake after the request's entry, plus a few cycles of pipeline, which is inside 1.25 T + 16. Three things can add a cycle here and there. A write completion under lookup makes an engine give way even when it answers a far atomic and leaves the write path free. Trackers older than 21 ticks share one group. Far atomics take their timeouts from the write trackers, whose engine serves both paths one answer per cycle, so a mass expiry of far atomics and writes together drains at one per cycle, not two. The link checker asserts the bound for every timeout answer, taking each request to have entered in the last cycle of its tick, and the link tests aside_write_expiry_other, _head, _both and _other_slow put unsent writes beside 40 or 120 younger timeouts of the other slice. With two slices feeding one link, requests can enter at two per cycle, more than one path drains, so the crossbar lets the requests of each class into a link's queues at most T/8 - 4 ahead of one per cycle. At the default timeout the limit is far above anything the trackers and queues can hold, and it never binds. At T = 64 it is 4 requests, and the link tests one_link_expiry and one_link_expiry_mixed feed one link from both slices there.
 
