@@ -6,9 +6,16 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test coverage elab formal formal-long synth pnr model mutants mutants-ci sweep clean
+.PHONY: ci ci-stages ci-mutant-rows ci-mutants lint test coverage elab formal formal-long synth pnr model mutants \
+  mutants-ci sweep clean
 
-ci: lint coverage elab formal mutants-ci
+# The stages of ci share one set of job slots, so that the mutant builds fill
+# the cores that the coverage run leaves idle. A failed stage lets the others
+# finish and fails the run.
+ci:
+	@$(MAKE) --no-print-directory -k $(TEST_JOBS) --output-sync=target ci-stages
+
+ci-stages: ci-mutant-rows coverage formal lint elab ci-mutants
 
 # File lists
 # A build list holds the design as it is synthesized. Lint and simulation add
@@ -137,12 +144,20 @@ mutants:
 # Mutation runs of the units whose own tests pass
 MUTANT_CI_UNITS := dv/mutants/ci_units
 
-# Within ci, the tests named by the rows have just run on this tree with
-# coverage counting, so their results serve as the unchanged baseline
-ci: MUTANT_BASELINE := --baseline-from $(BUILD_DIR)/coverage
-
 mutants-ci:
-	@./$(MUTANT_RUNNER) --jobs $(JOBS) --units-file $(MUTANT_CI_UNITS) $(MUTANT_BASELINE)
+	+@./$(MUTANT_RUNNER) --jobs $(JOBS) --units-file $(MUTANT_CI_UNITS)
+
+# Within ci the rows run beside the coverage run and are judged after it. The
+# tests named by the rows have then run on this tree with coverage counting,
+# so their results serve as the unchanged baseline.
+MUTANT_OUTCOMES := $(BUILD_DIR)/mutants/outcomes.tsv
+
+ci-mutant-rows:
+	+@./$(MUTANT_RUNNER) --jobs $(JOBS) --units-file $(MUTANT_CI_UNITS) --save $(MUTANT_OUTCOMES)
+
+ci-mutants: ci-mutant-rows coverage
+	+@./$(MUTANT_RUNNER) --jobs $(JOBS) --units-file $(MUTANT_CI_UNITS) --load $(MUTANT_OUTCOMES) \
+	  --baseline-from $(BUILD_DIR)/coverage
 
 clean:
 	rm -rf $(BUILD_DIR)

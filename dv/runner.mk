@@ -53,7 +53,10 @@ $(if $(filter-out $(words $(TESTS)),$(words $(sort $(TESTS)))),$(error a test is
 
 # One simulator build
 # The simulator skips its own step when no source changed, and the compile
-# goes through this make, so that every build shares its job slots.
+# goes through this make, so that every build shares its job slots. With
+# SIM_REUSE_FROM set to an unchanged copy of the tree that holds the same
+# build, the mutant runner takes over that build's object files wherever the
+# source, every header it read and the compile options are the same.
 define sim_build_rule
 $(TEST_OUT)/$(1)/sim: FORCE
 	@mkdir -p $$(@D)
@@ -61,6 +64,9 @@ $(TEST_OUT)/$(1)/sim: FORCE
 	@echo "build $(1)"
 	@$(SIM_VERILATE) $(SIM_FLAGS) $($(1).flags) --top-module $($(1).top) -o sim --Mdir $$(@D) \
 	  $($(1).sources) $($(1).harness) > $$(@D)/build.log 2>&1 || { cat $$(@D)/build.log; exit 1; }
+ifneq ($(SIM_REUSE_FROM),)
+	@python3 dv/mutants/run --reuse-objects $(SIM_REUSE_FROM) $$(@D) >> $$(@D)/build.log 2>&1 || { cat $$(@D)/build.log; exit 1; }
+endif
 ifneq ($(SIM_SEPARATE_COMPILE),)
 	@$(MAKE) --no-print-directory -C $$(@D) -f V$($(1).top).mk OPT_FAST=-O1 OPT_SLOW=-O0 >> $$(@D)/build.log 2>&1 || { tail -n 40 $$(@D)/build.log; exit 1; }
 endif
@@ -84,7 +90,7 @@ endef
 $(foreach build,$(SIM_BUILDS),$(eval $(call sim_build_rule,$(build))))
 $(foreach test,$(TESTS),$(eval $(call test_run_rule,$(test))))
 
-.PHONY: test test-runs coverage FORCE
+.PHONY: test test-runs test-builds coverage FORCE
 FORCE:
 
 test:
@@ -95,6 +101,10 @@ test:
 # Builds named in EARLY_BUILDS are started first, because the tests that share
 # them wait on the longest compiles of the run
 test-runs: $(EARLY_BUILDS:%=$(TEST_OUT)/%/sim) $(TESTS:%=$(TEST_OUT)/%/result)
+
+# The build of each test in TEST_NAMES, or - for a test run by a command
+test-builds:
+	@$(foreach test,$(TEST_NAMES),echo "$(test) $(if $($(test).command),-,$(call test_build,$(test)))";)
 
 # Coverage
 # Every test is built with coverage counting in build/coverage/ and run once,
