@@ -45,6 +45,7 @@ module bth_slice
   logic                                 arb_pipe_valid;
   slice_op_t                            arb_pipe_op;
   logic                                 arb_pipe_flush_replaced;
+  logic                                 arb_pipe_mshr_reserved;
   logic                                 pipe_arb_ready;
   logic            [               1:0] pipe_loads_inflight;
   logic            [               1:0] pipe_inv_inflight;
@@ -100,12 +101,22 @@ module bth_slice
   logic            [          WAYS-1:0] lookup_pinned_s2;
   logic            [          WAYS-1:0] lookup_pending_s2;
   mshr_id_t        [          WAYS-1:0] lookup_index_s2;
-  logic                                 mshr_free_found;
+  logic                                 unused_mshr_free_found;
   logic                                 mshr_take_found;
   mshr_id_t                             mshr_take_index;
-  logic                                 mshr_take_release;
-  logic                                 retry_head_waits;
-  logic            [               2:0] retry_starve_q;
+  logic            [        MSHR_W:0] mshr_free_count;
+  logic            [      MSHR_W+1:0] mshr_available;
+  logic            [      MSHR_W+1:0] mshr_reserve_count;
+  logic            [      MSHR_W+1:0] mshr_inflight_reserved;
+  logic                                 mshr_spare;
+  logic                                 mshr_usable;
+  logic                                 mshr_head_free;
+  logic            [ RETRY_COUNT_W-1:0] retry_starved_count;
+  logic            [      MSHR_W+1:0] mshr_head_reserve;
+  logic                                 retry_head_starved;
+  logic                                 retry_claim;
+  logic                                 pipe_reserved_s1;
+  logic                                 pipe_reserved_s2;
   logic                                 mshr_alloc_valid;
   mshr_id_t                             mshr_alloc_index;
   set_t                                 mshr_alloc_set;
@@ -262,10 +273,11 @@ module bth_slice
       .retry_push_busy        (retry_push_maybe),
       .retry_push_room        (retry_push_room),
       .retry_count            (retry_count),
-      .mshr_free_found        (mshr_free_found),
+      .mshr_free_found        (mshr_head_free),
       .arb_pipe_valid         (arb_pipe_valid),
       .arb_pipe_op            (arb_pipe_op),
       .arb_pipe_flush_replaced(arb_pipe_flush_replaced),
+      .arb_pipe_mshr_reserved (arb_pipe_mshr_reserved),
       .pipe_arb_ready         (pipe_arb_ready),
       .pipe_loads_inflight    (pipe_loads_inflight),
       .scrub_wrap             (scrub_wrap),
@@ -333,6 +345,7 @@ module bth_slice
       .rotate        (retry_rotate),
       .push_room     (retry_push_room),
       .count         (retry_count),
+      .starved_count (retry_starved_count),
       .release_valid (release_valid),
       .release_index (release_index),
       .release_failed(release_failed)
@@ -348,6 +361,7 @@ module bth_slice
       .arb_pipe_valid          (arb_pipe_valid),
       .arb_pipe_op             (arb_pipe_op),
       .arb_pipe_flush_replaced (arb_pipe_flush_replaced),
+      .arb_pipe_mshr_reserved  (arb_pipe_mshr_reserved),
       .pipe_arb_ready          (pipe_arb_ready),
       .pipe_loads_inflight     (pipe_loads_inflight),
       .pipe_inv_inflight       (pipe_inv_inflight),
@@ -357,8 +371,10 @@ module bth_slice
       .lookup_pinned_s2        (lookup_pinned_s2),
       .lookup_pending_s2       (lookup_pending_s2),
       .lookup_index_s2         (lookup_index_s2),
-      .mshr_free_found         (mshr_take_found),
+      .mshr_free_found         (mshr_usable),
       .mshr_free_index         (mshr_take_index),
+      .pipe_reserved_s1        (pipe_reserved_s1),
+      .pipe_reserved_s2        (pipe_reserved_s2),
       .mshr_alloc_valid        (mshr_alloc_valid),
       .mshr_alloc_index        (mshr_alloc_index),
       .mshr_alloc_set          (mshr_alloc_set),
@@ -534,23 +550,26 @@ module bth_slice
       .atomic_read_mask (atomic_read_mask)
   );
 
-  // MSHR table. A release is left free for a retry that has waited at the
-  // head for a free MSHR four cycles since the last such retry went in.
-  localparam logic [2:0] RETRY_STARVE_LIMIT = 3'd4;
-
-  assign retry_head_waits = retry_pop_valid && retry_pop_data.wait_mshr;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retry_starve_q <= '0;
-    end else if (!retry_head_waits || (retry_pop_ready && !retry_rotate)) begin
-      retry_starve_q <= '0;
-    end else if (retry_starve_q != RETRY_STARVE_LIMIT) begin
-      retry_starve_q <= retry_starve_q + 3'd1;
-    end
-  end
-
-  assign mshr_take_release = retry_starve_q != RETRY_STARVE_LIMIT;
+  // MSHR reservation. Every retry that the arbiter grants from the waits
+  // for a free MSHR is reserved, and a free MSHR is kept for each reserved
+  // retry in flight and each starved retry in the queue. Other operations
+  // take an MSHR only while more are free, counting the one released in
+  // this cycle. A starved head goes in when an MSHR is left for it after the
+  // reserved retries in flight, and any other waiting head only when one is
+  // left after the starved retries too, so a reserved retry always finds an
+  // MSHR at the compare stage and the starved retries take them in queue
+  // order.
+  assign retry_head_starved = retry_pop_valid && retry_pop_data.wait_mshr && retry_pop_wait.starved;
+  assign retry_claim = arb_pipe_mshr_reserved && !retry_head_starved;
+  assign mshr_available = (MSHR_W + 2)'(mshr_free_count) + (MSHR_W + 2)'(release_valid);
+  assign mshr_inflight_reserved = (MSHR_W + 2)'(pipe_reserved_s1) + (MSHR_W + 2)'(pipe_reserved_s2);
+  assign mshr_reserve_count = (MSHR_W + 2)'(retry_starved_count) + (MSHR_W + 2)'(pipe_reserved_s1)
+      + (MSHR_W + 2)'(retry_claim);
+  assign mshr_head_reserve = mshr_inflight_reserved
+      + (retry_head_starved ? '0 : (MSHR_W + 2)'(retry_starved_count));
+  assign mshr_spare = mshr_available > mshr_reserve_count;
+  assign mshr_usable = mshr_take_found && (pipe_reserved_s2 || mshr_spare);
+  assign mshr_head_free = mshr_available > mshr_head_reserve;
 
   bth_slice_mshr u_mshr (
       .clk                   (clk),
@@ -560,8 +579,9 @@ module bth_slice
       .lookup_pinned_s2      (lookup_pinned_s2),
       .lookup_pending_s2     (lookup_pending_s2),
       .lookup_index_s2       (lookup_index_s2),
-      .free_found            (mshr_free_found),
-      .take_release_enable   (mshr_take_release),
+      .free_found            (unused_mshr_free_found),
+      .free_count            (mshr_free_count),
+      .take_release_enable   (1'b1),
       .take_found            (mshr_take_found),
       .take_index            (mshr_take_index),
       .alloc_valid           (mshr_alloc_valid),

@@ -1,14 +1,16 @@
 // MSHR table of one slice. The set, way and state of every MSHR sit in flops
 // so that the compare stage sees the pinned and pending ways of its set in
 // the same cycle; line address, generation, waiting list and keep mask sit in
-// a 1R1W payload RAM. It reports whether any MSHR is live, and counts live
-// device-scope MSHRs per generation to report the oldest one.
+// a 1R1W payload RAM. It reports whether any MSHR is live, counts the free
+// ones for the retry reservation, and counts live device-scope MSHRs per
+// generation to report the oldest one.
 module bth_slice_mshr
   import bth_pkg::*;
   import bth_slice_pkg::*;
 #(
     parameter  int unsigned ENTRIES = MSHRS,
-    localparam int unsigned ENTRY_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
+    localparam int unsigned ENTRY_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
+    localparam int unsigned FREE_W  = $clog2(ENTRIES + 1)
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -19,6 +21,7 @@ module bth_slice_mshr
     output logic      [          WAYS-1:0] lookup_pending_s2,
     output mshr_id_t  [          WAYS-1:0] lookup_index_s2,
     output logic                           free_found,
+    output logic      [        FREE_W-1:0] free_count,
     input  logic                           take_release_enable,
     output logic                           take_found,
     output mshr_id_t                       take_index,
@@ -86,6 +89,7 @@ module bth_slice_mshr
   logic     [   GENS-1:0][   GEN_COUNT_W-1:0] gen_count_q;
   logic                                       stat_live_q;
   gen_t                                       stat_oldest_gen_q;
+  logic     [ FREE_W-1:0]                     free_count_q;
   logic     [ENTRIES-1:0]                     set_match;
   logic     [ENTRY_W-1:0]                     free_entry;
   mshr_id_t                                   free_index;
@@ -164,11 +168,22 @@ module bth_slice_mshr
       .found (free_found)
   );
 
+  // Free MSHRs, without the one released in this cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count_q <= FREE_W'(ENTRIES);
+    end else if (release_valid && !alloc_valid) begin
+      free_count_q <= free_count_q + FREE_W'(1);
+    end else if (alloc_valid && !release_valid) begin
+      free_count_q <= free_count_q - FREE_W'(1);
+    end
+  end
+
+  assign free_count = free_count_q;
+
   // The compare stage may also take the MSHR that the fill engine releases in
   // this cycle. Its last fill write is ordered by the bank grant of that cycle
   // and the new owner's writes come later, so the allocation goes last above.
-  // While a retry waits for a free MSHR we leave the released one free for
-  // it, because younger loads would otherwise take every release first.
   assign free_index = mshr_id_t'(free_entry);
   assign take_found = free_found || (release_valid && take_release_enable);
   assign take_index = free_found ? free_index : release_index;

@@ -28,6 +28,10 @@ package bth_slice_pkg;
   localparam int unsigned RETRY_SLOTS = RETRY_DEPTH + 1;
   localparam int unsigned RETRY_SLOT_W = 5;
   localparam int unsigned RETRY_COUNT_W = 5;
+  // A retry that has seen this many MSHR releases while it waits for a free
+  // MSHR starves, and from then on a free MSHR is kept for it
+  localparam int unsigned RETRY_STARVE_FREES = 8;
+  localparam int unsigned RETRY_FREES_W = $clog2(RETRY_STARVE_FREES + 1);
 
   localparam int unsigned REVISIT_DEPTH = 4;
   localparam int unsigned REVISIT_COUNT_W = 3;
@@ -108,12 +112,16 @@ package bth_slice_pkg;
 
   // The MSHR release a retry entry waits for, kept in flops beside the
   // entry. Every release is matched against it, and the entry keeps whether
-  // that fill failed.
+  // that fill failed. An entry waiting for a free MSHR counts the releases
+  // it sees instead, up to its starvation.
   typedef struct packed {
-    logic     wait_release;
-    mshr_id_t release_index;
-    logic     released;
-    logic     failed;
+    logic                     wait_release;
+    mshr_id_t                 release_index;
+    logic                     released;
+    logic                     failed;
+    logic                     wait_mshr;
+    logic [RETRY_FREES_W-1:0] frees;
+    logic                     starved;
   } retry_wait_t;
 
   // Range-walk check of one line, or of one way of a set

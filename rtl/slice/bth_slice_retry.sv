@@ -3,7 +3,10 @@
 // Every release is matched against the whole ring, so an entry learns of the
 // release of its own fill, and whether that fill failed, however long it
 // waits. The queue has one slot more than the pipeline ever fills, so a
-// waiting head can always go to the back, also with every entry waiting.
+// waiting head can always go to the back, also with every entry waiting. An
+// entry that waits for a free MSHR counts the releases it sees, and after
+// RETRY_STARVE_FREES of them it starves: it no longer goes to the back, and
+// the slice keeps a free MSHR for each starved entry.
 module bth_slice_retry
   import bth_pkg::*;
   import bth_slice_pkg::*;
@@ -22,6 +25,7 @@ module bth_slice_retry
     input  logic                             rotate,
     output logic                             push_room,
     output logic         [RETRY_COUNT_W-1:0] count,
+    output logic         [RETRY_COUNT_W-1:0] starved_count,
     // MSHR releases
     input  logic                             release_valid,
     input  mshr_id_t                         release_index,
@@ -44,7 +48,8 @@ module bth_slice_retry
     return (slot == RETRY_SLOT_W'(RETRY_SLOTS - 1)) ? '0 : slot + RETRY_SLOT_W'(1);
   endfunction
 
-  // An entry waiting on the MSHR released this cycle takes its fill status
+  // An entry waiting on the MSHR released this cycle takes its fill status,
+  // and one waiting for any free MSHR counts the release
   function automatic retry_wait_t heard(retry_wait_t entry, logic valid, mshr_id_t index,
                                         logic failed);
     retry_wait_t result;
@@ -53,15 +58,28 @@ module bth_slice_retry
       result.released = 1'b1;
       result.failed   = failed;
     end
+    if (valid && entry.wait_mshr && !entry.starved) begin
+      result.frees   = entry.frees + RETRY_FREES_W'(1);
+      result.starved = entry.frees == RETRY_FREES_W'(RETRY_STARVE_FREES - 1);
+    end
     return result;
   endfunction
 
-  // A rotating head is pushed back with its wait state
+  // A rotating head is pushed back with its wait state and count
   assign fifo_push_valid = push_valid || rotate;
   assign fifo_push_entry = push_valid ? push_entry : pop_entry;
-  assign wait_in = heard(
-      push_valid ? push_wait : pop_wait, release_valid, release_index, release_failed
-  );
+
+  always_comb begin
+    retry_wait_t pushed;
+    pushed = pop_wait;
+    if (push_valid) begin
+      pushed = push_wait;
+      pushed.wait_mshr = push_entry.wait_mshr;
+      pushed.frees = '0;
+      pushed.starved = 1'b0;
+    end
+    wait_in = heard(pushed, release_valid, release_index, release_failed);
+  end
 
   bth_fifo #(
       .WIDTH        ($bits(retry_entry_t)),
@@ -109,6 +127,8 @@ module bth_slice_retry
       for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
         if (push_fire && tail_q == RETRY_SLOT_W'(slot)) begin
           wait_q[slot] <= wait_in;
+        end else if (pop_fire && head_q == RETRY_SLOT_W'(slot)) begin
+          wait_q[slot] <= '0;
         end else if (release_valid) begin
           wait_q[slot] <= heard(wait_q[slot], release_valid, release_index, release_failed);
         end
@@ -123,6 +143,15 @@ module bth_slice_retry
       if (head_q == RETRY_SLOT_W'(slot)) begin
         pop_wait = wait_q[slot];
       end
+    end
+  end
+
+  // Starved entries. Slots are cleared when popped, so only queued entries
+  // count.
+  always_comb begin
+    starved_count = '0;
+    for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
+      starved_count = starved_count + RETRY_COUNT_W'(wait_q[slot].starved);
     end
   end
 

@@ -44,6 +44,7 @@ module bth_slice_tag_arb
     output logic                                arb_pipe_valid,
     output slice_op_t                           arb_pipe_op,
     output logic                                arb_pipe_flush_replaced,
+    output logic                                arb_pipe_mshr_reserved,
     input  logic                                pipe_arb_ready,
     input  logic            [              1:0] pipe_loads_inflight,
     // Scrub pass
@@ -89,6 +90,7 @@ module bth_slice_tag_arb
   logic                            retry_request;
   logic                            retry_for_mshr;
   logic                            retry_yield;
+  logic                            retry_starved;
   logic                            scrub_due;
   logic                            scrub_force;
   logic        [              3:0] scrub_last;
@@ -189,8 +191,8 @@ module bth_slice_tag_arb
       < (RETRY_COUNT_W + 1)'(RETRY_DEPTH);
 
   assign port_request = port_present && (!port_is_load || retry_room);
-  // A retry waits at the head for a free MSHR, or for the release of the
-  // MSHR it ran into
+  // A retry waits at the head for an MSHR kept for it or spare, or for the
+  // release of the MSHR it ran into
   assign retry_request = retry_pop_valid && (!retry_pop_data.wait_mshr || mshr_free_found)
       && (!retry_pop_wait.wait_release || retry_pop_wait.released);
 
@@ -204,9 +206,12 @@ module bth_slice_tag_arb
   // takes the freed MSHR just as well if it misses. Granting the retry
   // instead parks the port request in the skid and stops the crossbar for a
   // cycle. After RETRY_PATIENCE such cycles in a row the retry goes first,
-  // so a stream of port hits cannot hold it forever.
+  // so a stream of port hits cannot hold it forever. A starved retry does
+  // not yield, because its MSHR is kept from the port requests.
   assign retry_for_mshr = retry_pop_data.wait_mshr;
-  assign retry_yield = retry_for_mshr && port_request && retry_passed_q != 2'(RETRY_PATIENCE);
+  assign retry_starved = retry_for_mshr && retry_pop_wait.starved;
+  assign retry_yield = retry_for_mshr && !retry_starved && port_request
+      && retry_passed_q != 2'(RETRY_PATIENCE);
 
   always_comb begin
     side_request = '0;
@@ -254,11 +259,14 @@ module bth_slice_tag_arb
 
   assign tag_scan_flush_ready = grant_flush;
   assign inv_issue_ready = grant_inv;
-  // A head that must wait goes to the back of the queue, so that it never
-  // holds up a retry whose MSHR is already free. It takes the push port only
-  // when the commit stage leaves it unused, and the queue's spare slot gives
-  // it room also when every entry waits.
-  assign retry_rotate = retry_pop_valid && !retry_request && !retry_push_busy && retry_push_room;
+  // A head that waits for the release of its MSHR goes to the back of the
+  // queue, so that it never holds up a retry whose MSHR is already free. It
+  // takes the push port only when the commit stage leaves it unused, and the
+  // queue's spare slot gives it room also when every entry waits. A starved
+  // head stays, so that the starved retries take the MSHRs kept for them in
+  // queue order.
+  assign retry_rotate = retry_pop_valid && !retry_request && !retry_starved && !retry_push_busy
+      && retry_push_room;
   assign retry_pop_ready = grant_retry || retry_rotate;
 
   // Skid entries
@@ -345,6 +353,7 @@ module bth_slice_tag_arb
   end
 
   assign arb_pipe_flush_replaced = grant_flush && scan_tag_flush_replaced;
+  assign arb_pipe_mshr_reserved = grant_retry && retry_pop_data.wait_mshr;
 
   always_comb begin
     arb_pipe_valid = grant_any;
@@ -387,7 +396,7 @@ module bth_slice_tag_arb
   end
 
   logic unused_fields;
-  assign unused_fields = ^{retry_pop_wait.release_index,
+  assign unused_fields = ^{retry_pop_wait.release_index, retry_pop_wait.frees, retry_pop_wait.wait_mshr,
                            scope_slice_ctl.pass_start, scope_slice_ctl.pass_ctx,
                            scope_slice_ctl.pass_all, scope_slice_ctl.epoch,
                            scope_slice_ctl.epoch_shared, scope_slice_ctl.gen_bump};

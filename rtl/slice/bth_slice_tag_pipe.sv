@@ -18,6 +18,7 @@ module bth_slice_tag_pipe
     input  logic                    arb_pipe_valid,
     input  slice_op_t               arb_pipe_op,
     input  logic                    arb_pipe_flush_replaced,
+    input  logic                    arb_pipe_mshr_reserved,
     output logic                    pipe_arb_ready,
     output logic         [     1:0] pipe_loads_inflight,
     output logic         [     1:0] pipe_inv_inflight,
@@ -31,6 +32,8 @@ module bth_slice_tag_pipe
     input  mshr_id_t     [WAYS-1:0] lookup_index_s2,
     input  logic                    mshr_free_found,
     input  mshr_id_t                mshr_free_index,
+    output logic                    pipe_reserved_s1,
+    output logic                    pipe_reserved_s2,
     output logic                    mshr_alloc_valid,
     output mshr_id_t                mshr_alloc_index,
     output set_t                    mshr_alloc_set,
@@ -131,6 +134,8 @@ module bth_slice_tag_pipe
   logic                   s3_replace_hit;
   logic                   s1_replaced;
   logic                   s2_replaced;
+  logic                   s1_reserved_q;
+  logic                   s2_reserved_q;
 
   // Generation
   always_ff @(posedge clk or negedge rst_n) begin
@@ -370,6 +375,28 @@ module bth_slice_tag_pipe
       s2_replaced_q <= s1_advance ? s1_replaced : s2_replaced;
     end
   end
+
+  // Retries that may take the reserved MSHR
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_reserved_q <= 1'b0;
+      s2_reserved_q <= 1'b0;
+    end else begin
+      if (pipe_arb_ready) begin
+        s1_reserved_q <= arb_pipe_valid && arb_pipe_mshr_reserved;
+      end else if (s1_advance) begin
+        s1_reserved_q <= 1'b0;
+      end
+      if (s1_advance) begin
+        s2_reserved_q <= s1_reserved_q;
+      end else if (s2_advance) begin
+        s2_reserved_q <= 1'b0;
+      end
+    end
+  end
+
+  assign pipe_reserved_s1 = s1_reserved_q;
+  assign pipe_reserved_s2 = s2_reserved_q;
 
   // Operations in flight that may still push into the retry or revisit queues
   function automatic logic may_retry(slice_op_e kind);
