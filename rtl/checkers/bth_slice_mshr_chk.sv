@@ -1,6 +1,6 @@
 // MSHR table rules: one MSHR per frame, allocation of free entries only, fills
 // and releases of live entries only, waiting lists within bounds, and the
-// generation counts in step with the live device MSHRs
+// free and generation counts in step with the live MSHRs
 module bth_slice_mshr_chk
   import bth_pkg::*;
   import bth_slice_pkg::*;
@@ -24,7 +24,8 @@ module bth_slice_mshr_chk
     input logic                                     filled_valid,
     input mshr_id_t                                 filled_index,
     input logic                                     release_valid,
-    input mshr_id_t                                 release_index
+    input mshr_id_t                                 release_index,
+    input logic     [                   MSHR_W:0] free_count
 );
 
   // Disable through a local net, because Verilator reports SYNCASYNCNET when
@@ -32,6 +33,11 @@ module bth_slice_mshr_chk
   logic checks_off;
 
   assign checks_off = !rst_n;
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (checks_off)
+      int'(free_count) == MSHRS - $countones(valid))
+  else $error("free MSHR count %0d, %0d entries free", free_count, MSHRS - $countones(valid));
 
   logic        [WAYS-1:0] frame_taken;
   logic                   frame_shared;
@@ -138,5 +144,6 @@ bind bth_slice_mshr bth_slice_mshr_chk u_bth_slice_mshr_chk (
     .filled_valid       (filled_valid),
     .filled_index       (filled_index),
     .release_valid      (release_valid),
-    .release_index      (release_index)
+    .release_index      (release_index),
+    .free_count         (free_count_q)
 );

@@ -1,6 +1,6 @@
 // Retry queue rules: a push is never refused, the pipeline never fills the
 // spare slot, a rotation pops the head it pushes, and the wait ring stays in
-// step with the FIFO. Also measures how long a retry waits for a free MSHR.
+// step with the FIFO. Also the bound of a retry's wait for a free MSHR.
 module bth_slice_retry_chk
   import bth_pkg::*;
   import bth_slice_pkg::*;
@@ -16,12 +16,12 @@ module bth_slice_retry_chk
     input logic       [ RETRY_SLOT_W-1:0] head_q,
     input logic       [ RETRY_SLOT_W-1:0] tail_q,
     input logic                           push_wait_mshr,
-    input logic                           commit_step,
-    input logic                           commit_phase,
-    input slice_op_e                      commit_kind,
-    input requester_t                     commit_requester,
-    input logic                           commit_alloc,
-    input logic                           release_valid
+    input logic                           pop_wait_mshr,
+    input logic                           release_valid,
+    input logic                           alloc_valid,
+    input logic                           grant_reserved,
+    input logic                           reserved_s1,
+    input logic                           reserved_s2
 );
 
   logic                  checks_off;
@@ -48,120 +48,169 @@ module bth_slice_retry_chk
   assert property (@(posedge clk) disable iff (checks_off) ring_count == (RETRY_SLOT_W + 1)'(count))
   else $error("retry wait ring holds %0d entries, the FIFO %0d", ring_count, count);
 
-  // Wait for a free MSHR, measured at the commit stage
-  // A request's wait opens when its operation is pushed to wait for a free
-  // MSHR, and stays open while it comes back for the same reason. It closes
-  // when the request's operation commits without waiting for an MSHR again,
-  // whether it took an MSHR or found the line in another state. The requester
-  // names one request while it is outstanding, so it keys the wait.
-  localparam int unsigned REQUESTERS = 1 << $bits(requester_t);
+  // Wait for a free MSHR
+  // A model of the queue order, kept from the handshakes alone, follows each
+  // entry that waits for a free MSHR: the releases it sees, its starvation
+  // after RETRY_STARVE_FREES of them, and the first cycle in which enough
+  // MSHRs are free for it. Those are one for each reserved retry in flight,
+  // one for each starved entry ahead of it, and its own, counting a release
+  // of the same cycle. Checked: a starved entry has them within as many
+  // releases as it needed when it starved, and so within FREE_BOUND
+  // releases of its push; it keeps them until it is granted; and a reserved
+  // retry finds a free MSHR at the compare stage.
+  localparam int unsigned FREE_BOUND = RETRY_STARVE_FREES + RETRY_DEPTH;
 
-  logic                                 first_step;
-  logic                                 commit_request;
-  logic                                 wait_again;
-  logic                                 wait_open;
-  logic                                 wait_close;
-  logic        [$bits(requester_t)-1:0] commit_key;
-  logic        [        REQUESTERS-1:0] waiting_q;
-  logic        [        REQUESTERS-1:0] freed_q;
-  int unsigned                          start_cycle_q           [REQUESTERS];
-  int unsigned                          start_frees_q           [REQUESTERS];
-  int unsigned                          first_free_q            [REQUESTERS];
-  int unsigned                          overtaken_q             [REQUESTERS];
+  typedef struct packed {
+    logic        wait_mshr;
+    logic        starved;
+    logic        kept;
+    int unsigned frees;
+    int unsigned owed;
+    int unsigned owed_frees;
+    int unsigned start_cycle;
+    int unsigned kept_cycle;
+  } entry_model_t;
+
+  entry_model_t [RETRY_SLOTS-1:0] model_q;
+  entry_model_t [RETRY_SLOTS-1:0] model_next;
+  int unsigned                    model_count_q;
+  int unsigned                    model_count_next;
+  int unsigned                    free_q;
+  int unsigned                    available;
+  int unsigned                    inflight;
+  logic                           push_fire;
+  logic                           pop_fire;
+  logic                           waiter_granted;
+  entry_model_t                   granted;
+  logic                           reserved_short;
+  logic                           kept_lost;
+  logic                           owed_over;
+  logic                           frees_over;
   // The figures run across resets of the slice, so they start from their
   // declarations and no reset clears them
   /* verilator lint_off PROCASSINIT */
-  int unsigned                          cycle_q = 0;
-  int unsigned                          frees_q = 0;
-  int unsigned                          waits_q = 0;
-  int unsigned                          allocated_q = 0;
-  int unsigned                          max_cycles_q = 0;
-  int unsigned                          max_cycles_end_q = 0;
-  int unsigned                          max_frees_q = 0;
-  int unsigned                          max_frees_end_q = 0;
-  int unsigned                          max_overtaken_q = 0;
-  int unsigned                          max_overtaken_end_q = 0;
-  int unsigned                          max_wait_q = 0;
+  int unsigned                    cycle_q = 0;
+  int unsigned                    waits_q = 0;
+  int unsigned                    starved_waits_q = 0;
+  int unsigned                    max_frees_q = 0;
+  int unsigned                    max_owed_q = 0;
+  int unsigned                    max_kept_cycles_q = 0;
+  int unsigned                    max_wait_q = 0;
   /* verilator lint_on PROCASSINIT */
 
-  assign first_step = commit_step && !commit_phase;
-  assign commit_request = first_step && (commit_kind == OP_LOAD || commit_kind == OP_SYS_LOAD
-      || commit_kind == OP_ATOMIC || commit_kind == OP_SYS_ATOMIC);
-  assign commit_key = commit_requester;
-  assign wait_again = push_valid && push_wait_mshr;
-  assign wait_open = commit_request && wait_again && !waiting_q[commit_key];
-  assign wait_close = commit_request && !wait_again && waiting_q[commit_key];
+  assign push_fire = push_valid && push_room;
+  assign pop_fire = pop_valid && pop_ready;
+  assign available = free_q + (release_valid ? 1 : 0);
+  assign inflight = (reserved_s1 ? 1 : 0) + (reserved_s2 ? 1 : 0);
+  assign waiter_granted = pop_fire && !rotate && model_count_q != 0 && model_q[0].wait_mshr;
+  assign granted = model_q[0];
 
-  always_ff @(posedge clk) begin
-    cycle_q <= cycle_q + 1;
-    if (release_valid) begin
-      frees_q <= frees_q + 1;
+  logic unused_granted_flag;
+  assign unused_granted_flag = granted.wait_mshr;
+
+  // Checks on the queue as it stands, and its order after this cycle
+  always_comb begin
+    int unsigned starved_ahead;
+    int unsigned size;
+    entry_model_t marked [RETRY_SLOTS];
+    reserved_short = reserved_s2 && available == 0;
+    kept_lost = 1'b0;
+    owed_over = 1'b0;
+    frees_over = 1'b0;
+
+    // MSHRs standing for each starved entry, with this cycle's release
+    starved_ahead = 0;
+    for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
+      marked[slot] = model_q[slot];
+      if (slot < int'(model_count_q) && model_q[slot].wait_mshr) begin
+        if (model_q[slot].starved && !model_q[slot].kept && release_valid) begin
+          marked[slot].owed_frees = model_q[slot].owed_frees + 1;
+        end
+        if (model_q[slot].starved && model_q[slot].owed == 0) begin
+          marked[slot].owed = inflight + starved_ahead + 1;
+        end
+        if (model_q[slot].starved) begin
+          if (available >= inflight + starved_ahead + 1) begin
+            if (!model_q[slot].kept) begin
+              marked[slot].kept = 1'b1;
+              marked[slot].kept_cycle = cycle_q;
+            end
+          end else if (model_q[slot].kept) begin
+            kept_lost = 1'b1;
+          end
+          if (!marked[slot].kept && marked[slot].owed_frees >= marked[slot].owed) begin
+            owed_over = 1'b1;
+          end
+          starved_ahead = starved_ahead + 1;
+        end
+        if (!marked[slot].kept && model_q[slot].frees + marked[slot].owed_frees >= FREE_BOUND) begin
+          frees_over = 1'b1;
+        end
+      end
+    end
+
+    // Pop, rotation and push
+    size = model_count_q;
+    for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
+      model_next[slot] = marked[slot];
+    end
+    if (pop_fire && size != 0) begin
+      for (int slot = 0; slot < RETRY_SLOTS - 1; slot++) begin
+        model_next[slot] = marked[slot+1];
+      end
+      size = size - 1;
+    end
+    if (rotate && size < RETRY_SLOTS) begin
+      model_next[size] = marked[0];
+      size = size + 1;
+    end else if (push_fire && size < RETRY_SLOTS) begin
+      model_next[size] = '{push_wait_mshr, 1'b0, 1'b0, 0, 0, 0, cycle_q, 0};
+      size = size + 1;
+    end
+    model_count_next = size;
+
+    // Releases counted towards starvation. In its first cycle starved an
+    // entry is owed the MSHRs it then needs, as the checks above set.
+    for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
+      if (slot < int'(size) && model_next[slot].wait_mshr && release_valid
+          && !model_next[slot].starved) begin
+        model_next[slot].frees = model_next[slot].frees + 1;
+        model_next[slot].starved = model_next[slot].frees == RETRY_STARVE_FREES;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      waiting_q <= '0;
-      freed_q   <= '0;
+      model_count_q <= 0;
+      free_q <= MSHRS;
+      model_q <= '0;
     end else begin
-      // First free of each open wait
-      if (release_valid) begin
-        for (int key = 0; key < REQUESTERS; key++) begin
-          if (waiting_q[key] && !freed_q[key]) begin
-            freed_q[key]      <= 1'b1;
-            first_free_q[key] <= cycle_q;
-          end
-        end
-      end
-
-      // An MSHR taken by an operation that began to wait later, or never
-      // waited, overtakes every open wait
-      if (commit_request && commit_alloc) begin
-        for (int key = 0; key < REQUESTERS; key++) begin
-          if (waiting_q[key] && key != int'(commit_key) && (!waiting_q[commit_key]
-              || start_cycle_q[commit_key] > start_cycle_q[key])) begin
-            overtaken_q[key] <= overtaken_q[key] + 1;
-          end
-        end
-      end
-
-      if (wait_open) begin
-        waiting_q[commit_key]     <= 1'b1;
-        freed_q[commit_key]       <= release_valid;
-        start_cycle_q[commit_key] <= cycle_q;
-        start_frees_q[commit_key] <= frees_q;
-        first_free_q[commit_key]  <= cycle_q;
-        overtaken_q[commit_key]   <= 0;
-      end else if (wait_close) begin
-        waiting_q[commit_key] <= 1'b0;
-      end
+      model_count_q <= model_count_next;
+      model_q <= model_next;
+      free_q <= free_q + (release_valid ? 1 : 0) - (alloc_valid ? 1 : 0);
     end
   end
 
-  // Figures of each closed wait. Frees are counted from the push up to the
-  // cycle before the commit, the first one included, so a request that took
-  // the first freed MSHR counts 1.
   always_ff @(posedge clk) begin
-    if (rst_n && wait_close) begin
-      automatic int unsigned frees = freed_q[commit_key] ? frees_q - start_frees_q[commit_key] : 0;
-      automatic int unsigned cycles = freed_q[commit_key] ? cycle_q - first_free_q[commit_key] : 0;
-      automatic int unsigned overtaken = overtaken_q[commit_key];
-      automatic int unsigned wait_cycles = cycle_q - start_cycle_q[commit_key];
+    cycle_q <= cycle_q + 1;
+    if (rst_n && push_fire && push_wait_mshr) begin
       waits_q <= waits_q + 1;
-      if (commit_alloc) begin
-        allocated_q <= allocated_q + 1;
-      end
-      if (cycles > max_cycles_q) begin
-        max_cycles_q     <= cycles;
-        max_cycles_end_q <= cycle_q;
+    end
+    if (rst_n && waiter_granted) begin
+      automatic int unsigned frees = granted.frees + granted.owed_frees + (release_valid ? 1 : 0);
+      automatic int unsigned wait_cycles = cycle_q - granted.start_cycle;
+      if (granted.starved) begin
+        starved_waits_q <= starved_waits_q + 1;
       end
       if (frees > max_frees_q) begin
-        max_frees_q     <= frees;
-        max_frees_end_q <= cycle_q;
+        max_frees_q <= frees;
       end
-      if (overtaken > max_overtaken_q) begin
-        max_overtaken_q     <= overtaken;
-        max_overtaken_end_q <= cycle_q;
+      if (granted.owed > max_owed_q) begin
+        max_owed_q <= granted.owed;
+      end
+      if (granted.kept && cycle_q - granted.kept_cycle > max_kept_cycles_q) begin
+        max_kept_cycles_q <= cycle_q - granted.kept_cycle;
       end
       if (wait_cycles > max_wait_q) begin
         max_wait_q <= wait_cycles;
@@ -169,17 +218,40 @@ module bth_slice_retry_chk
     end
   end
 
-  // One line for scripts: waits closed, those that took an MSHR, waits still
-  // open, the largest cycles and frees from the first free on, the most
-  // overtakes, each with the cycle its wait closed, and the longest wait from
-  // the push
+  a_model_in_step :
+  assert property (@(posedge clk) disable iff (checks_off) model_count_q == int'(count))
+  else $error("retry order model holds %0d entries, the queue %0d", model_count_q, count);
+
+  a_reserved_from_waits :
+  assert property (@(posedge clk) disable iff (checks_off)
+      grant_reserved |-> waiter_granted && pop_wait_mshr)
+  else $error("reserved retry granted that is not a queue head waiting for a free MSHR");
+
+  a_reserved_finds_mshr :
+  assert property (@(posedge clk) disable iff (checks_off) !reserved_short)
+  else $error("reserved retry at the compare stage with no free MSHR");
+
+  a_kept_until_granted :
+  assert property (@(posedge clk) disable iff (checks_off) !kept_lost)
+  else $error("starved retry lost the free MSHR kept for it, %0d free", available);
+
+  a_starved_release_bound :
+  assert property (@(posedge clk) disable iff (checks_off) !owed_over)
+  else $error("starved retry has no free MSHR after the releases it was owed");
+
+  a_release_bound :
+  assert property (@(posedge clk) disable iff (checks_off) !frees_over)
+  else $error("retry has no free MSHR after %0d releases", FREE_BOUND);
+
+  // One line for scripts: waits opened, those granted starved, the most
+  // releases a wait saw until its grant, the most MSHRs a starved wait was
+  // owed, the most cycles from a kept MSHR to the grant, and the longest wait
+  // from the push to the grant
   final begin
-    $write("retry_mshr_wait: %m waits=%0d allocated=%0d open=%0d", waits_q, allocated_q,
-           $countones(waiting_q));
-    $write(" max_cycles=%0d cycles_at=%0d max_frees=%0d frees_at=%0d", max_cycles_q,
-           max_cycles_end_q, max_frees_q, max_frees_end_q);
-    $display(" max_overtaken=%0d overtaken_at=%0d max_wait=%0d", max_overtaken_q,
-             max_overtaken_end_q, max_wait_q);
+    $write("retry_mshr_wait: %m waits=%0d starved=%0d open=%0d", waits_q, starved_waits_q,
+           model_count_q);
+    $display(" max_frees=%0d max_owed=%0d max_kept_cycles=%0d max_wait=%0d", max_frees_q,
+             max_owed_q, max_kept_cycles_q, max_wait_q);
   end
 
 endmodule
@@ -196,10 +268,10 @@ bind bth_slice bth_slice_retry_chk u_bth_slice_retry_chk (
     .head_q          (u_retry.head_q),
     .tail_q          (u_retry.tail_q),
     .push_wait_mshr  (retry_push.wait_mshr),
-    .commit_step     (commit_step_s3),
-    .commit_phase    (commit_phase_s3),
-    .commit_kind     (commit_cmd_s3.op.kind),
-    .commit_requester(commit_cmd_s3.op.requester),
-    .commit_alloc    (commit_alloc_s3),
-    .release_valid   (release_valid)
+    .pop_wait_mshr   (retry_pop_data.wait_mshr),
+    .release_valid   (release_valid),
+    .alloc_valid     (mshr_alloc_valid),
+    .grant_reserved  (arb_pipe_mshr_reserved),
+    .reserved_s1     (pipe_reserved_s1),
+    .reserved_s2     (pipe_reserved_s2)
 );

@@ -102,19 +102,12 @@ module bth_slice
   logic            [          WAYS-1:0] lookup_pending_s2;
   mshr_id_t        [          WAYS-1:0] lookup_index_s2;
   logic                                 unused_mshr_free_found;
-  logic                                 mshr_take_found;
+  logic                                 unused_mshr_take_found;
   mshr_id_t                             mshr_take_index;
-  logic            [        MSHR_W:0] mshr_free_count;
-  logic            [      MSHR_W+1:0] mshr_available;
-  logic            [      MSHR_W+1:0] mshr_reserve_count;
-  logic            [      MSHR_W+1:0] mshr_inflight_reserved;
-  logic                                 mshr_spare;
   logic                                 mshr_usable;
   logic                                 mshr_head_free;
   logic            [ RETRY_COUNT_W-1:0] retry_starved_count;
-  logic            [      MSHR_W+1:0] mshr_head_reserve;
   logic                                 retry_head_starved;
-  logic                                 retry_claim;
   logic                                 pipe_reserved_s1;
   logic                                 pipe_reserved_s2;
   logic                                 mshr_alloc_valid;
@@ -550,26 +543,7 @@ module bth_slice
       .atomic_read_mask (atomic_read_mask)
   );
 
-  // MSHR reservation. Every retry that the arbiter grants from the waits
-  // for a free MSHR is reserved, and a free MSHR is kept for each reserved
-  // retry in flight and each starved retry in the queue. Other operations
-  // take an MSHR only while more are free, counting the one released in
-  // this cycle. A starved head goes in when an MSHR is left for it after the
-  // reserved retries in flight, and any other waiting head only when one is
-  // left after the starved retries too, so a reserved retry always finds an
-  // MSHR at the compare stage and the starved retries take them in queue
-  // order.
   assign retry_head_starved = retry_pop_valid && retry_pop_data.wait_mshr && retry_pop_wait.starved;
-  assign retry_claim = arb_pipe_mshr_reserved && !retry_head_starved;
-  assign mshr_available = (MSHR_W + 2)'(mshr_free_count) + (MSHR_W + 2)'(release_valid);
-  assign mshr_inflight_reserved = (MSHR_W + 2)'(pipe_reserved_s1) + (MSHR_W + 2)'(pipe_reserved_s2);
-  assign mshr_reserve_count = (MSHR_W + 2)'(retry_starved_count) + (MSHR_W + 2)'(pipe_reserved_s1)
-      + (MSHR_W + 2)'(retry_claim);
-  assign mshr_head_reserve = mshr_inflight_reserved
-      + (retry_head_starved ? '0 : (MSHR_W + 2)'(retry_starved_count));
-  assign mshr_spare = mshr_available > mshr_reserve_count;
-  assign mshr_usable = mshr_take_found && (pipe_reserved_s2 || mshr_spare);
-  assign mshr_head_free = mshr_available > mshr_head_reserve;
 
   bth_slice_mshr u_mshr (
       .clk                   (clk),
@@ -580,10 +554,16 @@ module bth_slice
       .lookup_pending_s2     (lookup_pending_s2),
       .lookup_index_s2       (lookup_index_s2),
       .free_found            (unused_mshr_free_found),
-      .free_count            (mshr_free_count),
       .take_release_enable   (1'b1),
-      .take_found            (mshr_take_found),
+      .take_found            (unused_mshr_take_found),
       .take_index            (mshr_take_index),
+      .reserve_starved       (retry_starved_count),
+      .reserve_head_starved  (retry_head_starved),
+      .reserve_claim         (arb_pipe_mshr_reserved),
+      .reserve_s1            (pipe_reserved_s1),
+      .reserve_s2            (pipe_reserved_s2),
+      .reserve_take_found    (mshr_usable),
+      .reserve_head_free     (mshr_head_free),
       .alloc_valid           (mshr_alloc_valid),
       .alloc_index           (mshr_alloc_index),
       .alloc_set             (mshr_alloc_set),

@@ -1,8 +1,8 @@
 // MSHR table of one slice. The set, way and state of every MSHR sit in flops
 // so that the compare stage sees the pinned and pending ways of its set in
 // the same cycle; line address, generation, waiting list and keep mask sit in
-// a 1R1W payload RAM. It reports whether any MSHR is live, counts the free
-// ones for the retry reservation, and counts live device-scope MSHRs per
+// a 1R1W payload RAM. It reports whether any MSHR is live, keeps free MSHRs
+// for the retries that wait for one, and counts live device-scope MSHRs per
 // generation to report the oldest one.
 module bth_slice_mshr
   import bth_pkg::*;
@@ -21,10 +21,17 @@ module bth_slice_mshr
     output logic      [          WAYS-1:0] lookup_pending_s2,
     output mshr_id_t  [          WAYS-1:0] lookup_index_s2,
     output logic                           free_found,
-    output logic      [        FREE_W-1:0] free_count,
     input  logic                           take_release_enable,
     output logic                           take_found,
     output mshr_id_t                       take_index,
+    // Reservation for the retries that wait for a free MSHR
+    input  logic      [ RETRY_COUNT_W-1:0] reserve_starved,
+    input  logic                           reserve_head_starved,
+    input  logic                           reserve_claim,
+    input  logic                           reserve_s1,
+    input  logic                           reserve_s2,
+    output logic                           reserve_take_found,
+    output logic                           reserve_head_free,
     // Allocation, when the compare stage commits
     input  logic                           alloc_valid,
     input  mshr_id_t                       alloc_index,
@@ -89,7 +96,13 @@ module bth_slice_mshr
   logic     [   GENS-1:0][   GEN_COUNT_W-1:0] gen_count_q;
   logic                                       stat_live_q;
   gen_t                                       stat_oldest_gen_q;
+  localparam int unsigned RESERVE_W = ((FREE_W > RETRY_COUNT_W) ? FREE_W : RETRY_COUNT_W) + 2;
+
   logic     [ FREE_W-1:0]                     free_count_q;
+  logic     [RESERVE_W-1:0]                   available;
+  logic     [RESERVE_W-1:0]                   inflight_reserved;
+  logic     [RESERVE_W-1:0]                   kept_for_others;
+  logic     [RESERVE_W-1:0]                   kept_before_head;
   logic     [ENTRIES-1:0]                     set_match;
   logic     [ENTRY_W-1:0]                     free_entry;
   mshr_id_t                                   free_index;
@@ -179,7 +192,23 @@ module bth_slice_mshr
     end
   end
 
-  assign free_count = free_count_q;
+  // Reservation. Every retry that the arbiter grants from the waits for a
+  // free MSHR is reserved, and a free MSHR is kept for each reserved retry
+  // in flight and each starved retry in the queue. Other operations take an
+  // MSHR only while more are free, counting the one released in this cycle.
+  // A starved head goes in when an MSHR is left for it after the reserved
+  // retries in flight, and any other waiting head only when one is left
+  // after the starved retries too. A reserved retry therefore always finds
+  // an MSHR at the compare stage, and the starved retries take them in
+  // queue order.
+  assign available = RESERVE_W'(free_count_q) + RESERVE_W'(release_valid);
+  assign inflight_reserved = RESERVE_W'(reserve_s1) + RESERVE_W'(reserve_s2);
+  assign kept_for_others = RESERVE_W'(reserve_starved) + RESERVE_W'(reserve_s1)
+      + RESERVE_W'(reserve_claim && !reserve_head_starved);
+  assign kept_before_head = inflight_reserved
+      + (reserve_head_starved ? '0 : RESERVE_W'(reserve_starved));
+  assign reserve_take_found = take_found && (reserve_s2 || available > kept_for_others);
+  assign reserve_head_free = available > kept_before_head;
 
   // The compare stage may also take the MSHR that the fill engine releases in
   // this cycle. Its last fill write is ordered by the bank grant of that cycle
