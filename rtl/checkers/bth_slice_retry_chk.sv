@@ -18,6 +18,7 @@ module bth_slice_retry_chk
     input logic                           push_wait_mshr,
     input logic                           pop_wait_mshr,
     input logic                           release_valid,
+    input logic                           take_release,
     input logic                           alloc_valid,
     input logic                           grant_reserved,
     input logic                           reserved_s1,
@@ -51,13 +52,16 @@ module bth_slice_retry_chk
   // Wait for a free MSHR
   // A model of the queue order, kept from the handshakes alone, follows each
   // entry that waits for a free MSHR: the releases it sees, its starvation
-  // after RETRY_STARVE_FREES of them, and the first cycle in which enough
-  // MSHRs are free for it. Those are one for each reserved retry in flight,
-  // one for each starved entry ahead of it, and its own, counting a release
-  // of the same cycle. Checked: a starved entry has them within as many
-  // releases as it needed when it starved, and so within FREE_BOUND
-  // releases of its push; it keeps them until it is granted; and a reserved
-  // retry finds a free MSHR at the compare stage.
+  // after RETRY_STARVE_FREES of them, and whether enough MSHRs are free for
+  // it. Those are one for each reserved retry in flight, one for each
+  // starved entry ahead of it, and its own, counting a release of the same
+  // cycle that the compare stage may take (one it may not take counts from
+  // the next cycle). When it starves, an entry is owed one MSHR for each
+  // reserved retry in flight and each entry ahead of it that waits for one,
+  // starved or not, and one for itself. Checked: once it has seen that many
+  // releases since it starved, and so within FREE_BOUND releases of its
+  // push, enough MSHRs are free for it in every cycle until it is granted,
+  // and a reserved retry finds a free MSHR at the compare stage.
   localparam int unsigned FREE_BOUND = RETRY_STARVE_FREES + RETRY_DEPTH;
 
   typedef struct packed {
@@ -79,11 +83,12 @@ module bth_slice_retry_chk
   int unsigned                    available;
   int unsigned                    inflight;
   logic                           push_fire;
+  logic                           release_taken;
+  logic                           release_held_q;
   logic                           pop_fire;
   logic                           waiter_granted;
   entry_model_t                   granted;
   logic                           reserved_short;
-  logic                           kept_lost;
   logic                           owed_over;
   logic                           frees_over;
   // The figures run across resets of the slice, so they start from their
@@ -100,7 +105,8 @@ module bth_slice_retry_chk
 
   assign push_fire = push_valid && push_room;
   assign pop_fire = pop_valid && pop_ready;
-  assign available = free_q + (release_valid ? 1 : 0);
+  assign available = free_q + (release_taken ? 1 : 0);
+  assign release_taken = release_valid && take_release;
   assign inflight = (reserved_s1 ? 1 : 0) + (reserved_s2 ? 1 : 0);
   assign waiter_granted = pop_fire && !rotate && model_count_q != 0 && model_q[0].wait_mshr;
   assign granted = model_q[0];
@@ -111,41 +117,42 @@ module bth_slice_retry_chk
   // Checks on the queue as it stands, and its order after this cycle
   always_comb begin
     int unsigned starved_ahead;
+    int unsigned waiters_ahead;
     int unsigned size;
+    logic covered;
     entry_model_t marked [RETRY_SLOTS];
     reserved_short = reserved_s2 && available == 0;
-    kept_lost = 1'b0;
     owed_over = 1'b0;
     frees_over = 1'b0;
 
-    // MSHRs standing for each starved entry, with this cycle's release
+    // MSHRs free for each starved entry, with this cycle's release
     starved_ahead = 0;
+    waiters_ahead = 0;
     for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
       marked[slot] = model_q[slot];
       if (slot < int'(model_count_q) && model_q[slot].wait_mshr) begin
-        if (model_q[slot].starved && !model_q[slot].kept && release_valid) begin
-          marked[slot].owed_frees = model_q[slot].owed_frees + 1;
+        if (model_q[slot].starved) begin
+          marked[slot].owed_frees = model_q[slot].owed_frees + (release_taken ? 1 : 0)
+              + (release_held_q ? 1 : 0);
         end
         if (model_q[slot].starved && model_q[slot].owed == 0) begin
-          marked[slot].owed = inflight + starved_ahead + 1;
+          marked[slot].owed = inflight + waiters_ahead + 1;
         end
         if (model_q[slot].starved) begin
-          if (available >= inflight + starved_ahead + 1) begin
-            if (!model_q[slot].kept) begin
-              marked[slot].kept = 1'b1;
-              marked[slot].kept_cycle = cycle_q;
-            end
-          end else if (model_q[slot].kept) begin
-            kept_lost = 1'b1;
+          covered = available >= inflight + starved_ahead + 1;
+          if (covered && !model_q[slot].kept) begin
+            marked[slot].kept = 1'b1;
+            marked[slot].kept_cycle = cycle_q;
           end
-          if (!marked[slot].kept && marked[slot].owed_frees >= marked[slot].owed) begin
+          if (!covered && marked[slot].owed_frees >= marked[slot].owed) begin
             owed_over = 1'b1;
+          end
+          if (!covered && model_q[slot].frees + marked[slot].owed_frees >= FREE_BOUND) begin
+            frees_over = 1'b1;
           end
           starved_ahead = starved_ahead + 1;
         end
-        if (!marked[slot].kept && model_q[slot].frees + marked[slot].owed_frees >= FREE_BOUND) begin
-          frees_over = 1'b1;
-        end
+        waiters_ahead = waiters_ahead + 1;
       end
     end
 
@@ -182,10 +189,12 @@ module bth_slice_retry_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      release_held_q <= 1'b0;
       model_count_q <= 0;
       free_q <= MSHRS;
       model_q <= '0;
     end else begin
+      release_held_q <= release_valid && !take_release;
       model_count_q <= model_count_next;
       model_q <= model_next;
       free_q <= free_q + (release_valid ? 1 : 0) - (alloc_valid ? 1 : 0);
@@ -231,10 +240,6 @@ module bth_slice_retry_chk
   assert property (@(posedge clk) disable iff (checks_off) !reserved_short)
   else $error("reserved retry at the compare stage with no free MSHR");
 
-  a_kept_until_granted :
-  assert property (@(posedge clk) disable iff (checks_off) !kept_lost)
-  else $error("starved retry lost the free MSHR kept for it, %0d free", available);
-
   a_starved_release_bound :
   assert property (@(posedge clk) disable iff (checks_off) !owed_over)
   else $error("starved retry has no free MSHR after the releases it was owed");
@@ -245,8 +250,8 @@ module bth_slice_retry_chk
 
   // One line for scripts: waits opened, those granted starved, the most
   // releases a wait saw until its grant, the most MSHRs a starved wait was
-  // owed, the most cycles from a kept MSHR to the grant, and the longest wait
-  // from the push to the grant
+  // owed, the most cycles from the first cycle with enough free MSHRs to the
+  // grant, and the longest wait from the push to the grant
   final begin
     $write("retry_mshr_wait: %m waits=%0d starved=%0d open=%0d", waits_q, starved_waits_q,
            model_count_q);
@@ -270,6 +275,7 @@ bind bth_slice bth_slice_retry_chk u_bth_slice_retry_chk (
     .push_wait_mshr  (retry_push.wait_mshr),
     .pop_wait_mshr   (retry_pop_data.wait_mshr),
     .release_valid   (release_valid),
+    .take_release    (mshr_take_release),
     .alloc_valid     (mshr_alloc_valid),
     .grant_reserved  (arb_pipe_mshr_reserved),
     .reserved_s1     (pipe_reserved_s1),

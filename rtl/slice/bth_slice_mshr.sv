@@ -195,13 +195,13 @@ module bth_slice_mshr
   // Reservation. Every retry that the arbiter grants from the waits for a
   // free MSHR is reserved, and a free MSHR is kept for each reserved retry
   // in flight and each starved retry in the queue. Other operations take an
-  // MSHR only while more are free, counting the one released in this cycle.
-  // A starved head goes in when an MSHR is left for it after the reserved
-  // retries in flight, and any other waiting head only when one is left
-  // after the starved retries too. A reserved retry therefore always finds
-  // an MSHR at the compare stage, and the starved retries take them in
-  // queue order.
-  assign available = RESERVE_W'(free_count_q) + RESERVE_W'(release_valid);
+  // MSHR only while more are free, counting the one released in this cycle
+  // where the compare stage may take it. A starved head goes in when an MSHR
+  // is left for it after the reserved retries in flight, and any other
+  // waiting head only when one is left after the starved retries too. A
+  // reserved retry therefore always finds an MSHR at the compare stage, and
+  // the starved retries take them in queue order.
+  assign available = RESERVE_W'(free_count_q) + RESERVE_W'(release_valid && take_release_enable);
   assign inflight_reserved = RESERVE_W'(reserve_s1) + RESERVE_W'(reserve_s2);
   assign kept_for_others = RESERVE_W'(reserve_starved) + RESERVE_W'(reserve_s1)
       + RESERVE_W'(reserve_claim && !reserve_head_starved);

@@ -30,7 +30,7 @@ package bth_slice_pkg;
   localparam int unsigned RETRY_COUNT_W = 5;
   // A retry that has seen this many MSHR releases while it waits for a free
   // MSHR starves, and from then on a free MSHR is kept for it
-  localparam int unsigned RETRY_STARVE_FREES = 8;
+  localparam int unsigned RETRY_STARVE_FREES = 64;
   localparam int unsigned RETRY_FREES_W = $clog2(RETRY_STARVE_FREES + 1);
 
   localparam int unsigned REVISIT_DEPTH = 4;

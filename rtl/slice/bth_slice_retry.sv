@@ -5,12 +5,17 @@
 // waits. The queue has one slot more than the pipeline ever fills, so a
 // waiting head can always go to the back, also with every entry waiting. An
 // entry that waits for a free MSHR counts the releases it sees, and after
-// RETRY_STARVE_FREES of them it starves: it no longer goes to the back, and
+// STARVE_FREES of them it starves: it no longer goes to the back, and
 // the slice keeps a free MSHR for each starved entry.
 module bth_slice_retry
   import bth_pkg::*;
   import bth_slice_pkg::*;
-(
+#(
+    parameter  int unsigned SLOTS        = RETRY_SLOTS,
+    parameter  int unsigned STARVE_FREES = RETRY_STARVE_FREES,
+    localparam int unsigned SLOT_W       = $clog2(SLOTS),
+    localparam int unsigned COUNT_W      = $clog2(SLOTS + 1)
+) (
     input  logic                             clk,
     input  logic                             rst_n,
     // Commit stage
@@ -24,17 +29,17 @@ module bth_slice_retry
     input  logic                             pop_ready,
     input  logic                             rotate,
     output logic                             push_room,
-    output logic         [RETRY_COUNT_W-1:0] count,
-    output logic         [RETRY_COUNT_W-1:0] starved_count,
+    output logic         [      COUNT_W-1:0] count,
+    output logic         [      COUNT_W-1:0] starved_count,
     // MSHR releases
     input  logic                             release_valid,
     input  mshr_id_t                         release_index,
     input  logic                             release_failed
 );
 
-  retry_wait_t  [ RETRY_SLOTS-1:0] wait_q;
-  logic         [RETRY_SLOT_W-1:0] head_q;
-  logic         [RETRY_SLOT_W-1:0] tail_q;
+  retry_wait_t [ SLOTS-1:0] wait_q;
+  logic        [SLOT_W-1:0] head_q;
+  logic        [SLOT_W-1:0] tail_q;
 
   logic                            fifo_push_valid;
   retry_entry_t                    fifo_push_entry;
@@ -44,8 +49,8 @@ module bth_slice_retry
   logic                            fifo_full;
   logic                            fifo_empty;
 
-  function automatic logic [RETRY_SLOT_W-1:0] next_slot(logic [RETRY_SLOT_W-1:0] slot);
-    return (slot == RETRY_SLOT_W'(RETRY_SLOTS - 1)) ? '0 : slot + RETRY_SLOT_W'(1);
+  function automatic logic [SLOT_W-1:0] next_slot(logic [SLOT_W-1:0] slot);
+    return (slot == SLOT_W'(SLOTS - 1)) ? '0 : slot + SLOT_W'(1);
   endfunction
 
   // An entry waiting on the MSHR released this cycle takes its fill status,
@@ -60,7 +65,7 @@ module bth_slice_retry
     end
     if (valid && entry.wait_mshr && !entry.starved) begin
       result.frees   = entry.frees + RETRY_FREES_W'(1);
-      result.starved = entry.frees == RETRY_FREES_W'(RETRY_STARVE_FREES - 1);
+      result.starved = entry.frees == RETRY_FREES_W'(STARVE_FREES - 1);
     end
     return result;
   endfunction
@@ -83,7 +88,7 @@ module bth_slice_retry
 
   bth_fifo #(
       .WIDTH        ($bits(retry_entry_t)),
-      .DEPTH        (RETRY_SLOTS),
+      .DEPTH        (SLOTS),
       .FLOP_MAX_BITS(0)
   ) u_fifo (
       .clk       (clk),
@@ -124,10 +129,10 @@ module bth_slice_retry
     if (!rst_n) begin
       wait_q <= '0;
     end else begin
-      for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
-        if (push_fire && tail_q == RETRY_SLOT_W'(slot)) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (push_fire && tail_q == SLOT_W'(slot)) begin
           wait_q[slot] <= wait_in;
-        end else if (pop_fire && head_q == RETRY_SLOT_W'(slot)) begin
+        end else if (pop_fire && head_q == SLOT_W'(slot)) begin
           wait_q[slot] <= '0;
         end else if (release_valid) begin
           wait_q[slot] <= heard(wait_q[slot], release_valid, release_index, release_failed);
@@ -139,8 +144,8 @@ module bth_slice_retry
   // The ring is not a power of two long, so the head is picked by compare
   always_comb begin
     pop_wait = '0;
-    for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
-      if (head_q == RETRY_SLOT_W'(slot)) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (head_q == SLOT_W'(slot)) begin
         pop_wait = wait_q[slot];
       end
     end
@@ -150,8 +155,8 @@ module bth_slice_retry
   // count.
   always_comb begin
     starved_count = '0;
-    for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
-      starved_count = starved_count + RETRY_COUNT_W'(wait_q[slot].starved);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      starved_count = starved_count + COUNT_W'(wait_q[slot].starved);
     end
   end
 
