@@ -122,6 +122,8 @@ module bth_slice_retry_chk
     logic covered;
     entry_model_t marked [RETRY_SLOTS];
     reserved_short = reserved_s2 && available == 0;
+    covered = 1'b0;
+    model_next = '0;
     owed_over = 1'b0;
     frees_over = 1'b0;
 
