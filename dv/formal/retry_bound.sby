@@ -1,15 +1,21 @@
 # The retry queue, the tag arbiter and the MSHR table with 4 MSHRs, a retry
 # queue of 3 entries and starvation after 2 releases, under a tag pipeline of
 # free stalls and outcomes: a reserved retry finds a free MSHR at the compare
-# stage, and a starved retry has its MSHR within the releases it was owed
+# stage, and a starved retry has its MSHRs within the releases it was owed.
+# abc pdr had not closed the proof task after ten minutes, so the bound task
+# checks it from reset for 24 cycles.
 [tasks]
 prove
+bound
 
 [options]
 prove: mode prove
+bound: mode bmc
+bound: depth 24
 
 [engines]
 prove: abc pdr
+bound: abc bmc3
 
 [script]
 read_slang -G ENTRIES=4 -G SLOTS=4 -G STARVE=2 bth_pkg.sv bth_slice_pkg.sv bth_ffs.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_fifo.sv bth_slice_retry.sv bth_slice_tag_arb.sv bth_slice_mshr.sv formal_retry_bound.sv --top formal_retry_bound
