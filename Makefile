@@ -73,7 +73,7 @@ FORMAL_DIR := dv/formal
 FORMAL_JOBS := fifo:flop fifo:ram ram_queue:flop ram_queue:macro rr_arb:four rr_arb:five \
   port_order:bmc port_order:cover port_walk link_track xbar_rsp scope_counter:context \
   scope_counter:shared link_aside:departures link_aside:order \
-  mshr:small mshr:frame tag_lookup tag_array tag_arb:retry
+  mshr:small mshr:frame tag_lookup tag_array tag_arb:retry retry_bound:bound
 FORMAL_JOBS += scope_walk:prove scope_walk:bound scope_walk:prove_small scope_walk:bound_small scope_walk:cover
 FORMAL_JOBS += link_aside:progress link_aside:reset link_aside:reset_cover link_aside:reset_rows link_aside_two:cover
 # Cover runs of the scope engine's long proofs, so that CI sees their harnesses

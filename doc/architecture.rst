@@ -79,7 +79,11 @@ A lookup takes four cycles from arbitration to data: arbitrate, read tags, compa
 
 A miss, or a read whose bytes are not all valid, allocates an MSHR and writes the frame into the tag at once, full-valid and stamped with the current generation, so a miss costs one tag write. A flop CAM of the set and way of every live MSHR lets a lookup see a pending frame in the same cycle. A pending frame is never a victim and nothing invalidates it. The fill is merged under the MSHR's keep mask, which starts as the line's dirty mask and gathers every byte stored while the fetch is outstanding, so a fill never overwrites a newer store.
 
-A lookup that must wait for an MSHR goes to the retry queue and replays from there. A retry at the head that still has to wait (for any free MSHR, or for the release of the MSHR it ran into) moves to the back of the queue in a cycle when the commit stage cannot push, so it never holds up a retry whose MSHR is already free. A retry that waits for any free MSHR lets a port request go first, at most three times in a row, as described under Read misses. The slice test retry_order shows it: loads whose fill returns after 100 cycles finish while retries of a line held for 3,000 cycles are still waiting ahead of them.
+A lookup that must wait for an MSHR goes to the retry queue and replays from there. A retry at the head that still has to wait (for any free MSHR, or for the release of the MSHR it ran into) moves to the back of the queue in a cycle when the commit stage cannot push, so it never holds up a retry whose MSHR is already free. A retry that waits for any free MSHR lets a port request go first, at most three times in a row, as described under Read misses. A starved retry, described below, is the exception to both rules. The slice test retry_order shows it: loads whose fill returns after 100 cycles finish while retries of a line held for 3,000 cycles are still waiting ahead of them.
+
+A retry that waits for any free MSHR could wait without bound, because port loads and retries granted before it can take every MSHR that frees. We bound the wait with starvation and a reservation. Every entry that waits for a free MSHR counts the MSHR releases it sees in the queue, and after 64 of them (``RETRY_STARVE_FREES``) it is starved. A starved entry at the head never moves to the back and never yields to a port request. The MSHR table keeps one free MSHR for each starved entry in the queue and for each reserved retry in the read and compare stages, and an operation that is not a reserved retry takes an MSHR only while more are free than are kept, counting an MSHR released in the same cycle if the compare stage may take it. Every retry that the arbiter grants from the waits for a free MSHR is reserved. A starved head is granted only when an MSHR is free beyond the reserved retries in flight, and any other head that waits for an MSHR only when one is free beyond those and the starved entries, so a reserved retry always finds a free MSHR at the compare stage, and the starved entries take the kept MSHRs in queue order.
+
+The bound, in releases, is as follows. When an entry starves, let W be the number of reserved retries in flight plus the entries ahead of it that wait for a free MSHR, starved or not (W is at most 15, because the queue and the loads in flight hold at most 16). Once W + 1 more releases have passed, enough MSHRs are free for it in every cycle until it is granted, and no other operation can take them. An entry therefore has its MSHR kept at most 64 + 16 = 80 releases after it began to wait. In cycles, the bound is proved only for the head: a starved head with its MSHR kept is granted within 23 cycles in which the pipeline takes an operation (the arbiter proof), and it takes the MSHR two stage advances later. Before it reaches the head, the entries ahead of it leave in their own turns or move to the back, and that part is measured, not proved. The retry checker checks the release bound in every slice and top-level test (``a_starved_release_bound``, ``a_release_bound`` and ``a_reserved_finds_mshr``) and prints the largest figures at the end of a run.
 
 The queue (``bth_slice_retry``) keeps its entries in a RAM FIFO of 17 rows, one more than the 16 entries that the admission rule lets the pipeline hold, so the head can move to the back even when all 16 entries wait. The slice test retry_full fills the queue with waiting atomics and system-scope operations and releases their fetches from the back of the queue, and every operation must finish within 300 cycles of its release.
 
