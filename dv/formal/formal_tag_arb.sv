@@ -110,6 +110,7 @@ module formal_tag_arb
       assume (retry_pop_wait.wait_release == head_wait_q.wait_release);
       assume (retry_pop_wait.release_index == head_wait_q.release_index);
       assume (!head_wait_q.released || retry_pop_wait.released);
+      assume (!head_wait_q.starved || retry_pop_wait.starved);
     end
   end
 
