@@ -277,7 +277,7 @@ bind bth_slice bth_slice_retry_chk u_bth_slice_retry_chk (
     .push_wait_mshr  (retry_push.wait_mshr),
     .pop_wait_mshr   (retry_pop_data.wait_mshr),
     .release_valid   (release_valid),
-    .take_release    (mshr_take_release),
+    .take_release    (u_mshr.take_release_enable),
     .alloc_valid     (mshr_alloc_valid),
     .grant_reserved  (arb_pipe_mshr_reserved),
     .reserved_s1     (pipe_reserved_s1),

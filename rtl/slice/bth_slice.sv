@@ -108,9 +108,6 @@ module bth_slice
   logic                                 mshr_head_free;
   logic            [ RETRY_COUNT_W-1:0] retry_starved_count;
   logic                                 retry_head_starved;
-  logic                                 retry_head_waits;
-  logic            [               2:0] retry_head_wait_q;
-  logic                                 mshr_take_release;
   logic                                 pipe_reserved_s1;
   logic                                 pipe_reserved_s2;
   logic                                 mshr_alloc_valid;
@@ -546,24 +543,7 @@ module bth_slice
       .atomic_read_mask (atomic_read_mask)
   );
 
-  // MSHR table. A release is left free for a retry that has waited at the
-  // head for a free MSHR four cycles since the last such retry went in.
-  localparam logic [2:0] RETRY_HOLD_AFTER = 3'd4;
-
-  assign retry_head_waits = retry_pop_valid && retry_pop_data.wait_mshr;
-  assign retry_head_starved = retry_head_waits && retry_pop_wait.starved;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retry_head_wait_q <= '0;
-    end else if (!retry_head_waits || (retry_pop_ready && !retry_rotate)) begin
-      retry_head_wait_q <= '0;
-    end else if (retry_head_wait_q != RETRY_HOLD_AFTER) begin
-      retry_head_wait_q <= retry_head_wait_q + 3'd1;
-    end
-  end
-
-  assign mshr_take_release = retry_head_wait_q != RETRY_HOLD_AFTER;
+  assign retry_head_starved = retry_pop_valid && retry_pop_data.wait_mshr && retry_pop_wait.starved;
 
   bth_slice_mshr u_mshr (
       .clk                   (clk),
@@ -574,7 +554,7 @@ module bth_slice
       .lookup_pending_s2     (lookup_pending_s2),
       .lookup_index_s2       (lookup_index_s2),
       .free_found            (unused_mshr_free_found),
-      .take_release_enable   (mshr_take_release),
+      .take_release_enable   (1'b1),
       .take_found            (unused_mshr_take_found),
       .take_index            (mshr_take_index),
       .reserve_starved       (retry_starved_count),
