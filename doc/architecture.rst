@@ -234,7 +234,7 @@ With both changes a fill leaves the link 2 cycles after its completion arrives w
 
 The compare stage may now allocate the MSHR that the fill engine releases in the same cycle, where it would otherwise send a load to the retry queue for want of a free MSHR. The fill's last data write is ordered by the bank grant of that cycle, and the new owner writes the MSHR's payload only in its commit step, so the table applies the allocation after the release and the filled mark of that cycle. An entry that waits for the release was pushed from the compare stage's view of the cycle before, so it still hears the release. With every release open to the compare stage, the weaker link of the large build reached 81.1% with a new ID per load, 80.9% with four IDs per port and 81.7% with random IDs, but 76.5% with one ID per port. Port loads then took nearly every release, and a retry that waits for a free MSHR asks for the tag pipeline only when the table shows one free, so the oldest lines of an ID waited longest and held the port's later ones. Leaving the released MSHR free whenever the head of the retry queue waits for a free MSHR gave 79.9% with a new ID per load, with four IDs and with one ID per port, and 80.7% with random IDs. The design now leaves a release free only once such a head has waited four cycles since the last retry for a free MSHR went in, and the weaker link reaches 80.1% with a new ID per load and with four IDs per port, 80.0% with one ID per port and 80.6% with random IDs, against 79.7% and 80.3% before, and the small build 85.0% with a new ID per load (``make build/top_perf_read_miss_large/result`` and its variants). The release decides between allocation and retry late in the compare stage's cycle, and the slice's synthesis has not been run on this change. Because an MSHR can now be busy across two owners without a free cycle, the probes give its mean life as the occupancy over the allocations.
 
-The bound on a retry's wait for a free MSHR (Tag pipeline) costs throughput wherever retries starve early, because an MSHR kept for a retry reaches it through the arbitration and read stages, two cycles after its release, where a port load in the compare stage would have taken it at once. On the weaker link of the large build with a new ID per load, a reservation for every retry that waits for a free MSHR, with the head parked, gave 75.8% (78.8% on the small build). Starvation after 8 releases gave 78.5% (80.8%), after 32 releases 79.7%, and after 64 releases 80.4%. With the release hold described above kept beside starvation after 64 releases, the large build gave 79.5% with a new ID per load, with four IDs and with one ID per port, and 80.4% with random IDs. The hold is therefore gone. A retry head that waits for a free MSHR now asks for the pipeline when an MSHR frees in the same cycle, and the MSHR is then reserved for it, which does the hold's work for the oldest lines of an ID. The design starves a retry after 64 releases, and the weaker link of the large build reaches 80.4% with a new ID per load, with four IDs and with one ID per port, and 80.5% with random IDs (``make build/top_perf_read_miss_large/result`` and its variants). In top_perf_read_miss_large five retries starved in one slice and one in the other.
+The bound on a retry's wait for a free MSHR (Tag pipeline) costs throughput wherever retries starve early, because an MSHR kept for a retry reaches it through the arbitration and read stages, two cycles after its release, where a port load in the compare stage would have taken it at once. On the weaker link of the large build with a new ID per load, a reservation for every retry that waits for a free MSHR, with the head parked, gave 75.8% (78.8% on the small build). Starvation after 8 releases gave 78.5% (80.8%), after 32 releases 79.7%, and after 64 releases 80.4%. With the release hold described above kept beside starvation after 64 releases, the large build gave 79.5% with a new ID per load, with four IDs and with one ID per port, and 80.4% with random IDs. The hold is therefore gone. A retry head that waits for a free MSHR now asks for the pipeline when an MSHR frees in the same cycle, and the MSHR is then reserved for it, which does the hold's work for the oldest lines of an ID. The design starves a retry after 64 releases, and the weaker link of the large build reaches 80.4% with a new ID per load, with four IDs and with one ID per port, and 80.5% with random IDs, and the small build 85.0% in all four (``make build/top_perf_read_miss_large/result`` and its variants). In top_perf_read_miss_large five retries starved in one slice and one in the other.
 
 Budgets
 =======
