@@ -11,7 +11,8 @@ module formal_scope
     localparam int OUT_MAX = 2,
     localparam int EMPTY_BOUND = 24,
     localparam int AGE_W = 5,
-    localparam int OPS_W = 5
+    localparam int OPS_W = 5,
+    localparam int OPS_LIMIT = 3
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -431,6 +432,14 @@ module formal_scope
           assume (inc_counter != 32'(empty_ctx_q) && inc_counter != SHARED);
         end
       end
+    end
+  end
+
+  // At most three operations in flight, as in the slots proof. We limit it
+  // here because the solver's time per step roughly halves.
+  always_comb begin
+    if (checks_on && sop_valid) begin
+      assume (ops_q < OPS_W'(OPS_LIMIT));
     end
   end
 

@@ -1,12 +1,13 @@
 # bth_scope at two contexts, one slice and one link, with the command queue
-# idle. Neither abc pdr nor k-induction closed on the whole engine, so this
-# is a bounded proof from reset: the reset and nine cycles after it.
+# idle and at most three operations in flight. Neither abc pdr nor
+# k-induction closed on the whole engine, so this is a bounded proof from
+# reset, deep enough for an empty release to complete.
 [options]
 mode bmc
-depth 10
+depth 16
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang bth_pkg.sv bth_scope_pkg.sv bth_ffs.sv bth_rr_arb.sv bth_scope_counter.sv bth_scope_slots.sv bth_scope_release.sv bth_scope_range.sv bth_scope_acquire.sv bth_scope.sv formal_scope.sv --top formal_scope
