@@ -1,7 +1,7 @@
 # bth_scope at two contexts, one slice and one link, with the command queue
 # idle and at most three operations in flight. Neither abc pdr nor
 # k-induction closed on the whole engine, so this is a bounded proof from
-# reset, deep enough for an empty release to complete.
+# reset, deep enough for the first system-scope release to complete.
 [options]
 mode bmc
 depth 16
