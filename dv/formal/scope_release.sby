@@ -1,7 +1,7 @@
 # bth_scope_release with the counters of two contexts and the shared lines,
 # unbounded by abc pdr, except for the status task, which abc pdr did not
-# close and which is bounded. Bitwuzla takes the status task to 38 steps in
-# about the time that yices needed for 26.
+# close and which is bounded. Bitwuzla takes the status task to 40 steps in
+# under 20 minutes, where yices needed 15 for 26.
 [tasks]
 drain prove
 bound prove
@@ -15,7 +15,7 @@ prove: mode prove
 cover: mode cover
 cover: depth 24
 status: mode bmc
-status: depth 38
+status: depth 40
 status_cover: mode cover
 status_cover: depth 30
 
