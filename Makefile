@@ -6,9 +6,16 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test coverage elab formal formal-long synth pnr model mutants mutants-ci sweep clean
+.PHONY: ci ci-stages ci-mutant-rows ci-mutants lint test coverage elab formal formal-long synth pnr model mutants \
+  mutants-ci sweep clean
 
-ci: lint coverage elab formal mutants-ci
+# The stages of ci share one set of job slots, so that the mutant builds fill
+# the cores that the coverage run leaves idle. A failed stage lets the others
+# finish and fails the run.
+ci:
+	@$(MAKE) --no-print-directory -k $(TEST_JOBS) --output-sync=target ci-stages
+
+ci-stages: ci-mutant-rows coverage formal lint elab ci-mutants
 
 # File lists
 # A build list holds the design as it is synthesized. Lint and simulation add
@@ -73,7 +80,7 @@ FORMAL_DIR := dv/formal
 FORMAL_JOBS := fifo:flop fifo:ram ram_queue:flop ram_queue:macro rr_arb:four rr_arb:five \
   port_order:bmc port_order:cover port_walk link_track xbar_rsp scope_counter:context \
   scope_counter:shared link_aside:departures link_aside:order \
-  mshr:small mshr:frame tag_lookup tag_array tag_arb:retry
+  mshr:small mshr:frame tag_lookup tag_array tag_arb:retry retry_bound:bound
 FORMAL_JOBS += scope_walk:prove scope_walk:bound scope_walk:prove_small scope_walk:bound_small scope_walk:cover
 FORMAL_JOBS += link_aside:progress link_aside:reset link_aside:reset_cover link_aside:reset_rows link_aside_two:cover
 # Cover runs of the scope engine's long proofs, so that CI sees their harnesses
@@ -139,12 +146,20 @@ mutants:
 # Mutation runs of the units whose own tests pass
 MUTANT_CI_UNITS := dv/mutants/ci_units
 
-# Within ci, the tests named by the rows have just run on this tree with
-# coverage counting, so their results serve as the unchanged baseline
-ci: MUTANT_BASELINE := --baseline-from $(BUILD_DIR)/coverage
-
 mutants-ci:
-	@./$(MUTANT_RUNNER) --jobs $(JOBS) --units-file $(MUTANT_CI_UNITS) $(MUTANT_BASELINE)
+	+@./$(MUTANT_RUNNER) --jobs $(JOBS) --units-file $(MUTANT_CI_UNITS)
+
+# Within ci the rows run beside the coverage run and are judged after it. The
+# tests named by the rows have then run on this tree with coverage counting,
+# so their results serve as the unchanged baseline.
+MUTANT_OUTCOMES := $(BUILD_DIR)/mutants/outcomes.tsv
+
+ci-mutant-rows:
+	+@./$(MUTANT_RUNNER) --jobs $(JOBS) --units-file $(MUTANT_CI_UNITS) --save $(MUTANT_OUTCOMES)
+
+ci-mutants: ci-mutant-rows coverage
+	+@./$(MUTANT_RUNNER) --jobs $(JOBS) --units-file $(MUTANT_CI_UNITS) --load $(MUTANT_OUTCOMES) \
+	  --baseline-from $(BUILD_DIR)/coverage
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -3,11 +3,19 @@
 // Every release is matched against the whole ring, so an entry learns of the
 // release of its own fill, and whether that fill failed, however long it
 // waits. The queue has one slot more than the pipeline ever fills, so a
-// waiting head can always go to the back, also with every entry waiting.
+// waiting head can always go to the back, also with every entry waiting. An
+// entry that waits for a free MSHR counts the releases it sees, and after
+// STARVE_FREES of them it starves: it no longer goes to the back, and
+// the slice keeps a free MSHR for each starved entry.
 module bth_slice_retry
   import bth_pkg::*;
   import bth_slice_pkg::*;
-(
+#(
+    parameter  int unsigned SLOTS        = RETRY_SLOTS,
+    parameter  int unsigned STARVE_FREES = RETRY_STARVE_FREES,
+    localparam int unsigned SLOT_W       = $clog2(SLOTS),
+    localparam int unsigned COUNT_W      = $clog2(SLOTS + 1)
+) (
     input  logic                             clk,
     input  logic                             rst_n,
     // Commit stage
@@ -21,16 +29,17 @@ module bth_slice_retry
     input  logic                             pop_ready,
     input  logic                             rotate,
     output logic                             push_room,
-    output logic         [RETRY_COUNT_W-1:0] count,
+    output logic         [      COUNT_W-1:0] count,
+    output logic         [      COUNT_W-1:0] starved_count,
     // MSHR releases
     input  logic                             release_valid,
     input  mshr_id_t                         release_index,
     input  logic                             release_failed
 );
 
-  retry_wait_t  [ RETRY_SLOTS-1:0] wait_q;
-  logic         [RETRY_SLOT_W-1:0] head_q;
-  logic         [RETRY_SLOT_W-1:0] tail_q;
+  retry_wait_t [ SLOTS-1:0] wait_q;
+  logic        [SLOT_W-1:0] head_q;
+  logic        [SLOT_W-1:0] tail_q;
 
   logic                            fifo_push_valid;
   retry_entry_t                    fifo_push_entry;
@@ -40,11 +49,12 @@ module bth_slice_retry
   logic                            fifo_full;
   logic                            fifo_empty;
 
-  function automatic logic [RETRY_SLOT_W-1:0] next_slot(logic [RETRY_SLOT_W-1:0] slot);
-    return (slot == RETRY_SLOT_W'(RETRY_SLOTS - 1)) ? '0 : slot + RETRY_SLOT_W'(1);
+  function automatic logic [SLOT_W-1:0] next_slot(logic [SLOT_W-1:0] slot);
+    return (slot == SLOT_W'(SLOTS - 1)) ? '0 : slot + SLOT_W'(1);
   endfunction
 
-  // An entry waiting on the MSHR released this cycle takes its fill status
+  // An entry waiting on the MSHR released this cycle takes its fill status,
+  // and one waiting for any free MSHR counts the release
   function automatic retry_wait_t heard(retry_wait_t entry, logic valid, mshr_id_t index,
                                         logic failed);
     retry_wait_t result;
@@ -53,19 +63,32 @@ module bth_slice_retry
       result.released = 1'b1;
       result.failed   = failed;
     end
+    if (valid && entry.wait_mshr && !entry.starved) begin
+      result.frees   = entry.frees + RETRY_FREES_W'(1);
+      result.starved = entry.frees == RETRY_FREES_W'(STARVE_FREES - 1);
+    end
     return result;
   endfunction
 
-  // A rotating head is pushed back with its wait state
+  // A rotating head is pushed back with its wait state and count
   assign fifo_push_valid = push_valid || rotate;
   assign fifo_push_entry = push_valid ? push_entry : pop_entry;
-  assign wait_in = heard(
-      push_valid ? push_wait : pop_wait, release_valid, release_index, release_failed
-  );
+
+  always_comb begin
+    retry_wait_t pushed;
+    pushed = pop_wait;
+    if (push_valid) begin
+      pushed = push_wait;
+      pushed.wait_mshr = push_entry.wait_mshr;
+      pushed.frees = '0;
+      pushed.starved = 1'b0;
+    end
+    wait_in = heard(pushed, release_valid, release_index, release_failed);
+  end
 
   bth_fifo #(
       .WIDTH        ($bits(retry_entry_t)),
-      .DEPTH        (RETRY_SLOTS),
+      .DEPTH        (SLOTS),
       .FLOP_MAX_BITS(0)
   ) u_fifo (
       .clk       (clk),
@@ -106,9 +129,11 @@ module bth_slice_retry
     if (!rst_n) begin
       wait_q <= '0;
     end else begin
-      for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
-        if (push_fire && tail_q == RETRY_SLOT_W'(slot)) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (push_fire && tail_q == SLOT_W'(slot)) begin
           wait_q[slot] <= wait_in;
+        end else if (pop_fire && head_q == SLOT_W'(slot)) begin
+          wait_q[slot] <= '0;
         end else if (release_valid) begin
           wait_q[slot] <= heard(wait_q[slot], release_valid, release_index, release_failed);
         end
@@ -119,10 +144,19 @@ module bth_slice_retry
   // The ring is not a power of two long, so the head is picked by compare
   always_comb begin
     pop_wait = '0;
-    for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
-      if (head_q == RETRY_SLOT_W'(slot)) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (head_q == SLOT_W'(slot)) begin
         pop_wait = wait_q[slot];
       end
+    end
+  end
+
+  // Starved entries. Slots are cleared when popped, so only queued entries
+  // count.
+  always_comb begin
+    starved_count = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      starved_count = starved_count + COUNT_W'(wait_q[slot].starved);
     end
   end
 
