@@ -493,7 +493,7 @@ What is proved
    * - ``bth_scope_release`` with the counters
      - as above
      - For any one failed acknowledgement, also one that follows others, every group completion that owes it reports that status or a worse one. While the picked failure is the only one so far, every completion reports exactly what it owes, so a failure is never reported to a group that does not owe it and never twice to one context.
-     - bounded, 38 steps from reset (``smtbmc bitwuzla``, ``scope_release_status``), ``make formal-long``
+     - bounded, 40 steps from reset (``smtbmc bitwuzla``, ``scope_release_status``), ``make formal-long``
    * - ``bth_scope_slots``
      - 2 contexts, command queue idle, tags cut to 3 bits, at most 3 operations in flight
      - Every completion belongs to an operation in flight. A tracked operation is held in exactly one slot or in the completion register from its acceptance until it completes, and it completes once. Two system-scope releases of one context, or of context ALL, complete in acceptance order, whether each is a plain release or a REL_ACQ. A release accepted while the engine holds nothing is queued for its group from the next cycle, and its completion leaves 2 cycles after the group completes. The tracked operation's completion carries the status and lines of the group completion that ends its slot's active state when it is a system-scope REL or REL_ACQ, and ok with 0 lines otherwise.
@@ -509,7 +509,7 @@ The two scope jobs split the engine where the command slots meet the release gro
 
 Together the two jobs give the engine's rules at two contexts. A release is accepted before its group starts or it joins the group, and the group flushes no earlier than that, so at its completion no write of its context or of the shared lines counted in an epoch up to the one current at its acceptance is outstanding, and its own pass's writes have drained too. An empty release, accepted while the engine holds nothing with its context and the shared lines clean and no write of either counter outstanding, is queued in the next cycle. Its group starts in that same cycle, because the group is idle, and completes at most 19 cycles later. The completion leaves 2 cycles after that, so the release completes within 22 cycles of its acceptance, inside the 24 cycles of the interface specification. The 19 cycles are the settle time twice (a flip of its counter made just before the start by another group or by the range walk must settle before the group's own flip, which settles in turn), the request and drain cycles, and a cycle each lost to the completion of the other context and of an ALL group in the completion arbiter. With a bound of 18 the proof finds that case, and the cover run reaches a completion at the bound. The bound task lets no write arrive at all, because with writes of the other counters allowed ``abc pdr`` passed once in 608 seconds and ran out of the 1,200 seconds once on the loaded machine. Writes of the other counters change only when the other groups complete, and the task already lets those groups start, and the range walk flip, in any cycle. The completion arbiter then costs the empty release at most one cycle for the other context and one for an ALL group, whenever they complete. So we expect the bound to hold with such writes too, but that case is argued, not proved. The architecture note's budget of 13 cycles, which is what an empty release takes on a quiet engine, leaves out a flip that is still settling at the start.
 
-The whole-engine job (``scope``) runs the command slots, the release groups, the range walk, the acquire unit and the counters together, against one model of the outstanding writes of each counter epoch. It keeps at most three operations in flight, as the slots proof does, which roughly halves the solver's time per step. Under ``smtbmc bitwuzla`` it reaches 16 steps from reset, which took 1,239 seconds (928 of processor time) at a load average of 15 to 20, so a deeper job would not fit in about 20 minutes, and this one uses about half of the 2,400 seconds that a job of ``make formal-long`` may take. Each step past 12 costs about twice the step before (step 14 took about 5 minutes and step 15 about 9). A tracked system-scope release first completes at step 15. A copy of the harness that asserts that the first tracked release never completes, searching steps 14 to 19, failed at step 15. So did the same copy for the empty release, searching from step 12, and for a first release that completes after a flip of its context's counter since its reference, searching step 15 only, so the drain check meets a completion whose reference epoch was flipped and could still hold a write. The same copy for the second tracked release passed 16 steps (1,316 seconds), so no second release of a context completes within the depth and the order rule is not reached. The empty-release bound of 24 cycles cannot be exceeded within 16 steps either. Both rules rest on the two part proofs.
+The whole-engine job (``scope``) runs the command slots, the release groups, the range walk, the acquire unit and the counters together, against one model of the outstanding writes of each counter epoch. It keeps at most three operations in flight, as the slots proof does, which roughly halves the solver's time per step. Under ``smtbmc bitwuzla`` it reaches 16 steps from reset, which took 1,239 and 870 seconds (928 and 824 of processor time) in two runs at a load average of 13 to 20, so a deeper job would not fit in about 20 minutes, and this one uses about half of the 2,400 seconds that a job of ``make formal-long`` may take. Each step past 12 costs about twice the step before (step 14 took about 5 minutes and step 15 about 9). A tracked system-scope release first completes at step 15. A copy of the harness that asserts that the first tracked release never completes, searching steps 14 to 19, failed at step 15. So did the same copy for the empty release, searching from step 12, and for a first release that completes after a flip of its context's counter since its reference, searching step 15 only, so the drain check meets a completion whose reference epoch was flipped and could still hold a write. The same copy for the second tracked release passed 16 steps (1,316 seconds), so no second release of a context completes within the depth and the order rule is not reached. The empty-release bound of 24 cycles cannot be exceeded within 16 steps either. Both rules rest on the two part proofs.
 
 ``abc pdr`` did not close the whole engine. With the three-operation limit it ran for 25 minutes (656 seconds by its own clock) and was stopped at frame 19, with none of its properties proved and 12 of them timed out in their frames. k-induction with invariants that tie the slots, the release groups and the counters to the harness's model of writes and tags was not tried. Without the limit, step 9 took ``abc bmc3`` 74 seconds, ``btor btormc`` about a minute and ``smtbmc bitwuzla`` about 15 seconds, and a cover run under ``smtbmc yices`` spent over a minute on it. With the limit, ``smtbmc boolector`` and bitwuzla with ``--stbv`` were slower than plain bitwuzla. A copy with the range walk replaced by an idle stub was hardly faster, so the walk's 42-bit addresses are not what costs the time.
 
@@ -607,9 +607,9 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
    * - ``scope_release_status_ok``, ``scope_release_status_cover``
      - 51 (50), 19 (17), each alone at a load average of 14 to 20
    * - ``scope_release_status`` (``make formal-long``)
-     - 724 and 608 (545 and 513) at 34 steps, at a load average of 13 to 18, and about 1,030 at 38 steps beside another job
+     - 724 and 608 (545 and 513) at 34 steps, at a load average of 13 to 18, and 1,155 (1,022) at 40 steps beside another solver run
    * - ``scope`` (``make formal-long``)
-     - 1,239 (928), at a load average of 15 to 20
+     - 1,239 and 870 (928 and 824), at a load average of 13 to 20
    * - ``scope_slots_prove`` (``make formal-long``) and ``scope_slots_cover``, with the status properties
      - 106 (100), 26 (21), each alone at a load average of 14 to 20
    * - ``join_prove`` (``make formal-long``)
@@ -617,7 +617,7 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
    * - whole target
      - 71 to 91 before the last nine jobs, 139 before the MSHR, compare-stage, tag array and arbiter jobs, 296 and 513 with them, and 341 with the scope cover runs but without those, all before the range walk and status jobs
 
-Two bounded proofs take minutes and run in ``make formal-long``, outside CI, because CI has no time to spare for them: ``mshr_bound`` took 151 to 253 seconds on the loaded machine over two runs, and ``scope`` took 1,239 seconds (928 of processor time) at 16 steps, at a load average of 15 to 20. With the fill engine's tag-write rule added, ``mshr_bound`` took 433 seconds in one run at a load average near 20. The aside queue's fence proof (``link_aside_fences``) is unbounded but took 385 to 575 seconds at a load average of 15 to 18, so it runs there too. On the harness with the progress and reset tasks it took 52 seconds (51 of processor time) at a load average of 16 to 20. The join proof (``join_prove``), the task behind the aside head (``link_aside_behind``) and the two-slice aside jobs run there as well. A release of a tracked MSHR after its fill is reached from step 4 on, as a run of a copy of the harness that asserts it never happens showed. A bounded proof passes when no property fails within its depth, and the depth is part of its result.
+Two bounded proofs take minutes and run in ``make formal-long``, outside CI, because CI has no time to spare for them: ``mshr_bound`` took 151 to 253 seconds on the loaded machine over two runs, and ``scope`` took 1,239 and 870 seconds (928 and 824 of processor time) at 16 steps, at a load average of 13 to 20. With the fill engine's tag-write rule added, ``mshr_bound`` took 433 seconds in one run at a load average near 20. The aside queue's fence proof (``link_aside_fences``) is unbounded but took 385 to 575 seconds at a load average of 15 to 18, so it runs there too. On the harness with the progress and reset tasks it took 52 seconds (51 of processor time) at a load average of 16 to 20. The join proof (``join_prove``), the task behind the aside head (``link_aside_behind``) and the two-slice aside jobs run there as well. A release of a tracked MSHR after its fill is reached from step 4 on, as a run of a copy of the harness that asserts it never happens showed. A bounded proof passes when no property fails within its depth, and the depth is part of its result.
 
 The three scope proofs and the status proof with failures (``scope_release_status``) run in ``make formal-long`` as well, and their cover runs (``scope_release_cover``, ``scope_slots_cover``, ``scope_release_status_cover``) in ``make formal``, so that CI sees both harnesses still reach a completion of every tracked release. On the machine at a load average of 13 to 22, ``scope_release_drain`` took 892 and 1,033 seconds of wall-clock time (178 and 159 seconds of processor time), ``scope_release_bound`` 42 to 195 seconds over three runs (21 to 44), and ``scope_slots_prove`` 172 and 199 seconds (60 and 74). The cover runs took 9 to 17 and 32 to 56 seconds. With the REL_ACQ pairing in the slots harness, the scope jobs ran once more together, three at a time at a load average of 17 to 23: ``scope_slots_prove`` took 412 seconds (78 of processor time), ``scope_slots_cover`` 85 (19), ``scope_release_drain`` 1,525 (306), ``scope_release_bound`` 140 (22), ``scope_release_cover`` 28 (5) and the whole-engine ``scope`` job 550 (94). The whole of ``make formal JOBS=2`` with the cover runs took 341 seconds at a load average of about 20, in which the order table's bounded proof alone took 213 seconds. The release tasks are unbounded ``abc pdr`` proofs, which CI has no time for, and the slots induction is over the 120 seconds that a CI job may take on that machine. The drain task took most of what was then the 1,200-second limit of ``make formal-long``, although its processor time is small, so a job of that target may now take 2,400 seconds.
 
@@ -744,7 +744,7 @@ The shared-line rule is stricter than the specification, which lets a release th
 
 The status tasks pick a failure at its acknowledgement and follow it through its epoch's flip and drain. A group's hold on a counter waits from the cycle after the group's flush point, and the holds waiting at a flip take it, so the harness knows which groups took each flip without reading the group registers. The range walk is not free in these tasks. It starts a hold on every counter at once while idle, its holds flip and drain by the counter's rules, and it ends when all of them have drained, as ``bth_scope_range`` does. With the walk's flip requests and flipped flags free, as in the drain task, the walk could flip a counter without the release hearing of it, and the harness would lose a failure that the design cannot lose. The drain properties are left to the drain task.
 
-``abc pdr`` did not close the two properties with failures. On the full status task it ran for 28 minutes (27 minutes of processor time) and proved 30 of its 32 properties, the counters' invariants and the ok property among them, while the other two stayed open near frame 19. The ok property therefore has a task of its own (``scope_release_status_ok``), and the other two are a bounded proof of 38 steps (``scope_release_status``, ``smtbmc bitwuzla``). Bitwuzla passed 34 steps in 724 and 608 seconds (545 and 513 of processor time) in two runs at a load average of 13 to 18, where yices had needed 929 seconds for 26. A third run, to 40 steps, had passed 38 steps after 1,028 seconds, with each step past 32 taking about a minute and a half, so the job keeps 38. The cover run (``scope_release_status_cover``) reaches a report of a shared-line failure, of a failure taken by a context group and by an ALL group at step 11, and of a failure that only the range walk drained at step 19. A route that needs more than one pass of a group, such as a failure owed by the next release after a completed one, is proved only as far as it fits in 38 steps, and the checker checks it in simulation.
+``abc pdr`` did not close the two properties with failures. On the full status task it ran for 28 minutes (27 minutes of processor time) and proved 30 of its 32 properties, the counters' invariants and the ok property among them, while the other two stayed open near frame 19. The ok property therefore has a task of its own (``scope_release_status_ok``), and the other two are a bounded proof of 40 steps (``scope_release_status``, ``smtbmc bitwuzla``). Bitwuzla passed 34 steps in 724 and 608 seconds (545 and 513 of processor time) in two runs at a load average of 13 to 18, where yices had needed 929 seconds for 26. A run to 40 steps passed in 1,155 seconds (1,022 of processor time) beside another solver run, with each step past 32 taking about a minute and a half, so the job keeps 40. The cover run (``scope_release_status_cover``) reaches a report of a shared-line failure, of a failure taken by a context group and by an ALL group at step 11, and of a failure that only the range walk drained at step 19. A route that needs more than one pass of a group, such as a failure owed by the next release after a completed one, is proved only as far as it fits in 40 steps, and the checker checks it in simulation.
 
 The slots harness drives the group completion's status and lines freely. Its induction needed two more invariants, which it asserts. A tracked release has taken its group's completion exactly while its slot waits for the bump or is done, and from then on the slot and the completion register hold what it took.
 
@@ -881,7 +881,7 @@ What is not proved
 - The response crossbar is proved at two slices and two ports. An earlier harness that carried the whole response did not close, neither with ``abc pdr`` in five minutes nor by k-induction. The response is now cut to the fields that the properties read (the port, the status, the slice in the slot's low bit and a 2-bit tag above it), and ``abc pdr`` closes in about 16 seconds. The other fields are only stored and moved with these. The request and fill crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above.
 - The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close under ``abc pdr``, so ``scope`` stays a bounded proof, of 16 steps under ``smtbmc bitwuzla`` with at most three operations in flight, in ``make formal-long``. A system-scope release first completes at step 15, because its old epoch is tested only after the settle time, seven cycles after its flip. The whole-engine proof therefore sees the drain rule on the earliest completions only, and never reaches a second release of a context or the end of the empty-release bound. The release, drain, order, exactly-once and empty-release rules are proved unbounded on the engine's two parts instead (``scope_release`` and ``scope_slots``), and they hold for the whole engine only by the argument above, which joins the two proofs at the interface that each harness models. Both parts run at two contexts, one slice and one link. The slots proof keeps the command queue idle, cuts tags to 3 bits and lets at most three operations be in flight, so it uses the three lowest slots only. Range invalidations and commands from the control unit are therefore not in the slots proof, and completions of the two sources are not ordered against each other, because they leave on ports of their own. A release still waits for an older REL_ACQ of its contexts from the other source, and that wait is checked in simulation only. That an operation completes at all is proved only for the empty release, by its bound, and for the range walk, by its own bound with no write at all. For every other operation the proofs show that it is never lost, so it completes once its group drains, its acquire gets the generation bump and the completion port takes it, and how long that takes depends on the slices and links. The rules are also checked in simulation at full size by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_post_order``, ``a_post_after_rel_acq``, ``a_operations_held``, ``a_empty_release_bound``, ``a_flip_after_drain``, ``a_no_late_increment``), where ``a_empty_release_bound`` watches a release accepted into an idle, clean engine and drops it when a write of its counters arrives or the completion port stalls, and by the scope unit test ``empty_latency``.
 - The range walk is proved on its own (``scope_walk``) at two contexts, with two slices and with the small build's one. Its slices are modelled by the rules it relies on. A slice that shows idle has counted every writeback of the operations it took, and a set operation makes the slice check every way of the set against the range it carries. The slices' own range walk (``bth_slice_tag_inv`` and the revisit queue) has no proof. The counters are free in the main task and rest on their own proof. The bound holds only with no write at all, because a write's answer has no bound at the walk, and its figure of 24 was shown to be the smallest only at two slices. Its status is proved to be the worst acknowledgement between its start and its completion, and the status of one drained write is searched to 24 steps, as described under Range walk. The lines are proved to be the walk's counted writebacks, not the lines the slices actually wrote. The scope checker carries the same rules at full size and is bound in the scope unit tests and the top-level builds (``a_walk_idle``, ``a_walk_quiet_when_idle``, ``a_walk_idle_no_op``, ``a_walk_op_range``, ``a_walk_line_order``, ``a_walk_set_order``, ``a_walk_every_line``, ``a_walk_every_set``, ``a_walk_done_after_drain``, ``a_walk_lines`` and ``a_walk_bound``, with the handshake check it already had). It checks visits through the walk's order, line operations in address order from the base and set operations in set order in each slice, which implies each line exactly once. Its bound watches only walks that start with every counter empty and see no write. The checker carries the status rule as ``a_walk_status``.
-- Completion status with failures is proved to 38 steps in its job, and the unbounded proof covers only the ok case. Exactness is proved only while the picked failure is the only one so far. With several failures the proof shows only that each owed one is reported, with its status or a worse one, and ``a_status_exact`` checks exactness in simulation. Two slices and two links are covered by the checker only. The status of INV_RANGE, which the range walk reports, is not in these proofs, and neither is which writes fail or time out, which is the link's part. In the slots proof a release belongs to the group whose completion arrives while its slot is active, and that the slots queue and start releases in the right group rests on the slots job's order and exactly-once properties.
+- Completion status with failures is proved to 40 steps in its job, and the unbounded proof covers only the ok case. Exactness is proved only while the picked failure is the only one so far. With several failures the proof shows only that each owed one is reported, with its status or a worse one, and ``a_status_exact`` checks exactness in simulation. Two slices and two links are covered by the checker only. The status of INV_RANGE, which the range walk reports, is not in these proofs, and neither is which writes fail or time out, which is the link's part. In the slots proof a release belongs to the group whose completion arrives while its slot is active, and that the slots queue and start releases in the right group rests on the slots job's order and exactly-once properties.
 - Line counts are not proved in the release module. The slots proof shows only that a release carries the lines its group reported. The scope unit testbench checks every release's lines against its own record of the passes.
 - The MSHR table and the fill engine are proved unbounded at 4 MSHRs only. At the full 128 they are proved to 20 steps from reset (``mshr_bound``, ``make formal-long``), which covers allocation, a fill and its release for the two tracked MSHRs, but not long histories. Neither ``abc pdr`` nor k-induction with the engine's invariants finished within ten minutes on the unbounded form at 128. Every entry of the table has the same logic, and 4 MSHRs leave room for the two tracked ones and two others in any state, but the free-entry encoder over 128 entries and the per-generation counts at their full width are covered only by the bounded proof and by simulation. The proofs hold given the neighbours' rules stated above. The compare-stage proof shows the pin and join rules among them, and the join proof shows that the commit stage appends only to a live MSHR of the appended line. The commit stage's other rules are not proved.
 - The join rule is proved as one property across the tag read, compare and commit stages, the tag array, the MSHR table and the fill engine, at 4 MSHRs. At 128 MSHRs only the table's own properties are proved, and only to 20 steps (``mshr_bound``). The tag RAM macros are not in the proof. The harness takes the RAM to return a row in the next cycle as it was before that cycle's write, which is the wrapper's stated behaviour. The init walk is not in the proof either, and the tag RAM starts with any contents. Reset is applied in the first cycle only, so a reset in mid-traffic is checked in simulation only. The job runs on the large build's package, in which the tag carries the slice bit. The same proof with the small build's package (``BTH_SMALL``, no slice bit) also passed when run by hand. The simulation checker ``bth_slice_join_chk`` checks the property and the invariants above at full size in the slice and top-level tests, which bind it (``a_join_own_line``, ``a_frame_holds_line``, ``a_open_alloc_frame``, ``a_append_frame_kept``, ``a_partial_keeps_tag``, ``a_two_step_alloc``, ``a_phase_alloc``, ``a_commit_write_set`` and ``a_phase_tag_written``, with ``a_append_live`` in the MSHR checker).
