@@ -802,7 +802,7 @@ The trackers' hash is checked against the write on the wire, in every task of bo
 
 The cover run (``link_aside_two_cover``) reaches an aside head of slice 0 held by a write from slice 1, a free aside head passed over by the round robin and taken on its next free cycle, and the two discard slots taking requests of different slices in one cycle. With the marks in slice 1 it reaches a request leaving the aside queue behind an older one of its hash and a far atomic sent behind its acknowledged writeback.
 
-Without a rule on the other slice's writes the aside head has no bound. The round robin passes it over at most once while its line is free, but a write of the other slice to a line of the same hash, sent in that cycle, holds it until that write is answered. If its own slice head sends on the same channel meanwhile, the priority moves to the other slice again, and the next such write passes it once more. The cover run reaches one aside head passed over three times in this way, at step 8. In the unit these jobs ran on, nothing limited how often this repeats while the other slice keeps sending writes of lines that share the hash, so the head could wait until it expired. The progress task (``link_aside_two_progress``) therefore assumes that no write of the watched aside head's hash leaves the other slice while it waits. Its E also counts expired requests of the other slice, which the discard slots take first when they are older. The round robin may then pass the head over once, which adds G + 1 cycles to the one-slice bound. The induction adds to the progress invariants a count of these passes, at most one, and the rule that a passed-over head keeps the arbiter's priority. The tight task (``link_aside_two_progress_tight``) runs without the progress invariants and with a bound of 10 cycles in place of 11, and finds the late head at step 15, so the bound of 11 is reached.
+On the link these jobs ran on, the aside head has no bound without a rule on the other slice's writes. The round robin passes it over at most once while its line is free, but a write of the other slice to a line of the same hash, sent in that cycle, holds it until that write is answered. If its own slice head sends on the same channel meanwhile, the priority moves to the other slice again, and the next such write passes it once more. The cover run reaches one aside head passed over three times in this way, at step 8. In the unit these jobs ran on, nothing limited how often this repeats while the other slice keeps sending writes of lines that share the hash, so the head could wait until it expired. The progress task (``link_aside_two_progress``) therefore assumes that no write of the watched aside head's hash leaves the other slice while it waits. Its E also counts expired requests of the other slice, which the discard slots take first when they are older. The round robin may then pass the head over once, which adds G + 1 cycles to the one-slice bound. The induction adds to the progress invariants a count of these passes, at most one, and the rule that a passed-over head keeps the arbiter's priority. The tight task (``link_aside_two_progress_tight``) runs without the progress invariants and with a bound of 10 cycles in place of 11, and finds the late head at step 15, so the bound of 11 is reached.
 
 The link now keeps the other slice's writes and far atomics of the head's hash behind the head when they are younger by stamp, or of the same stamp and reached their own head later. The assumption can therefore be narrowed to writes of the other slice that are older than the head in that order. Such a write entered the other slice before the head, or in the head's tick, so their number is bounded when the head enters, and each passes the head at most once. That narrower assumption has not been run. The progress task as written still assumes no such write at all. The harness reads the unit's channel candidates, so it takes a head held by this order as not free, and "passed over at most once by the round robin" keeps its meaning. To state the order itself, the harness would need the two heads' hashes and stamps and the unit's arrival flops (``head_before_aside_q`` and its three siblings in ``bth_link_issue``). The issue checker asserts the order in simulation (``a_write_hash_order``).
 
