@@ -559,6 +559,7 @@ class Bench {
   void check_deadlines();
   void check_answer_bounds();
   void count_requests_ahead_of_writes();
+  void count_atomic_write_expiry();
   bool read_credit_held() const;
   bool quiet() const;
   void report();
@@ -1005,6 +1006,56 @@ void Bench::build_script() {
           }
         }
         add(cycle, slice, round % 4 < 2 ? kRead : kAtomic, line, kMsgData, s_.latency).answer_bound = true;
+      }
+    } else if (name == "aside_other_writes") {
+      if (kSlices < 2) {
+        fail("script %s needs two slices", name.c_str());
+        return;
+      }
+      // Slice 0 holds a far atomic, or a write with a load behind it, aside
+      // behind a write of its line. Slice 1 then pushes 2 to 9 writes of
+      // lines that share that line hash, which stand aside there, while
+      // slice 0's own head sends a write of a fresh line every 12 cycles.
+      // None of the slice 1 writes counts in j, since all are younger.
+      const int64_t at = start + round * 1200;
+      const uint64_t own = line_for_slice(line, 0);
+      const bool load = round % 2;
+      const int others = 2 + round % 8;
+      add(at, 0, kWrite, own, kMsgAck, s_.latency);
+      if (load) {
+        add(at + 1, 0, kWrite, own, kMsgAck, s_.latency);
+        add(at + 2, 0, kRead, own, kMsgData, s_.latency).answer_bound = true;
+      } else {
+        add(at + 1, 0, kAtomic, own, kMsgData, s_.latency).answer_bound = true;
+      }
+      for (int index = 0; index < others; ++index) {
+        // Bits k and k + 20 cancel in the hash, and bits 0 and 20 flip the slice
+        const int bit = index == 0 ? 0 : 3 + index;
+        const uint64_t twin = own ^ 1 ^ (1ull << 20) ^ (index ? (1ull << bit) ^ (1ull << (bit + 20)) : 0);
+        if (line_hash(twin) != line_hash(own) || line_slice(twin) != 1) {
+          fail("script: line %011" PRIx64 " is not a slice 1 twin of %011" PRIx64, twin, own);
+        }
+        add(at + 4 + index, 1, kWrite, twin, kMsgAck, s_.latency);
+      }
+      for (int index = 0; index < 60; ++index) {
+        add(at + 6 + 12 * index, 0, kWrite, own + 0x1000 + uint64_t(index) * 2, kMsgAck, s_.latency);
+      }
+    } else if (name == "atomic_write_expiry") {
+      if (kSlices < 2) {
+        fail("script %s needs two slices", name.c_str());
+        return;
+      }
+      // Slice 0 pushes far atomics and slice 1 writes, each one per cycle
+      // for 16 to 48 cycles, all to fresh lines. Every one is sent and
+      // answered only after it has expired, so both classes expire on the
+      // wire in the same ticks.
+      const int64_t at = start + round * 600 + round % 16;
+      const int counts[5] = {16, 24, 32, 40, 48};
+      const int count = counts[round % 5];
+      const int late = 2 * int(cfg_.timeout) + 64;
+      for (int index = 0; index < count; ++index) {
+        add(at + index, 0, kAtomic, line + 0x100 + uint64_t(index) * 2, kMsgData, late);
+        add(at + index, 1, kWrite, line + 0x800 + uint64_t(index) * 2, kMsgAck, late);
       }
     } else if (name == "aside_expiry") {
       // Four lines whose writes the home never answers, and a read of one of
@@ -1927,6 +1978,37 @@ void Bench::count_requests_ahead_of_writes() {
   if (met == 0) fail("no younger timeout was answered beside an unsent write's expiry, so the case was not built");
 }
 
+// In the far atomic and write expiry case: timeout answers of far atomics
+// and writes that expired on the wire, counted in windows of T/2 cycles. A
+// run in which no window holds at least 12 of each class has not built the
+// case.
+void Bench::count_atomic_write_expiry() {
+  std::vector<std::pair<int64_t, Kind>> answers;
+  for (const auto& stored : store_) {
+    const Request* request = stored.get();
+    if (request->kind == kRead || request->abandoned || !request->done) continue;
+    if (request->answer_status != kTimeout || request->send_cycle < 0) continue;
+    answers.push_back({request->done_cycle, request->kind});
+  }
+  std::sort(answers.begin(), answers.end());
+  const int64_t window = int64_t(cfg_.timeout) / 2;
+  int64_t best = 0;
+  size_t last = 0;
+  int counts[3] = {};
+  for (size_t first = 0; first < answers.size(); ++first) {
+    while (last < answers.size() && answers[last].first < answers[first].first + window) {
+      counts[answers[last].second]++;
+      last++;
+    }
+    best = std::max<int64_t>(best, std::min(counts[kWrite], counts[kAtomic]));
+    counts[answers[first].second]--;
+  }
+  std::printf("timeout answers of requests on the wire: %zu, at most %" PRId64
+              " of each class within %" PRId64 " cycles\n",
+              answers.size(), best, window);
+  if (best < 12) fail("far atomics and writes did not expire on the wire together, so the case was not built");
+}
+
 // Answer bound of a system-scope load or atomic, 32 + j (H + 16) + n cycles,
 // taken here from the request's entry into its slice-to-link queue to its
 // fill. The port adds cycles on both sides, so a request over the bound here
@@ -1939,6 +2021,8 @@ void Bench::check_answer_bounds() {
   uint64_t checked = 0;
   int64_t smallest = INT64_MAX;
   int64_t most_aside = 0;
+  int64_t fewest_rivals = INT64_MAX;
+  int64_t most_passed = 0;
   for (const auto& stored : store_) {
     const Request* request = stored.get();
     if (!request->answer_bound || request->abandoned) continue;
@@ -1982,10 +2066,25 @@ void Bench::check_answer_bounds() {
       aside += other == request || left > request->head_cycle;
     }
     most_aside = std::max(most_aside, aside);
+    // Younger writes of its line hash from another slice that had entered
+    // before it left, and those of them sent ahead of it
+    int64_t rivals = 0;
+    int64_t passed = 0;
+    for (const auto& other_stored : store_) {
+      const Request* other = other_stored.get();
+      if (other->link != request->link || other->slice == request->slice || other->kind == kRead) continue;
+      if (other->entry_cycle <= request->entry_cycle || other->entry_cycle > request->send_cycle) continue;
+      if (line_hash(other->line) != hash) continue;
+      rivals++;
+      passed += other->send_cycle >= 0 && other->send_cycle < request->send_cycle;
+    }
+    fewest_rivals = std::min(fewest_rivals, rivals);
+    most_passed = std::max(most_passed, passed);
     std::printf("answer bound: request %" PRIu64 " (%s, slice %d) aside %" PRId64 " j %" PRId64 " n %" PRId64
-                " start +%" PRId64 " latency %" PRId64 " bound %" PRId64 " margin %" PRId64 "\n",
+                " start +%" PRId64 " latency %" PRId64 " bound %" PRId64 " margin %" PRId64
+                ", other-slice writes of its hash %" PRId64 " waiting, %" PRId64 " sent ahead\n",
                 request->id, request->kind == kRead ? "load" : "far atomic", request->slice, aside, j, n,
-                start - request->entry_cycle, latency, bound, bound - latency);
+                start - request->entry_cycle, latency, bound, bound - latency, rivals, passed);
     if (latency > bound) {
       fail("request %" PRIu64 " (line %011" PRIx64 ") answered %" PRId64 " cycles after its start, bound %" PRId64
            " (j %" PRId64 ", H %" PRId64 ", n %" PRId64 ")",
@@ -1998,7 +2097,15 @@ void Bench::check_answer_bounds() {
     std::printf("answer bound: %" PRIu64 " requests checked at H = %" PRId64 ", smallest margin %" PRId64
                 " cycles, up to %" PRId64 " requests aside\n",
                 checked, home_latency_max_, smallest, most_aside);
-    if (most_aside < 32) fail("no checked request stood aside as the 32nd, so the case was not built");
+    if (s_.script != "aside_other_writes" && most_aside < 32) {
+      fail("no checked request stood aside as the 32nd, so the case was not built");
+    }
+    if (s_.script == "aside_other_writes") {
+      std::printf("answer bound: at least %" PRId64 " younger writes of the other slice waited on each request's"
+                  " hash, at most %" PRId64 " were sent ahead of one\n",
+                  fewest_rivals, most_passed);
+      if (fewest_rivals < 2) fail("a checked request met fewer than two other-slice writes of its hash");
+    }
   }
 }
 
@@ -2456,6 +2563,7 @@ int Bench::run() {
   }
   check_answer_bounds();
   if (s_.script.rfind("aside_write_expiry", 0) == 0) count_requests_ahead_of_writes();
+  if (s_.script == "atomic_write_expiry") count_atomic_write_expiry();
   report();
   if (!s_.script.empty()) std::printf("far atomics refused after a failed writeback: %" PRIu64 "\n", refused_atomics_);
   std::printf("%s: %" PRIu64 " cycles, %" PRIu64 " requests, %" PRIu64 " answered, %" PRIu64 " resets, %" PRIu64
@@ -2676,7 +2784,8 @@ bool make_scenario(const std::string& name, Scenario& s) {
       || name == "aside_chains" || name == "aside_write_expiry" || name == "aside_write_expiry_writes"
       || name == "aside_write_expiry_other" || name == "aside_write_expiry_other_slow"
       || name == "aside_write_expiry_head" || name == "aside_write_expiry_both"
-      || name == "aside_bound_writes" || name == "aside_bound_behind") {
+      || name == "aside_bound_writes" || name == "aside_bound_behind" || name == "aside_other_writes"
+      || name == "atomic_write_expiry") {
     // Directed cases of the aside queue, every line on link 0
     s.script = name;
     s.one_link = true;
@@ -2713,6 +2822,19 @@ bool make_scenario(const std::string& name, Scenario& s) {
       s.latency = 40;
       s.rounds = name == "aside_bound_writes" ? 32 : 35;
       s.max_cycles = 400000;
+    }
+    if (name == "aside_other_writes") {
+      s.timeout = 8192;
+      s.latency = 40;
+      s.rounds = 32;
+    }
+    if (name == "atomic_write_expiry") {
+      s.unique_acct = true;
+      s.timeout = 64;
+      s.init_delay = 8;
+      s.ack_delay = 16;
+      s.wr_grant = 128;
+      s.strict_timeout = true;
     }
     if (name == "aside_expiry") {
       s.timeout = 64;
