@@ -85,7 +85,14 @@ bind bth_link_issue bth_link_issue_chk #(
     .read_from_aside          (read_from_aside),
     .write_from_aside         (write_from_aside),
     .fill_candidate_aside     (fill_candidate_aside),
-    .write_candidate_aside    (write_candidate_aside)
+    .write_candidate_aside    (write_candidate_aside),
+    .xbar_link_lreq_stamp     (xbar_link_lreq_stamp),
+    .aside_request            (aside_request),
+    .aside_stamp              (aside_stamp),
+    .aside_live               (aside_live),
+    .head_live                (head_live),
+    .write_grant              (write_grant),
+    .write_go                 (write_go)
 );
 
 bind bth_link_aside bth_link_aside_chk #(

@@ -43,7 +43,14 @@ module bth_link_issue_chk
     input logic            [NUM_SLICES-1:0] read_from_aside,
     input logic            [NUM_SLICES-1:0] write_from_aside,
     input logic            [NUM_SLICES-1:0] fill_candidate_aside,
-    input logic            [NUM_SLICES-1:0] write_candidate_aside
+    input logic            [NUM_SLICES-1:0] write_candidate_aside,
+    input stamp_t                           xbar_link_lreq_stamp         [NUM_SLICES],
+    input slice_link_req_t                  aside_request                [NUM_SLICES],
+    input stamp_t                           aside_stamp                  [NUM_SLICES],
+    input logic            [NUM_SLICES-1:0] aside_live,
+    input logic            [NUM_SLICES-1:0] head_live,
+    input logic            [NUM_SLICES-1:0] write_grant,
+    input logic                             write_go
 );
 
   localparam int PASS_W = $clog2(NUM_SLICES + 1);
@@ -102,6 +109,46 @@ module bth_link_issue_chk
       issue_track_write_entry.line_addr
   ))
   else $error("write tracker takes a wrong line hash");
+
+  // Line hash order between slices. A write or far atomic on the wire leaves
+  // no older request of its line hash waiting at the front of another slice,
+  // equal stamps counting the lower slice as older.
+  logic   write_passes_older;
+  stamp_t sent_elapsed;
+  int     sent_slice;
+
+  always_comb begin
+    write_passes_older = 1'b0;
+    sent_elapsed       = '0;
+    sent_slice         = 0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      if (write_grant[slice]) begin
+        sent_slice   = slice;
+        sent_elapsed = stamp_q - (write_from_aside[slice] ? aside_stamp[slice]
+            : xbar_link_lreq_stamp[slice]);
+      end
+    end
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      if (slice != sent_slice) begin
+        if (aside_live[slice] && line_hash(aside_request[slice].line_addr) == issue_track_write_hash
+            && (stamp_t'(stamp_q - aside_stamp[slice]) > sent_elapsed
+            || (stamp_t'(stamp_q - aside_stamp[slice]) == sent_elapsed && slice < sent_slice))) begin
+          write_passes_older = 1'b1;
+        end
+        if (head_live[slice] && line_hash(xbar_link_lreq[slice].line_addr) == issue_track_write_hash
+            && (stamp_t'(stamp_q - xbar_link_lreq_stamp[slice]) > sent_elapsed
+            || (stamp_t'(stamp_q - xbar_link_lreq_stamp[slice]) == sent_elapsed
+            && slice < sent_slice))) begin
+          write_passes_older = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_write_hash_order :
+  assert property (@(posedge clk) disable iff (checks_off) write_go |-> !write_passes_older)
+  else $error("write to line %h passes an older request of its line hash in another slice",
+              issue_track_write_entry.line_addr);
 
   // One discard per class, from different slices
   a_discard_picks :

@@ -80,6 +80,11 @@ module bth_link_issue
   slice_link_req_t                  aside_request         [NUM_SLICES];
   stamp_t                           aside_stamp           [NUM_SLICES];
 
+  logic            [NUM_SLICES-1:0] aside_live;
+  logic            [NUM_SLICES-1:0] head_live;
+  logic            [NUM_SLICES-1:0] aside_held;
+  logic            [NUM_SLICES-1:0] head_held;
+
   logic            [NUM_SLICES-1:0] read_request;
   logic            [NUM_SLICES-1:0] read_from_aside;
   logic            [NUM_SLICES-1:0] write_request;
@@ -271,14 +276,19 @@ module bth_link_issue
     assign aside_elapsed[slice] = stamp_q - aside_stamp[slice];
     assign aside_expired[slice] = aside_valid && (aside_late || aside_fenced);
     assign aside_send_ok[slice] = aside_valid && !aside_expired[slice] && !aside_blocked;
+    assign aside_live[slice] = aside_valid && !aside_expired[slice];
+    assign head_live[slice] = head_valid[slice] && !head_expired[slice];
 
-    // Channel candidates, the older aside request first
+    // Channel candidates, the older aside request first. A write or far
+    // atomic also waits for older requests of its line hash at the front of
+    // another slice.
     assign read_from_aside[slice] = aside_send_ok[slice] && aside_head.kind == LREQ_READ;
-    assign write_from_aside[slice] = aside_send_ok[slice] && aside_head.kind != LREQ_READ;
+    assign write_from_aside[slice] = aside_send_ok[slice] && aside_head.kind != LREQ_READ
+        && !aside_held[slice];
     assign read_request[slice] = read_from_aside[slice]
         || (head_send_ok[slice] && head.kind == LREQ_READ);
     assign write_request[slice] = write_from_aside[slice]
-        || (head_send_ok[slice] && head.kind != LREQ_READ);
+        || (head_send_ok[slice] && head.kind != LREQ_READ && !head_held[slice]);
 
     assign aside_sent[slice] = (read_go && read_grant[slice] && read_from_aside[slice])
         || (write_go && write_grant[slice] && write_from_aside[slice]);
@@ -310,6 +320,53 @@ module bth_link_issue
     assign link_xbar_lreq_ready[slice] = head_sent[slice] || head_moved[slice]
         || head_discarded[slice];
   end
+  // ---------------------------------------------------------------------------
+  // Line hash order between slices
+  // ---------------------------------------------------------------------------
+  // A write sent by one slice holds every request of its line hash for a
+  // round trip, so without this rule the round robin could let a stream of
+  // another slice's writes pass an aside head of the same hash indefinitely.
+  // A write-channel candidate therefore waits while another slice has an
+  // older live request of its hash at its aside head or slice head. Equal
+  // stamps go to the lower slice, which keeps the order total, so two
+  // candidates never wait for each other. Only hashes and stamps of queue
+  // outputs are compared, not the tracker match.
+  function automatic logic older_front(stamp_t elapsed, int slice, stamp_t other_elapsed,
+                                       int other_slice);
+    return elapsed > other_elapsed || (elapsed == other_elapsed && slice < other_slice);
+  endfunction
+
+  always_comb begin
+    aside_held = '0;
+    head_held  = '0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int other = 0; other < NUM_SLICES; other++) begin
+        if (other != slice) begin
+          if (aside_live[other]
+              && issue_track_head_hash[NUM_SLICES+other] == issue_track_head_hash[NUM_SLICES+slice]
+              && older_front(aside_elapsed[other], other, aside_elapsed[slice], slice)) begin
+            aside_held[slice] = 1'b1;
+          end
+          if (head_live[other]
+              && issue_track_head_hash[other] == issue_track_head_hash[NUM_SLICES+slice]
+              && older_front(head_elapsed[other], other, aside_elapsed[slice], slice)) begin
+            aside_held[slice] = 1'b1;
+          end
+          if (aside_live[other]
+              && issue_track_head_hash[NUM_SLICES+other] == issue_track_head_hash[slice]
+              && older_front(aside_elapsed[other], other, head_elapsed[slice], slice)) begin
+            head_held[slice] = 1'b1;
+          end
+          if (head_live[other]
+              && issue_track_head_hash[other] == issue_track_head_hash[slice]
+              && older_front(head_elapsed[other], other, head_elapsed[slice], slice)) begin
+            head_held[slice] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Channel arbitration
   // ---------------------------------------------------------------------------
