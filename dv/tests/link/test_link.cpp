@@ -1012,33 +1012,35 @@ void Bench::build_script() {
         fail("script %s needs two slices", name.c_str());
         return;
       }
-      // Slice 0 holds a far atomic, or a write with a load behind it, aside
-      // behind a write of its line. Slice 1 then pushes 2 to 9 writes of
-      // lines that share that line hash, which stand aside there, while
-      // slice 0's own head sends a write of a fresh line every 12 cycles.
-      // None of the slice 1 writes counts in j, since all are younger.
+      // One slice holds a far atomic, or a write with a load behind it,
+      // aside behind a write of its line. The other slice then pushes 2 to 9
+      // writes of lines that share that line hash, which stand aside there,
+      // while the first slice's own head sends a write of a fresh line every
+      // 12 cycles. None of the other slice's writes counts in j, since all
+      // are younger. Each slice takes both parts in turn.
       const int64_t at = start + round * 1200;
-      const uint64_t own = line_for_slice(line, 0);
+      const int slice = (round / 2) % 2;
+      const uint64_t own = line_for_slice(line, slice);
       const bool load = round % 2;
-      const int others = 2 + round % 8;
-      add(at, 0, kWrite, own, kMsgAck, s_.latency);
+      const int others = 2 + (round / 4) % 8;
+      add(at, slice, kWrite, own, kMsgAck, s_.latency);
       if (load) {
-        add(at + 1, 0, kWrite, own, kMsgAck, s_.latency);
-        add(at + 2, 0, kRead, own, kMsgData, s_.latency).answer_bound = true;
+        add(at + 1, slice, kWrite, own, kMsgAck, s_.latency);
+        add(at + 2, slice, kRead, own, kMsgData, s_.latency).answer_bound = true;
       } else {
-        add(at + 1, 0, kAtomic, own, kMsgData, s_.latency).answer_bound = true;
+        add(at + 1, slice, kAtomic, own, kMsgData, s_.latency).answer_bound = true;
       }
       for (int index = 0; index < others; ++index) {
         // Bits k and k + 20 cancel in the hash, and bits 0 and 20 flip the slice
         const int bit = index == 0 ? 0 : 3 + index;
         const uint64_t twin = own ^ 1 ^ (1ull << 20) ^ (index ? (1ull << bit) ^ (1ull << (bit + 20)) : 0);
-        if (line_hash(twin) != line_hash(own) || line_slice(twin) != 1) {
-          fail("script: line %011" PRIx64 " is not a slice 1 twin of %011" PRIx64, twin, own);
+        if (line_hash(twin) != line_hash(own) || line_slice(twin) != 1 - slice) {
+          fail("script: line %011" PRIx64 " is not a twin of %011" PRIx64 " on the other slice", twin, own);
         }
-        add(at + 4 + index, 1, kWrite, twin, kMsgAck, s_.latency);
+        add(at + 4 + index, 1 - slice, kWrite, twin, kMsgAck, s_.latency);
       }
       for (int index = 0; index < 60; ++index) {
-        add(at + 6 + 12 * index, 0, kWrite, own + 0x1000 + uint64_t(index) * 2, kMsgAck, s_.latency);
+        add(at + 6 + 12 * index, slice, kWrite, own + 0x1000 + uint64_t(index) * 2, kMsgAck, s_.latency);
       }
     } else if (name == "atomic_write_expiry") {
       if (kSlices < 2) {
