@@ -153,6 +153,8 @@ A head that must wait joins the slot of its hash if the line table has one, and 
 
 The aside head is compared with every write tracker's hash in each cycle, so it waits for the writes its own predecessors sent from the aside queue as well as for those it found on entry. The tracker unit is built with one compare row per slice head and one per aside head. The aside head is sent in the cycle after the answer that frees its last matching tracker, as the slot was.
 
+Two slices share no line, but they do share line hashes, and a write sent by one slice holds every request of its hash on the link for a round trip. The round robin alone does not keep such requests in order. Say slice 0 has a far atomic aside behind a write of its line, and slice 1 has writes of other lines with the same hash. When the first write is answered, the atomic and slice 1's next write are free in the same cycle. If slice 0's own head sent the last write on the channel, the grant goes to slice 1, and the atomic waits another round trip. That repeats for as long as slice 1 keeps sending writes of the hash, although none of them was ahead of the atomic. The link test aside_other_writes builds this with 2 to 9 such writes, and before the rule below the answer bound was missed by up to 250 cycles. We therefore keep a write or far atomic of one slice off the wr channel while another slice has an older request of the same hash at its aside head or slice head, unexpired. The age comes from the stamps. A stamp counts ticks of T/16, which is 512 cycles at the default T, so many requests share one. Equal stamps are therefore ordered by which request reached its slice head or aside head first, and by slice within one cycle. A flop per pair of heads of different slices holds that order, four flops on the large build. The order is total, so two requests never wait for each other. Among requests of one tick, a request that reached its head later can still be passed by those already waiting at the other slice's two heads, at most two per step of its own aside queue. Reads are not held, because a read on the wire holds nothing back. The compares take only the hashes and stamps of the heads and the pair flops, all from flops and queue outputs, and they feed the channel request beside the tracker match. The issue checker asserts the rule for strictly older stamps (``a_write_hash_order``).
+
 The far-atomic fence follows the position of the atomic. A system-scope atomic's writeback and its far atomic are pushed back to back into their slice's queue and are of one line, so when the write leaves (sent or discarded) the atomic is the next request to leave the place the write left from. We keep three kinds of fence, each holding the write's tracker and whether the write failed.
 
 * A write that leaves the slice head sets the head fence. The next request to leave the slice head is its atomic. If the atomic stands aside, it claims a new slot (its line had nothing aside when the write was sent) and the fence moves into that slot's fence.
@@ -171,7 +173,7 @@ Every request is aged from its push into its slice-to-link queue, so a request s
 
 Expired requests leave on two paths per link: fills (reads and far atomics) and write answers, one of each per cycle. Each path answers its requests in the order they entered, to within one tick. An expired tracker keeps counting ticks up to an age of 21, and its timeout engine takes the oldest age present, in any order within that age. The engine's search is the same first-one search as before, over the trackers of that age only. The discard slot of each class takes the oldest unsent expired request of either slice by stamp, and a slice whose expired write stands aside while an expired read waits at its slice head gives its one departure of the cycle to the write, which entered first. An engine's answer reaches its path one cycle after the engine goes, so an unsent request can find the path taken. When that request is at least as old as the engine's age group, the engine sits out the cycle and the request takes the path in the next. When both engines want the fill path, the older group goes first, and equal groups take turns. A completion that reads its tracker's row holds that class's engine for the cycle, and a late answer to a tracker already answered holds nothing.
 
-In age order, a request that has expired waits only for requests of its class that entered no later than one tick after it. A path answers one request per cycle while any waits, and the intake limit lets at most T/8 - 4 more requests of a class in than there were cycles. An answer therefore leaves at most T + T/16 + 2 cycles for the expiry, T/16 for the tick and T/8 - 4 for the intake after the request's entry, plus a few cycles of pipeline, which is inside 1.25 T + 16. Three things can add a cycle here and there. A write completion under lookup makes an engine give way even when it answers a far atomic and leaves the write path free. Trackers older than 21 ticks share one group. Far atomics take their timeouts from the write trackers, whose engine serves both paths one answer per cycle, so a mass expiry of far atomics and writes together drains at one per cycle, not two. The link checker asserts the bound for every timeout answer, taking each request to have entered in the last cycle of its tick, and the link tests aside_write_expiry_other, _head, _both and _other_slow put unsent writes beside 40 or 120 younger timeouts of the other slice. With two slices feeding one link, requests can enter at two per cycle, more than one path drains, so the crossbar lets the requests of each class into a link's queues at most T/8 - 4 ahead of one per cycle. At the default timeout the limit is far above anything the trackers and queues can hold, and it never binds. At T = 64 it is 4 requests, and the link tests one_link_expiry and one_link_expiry_mixed feed one link from both slices there.
+In age order, a request that has expired waits only for requests of its class that entered no later than one tick after it. A path answers one request per cycle while any waits, and the intake limit lets at most T/8 - 4 more requests of a class in than there were cycles. An answer therefore leaves at most T + T/16 + 2 cycles for the expiry, T/16 for the tick and T/8 - 4 for the intake after the request's entry, plus a few cycles of pipeline, which is inside 1.25 T + 16. Three things can add a cycle here and there. A write completion under lookup makes an engine give way even when it answers a far atomic and leaves the write path free. Trackers older than 21 ticks share one group. Far atomics take their timeouts from the write trackers, whose engine serves both paths one answer per cycle, so a mass expiry of far atomics and writes together drains at one per cycle, not two. The intake limit lets both classes in at one per cycle each, so this case is not covered by the argument above, and it does break the bound. The link test atomic_write_expiry sends 16 to 48 far atomics from one slice and as many writes from the other, one of each per cycle at T = 64, and the link checker finds write tracker timeouts answered past 96 cycles. The link checker asserts the bound for every timeout answer, taking each request to have entered in the last cycle of its tick, and the link tests aside_write_expiry_other, _head, _both and _other_slow put unsent writes beside 40 or 120 younger timeouts of the other slice. With two slices feeding one link, requests can enter at two per cycle, more than one path drains, so the crossbar lets the requests of each class into a link's queues at most T/8 - 4 ahead of one per cycle. At the default timeout the limit is far above anything the trackers and queues can hold, and it never binds. At T = 64 it is 4 requests, and the link tests one_link_expiry and one_link_expiry_mixed feed one link from both slices there.
 
 Read misses
 ===========

@@ -90,6 +90,7 @@ bind bth_link_issue bth_link_issue_chk #(
     .aside_request            (aside_request),
     .aside_stamp              (aside_stamp),
     .aside_live               (aside_live),
+    .aside_present            (aside_present),
     .head_live                (head_live),
     .write_grant              (write_grant),
     .write_go                 (write_go)

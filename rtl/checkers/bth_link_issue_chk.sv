@@ -48,6 +48,7 @@ module bth_link_issue_chk
     input slice_link_req_t                  aside_request                [NUM_SLICES],
     input stamp_t                           aside_stamp                  [NUM_SLICES],
     input logic            [NUM_SLICES-1:0] aside_live,
+    input logic            [NUM_SLICES-1:0] aside_present,
     input logic            [NUM_SLICES-1:0] head_live,
     input logic            [NUM_SLICES-1:0] write_grant,
     input logic                             write_go
@@ -111,34 +112,80 @@ module bth_link_issue_chk
   else $error("write tracker takes a wrong line hash");
 
   // Line hash order between slices. A write or far atomic on the wire leaves
-  // no older request of its line hash waiting at the front of another slice,
-  // equal stamps counting the lower slice as older.
-  logic   write_passes_older;
-  stamp_t sent_elapsed;
-  int     sent_slice;
+  // no older request of its line hash waiting at the head or aside head of
+  // another slice. Older is an older stamp, or the same stamp and an earlier
+  // arrival at that head, or the same cycle and a lower slice. Arrivals are
+  // kept here by cycle count.
+  logic [31:0] cycle_q;
+  logic [31:0] head_arrival_q [NUM_SLICES];
+  logic [31:0] aside_arrival_q[NUM_SLICES];
+  logic [31:0] head_arrival   [NUM_SLICES];
+  logic [31:0] aside_arrival  [NUM_SLICES];
+  logic [NUM_SLICES-1:0] head_stays_q;
+  logic [NUM_SLICES-1:0] aside_stays_q;
+
+  always_comb begin
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      head_arrival[slice]  = head_stays_q[slice] ? head_arrival_q[slice] : cycle_q;
+      aside_arrival[slice] = aside_stays_q[slice] ? aside_arrival_q[slice] : cycle_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q       <= '0;
+      head_stays_q  <= '0;
+      aside_stays_q <= '0;
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        head_arrival_q[slice]  <= '0;
+        aside_arrival_q[slice] <= '0;
+      end
+    end else begin
+      cycle_q <= cycle_q + 32'd1;
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        head_stays_q[slice]    <= xbar_link_lreq_valid[slice] && !link_xbar_lreq_ready[slice];
+        aside_stays_q[slice]   <= aside_present[slice] && !aside_sent[slice] && !aside_discarded[slice];
+        head_arrival_q[slice]  <= head_arrival[slice];
+        aside_arrival_q[slice] <= aside_arrival[slice];
+      end
+    end
+  end
+
+  function automatic logic waits_longer(stamp_t elapsed, logic [31:0] arrival, int slice,
+                                        stamp_t sent, logic [31:0] sent_arrival, int sent_at);
+    if (elapsed != sent) return elapsed > sent;
+    if (arrival != sent_arrival) return arrival < sent_arrival;
+    return slice < sent_at;
+  endfunction
+
+  logic        write_passes_older;
+  stamp_t      sent_elapsed;
+  logic [31:0] sent_arrival;
+  int          sent_slice;
 
   always_comb begin
     write_passes_older = 1'b0;
     sent_elapsed       = '0;
+    sent_arrival       = '0;
     sent_slice         = 0;
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       if (write_grant[slice]) begin
         sent_slice   = slice;
         sent_elapsed = stamp_q - (write_from_aside[slice] ? aside_stamp[slice]
             : xbar_link_lreq_stamp[slice]);
+        sent_arrival = write_from_aside[slice] ? aside_arrival[slice] : head_arrival[slice];
       end
     end
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       if (slice != sent_slice) begin
         if (aside_live[slice] && line_hash(aside_request[slice].line_addr) == issue_track_write_hash
-            && (stamp_t'(stamp_q - aside_stamp[slice]) > sent_elapsed
-            || (stamp_t'(stamp_q - aside_stamp[slice]) == sent_elapsed && slice < sent_slice))) begin
+            && waits_longer(stamp_q - aside_stamp[slice], aside_arrival[slice], slice,
+            sent_elapsed, sent_arrival, sent_slice)) begin
           write_passes_older = 1'b1;
         end
         if (head_live[slice] && line_hash(xbar_link_lreq[slice].line_addr) == issue_track_write_hash
-            && (stamp_t'(stamp_q - xbar_link_lreq_stamp[slice]) > sent_elapsed
-            || (stamp_t'(stamp_q - xbar_link_lreq_stamp[slice]) == sent_elapsed
-            && slice < sent_slice))) begin
+            && waits_longer(stamp_q - xbar_link_lreq_stamp[slice], head_arrival[slice], slice,
+            sent_elapsed, sent_arrival, sent_slice)) begin
           write_passes_older = 1'b1;
         end
       end

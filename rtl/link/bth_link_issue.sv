@@ -84,6 +84,18 @@ module bth_link_issue
   logic            [NUM_SLICES-1:0] head_live;
   logic            [NUM_SLICES-1:0] aside_held;
   logic            [NUM_SLICES-1:0] head_held;
+  logic            [NUM_SLICES-1:0] aside_present;
+  logic            [NUM_SLICES-1:0] aside_stays_q;
+  logic            [NUM_SLICES-1:0] head_new;
+  logic            [NUM_SLICES-1:0] aside_new;
+  logic            [NUM_SLICES-1:0] head_before_head_q  [NUM_SLICES];
+  logic            [NUM_SLICES-1:0] head_before_aside_q [NUM_SLICES];
+  logic            [NUM_SLICES-1:0] aside_before_head_q [NUM_SLICES];
+  logic            [NUM_SLICES-1:0] aside_before_aside_q[NUM_SLICES];
+  logic            [NUM_SLICES-1:0] head_before_head    [NUM_SLICES];
+  logic            [NUM_SLICES-1:0] head_before_aside   [NUM_SLICES];
+  logic            [NUM_SLICES-1:0] aside_before_head   [NUM_SLICES];
+  logic            [NUM_SLICES-1:0] aside_before_aside  [NUM_SLICES];
 
   logic            [NUM_SLICES-1:0] read_request;
   logic            [NUM_SLICES-1:0] read_from_aside;
@@ -277,6 +289,17 @@ module bth_link_issue
     assign aside_expired[slice] = aside_valid && (aside_late || aside_fenced);
     assign aside_send_ok[slice] = aside_valid && !aside_expired[slice] && !aside_blocked;
     assign aside_live[slice] = aside_valid && !aside_expired[slice];
+    assign aside_present[slice] = aside_valid;
+    assign head_new[slice] = head_valid[slice] && !head_seen_q;
+    assign aside_new[slice] = aside_valid && !aside_stays_q[slice];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        aside_stays_q[slice] <= 1'b0;
+      end else begin
+        aside_stays_q[slice] <= aside_valid && !aside_sent[slice] && !aside_discarded[slice];
+      end
+    end
     assign head_live[slice] = head_valid[slice] && !head_expired[slice];
 
     // Channel candidates, the older aside request first. A write or far
@@ -327,13 +350,56 @@ module bth_link_issue
   // round trip, so without this rule the round robin could let a stream of
   // another slice's writes pass an aside head of the same hash indefinitely.
   // A write-channel candidate therefore waits while another slice has an
-  // older live request of its hash at its aside head or slice head. Equal
-  // stamps go to the lower slice, which keeps the order total, so two
-  // candidates never wait for each other. Only hashes and stamps of queue
-  // outputs are compared, not the tracker match.
-  function automatic logic older_front(stamp_t elapsed, int slice, stamp_t other_elapsed,
-                                       int other_slice);
-    return elapsed > other_elapsed || (elapsed == other_elapsed && slice < other_slice);
+  // older live request of its hash at its aside head or slice head. The
+  // order is total, so two candidates never wait for each other. Only
+  // hashes, stamps and the arrival flops are compared, not the tracker
+  // match.
+  // Stamps only count ticks of T/16, and at a large T many requests share
+  // one, so equal stamps are ordered by which request reached its slice's
+  // head or aside head first, and by slice within one cycle. Each pair of
+  // heads of different slices keeps that order in a flop.
+  function automatic logic arrived_first(logic first_new, logic first_present,
+                                         logic second_new, int first_slice, int second_slice,
+                                         logic held);
+    if (first_new && second_new) return first_slice < second_slice;
+    if (second_new) return first_present;
+    if (first_new) return 1'b0;
+    return held;
+  endfunction
+
+  always_comb begin
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int other = 0; other < NUM_SLICES; other++) begin
+        head_before_head[other][slice] = arrived_first(head_new[other], head_valid[other],
+            head_new[slice], other, slice, head_before_head_q[other][slice]);
+        head_before_aside[other][slice] = arrived_first(head_new[other], head_valid[other],
+            aside_new[slice], other, slice, head_before_aside_q[other][slice]);
+        aside_before_head[other][slice] = arrived_first(aside_new[other], aside_present[other],
+            head_new[slice], other, slice, aside_before_head_q[other][slice]);
+        aside_before_aside[other][slice] = arrived_first(aside_new[other], aside_present[other],
+            aside_new[slice], other, slice, aside_before_aside_q[other][slice]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int other = 0; other < NUM_SLICES; other++) begin
+        head_before_head_q[other]   <= '0;
+        head_before_aside_q[other]  <= '0;
+        aside_before_head_q[other]  <= '0;
+        aside_before_aside_q[other] <= '0;
+      end
+    end else begin
+      head_before_head_q   <= head_before_head;
+      head_before_aside_q  <= head_before_aside;
+      aside_before_head_q  <= aside_before_head;
+      aside_before_aside_q <= aside_before_aside;
+    end
+  end
+
+  function automatic logic older_front(stamp_t elapsed, stamp_t other_elapsed, logic arrived);
+    return elapsed > other_elapsed || (elapsed == other_elapsed && arrived);
   endfunction
 
   always_comb begin
@@ -344,22 +410,26 @@ module bth_link_issue
         if (other != slice) begin
           if (aside_live[other]
               && issue_track_head_hash[NUM_SLICES+other] == issue_track_head_hash[NUM_SLICES+slice]
-              && older_front(aside_elapsed[other], other, aside_elapsed[slice], slice)) begin
+              && older_front(aside_elapsed[other], aside_elapsed[slice],
+              aside_before_aside[other][slice])) begin
             aside_held[slice] = 1'b1;
           end
           if (head_live[other]
               && issue_track_head_hash[other] == issue_track_head_hash[NUM_SLICES+slice]
-              && older_front(head_elapsed[other], other, aside_elapsed[slice], slice)) begin
+              && older_front(head_elapsed[other], aside_elapsed[slice],
+              head_before_aside[other][slice])) begin
             aside_held[slice] = 1'b1;
           end
           if (aside_live[other]
               && issue_track_head_hash[NUM_SLICES+other] == issue_track_head_hash[slice]
-              && older_front(aside_elapsed[other], other, head_elapsed[slice], slice)) begin
+              && older_front(aside_elapsed[other], head_elapsed[slice],
+              aside_before_head[other][slice])) begin
             head_held[slice] = 1'b1;
           end
           if (head_live[other]
               && issue_track_head_hash[other] == issue_track_head_hash[slice]
-              && older_front(head_elapsed[other], other, head_elapsed[slice], slice)) begin
+              && older_front(head_elapsed[other], head_elapsed[slice],
+              head_before_head[other][slice])) begin
             head_held[slice] = 1'b1;
           end
         end
