@@ -153,7 +153,7 @@ A head that must wait joins the slot of its hash if the line table has one, and 
 
 The aside head is compared with every write tracker's hash in each cycle, so it waits for the writes its own predecessors sent from the aside queue as well as for those it found on entry. The tracker unit is built with one compare row per slice head and one per aside head. The aside head is sent in the cycle after the answer that frees its last matching tracker, as the slot was.
 
-Two slices share no line, but they do share line hashes, and a write sent by one slice holds every request of its hash on the link for a round trip. The round robin alone does not keep such requests in order. Say slice 0 has a far atomic aside behind a write of its line, and slice 1 has writes of other lines with the same hash. When the first write is answered, the atomic and slice 1's next write are free in the same cycle. If slice 0's own head sent the last write on the channel, the grant goes to slice 1, and the atomic waits another round trip. That repeats for as long as slice 1 keeps sending writes of the hash, although none of them was ahead of the atomic. The link test aside_other_writes builds this with 2 to 9 such writes, and before the rule below the answer bound was missed by up to 250 cycles. We therefore keep a write or far atomic of one slice off the wr channel while another slice has an older request of the same hash at its aside head or slice head, unexpired. The age comes from the stamps. A stamp counts ticks of T/16, which is 512 cycles at the default T, so many requests share one. Equal stamps are therefore ordered by which request reached its slice head or aside head first, and by slice within one cycle. A flop per pair of heads of different slices holds that order, four flops on the large build. The order is total, so two requests never wait for each other. Among requests of one tick, a request that reached its head later can still be passed by those already waiting at the other slice's two heads, at most two per step of its own aside queue. Reads are not held, because a read on the wire holds nothing back. The compares take only the hashes and stamps of the heads and the pair flops, all from flops and queue outputs, and they feed the channel request beside the tracker match. The issue checker asserts the rule for strictly older stamps (``a_write_hash_order``).
+Two slices share no line, but they do share line hashes, and a write sent by one slice holds every request of its hash on the link for a round trip. The round robin alone does not keep such requests in order. Say slice 0 has a far atomic aside behind a write of its line, and slice 1 has writes of other lines with the same hash. When the first write is answered, the atomic and slice 1's next write are free in the same cycle. If slice 0's own head sent the last write on the channel, the grant goes to slice 1, and the atomic waits another round trip. That repeats for as long as slice 1 keeps sending writes of the hash, although none of them was ahead of the atomic. The link test aside_other_writes builds this with 2 to 9 such writes, and before the rule below the answer bound was missed by up to 250 cycles. We therefore keep a write or far atomic of one slice off the wr channel while another slice has an older request of the same hash at its aside head or slice head, unexpired. The age comes from the stamps. A stamp counts ticks of T/16, which is 512 cycles at the default T, so many requests share one. Equal stamps are therefore ordered by which request reached its slice head or aside head first, and by slice within one cycle. A flop per ordered pair of heads of different slices holds that order, eight on the large build, and a flop per aside head marks it as seen before. The order is total, so two requests never wait for each other. Among requests of one tick, a request that reached its head later can still be passed by those already waiting at the other slice's two heads, at most two per step of its own aside queue. Reads are not held, because a read on the wire holds nothing back. The compares take only the hashes and stamps of the heads and the pair flops, all from flops and queue outputs, and they feed the channel request beside the tracker match. The issue checker asserts the rule for strictly older stamps (``a_write_hash_order``).
 
 The far-atomic fence follows the position of the atomic. A system-scope atomic's writeback and its far atomic are pushed back to back into their slice's queue and are of one line, so when the write leaves (sent or discarded) the atomic is the next request to leave the place the write left from. We keep three kinds of fence, each holding the write's tracker and whether the write failed.
 
