@@ -343,6 +343,7 @@ module bth_link_issue
     assign link_xbar_lreq_ready[slice] = head_sent[slice] || head_moved[slice]
         || head_discarded[slice];
   end
+
   // ---------------------------------------------------------------------------
   // Line hash order between slices
   // ---------------------------------------------------------------------------
@@ -354,6 +355,7 @@ module bth_link_issue
   // order is total, so two candidates never wait for each other. Only
   // hashes, stamps and the arrival flops are compared, not the tracker
   // match.
+  //
   // Stamps only count ticks of T/16, and at a large T many requests share
   // one, so equal stamps are ordered by which request reached its slice's
   // head or aside head first, and by slice within one cycle. Each pair of
