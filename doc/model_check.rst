@@ -806,7 +806,7 @@ On the link these jobs ran on, the aside head has no bound without a rule on the
 
 The link now keeps the other slice's writes and far atomics of the head's hash behind the head when they are younger by stamp, or of the same stamp and reached their own head later. The assumption can therefore be narrowed to writes of the other slice that are older than the head in that order. Such a write entered the other slice before the head, or in the head's tick, so their number is bounded when the head enters, and each passes the head at most once. That narrower assumption has not been run. The progress task as written still assumes no such write at all. The harness reads the unit's channel candidates, so it takes a head held by this order as not free, and "passed over at most once by the round robin" keeps its meaning. To state the order itself, the harness would need the two heads' hashes and stamps and the unit's arrival flops (``head_before_aside_q`` and its three siblings in ``bth_link_issue``). The issue checker asserts the order in simulation (``a_write_hash_order``).
 
-The two-slice jobs and ``link_aside_behind`` were proved on the link as it was before the timeout answers went into age order, which changed the discard choice described under Progress of the aside head, and before the order between slices. They have not yet been run on the design of this tree.
+The two-slice jobs and ``link_aside_behind`` were first proved on the link as it was before the timeout answers went into age order, which changed the discard choice described under Progress of the aside head, and before the order between slices. On the design of this tree ``link_aside_behind``, ``link_aside_two_order`` and ``link_aside_two_fences`` pass, and so do the link jobs of ``make formal``. ``link_aside_two_rounds`` and ``link_aside_two_progress`` fail their induction step on the fill discard order assertion (a fill discard taken while the other slice offers an older fill candidate), with the base case passing to 3 steps. The fill slot now leaves out a slice whose expired write stands aside while its expired read waits at the slice head, so the other slice's younger read can go first, and the harness does not yet allow for that choice. The older bounded two-slice harness finds such a trace at step 4, on the design before the order between slices as well. ``link_aside_two_progress_tight`` was not run on this tree.
 
 The one-slice tasks ran again on the shared harness, one job at a time, and pass (times in the table above).
 
