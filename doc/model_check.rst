@@ -425,11 +425,11 @@ What is proved
    * - ``bth_link_issue``, two slices
      - two slice queues, 2 aside rows each in flops, 4 line slots each, 4 modelled write trackers, slice 1's lines sharing their hashes with slice 0's, the tracked requests in either slice
      - The departure, order and fence properties of the one-slice row, for the requests of either slice. Nothing is sent while a write of its line hash is outstanding, from either slice, and the trackers take the hash of the write on the wire. A discard slot takes no request while another slice offers an older one of its class, and the write slot leaves out the slice that the fill slot took. A free aside head is passed over at most once by the round robin and leaves in the next free cycle, and a free expired aside head leaves at once.
-     - unbounded, k-induction (``smtbmc yices``, depth 3): ``link_aside_two_order`` (departures and order), ``link_aside_two_fences`` and ``link_aside_two_rounds``, in ``make formal-long``, with a cover run (``link_aside_two_cover``)
+     - unbounded, k-induction (``smtbmc yices``, depth 3): ``link_aside_two_order`` (departures and order), ``link_aside_two_fences`` and ``link_aside_two_rounds``, in ``make formal-long``, with a cover run (``link_aside_two_cover``). The rounds task fails its induction on the design of this tree (see Aside queue at two slices)
    * - ``bth_link_issue``, two slices, progress
      - as the row above
      - Under the fairness of the progress task, with its E counting expired requests of either slice that take the aside head's discard slot first, and with no write of the aside head's line hash sent from the other slice while it waits, the aside head is sent or discarded within H + 3 + (E + 2) G + E cycles, which is 11 cycles at H = 4, G = 1 and E = 1.
-     - unbounded, k-induction (``smtbmc yices``, depth 3, ``link_aside_two_progress``, ``make formal-long``). With a bound of 10 the tight task fails at step 15 (``link_aside_two_progress_tight``, bounded, 16 steps)
+     - unbounded, k-induction (``smtbmc yices``, depth 3, ``link_aside_two_progress``, ``make formal-long``). With a bound of 10 the tight task fails at step 15 (``link_aside_two_progress_tight``, bounded, 16 steps). The progress task fails its induction on the design of this tree (see Aside queue at two slices)
    * - ``bth_port_order``
      - 128 slots and 256 IDs, with issues to slots 0 to 3 and IDs 0 and 1
      - Every taken line, head, waiting successor and successor read from the link RAM is the oldest live slot of its ID, and a successor has the ID of the slot taken before it. A successor is never a head, and an issued slot is in no list. Only live slots are listed or offered, and only live slots are live tails, except a successor taken in the previous cycle. The pick is an answered head. An oldest slot that is not listed is in the link pipeline, is the successor being read, or is a slot whose link was undone. It is listed within 2 cycles, and a held one is shown within 2 cycles once a younger slot of its ID follows it or its hold is clear.
