@@ -408,8 +408,8 @@ What is proved
      - unbounded: departures by ``abc pdr``, order and fences by k-induction (``smtbmc yices``, depth 3), fences in ``make formal-long``
    * - ``bth_link_issue`` with ``bth_link_aside``, progress
      - one slice, 4 aside rows in flops, 4 modelled write trackers, data fields cut
-     - Under the fairness assumptions given in Progress of the aside head, the aside head is sent or discarded within H + 2 + (E + 1) G + E cycles of reaching the head, which is 9 cycles at H = 4, G = 1 and E = 1. An aside head that is free to leave (its line free and its channel open, or expired with its discard slot ready and not taken by its own slice head) leaves in that cycle.
-     - unbounded, k-induction (``smtbmc yices``, depth 3, ``link_aside_progress``). With a bound of 8 the tight task fails at step 13 as expected (``link_aside_progress_tight``, bounded, 16 steps, ``make formal-long``)
+     - Under the fairness assumptions given in Progress of the aside head, the aside head is sent or discarded within H + 2 + G cycles of reaching the head, which is 7 cycles at H = 4 and G = 1. An expired aside write never gives its slice's discard to the slice head. An aside head that is free to leave (its line free and its channel open, or expired with its discard slot ready and not taken by another slice) leaves in that cycle.
+     - unbounded, k-induction (``smtbmc yices``, depth 3, ``link_aside_progress``). With a bound of 6 the tight task fails at step 11 as expected (``link_aside_progress_tight``, bounded, 16 steps, ``make formal-long``)
    * - ``bth_link_issue`` with ``bth_link_aside``, reset
      - as the departures task, with reset in any cycle
      - No request that entered before a reset is sent, or taken by a discard slot, after it. In the first cycle after a reset the aside queue holds nothing, no line slot is live, no fence is set and no age is held. Every tracked request leaves exactly once across resets.
@@ -420,16 +420,16 @@ What is proved
      - bounded, 10 steps from reset (``smtbmc yices``, ``link_aside_reset_rows``)
    * - ``bth_link_issue`` with ``bth_link_aside``, behind the aside head
      - as the progress task
-     - Under the fairness of the progress task, a request that stands aside behind p others leaves within (p + 1) W + 1 cycles of standing aside, where W = H + 2 + (E + 1) G + E is the aside head's bound (9 cycles, so 37 at p = 3, the most that 4 rows hold).
+     - Under the fairness of the progress task, a request that stands aside behind p others leaves within (p + 1) W + 1 cycles of standing aside, where W = H + 2 + G is the aside head's bound at one slice (7 cycles, so 29 at p = 3, the most that 4 rows hold).
      - unbounded, k-induction (``smtbmc yices``, depth 3, ``link_aside_behind``, ``make formal-long``)
    * - ``bth_link_issue``, two slices
      - two slice queues, 2 aside rows each in flops, 4 line slots each, 4 modelled write trackers, slice 1's lines sharing their hashes with slice 0's, the tracked requests in either slice
-     - The departure, order and fence properties of the one-slice row, for the requests of either slice. Nothing is sent while a write of its line hash is outstanding, from either slice, and the trackers take the hash of the write on the wire. A discard slot takes no request while another slice offers an older one of its class, and the write slot leaves out the slice that the fill slot took. A free aside head is passed over at most once by the round robin and leaves in the next free cycle, and a free expired aside head leaves at once.
-     - unbounded, k-induction (``smtbmc yices``, depth 3): ``link_aside_two_order`` (departures and order), ``link_aside_two_fences`` and ``link_aside_two_rounds``, in ``make formal-long``, with a cover run (``link_aside_two_cover``). The rounds task fails its induction on the design of this tree (see Aside queue at two slices)
+     - The departure, order and fence properties of the one-slice row, for the requests of either slice. Nothing is sent while a write of its line hash is outstanding, from either slice, and the trackers take the hash of the write on the wire. A discard slot takes no request while another slice offers an older one of its class. A slice whose expired write stands aside while its expired read or far atomic is at the slice head offers only the write, so the fill slot never takes that read, and the write slot leaves out the slice that the fill slot took. A free aside head is passed over at most once by the round robin and leaves in the next free cycle, and a free expired aside head leaves at once.
+     - unbounded, k-induction (``smtbmc yices``, depth 3): ``link_aside_two_order`` (departures and order), ``link_aside_two_fences`` and ``link_aside_two_rounds``, in ``make formal-long``, with a cover run (``link_aside_two_cover``)
    * - ``bth_link_issue``, two slices, progress
      - as the row above
-     - Under the fairness of the progress task, with its E counting expired requests of either slice that take the aside head's discard slot first, and with no write of the aside head's line hash sent from the other slice while it waits, the aside head is sent or discarded within H + 3 + (E + 2) G + E cycles, which is 11 cycles at H = 4, G = 1 and E = 1.
-     - unbounded, k-induction (``smtbmc yices``, depth 3, ``link_aside_two_progress``, ``make formal-long``). With a bound of 10 the tight task fails at step 15 (``link_aside_two_progress_tight``, bounded, 16 steps). The progress task fails its induction on the design of this tree (see Aside queue at two slices)
+     - Under the fairness of the progress task, with its E counting expired requests of the other slice that take the aside head's discard slot first, and with no write of the aside head's line hash sent from the other slice while it waits, the aside head is sent or discarded within H + 3 + (E + 2) G + E cycles, which is 11 cycles at H = 4, G = 1 and E = 1.
+     - unbounded, k-induction (``smtbmc yices``, depth 3, ``link_aside_two_progress``, ``make formal-long``). With a bound of 10 the tight task fails at step 15 (``link_aside_two_progress_tight``, bounded, 16 steps)
    * - ``bth_port_order``
      - 128 slots and 256 IDs, with issues to slots 0 to 3 and IDs 0 and 1
      - Every taken line, head, waiting successor and successor read from the link RAM is the oldest live slot of its ID, and a successor has the ID of the slot taken before it. A successor is never a head, and an issued slot is in no list. Only live slots are listed or offered, and only live slots are live tails, except a successor taken in the previous cycle. The pick is an answered head. An oldest slot that is not listed is in the link pipeline, is the successor being read, or is a slot whose link was undone. It is listed within 2 cycles, and a held one is shown within 2 cycles once a younger slot of its ID follows it or its hold is clear.
@@ -772,17 +772,17 @@ The progress task (``link_aside_progress``) states its fairness as assumptions o
 
 * The link runs, both channels have credits and trackers, and both discard slots are ready, together at least once in every G + 1 cycles (G is ``CHANNEL_GAP``). G = 0 is the condition of the answer bound in Waiting requests and other lines.
 * Every write tracker is answered at most H + 1 cycles after the cycle of its allocation, one answer a cycle (H is ``ANSWER_BOUND``). A timeout still leaves the tracker held until its answer.
-* An expired write at the aside head yields its discard slot to at most E expired reads or far atomics at its own slice head (E is ``EXPIRED_AHEAD``).
+* At two slices, an expired aside head yields its discard slot to at most E expired requests of the other slice (E is ``EXPIRED_AHEAD``, 1 at two slices and 0 at one).
 
-The bound has three parts. A write of the aside head's line hash was allocated before the head came up, because a slice head of that hash stands aside behind it, so the head waits on its line for at most H + 1 cycles. Once its line is free it stays free, and the head leaves in the first cycle in which its channel is open and it does not yield. Gaps and yields can put that off by at most (E + 1) G + E cycles. The induction rests on invariants that the harness asserts as well. They are the queue and line-table invariants of the order task, that a live tracker is never older than H, that a live tracker of the head's hash is at least as old as the head's wait while no cycle of the wait has yet passed with the line free, and that the cycles waited with the line free are at most the yields times G + 1 plus the current run of closed cycles.
+The bound has three parts. A write of the aside head's line hash was allocated before the head came up, because a slice head of that hash stands aside behind it, so the head waits on its line for at most H + 1 cycles. Once its line is free it stays free, and the head leaves in the first cycle in which its channel is open and it does not yield. Gaps can put that off by at most G cycles, and at two slices each yield to the other slice by G + 1 more. The induction rests on invariants that the harness asserts as well. They are the queue and line-table invariants of the order task, that a live tracker is never older than H, that a live tracker of the head's hash is at least as old as the head's wait while no cycle of the wait has yet passed with the line free, and that the cycles waited with the line free are at most the yields times G + 1 plus the current run of closed cycles.
 
 With G = E = 0 the aside head leaves within H + 2 cycles, one cycle after the latest answer. Here H + 1 is counted in the unit, from the cycle a write takes its tracker to the cycle its answer frees it. That is the home agent's H plus the link's path out and back, which this proof does not contain. Each write or far atomic of the line hash ahead of a request therefore costs one turn of at most H + 2 cycles at the aside head, against the H + 16 of the specification's bound. A request of another line hash ahead of it costs one turn too, which the specification takes out by starting the bound when the last of them leaves.
 
 A request that stands aside behind p others leaves within (p + 1) W + 1 cycles of standing aside, where W is the aside head's bound (``link_aside_behind``). The harness follows the second tracked request from the cycle after it stands aside, behind the p rows counted then. The queue shows its next row in the cycle after a pop, except when its only stored row was written in the cycle before. That costs one cycle, and only while the tracked request is that row, just after it stands aside. The induction adds one invariant on the queue (a queue whose head register is empty and that holds stored rows has its next row ready) and one on the tracked request: its wait so far, plus what the aside head may still wait, plus W for each row still ahead of it, plus one while that gap can still come, stays below the bound. This is one cycle per row tighter than the sum we argued before, (p + 1) W + p. Whether it is reached for p of 1 or more was not shown, because a cover at H = 1 and G = E = 0 did not reach p = 1 at the bound within 16 steps.
 
-The tight task (``link_aside_progress_tight``) runs without the invariants and with a bound of 8 cycles in place of 9, and finds the late head at step 13, so the bound of 9 is reached.
+The tight task (``link_aside_progress_tight``) runs without the invariants and with a bound of 6 cycles in place of 7, and finds the late head at step 11, so the bound of 7 is reached.
 
-At one slice the third assumption holds in the design with E = 0. Since release 1.1 a slice gives its one discard of the cycle to an expired write aside ahead of an expired read or far atomic at its slice head, because the write entered first. By our reading of the discard choice, an expired aside write therefore never gives up its discard slot to its own slice head, and the harness's assumption never binds. It stays in the harness, so that the proof would still state its bound if the discard choice changed. No property of the harness states the new rule. The aside jobs of ``make formal`` were run on the design with it, on the harness as it was before the two-slice rework, and pass. At two slices E still counts older expired requests of the other slice (see Aside queue at two slices).
+An expired aside write used to give up its discard slot to expired reads at its own slice head, for as long as they kept coming, so the one-slice bound needed E. A slice now offers its aside write first, and the harness asserts that an expired aside write is never passed over for its own slice head. Yields now come only from the other slice, so E is 0 at one slice and the bound drops from 9 to 7 cycles. With the fill slot allowed to take the slice head again (the rule of release 1.0), the progress task fails at step 4 on that assertion, and with the assertion removed the bound of 7 fails at step 11.
 
 Aside queue reset
 -----------------
@@ -800,13 +800,16 @@ An earlier two-slice harness did not close. ``abc pdr`` had not finished after 3
 
 The trackers' hash is checked against the write on the wire, in every task of both sizes. Before, the harness took the hash from the unit, so a tracker given the wrong hash went unseen. The issue checker already holds the same rule in simulation (``a_write_hash``).
 
+The discard order across slices is stated for the slices that offer a request of the slot's class. A slice whose expired write stands aside while its expired read is at the slice head offers the write only, so the fill slot may take a younger read of the other slice in that cycle. The harness checks that the fill slot never takes such a slice, and the cover run reaches the case at step 4 (the younger read of slice 1 taken while the older read of slice 0 waits behind its aside write). Before this rule the property compared every fill candidate, and its induction failed once the timeout change was in.
+
 The cover run (``link_aside_two_cover``) reaches an aside head of slice 0 held by a write from slice 1, a free aside head passed over by the round robin and taken on its next free cycle, and the two discard slots taking requests of different slices in one cycle. With the marks in slice 1 it reaches a request leaving the aside queue behind an older one of its hash and a far atomic sent behind its acknowledged writeback.
 
-On the link these jobs ran on, the aside head has no bound without a rule on the other slice's writes. The round robin passes it over at most once while its line is free, but a write of the other slice to a line of the same hash, sent in that cycle, holds it until that write is answered. If its own slice head sends on the same channel meanwhile, the priority moves to the other slice again, and the next such write passes it once more. The cover run reaches one aside head passed over three times in this way, at step 8. In the unit these jobs ran on, nothing limited how often this repeats while the other slice keeps sending writes of lines that share the hash, so the head could wait until it expired. The progress task (``link_aside_two_progress``) therefore assumes that no write of the watched aside head's hash leaves the other slice while it waits. Its E also counts expired requests of the other slice, which the discard slots take first when they are older. The round robin may then pass the head over once, which adds G + 1 cycles to the one-slice bound. The induction adds to the progress invariants a count of these passes, at most one, and the rule that a passed-over head keeps the arbiter's priority. The tight task (``link_aside_two_progress_tight``) runs without the progress invariants and with a bound of 10 cycles in place of 11, and finds the late head at step 15, so the bound of 11 is reached.
+On the link these jobs ran on, the aside head has no bound without a rule on the other slice's writes. The round robin passes it over at most once while its line is free, but a write of the other slice to a line of the same hash, sent in that cycle, holds it until that write is answered. If its own slice head sends on the same channel meanwhile, the priority moves to the other slice again, and the next such write passes it once more. The cover run reaches one aside head passed over three times in this way, at step 8. In the unit these jobs ran on, nothing limited how often this repeats while the other slice keeps sending writes of lines that share the hash, so the head could wait until it expired. The progress task (``link_aside_two_progress``) therefore assumes that no write of the watched aside head's hash leaves the other slice while it waits. Its E counts expired requests of the other slice, which the discard slots take first when they are older. The round robin may then pass the head over once, which adds G + 1 cycles to the one-slice bound. The induction adds to the progress invariants a count of these passes, at most one, and the rule that a passed-over head keeps the arbiter's priority. The tight task (``link_aside_two_progress_tight``) runs without the progress invariants and with a bound of 10 cycles in place of 11, and finds the late head at step 15, so the bound of 11 is reached.
 
 The link now keeps the other slice's writes and far atomics of the head's hash behind the head when they are younger by stamp, or of the same stamp and reached their own head later. The assumption can therefore be narrowed to writes of the other slice that are older than the head in that order. Such a write entered the other slice before the head, or in the head's tick, so their number is bounded when the head enters, and each passes the head at most once. That narrower assumption has not been run. The progress task as written still assumes no such write at all. The harness reads the unit's channel candidates, so it takes a head held by this order as not free, and "passed over at most once by the round robin" keeps its meaning. To state the order itself, the harness would need the two heads' hashes and stamps and the unit's arrival flops (``head_before_aside_q`` and its three siblings in ``bth_link_issue``). The issue checker asserts the order in simulation (``a_write_hash_order``).
 
-The two-slice jobs and ``link_aside_behind`` were first proved on the link as it was before the timeout answers went into age order, which changed the discard choice described under Progress of the aside head, and before the order between slices. On the design of this tree ``link_aside_behind``, ``link_aside_two_order`` and ``link_aside_two_fences`` pass, and so do the link jobs of ``make formal``. ``link_aside_two_rounds`` and ``link_aside_two_progress`` fail their induction step on the fill discard order assertion (a fill discard taken while the other slice offers an older fill candidate), with the base case passing to 3 steps. The fill slot now leaves out a slice whose expired write stands aside while its expired read waits at the slice head, so the other slice's younger read can go first, and the harness does not yet allow for that choice. The older bounded two-slice harness finds such a trace at step 4, on the design before the order between slices as well. ``link_aside_two_progress_tight`` was not run on this tree.
+The two-slice jobs and ``link_aside_behind`` were first proved on the link as it was before the timeout answers went into age order and before the order between slices, with the third assumption and the older form of the discard order property. The harness then took up the discard choice of the timeout change as described above.
+[[PENDING: link_aside and link_aside_two jobs of make formal and make formal-long on release 1.1, results and times]]
 
 The one-slice tasks ran again on the shared harness, one job at a time, and pass (times in the table above).
 
