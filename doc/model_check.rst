@@ -872,7 +872,9 @@ Each fault below was planted in a copy of the RTL outside the repository and run
      - ``link_aside_two``, progress
      - step 5, the same
 
-The two-slice and behind faults were run as bounded searches of their task's harness with every assertion of that task on, the induction invariants included, except that the behind and progress runs had the progress invariants off. Several of them first fail one of the other invariants or a property of another group in the same task, as the last column says. The one-slice faults of the table were run again on the shared harness and fail at the steps listed there (order 4, departures 4, fences 6, progress 13 and 4, reset 3 and 1, reset_rows 3). All 18 runs took 4 to 83 seconds each.
+The two-slice and behind faults were run as bounded searches of their task's harness with every assertion of that task on, the induction invariants included, except that the behind and progress runs had the progress invariants off. Several of them first fail one of the other invariants or a property of another group in the same task, as the last column says. The planted faults of both tables were run on the harness before it took up the timeout change, against the bound of 9 cycles.
+[[PENDING: planted faults of the aside tables on the harness of release 1.1]]
+The one-slice faults of the table were run again on the shared harness and fail at the steps listed there (order 4, departures 4, fences 6, progress 13 and 4, reset 3 and 1, reset_rows 3). All 18 runs took 4 to 83 seconds each.
 
 Two faults were not caught. With the write slot allowed to take the slice that the fill slot took, neither ``link_aside_two_fences`` nor ``link_aside_two_order`` found anything in 12 steps. By reading, a slice may then give up its aside head and its slice head in one cycle, one in each slot, and both leave correctly, because each fence takes the status of its own write. The rule stays in the RTL, but no proof shows that it is needed. With the aside queue refilling its head only in the cycle after a pop, the behind task at H = 1 and G = E = 0 found nothing in 16 steps, but that run checked the earlier bound of (p + 1) W + p, which allows one such cycle for each row ahead. Against the present bound it fails only in a trace where the rows ahead and the request itself all wait their whole W, and a run of 18 steps was stopped unfinished.
 
