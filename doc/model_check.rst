@@ -424,12 +424,12 @@ What is proved
      - unbounded, k-induction (``smtbmc yices``, depth 3, ``link_aside_behind``, ``make formal-long``)
    * - ``bth_link_issue``, two slices
      - two slice queues, 2 aside rows each in flops, 4 line slots each, 4 modelled write trackers, slice 1's lines sharing their hashes with slice 0's, the tracked requests in either slice
-     - The departure, order and fence properties of the one-slice row, for the requests of either slice. Nothing is sent while a write of its line hash is outstanding, from either slice, and the trackers take the hash of the write on the wire. A discard slot takes no request while another slice offers an older one of its class. A slice whose expired write stands aside while its expired read or far atomic is at the slice head offers only the write, so the fill slot never takes that read, and the write slot leaves out the slice that the fill slot took. A free aside head is passed over at most once by the round robin and leaves in the next free cycle, and a free expired aside head leaves at once.
+     - The departure, order and fence properties of the one-slice row, for the requests of either slice. Nothing is sent while a write of its line hash is outstanding, from either slice, and the trackers take the hash of the write on the wire. A discard slot takes no request while another slice offers an older one of its class. A slice whose expired write stands aside while its expired read or far atomic is at the slice head offers only the write, so the fill slot never takes that read, and the write slot leaves out the slice that the fill slot took. A free aside head is passed over at most once by the round robin between two cycles in which it is blocked on its line or held for an older request of its line hash in the other slice, and leaves in the next free cycle, and a free expired aside head leaves at once.
      - unbounded, k-induction (``smtbmc yices``, depth 3): ``link_aside_two_order`` (departures and order), ``link_aside_two_fences`` and ``link_aside_two_rounds``, in ``make formal-long``, with a cover run (``link_aside_two_cover``)
    * - ``bth_link_issue``, two slices, progress
      - as the row above
-     - Under the fairness of the progress task, with its E counting expired requests of the other slice that take the aside head's discard slot first, and with no write of the aside head's line hash sent from the other slice while it waits, the aside head is sent or discarded within H + 3 + (E + 2) G + E cycles, which is 11 cycles at H = 4, G = 1 and E = 1.
-     - unbounded, k-induction (``smtbmc yices``, depth 3, ``link_aside_two_progress``, ``make formal-long``). With a bound of 10 the tight task fails at step 15 (``link_aside_two_progress_tight``, bounded, 16 steps)
+     - Under the fairness of the progress task, with its E counting expired requests of the other slice that take the aside head's discard slot first, and with no live request of the aside head's line hash at the other slice's aside head or slice head that is as old as it or older while it waits unexpired, the aside head is sent or discarded within H + 3 + (E + 2) G + E cycles, which is 11 cycles at H = 4, G = 1 and E = 1. While it waits unexpired, no write of its line hash leaves the other slice.
+     - unbounded, k-induction (``smtbmc yices``, depth 3, ``link_aside_two_progress``, ``make formal-long``). With a bound of 10 the tight task fails (``link_aside_two_progress_tight``, bounded, 16 steps)
    * - ``bth_port_order``
      - 128 slots and 256 IDs, with issues to slots 0 to 3 and IDs 0 and 1
      - Every taken line, head, waiting successor and successor read from the link RAM is the oldest live slot of its ID, and a successor has the ID of the slot taken before it. A successor is never a head, and an issued slot is in no list. Only live slots are listed or offered, and only live slots are live tails, except a successor taken in the previous cycle. The pick is an answered head. An oldest slot that is not listed is in the link pipeline, is the successor being read, or is a slot whose link was undone. It is listed within 2 cycles, and a held one is shown within 2 cycles once a younger slot of its ID follows it or its hold is clear.
@@ -567,17 +567,17 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
    * - ``rr_arb_four``, ``rr_arb_five``
      - under 1 each
    * - ``link_track``
-     - 12
-   * - ``link_aside_departures``, ``link_aside_order``
-     - 42 (34), 22 (22), one job at a time at a load average of 15 to 16
-   * - ``link_aside_progress``, ``link_aside_reset``, ``link_aside_reset_cover``, ``link_aside_reset_rows``
-     - 22 (21), 31 (28), 9 (8), 26 (19), one job at a time at a load average of 15 to 16
-   * - ``link_aside_two_cover``
-     - 38 (26), at a load average of 15 to 16
-   * - ``link_aside_fences``, ``link_aside_progress_tight`` (``make formal-long``)
-     - 83 (82), 67 (66), one job at a time at a load average of 15 to 16
-   * - ``link_aside_behind``, ``link_aside_two_order``, ``link_aside_two_fences``, ``link_aside_two_rounds``, ``link_aside_two_progress``, ``link_aside_two_progress_tight`` (``make formal-long``)
-     - 19 (17), 13 (13), 28 (26), 18 (17), 18 (16), 360 (349), one job at a time at a load average of 15 to 18
+     - 48 (40), on the design of this tree at a load average of 13 to 16
+   * - ``link_aside_departures``, ``link_aside_order``, ``link_aside_fences`` (``make formal-long``)
+     - 43 (29), 30 (24), 78 (66), on the design of this tree at a load average of 13 to 16, as are the rows below up to ``link_aside_two_cover``
+   * - ``link_aside_progress``, ``link_aside_progress_tight`` and ``link_aside_behind`` (``make formal-long``)
+     - 20 (18), 59 (47), 24 (18)
+   * - ``link_aside_reset``, ``link_aside_reset_cover``, ``link_aside_reset_rows``
+     - 40 (35), 9 (7), 17 (16)
+   * - ``link_aside_two_order``, ``link_aside_two_fences``, ``link_aside_two_rounds``, ``link_aside_two_progress`` (``make formal-long``)
+     - 18 (17), 40 (35), 23 (20), 31 (23)
+   * - ``link_aside_two_progress_tight`` (``make formal-long``), ``link_aside_two_cover``
+     - [[PENDING: time of link_aside_two_progress_tight on release 1.1]], 39 (32)
    * - ``port_order_bmc``, ``port_order_cover``
      - 55 to 72, 16 to 20
    * - ``port_walk``
@@ -774,7 +774,7 @@ The progress task (``link_aside_progress``) states its fairness as assumptions o
 * Every write tracker is answered at most H + 1 cycles after the cycle of its allocation, one answer a cycle (H is ``ANSWER_BOUND``). A timeout still leaves the tracker held until its answer.
 * At two slices, an expired aside head yields its discard slot to at most E expired requests of the other slice (E is ``EXPIRED_AHEAD``, 1 at two slices and 0 at one).
 
-The bound has three parts. A write of the aside head's line hash was allocated before the head came up, because a slice head of that hash stands aside behind it, so the head waits on its line for at most H + 1 cycles. Once its line is free it stays free, and the head leaves in the first cycle in which its channel is open and it does not yield. Gaps can put that off by at most G cycles, and at two slices each yield to the other slice by G + 1 more. The induction rests on invariants that the harness asserts as well. They are the queue and line-table invariants of the order task, that a live tracker is never older than H, that a live tracker of the head's hash is at least as old as the head's wait while no cycle of the wait has yet passed with the line free, and that the cycles waited with the line free are at most the yields times G + 1 plus the current run of closed cycles.
+The bound has three parts. A write of the aside head's line hash was allocated before the head came up, because a slice head of that hash stands aside behind it, so the head waits on its line for at most H + 1 cycles. Once its line is free it stays free, and the head leaves in the first cycle in which its channel is open and it does not yield. Gaps can put that off by at most G cycles. The induction rests on invariants that the harness asserts as well. They are the queue and line-table invariants of the order task, that a live tracker is never older than H, that a live tracker of the head's hash is at least as old as the head's wait while no cycle of the wait has yet passed with the line free, and that the cycles waited with the line free are at most the yields times G + 1 plus the current run of closed cycles.
 
 With G = E = 0 the aside head leaves within H + 2 cycles, one cycle after the latest answer. Here H + 1 is counted in the unit, from the cycle a write takes its tracker to the cycle its answer frees it. That is the home agent's H plus the link's path out and back, which this proof does not contain. Each write or far atomic of the line hash ahead of a request therefore costs one turn of at most H + 2 cycles at the aside head, against the H + 16 of the specification's bound. A request of another line hash ahead of it costs one turn too, which the specification takes out by starting the bound when the last of them leaves.
 
@@ -783,6 +783,8 @@ A request that stands aside behind p others leaves within (p + 1) W + 1 cycles o
 The tight task (``link_aside_progress_tight``) runs without the invariants and with a bound of 6 cycles in place of 7, and finds the late head at step 11, so the bound of 7 is reached.
 
 An expired aside write used to give up its discard slot to expired reads at its own slice head, for as long as they kept coming, so the one-slice bound needed E. A slice now offers its aside write first, and the harness asserts that an expired aside write is never passed over for its own slice head. Yields now come only from the other slice, so E is 0 at one slice and the bound drops from 9 to 7 cycles. With the fill slot allowed to take the slice head again (the rule of release 1.0), the progress task fails at step 4 on that assertion, and with the assertion removed the bound of 7 fails at step 11.
+
+Note that a tight task passes on any failed assertion, not only on the bound, so after each run we checked that the failing line is the bound.
 
 Aside queue reset
 -----------------
@@ -800,18 +802,20 @@ An earlier two-slice harness did not close. ``abc pdr`` had not finished after 3
 
 The trackers' hash is checked against the write on the wire, in every task of both sizes. Before, the harness took the hash from the unit, so a tracker given the wrong hash went unseen. The issue checker already holds the same rule in simulation (``a_write_hash``).
 
-The discard order across slices is stated for the slices that offer a request of the slot's class. A slice whose expired write stands aside while its expired read is at the slice head offers the write only, so the fill slot may take a younger read of the other slice in that cycle. The harness checks that the fill slot never takes such a slice, and the cover run reaches the case at step 4 (the younger read of slice 1 taken while the older read of slice 0 waits behind its aside write). Before this rule the property compared every fill candidate, and its induction failed once the timeout change was in.
+The discard order across slices is stated for the slices that offer a request of the slot's class. A slice whose expired write stands aside while its expired read is at the slice head offers the write only, so the fill slot may take a younger read of the other slice in that cycle. The harness checks that the fill slot never takes such a slice.
 
-The cover run (``link_aside_two_cover``) reaches an aside head of slice 0 held by a write from slice 1, a free aside head passed over by the round robin and taken on its next free cycle, and the two discard slots taking requests of different slices in one cycle. With the marks in slice 1 it reaches a request leaving the aside queue behind an older one of its hash and a far atomic sent behind its acknowledged writeback.
+A write or far atomic waits while the other slice has an older live request of its line hash at its front. The round-robin properties treat such a hold like a block on the line, so the count of passes over a free aside head starts again after it.
 
-On the link these jobs ran on, the aside head has no bound without a rule on the other slice's writes. The round robin passes it over at most once while its line is free, but a write of the other slice to a line of the same hash, sent in that cycle, holds it until that write is answered. If its own slice head sends on the same channel meanwhile, the priority moves to the other slice again, and the next such write passes it once more. The cover run reaches one aside head passed over three times in this way, at step 8. In the unit these jobs ran on, nothing limited how often this repeats while the other slice keeps sending writes of lines that share the hash, so the head could wait until it expired. The progress task (``link_aside_two_progress``) therefore assumes that no write of the watched aside head's hash leaves the other slice while it waits. Its E counts expired requests of the other slice, which the discard slots take first when they are older. The round robin may then pass the head over once, which adds G + 1 cycles to the one-slice bound. The induction adds to the progress invariants a count of these passes, at most one, and the rule that a passed-over head keeps the arbiter's priority. The tight task (``link_aside_two_progress_tight``) runs without the progress invariants and with a bound of 10 cycles in place of 11, and finds the late head at step 15, so the bound of 11 is reached.
+The cover run (``link_aside_two_cover``) reaches an aside head of slice 0 held by a write from slice 1, a free aside head passed over by the round robin and taken on its next free cycle, and the two discard slots taking requests of different slices in one cycle. With the marks in slice 1 it reaches a request leaving the aside queue behind an older one of its hash and a far atomic sent behind its acknowledged writeback. It also reaches the fill slot taking a younger read of slice 1 while the older read of slice 0 waits behind its expired aside write, and a write of slice 1, free to send, held for the live aside head of slice 0 (both at step 4).
 
-The link now keeps the other slice's writes and far atomics of the head's hash behind the head when they are younger by stamp, or of the same stamp and reached their own head later. The assumption can therefore be narrowed to writes of the other slice that are older than the head in that order. Such a write entered the other slice before the head, or in the head's tick, so their number is bounded when the head enters, and each passes the head at most once. That narrower assumption has not been run. The progress task as written still assumes no such write at all. The harness reads the unit's channel candidates, so it takes a head held by this order as not free, and "passed over at most once by the round robin" keeps its meaning. To state the order itself, the harness would need the two heads' hashes and stamps and the unit's arrival flops (``head_before_aside_q`` and its three siblings in ``bth_link_issue``). The issue checker asserts the order in simulation (``a_write_hash_order``).
+On the link before release 1.1, the other slice's writes of the aside head's hash could pass it one round trip after another, and the cover run reached one aside head passed over three times in this way, at step 8. The link now keeps the line hash in age order between the slices. The progress task (``link_aside_two_progress``) no longer assumes that the other slice sends no such write. It proves it, for as long as the aside head waits unexpired. What it assumes instead is that no live request of the head's hash that is as old as it or older stands at the other slice's front in that time. The harness takes stamps as free inputs, so without this the other slice could show any number of older requests of the hash, and the head must wait for each of them, which is the order the link now keeps. Once the head has expired it needs only its discard slot, and the harness keeps the earlier assumption (no write of its hash from the other slice) for that time only. E still counts expired requests of the other slice that take the discard slot first, and the round robin may still pass the head over once (by a write of another line hash), so the bound stays H + 3 + (E + 2) G + E, 11 cycles. The induction adds to the progress invariants a count of these passes, at most one, and the rule that a passed-over head keeps the arbiter's priority. The tight task (``link_aside_two_progress_tight``) runs without the progress invariants and with a bound of 10 cycles in place of 11.
+[[PENDING: step at which link_aside_two_progress_tight finds the late head on release 1.1]]
 
-The two-slice jobs and ``link_aside_behind`` were first proved on the link as it was before the timeout answers went into age order and before the order between slices, with the third assumption and the older form of the discard order property. The harness then took up the discard choice of the timeout change as described above.
-[[PENDING: link_aside and link_aside_two jobs of make formal and make formal-long on release 1.1, results and times]]
+The cover of an aside head passed over three times is still reached (step 8). Every such pass now comes from a write of the other slice with an older stamp, which the harness lets in because its stamps are free. The issue checker asserts the order between slices in simulation (``a_write_hash_order``).
 
-The one-slice tasks ran again on the shared harness, one job at a time, and pass (times in the table above).
+
+Both link changes of release 1.1 reached these proofs. On the timeout change alone, ``link_aside_two_rounds`` and ``link_aside_two_progress`` failed their induction step (the base case passed) on the fill-order property, which then compared every fill candidate of the other slice, while the fill slot now rightly passes over the older read of a slice whose expired write stands aside. It was not an unreachable state, because the cover run reaches that case at step 4. The one-slice tight search passed because the bound had become 7. On the order between slices, ``link_aside_two_rounds`` failed its induction on the invariant that a passed-over aside head keeps the arbiter's priority, and ``link_aside_two_progress_tight`` reached that same invariant in a real trace at step 6, so it passed as an expected failure for the wrong reason. A write held for another slice's older request behaves like a blocked one, and its slice head may send meanwhile. ``link_aside_two_progress`` failed its induction on the count of cycles waited with the line free, because the old assumption kept an older write of the other slice from leaving while the RTL held the aside head behind it. The harness now states the rules above, and the jobs were run again on the design of this tree (times in the table above).
+
 
 Aside queue checks in simulation
 --------------------------------
