@@ -2,8 +2,8 @@
 // its home link and queued in the in-order queue of its slice and link pair,
 // so that every request for one line follows one path. Each queue head is
 // offered to its link on its own, and a slice stalls when the queue of its
-// current request's link is full or that link's intake of its answer class
-// is used up.
+// current request's link is full or that link's intake of one of its answer
+// classes is used up.
 module bth_xbar_lreq
   import bth_pkg::*;
   import bth_link_pkg::stamp_t;
@@ -41,10 +41,13 @@ module bth_xbar_lreq
   // answer per cycle, so the requests of each class that enter its queues may
   // run ahead of one per cycle by only what the timeout bound leaves spare,
   // less the answer pipeline (T/8 - 4, which never binds at the default
-  // timeout).
+  // timeout). A far atomic counts in both classes, because it times out on a
+  // write tracker, whose timeouts share one answer per cycle with the writes,
+  // and is answered with a fill.
   logic [ TIMEOUT_W-4:0] timeout_eighth;
   logic [  INTAKE_W-1:0] intake_cap;
   logic [NUM_SLICES-1:0] push_fill_class;
+  logic [NUM_SLICES-1:0] push_ack_class;
   logic                  intake_open     [NUM_LINKS] [CLASSES];
   logic [NUM_SLICES-1:0] queue_push_fire [NUM_LINKS];
 
@@ -54,6 +57,7 @@ module bth_xbar_lreq
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_class
     assign push_fill_class[slice] = slice_xbar_lreq[slice].kind != LREQ_WRITE;
+    assign push_ack_class[slice]  = slice_xbar_lreq[slice].kind != LREQ_READ;
   end
 
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_intake
@@ -63,7 +67,7 @@ module bth_xbar_lreq
       logic [NUM_SLICES-1:0] class_push;
 
       assign class_push = queue_push_fire[link]
-          & (class_index == CLASS_FILL ? push_fill_class : ~push_fill_class);
+          & (class_index == CLASS_FILL ? push_fill_class : push_ack_class);
       assign intake_open[link][class_index] = count_q >= INTAKE_W'(NUM_SLICES);
 
       // The count after each possible number of pushes is formed from flops,
@@ -97,7 +101,8 @@ module bth_xbar_lreq
       logic               push_valid;
       logic [ENTRY_W-1:0] head_data;
 
-      assign queue_open[link] = intake_open[link][push_fill_class[slice]?CLASS_FILL : CLASS_ACK];
+      assign queue_open[link] = (!push_fill_class[slice] || intake_open[link][CLASS_FILL])
+          && (!push_ack_class[slice] || intake_open[link][CLASS_ACK]);
       assign push_valid = slice_xbar_lreq_valid[slice] && home_link == LINK_ID_W'(link)
           && queue_open[link];
       assign queue_push_fire[link][slice] = push_valid && queue_push_ready[link];
