@@ -288,14 +288,14 @@ Per slice and link, at most 32 requests of at most 4 line hashes stand aside. A 
 
 A system-scope atomic to a dirty line sends its writeback ahead of its far atomic (see Where requests meet). The far atomic is refused, never sent and answered SLVERR, exactly when that writeback is answered with anything but ACK, times out, or expires before it is sent, wherever either of them waits. The refusal belongs to that one far atomic. A later far atomic of the same line, or of another line with the same hash, is sent as usual.
 
-The bound below can be checked at the ports. H is the largest number of cycles the home agent takes from a request's arrival to the departure of its answer. A system-scope load, or a system-scope atomic, is answered on R within 32 + j (H + 16) + n cycles of its start, which is its AR or AW handshake. Here j counts the request itself and the writes and far atomics of its line hash on its link that are outstanding at the start or wait ahead of it in its slice and link's queue or aside, its own writeback included. n counts the messages sent on the rd and wr channels of that link from the start to its own message. For a line hash with nothing outstanding and nothing waiting, j is 1 and the bound is H + 48 + n (192 + n at H = 144). The bound holds while its slice has a free MSHR and takes no fill other than its own, no release or acquire pass runs, the link has credits and trackers free, no other response is waiting for R on its port and R is ready, and the aside of its slice and link has room as stated above. When requests of other line hashes stand aside ahead of it, its start is instead the cycle in which the last of them leaves the aside, if that is later than its handshake, and j and n are counted from there.
+The bound below can be checked at the ports. H is the largest number of cycles the home agent takes from a request's arrival to the departure of its answer. A system-scope load, or a system-scope atomic, is answered on R within 32 + j (H + 16) + n cycles of its start, which is its AR or AW handshake. Here j counts the request itself and the writes and far atomics of its line hash on its link that are outstanding at the start or wait ahead of it in its slice and link's queue or aside, its own writeback included. It also counts those of its line hash that wait at the start in the other slice's queue or aside for the same link and entered that queue before the request, or at most T/16 cycles after it. The link keeps a write or far atomic off the wire while the other slice has an older request of its line hash waiting, so each of these can go first. n counts the messages sent on the rd and wr channels of that link from the start to its own message. For a line hash with nothing outstanding and nothing waiting, j is 1 and the bound is H + 48 + n (192 + n at H = 144). The bound holds while its slice has a free MSHR and takes no fill other than its own, no release or acquire pass runs, the link has credits and trackers free, no other response is waiting for R on its port and R is ready, and the aside of its slice and link has room as stated above. When requests of other line hashes stand aside ahead of it, its start is instead the cycle in which the last of them leaves the aside, if that is later than its handshake, and j and n are counted from there.
 
 Timeouts
 --------
 
 A request is aged from the cycle it enters the link's queue for its slice, whether it is waiting behind older requests of that queue, for the same-line rule at the front of the queue or aside, for a tracker or for a credit, or is on the wire. It expires between T and 1.25 T + 16 cycles after that, where T is the TIMEOUT register. An answer that reaches the link before T has passed always ends its request with its own status, however long its fill then waits in the link. An expired request that was not sent is discarded and answered inside the bridge: a read with SLVERR to the GPU, a write with timeout status to its counter. An expired request on the wire is answered the same way, but its tracker and its same-line entry stay held until the late answer arrives, which is then dropped. A tracker whose answer never comes stays held until reset.
 
-Timeout answers of reads and far atomics leave as fills, and those of writes as write answers, one of each per cycle, and a timeout fill goes ahead of completion fills waiting in the link. To keep requests that expire together inside the bound, a link takes the requests of each of these two classes into its queues at most T/8 - 4 ahead of one per cycle, and a slice whose request is held back waits. Error reports leave one per cycle. When two errors arise in one cycle, the second is reported in the next cycle. The order is: an error answer of a completion, a report held from the cycle before, a write tracker's timeout, a read tracker's timeout, the expiry of an unsent read or far atomic, and the expiry of an unsent write. Timeout reports beyond that are merged, so a timeout in a mass expiry does not always get a report of its own, but a completion error is always reported.
+Timeout answers of reads and far atomics leave as fills, and those of writes as write answers, one of each per cycle, and a timeout fill goes ahead of completion fills waiting in the link. Far atomics and writes both time out on write trackers, which give one timeout answer per cycle between them. To keep requests that expire together inside the bound, a link keeps two counts of the requests it takes into its queues, one of reads and far atomics and one of writes and far atomics, so a far atomic counts in both. Over any run of cycles, neither count may grow by more than the number of cycles plus T/8 - 4. A slice whose request would break either count waits. For example, at T = 64 the allowance is 4, so if one slice offers a far atomic and the other a write in every cycle, the link takes the two together at one per cycle once its first 4 extra requests are in. Error reports leave one per cycle. When two errors arise in one cycle, the second is reported in the next cycle. The order is: an error answer of a completion, a report held from the cycle before, a write tracker's timeout, a read tracker's timeout, the expiry of an unsent read or far atomic, and the expiry of an unsent write. Timeout reports beyond that are merged, so a timeout in a mass expiry does not always get a report of its own, but a completion error is always reported.
 
 Link reset
 ----------
