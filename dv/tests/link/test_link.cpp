@@ -595,6 +595,11 @@ class Bench {
   // Per link, messages on the rd and wr channels up to and including each cycle
   std::array<std::vector<uint64_t>, kLinks> message_history_;
   int64_t home_latency_max_ = 0;  // H, from a request on the wire to its answer
+  // Intake per link and answer class (fill, write answer): pushes less one
+  // per cycle, summed from the last reset, and the lowest such sum
+  std::array<std::array<int64_t, 2>, kLinks> intake_sum_{};
+  std::array<std::array<int64_t, 2>, kLinks> intake_low_{};
+  int64_t intake_most_ahead_ = 0;
   uint64_t refused_atomics_ = 0;
   uint64_t issued_ = 0;
   uint64_t next_id_ = 1;
@@ -1047,10 +1052,11 @@ void Bench::build_script() {
         fail("script %s needs two slices", name.c_str());
         return;
       }
-      // Slice 0 pushes far atomics and slice 1 writes, each one per cycle
-      // for 16 to 48 cycles, all to fresh lines. Every one is sent and
-      // answered only after it has expired, so both classes expire on the
-      // wire in the same ticks.
+      // Slice 0 offers far atomics and slice 1 writes, each one per cycle
+      // for 16 to 48 cycles, all to fresh lines. Both count against the
+      // intake of write answers, so the crossbar lets them in at about one
+      // per cycle together. Every one is sent and answered only after it has
+      // expired, so both kinds expire on the wire in the same ticks.
       const int64_t at = start + round * 600 + round % 16;
       const int counts[5] = {16, 24, 32, 40, 48};
       const int count = counts[round % 5];
@@ -2119,9 +2125,12 @@ void Bench::sample_and_update() {
   if (reset_asserted_) return;
 
   // Slice pushes
+  std::array<std::array<int64_t, 2>, kLinks> class_pushes{};
   for (int slice = 0; slice < kSlices; ++slice) {
     Request* request = slices_[slice].pending;
     if (!request || !get_bits(dut.req_ready, slice, 1)) continue;
+    if (request->kind != kWrite) class_pushes[request->link][0]++;
+    if (request->kind != kRead) class_pushes[request->link][1]++;
     request->push_cycle = int64_t(g_cycle);
     request->entry_cycle = int64_t(g_cycle);
     request->entered_down = !get_bits(dut.link_up, request->link, 1);
@@ -2139,6 +2148,25 @@ void Bench::sample_and_update() {
     slices_[slice].pending = nullptr;
     last_pushed_[slice] = request;
     issued_++;
+  }
+
+  // Intake limit. Reads and far atomics count as fills, writes and far
+  // atomics as write answers, and each class may run at most T/8 - 4 ahead
+  // of one per cycle over any stretch of cycles.
+  const int64_t intake_limit = int64_t(cfg_.timeout) / 8 - 4;
+  for (int link = 0; link < kLinks; ++link) {
+    for (int answer_class = 0; answer_class < 2; ++answer_class) {
+      int64_t& sum = intake_sum_[link][answer_class];
+      int64_t& low = intake_low_[link][answer_class];
+      sum += class_pushes[link][answer_class] - 1;
+      intake_most_ahead_ = std::max(intake_most_ahead_, sum - low);
+      if (sum - low > intake_limit) {
+        fail("link %d took %s %" PRId64 " ahead of one per cycle, limit %" PRId64, link,
+             answer_class == 0 ? "reads and far atomics" : "writes and far atomics", sum - low, intake_limit);
+        low = sum;
+      }
+      low = std::min(low, sum);
+    }
   }
 
   for (auto& stored : store_) {
@@ -2268,6 +2296,8 @@ void Bench::sample_and_update() {
 // -----------------------------------------------------------------------------
 void Bench::apply_reset(bool asserted) {
   reset_asserted_ = asserted;
+  intake_sum_ = {};
+  intake_low_ = {};
   if (!asserted) {
     released_at_ = int64_t(g_cycle);
     init_done_at_ = int64_t(g_cycle + s_.init_delay);
@@ -2566,6 +2596,8 @@ int Bench::run() {
   check_answer_bounds();
   if (s_.script.rfind("aside_write_expiry", 0) == 0) count_requests_ahead_of_writes();
   if (s_.script == "atomic_write_expiry") count_atomic_write_expiry();
+  std::printf("intake: at most %" PRId64 " requests of one answer class ahead of one per cycle, limit %" PRId64 "\n",
+              intake_most_ahead_, int64_t(cfg_.timeout) / 8 - 4);
   report();
   if (!s_.script.empty()) std::printf("far atomics refused after a failed writeback: %" PRIu64 "\n", refused_atomics_);
   std::printf("%s: %" PRIu64 " cycles, %" PRIu64 " requests, %" PRIu64 " answered, %" PRIu64 " resets, %" PRIu64
