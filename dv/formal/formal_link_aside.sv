@@ -17,7 +17,7 @@ module formal_link_aside
     parameter bit RESET_ANY = 1'b0,
     parameter int ANSWER_BOUND = 4,
     parameter int CHANNEL_GAP = 1,
-    parameter int EXPIRED_AHEAD = 1,
+    parameter int EXPIRED_AHEAD = SLICES > 1 ? 1 : 0,
     parameter int HEAD_WAIT = ANSWER_BOUND + 2 + (EXPIRED_AHEAD + 1) * CHANNEL_GAP + EXPIRED_AHEAD
         + (SLICES - 1) * (CHANNEL_GAP + 1),
     localparam int TRACKED_TRACKERS = 4,
@@ -922,14 +922,26 @@ module formal_link_aside
   // ---------------------------------------------------------------------------
   // Expired requests of one class are discarded oldest first across the
   // slices: no other slice offers an older one of that class in the cycle a
-  // discard slot takes a request. The write slot leaves out the slice that
+  // discard slot takes a request. A slice whose expired write stands aside
+  // while its expired read or far atomic is at the slice head offers only
+  // the write, which entered first. The write slot leaves out the slice that
   // the fill slot took.
+  logic [SLICES-1:0] write_aside_first;
+
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_write_first
+    assign write_aside_first[slice] = u_issue.write_candidate_aside[slice]
+        && u_issue.fill_candidate[slice] && !u_issue.fill_candidate_aside[slice];
+  end
+
   always_comb begin
     if (checks_on && ROUNDS) begin
       for (int slice = 0; slice < SLICES; slice++) begin
+        if (write_aside_first[slice]) begin
+          assert (!u_issue.discard_fill_pick[slice]);
+        end
         for (int other = 0; other < SLICES; other++) begin
           if (other != slice && fill_discarded && u_issue.discard_fill_pick[slice]
-              && u_issue.fill_candidate[other]) begin
+              && u_issue.fill_candidate[other] && !write_aside_first[other]) begin
             assert (u_issue.fill_elapsed[other] <= u_issue.fill_elapsed[slice]);
           end
           if (other != slice && write_discarded && u_issue.discard_write_pick[slice]
@@ -1065,14 +1077,17 @@ module formal_link_aside
   end
 
   // Cases the proof must reach: a slice's aside head held by a write of the
-  // other slice's line of the same hash, and both discard slots taking one
-  // request each from different slices
+  // other slice's line of the same hash, both discard slots taking one
+  // request each from different slices, and the fill slot taking a younger
+  // request while an older one waits behind its slice's expired aside write
   if (SLICES == 2) begin : g_two_covers
     always_comb begin
       if (checks_on && ROUNDS) begin
         cover (aside_valid[0] && u_issue.g_slice[0].aside_blocked && wr_valid
             && wr_msg.line_addr[2]);
         cover (fill_discarded && write_discarded && discard.slice != write_discard.slice);
+        cover (fill_discarded && u_issue.discard_fill_pick[1] && write_aside_first[0]
+            && u_issue.fill_elapsed[0] > u_issue.fill_elapsed[1]);
       end
     end
 
@@ -1097,8 +1112,8 @@ module formal_link_aside
   // discard slots are all open at least once in every CHANNEL_GAP + 1
   // cycles. Each write tracker is answered at most ANSWER_BOUND + 1 cycles
   // after the cycle of its allocation, one answer a cycle. An expired aside
-  // head yields its discard slot to at most EXPIRED_AHEAD expired requests,
-  // of its own slice head or of other slices. With two slices, no write of
+  // head yields its discard slot to at most EXPIRED_AHEAD expired requests
+  // of other slices. With two slices, no write of
   // its line hash leaves another slice while it waits, which the round robin
   // would otherwise allow without bound. The aside head watched is that of
   // the tracked slice.
@@ -1141,8 +1156,7 @@ module formal_link_aside
 
   assign channel_open = link_running && read_credit_available && write_credit_available
       && read_tracker_free && write_free && discard_ready && write_discard_ready;
-  assign aside_yield = (u_issue.write_candidate_aside[tracked_q]
-      && (u_issue.discard_fill_pick[tracked_q] || other_write_pick))
+  assign aside_yield = (u_issue.write_candidate_aside[tracked_q] && other_write_pick)
       || (u_issue.fill_candidate_aside[tracked_q] && other_fill_pick);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1213,8 +1227,10 @@ module formal_link_aside
         assume (write_hash != watched_hash);
       end
 
-      // A free aside head leaves at once, and every aside head leaves
-      // within HEAD_WAIT cycles
+      // An expired aside write never gives its slice's discard to the slice
+      // head, so only other slices take its slot first. A free aside head
+      // leaves at once, and every aside head leaves within HEAD_WAIT cycles.
+      assert (!(u_issue.write_candidate_aside[tracked_q] && u_issue.discard_fill_pick[tracked_q]));
       if (aside_free) begin
         assert (watched_left);
       end

@@ -48,7 +48,7 @@ order: read_slang -G DEPARTURES=0 -G FENCES=0 bth_pkg.sv bth_link_pkg.sv bth_rr_
 fences: read_slang -G DEPARTURES=0 -G ORDER=0 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
 progress: read_slang -G DEPARTURES=0 -G ORDER=0 -G FENCES=0 -G PROGRESS=1 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
 behind: read_slang -G DEPARTURES=0 -G ORDER=0 -G FENCES=0 -G PROGRESS=1 -G BEHIND=1 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
-progress_tight: read_slang -G DEPARTURES=0 -G ORDER=0 -G FENCES=0 -G PROGRESS=1 -G PROGRESS_INVARIANTS=0 -G HEAD_WAIT=8 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
+progress_tight: read_slang -G DEPARTURES=0 -G ORDER=0 -G FENCES=0 -G PROGRESS=1 -G PROGRESS_INVARIANTS=0 -G HEAD_WAIT=6 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
 reset: read_slang -G ORDER=0 -G FENCES=0 -G RESET_ANY=1 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
 reset_rows: read_slang -G ROWS=32 -G ORDER=0 -G FENCES=0 -G RESET_ANY=1 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
 reset_cover: read_slang -G ORDER=0 -G FENCES=0 -G RESET_ANY=1 bth_pkg.sv bth_link_pkg.sv bth_rr_arb.sv bth_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bth_ram_queue.sv bth_link_aside.sv bth_link_issue.sv formal_link_aside.sv --top formal_link_aside
