@@ -80,6 +80,23 @@ module bth_link_issue
   slice_link_req_t                  aside_request         [NUM_SLICES];
   stamp_t                           aside_stamp           [NUM_SLICES];
 
+  logic            [NUM_SLICES-1:0] aside_live;
+  logic            [NUM_SLICES-1:0] head_live;
+  logic            [NUM_SLICES-1:0] aside_held;
+  logic            [NUM_SLICES-1:0] head_held;
+  logic            [NUM_SLICES-1:0] aside_present;
+  logic            [NUM_SLICES-1:0] aside_stays_q;
+  logic            [NUM_SLICES-1:0] head_new;
+  logic            [NUM_SLICES-1:0] aside_new;
+  logic            [NUM_SLICES-1:0] head_before_head_q  [NUM_SLICES];
+  logic            [NUM_SLICES-1:0] head_before_aside_q [NUM_SLICES];
+  logic            [NUM_SLICES-1:0] aside_before_head_q [NUM_SLICES];
+  logic            [NUM_SLICES-1:0] aside_before_aside_q[NUM_SLICES];
+  logic            [NUM_SLICES-1:0] head_before_head    [NUM_SLICES];
+  logic            [NUM_SLICES-1:0] head_before_aside   [NUM_SLICES];
+  logic            [NUM_SLICES-1:0] aside_before_head   [NUM_SLICES];
+  logic            [NUM_SLICES-1:0] aside_before_aside  [NUM_SLICES];
+
   logic            [NUM_SLICES-1:0] read_request;
   logic            [NUM_SLICES-1:0] read_from_aside;
   logic            [NUM_SLICES-1:0] write_request;
@@ -271,14 +288,30 @@ module bth_link_issue
     assign aside_elapsed[slice] = stamp_q - aside_stamp[slice];
     assign aside_expired[slice] = aside_valid && (aside_late || aside_fenced);
     assign aside_send_ok[slice] = aside_valid && !aside_expired[slice] && !aside_blocked;
+    assign aside_live[slice] = aside_valid && !aside_expired[slice];
+    assign aside_present[slice] = aside_valid;
+    assign head_new[slice] = head_valid[slice] && !head_seen_q;
+    assign aside_new[slice] = aside_valid && !aside_stays_q[slice];
 
-    // Channel candidates, the older aside request first
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        aside_stays_q[slice] <= 1'b0;
+      end else begin
+        aside_stays_q[slice] <= aside_valid && !aside_sent[slice] && !aside_discarded[slice];
+      end
+    end
+    assign head_live[slice] = head_valid[slice] && !head_expired[slice];
+
+    // Channel candidates, the older aside request first. A write or far
+    // atomic also waits for older requests of its line hash at the front of
+    // another slice.
     assign read_from_aside[slice] = aside_send_ok[slice] && aside_head.kind == LREQ_READ;
-    assign write_from_aside[slice] = aside_send_ok[slice] && aside_head.kind != LREQ_READ;
+    assign write_from_aside[slice] = aside_send_ok[slice] && aside_head.kind != LREQ_READ
+        && !aside_held[slice];
     assign read_request[slice] = read_from_aside[slice]
         || (head_send_ok[slice] && head.kind == LREQ_READ);
     assign write_request[slice] = write_from_aside[slice]
-        || (head_send_ok[slice] && head.kind != LREQ_READ);
+        || (head_send_ok[slice] && head.kind != LREQ_READ && !head_held[slice]);
 
     assign aside_sent[slice] = (read_go && read_grant[slice] && read_from_aside[slice])
         || (write_go && write_grant[slice] && write_from_aside[slice]);
@@ -310,6 +343,102 @@ module bth_link_issue
     assign link_xbar_lreq_ready[slice] = head_sent[slice] || head_moved[slice]
         || head_discarded[slice];
   end
+
+  // ---------------------------------------------------------------------------
+  // Line hash order between slices
+  // ---------------------------------------------------------------------------
+  // A write sent by one slice holds every request of its line hash for a
+  // round trip, so without this rule the round robin could let a stream of
+  // another slice's writes pass an aside head of the same hash indefinitely.
+  // A write-channel candidate therefore waits while another slice has an
+  // older live request of its hash at its aside head or slice head. The
+  // order is total, so two candidates never wait for each other. Only
+  // hashes, stamps and the arrival flops are compared, not the tracker
+  // match.
+  //
+  // Stamps only count ticks of T/16, and at a large T many requests share
+  // one, so equal stamps are ordered by which request reached its slice's
+  // head or aside head first, and by slice within one cycle. Each pair of
+  // heads of different slices keeps that order in a flop.
+  function automatic logic arrived_first(logic first_new, logic first_present,
+                                         logic second_new, int first_slice, int second_slice,
+                                         logic held);
+    if (first_new && second_new) return first_slice < second_slice;
+    if (second_new) return first_present;
+    if (first_new) return 1'b0;
+    return held;
+  endfunction
+
+  always_comb begin
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int other = 0; other < NUM_SLICES; other++) begin
+        head_before_head[other][slice] = arrived_first(head_new[other], head_valid[other],
+            head_new[slice], other, slice, head_before_head_q[other][slice]);
+        head_before_aside[other][slice] = arrived_first(head_new[other], head_valid[other],
+            aside_new[slice], other, slice, head_before_aside_q[other][slice]);
+        aside_before_head[other][slice] = arrived_first(aside_new[other], aside_present[other],
+            head_new[slice], other, slice, aside_before_head_q[other][slice]);
+        aside_before_aside[other][slice] = arrived_first(aside_new[other], aside_present[other],
+            aside_new[slice], other, slice, aside_before_aside_q[other][slice]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int other = 0; other < NUM_SLICES; other++) begin
+        head_before_head_q[other]   <= '0;
+        head_before_aside_q[other]  <= '0;
+        aside_before_head_q[other]  <= '0;
+        aside_before_aside_q[other] <= '0;
+      end
+    end else begin
+      head_before_head_q   <= head_before_head;
+      head_before_aside_q  <= head_before_aside;
+      aside_before_head_q  <= aside_before_head;
+      aside_before_aside_q <= aside_before_aside;
+    end
+  end
+
+  function automatic logic older_front(stamp_t elapsed, stamp_t other_elapsed, logic arrived);
+    return elapsed > other_elapsed || (elapsed == other_elapsed && arrived);
+  endfunction
+
+  always_comb begin
+    aside_held = '0;
+    head_held  = '0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int other = 0; other < NUM_SLICES; other++) begin
+        if (other != slice) begin
+          if (aside_live[other]
+              && issue_track_head_hash[NUM_SLICES+other] == issue_track_head_hash[NUM_SLICES+slice]
+              && older_front(aside_elapsed[other], aside_elapsed[slice],
+              aside_before_aside[other][slice])) begin
+            aside_held[slice] = 1'b1;
+          end
+          if (head_live[other]
+              && issue_track_head_hash[other] == issue_track_head_hash[NUM_SLICES+slice]
+              && older_front(head_elapsed[other], aside_elapsed[slice],
+              head_before_aside[other][slice])) begin
+            aside_held[slice] = 1'b1;
+          end
+          if (aside_live[other]
+              && issue_track_head_hash[NUM_SLICES+other] == issue_track_head_hash[slice]
+              && older_front(aside_elapsed[other], head_elapsed[slice],
+              aside_before_head[other][slice])) begin
+            head_held[slice] = 1'b1;
+          end
+          if (head_live[other]
+              && issue_track_head_hash[other] == issue_track_head_hash[slice]
+              && older_front(head_elapsed[other], head_elapsed[slice],
+              head_before_head[other][slice])) begin
+            head_held[slice] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Channel arbitration
   // ---------------------------------------------------------------------------
