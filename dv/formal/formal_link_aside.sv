@@ -975,6 +975,7 @@ module formal_link_aside
     logic favoured;
     logic [1:0] passes_q;
     logic       passes_open_q;
+    logic       aside_stopped;
 
     always_comb begin
       fill_taken_elsewhere  = 1'b0;
@@ -998,10 +999,15 @@ module formal_link_aside
     assign free_send_all[slice] = aside_free_send;
     assign free_discard_all[slice] = aside_free_discard;
 
+    // Blocked on its line, or a live write held for an older request of its
+    // line hash at the front of another slice
+    assign aside_stopped = u_issue.g_slice[slice].aside_blocked
+        || (u_issue.aside_held[slice] && !aside_read && !aside_expired);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         aside_passed_q[slice] <= 1'b0;
-      end else if (aside_left[slice] || u_issue.g_slice[slice].aside_blocked) begin
+      end else if (aside_left[slice] || aside_stopped) begin
         aside_passed_q[slice] <= 1'b0;
       end else if (aside_free_send || aside_free_discard) begin
         aside_passed_q[slice] <= 1'b1;
@@ -1034,7 +1040,7 @@ module formal_link_aside
       end else if (aside_free_send && passes_open_q) begin
         passes_q      <= passes_q + (passes_q != 2'd3);
         passes_open_q <= 1'b0;
-      end else if (u_issue.g_slice[slice].aside_blocked) begin
+      end else if (aside_stopped) begin
         passes_open_q <= 1'b1;
       end
     end
@@ -1113,10 +1119,10 @@ module formal_link_aside
   // cycles. Each write tracker is answered at most ANSWER_BOUND + 1 cycles
   // after the cycle of its allocation, one answer a cycle. An expired aside
   // head yields its discard slot to at most EXPIRED_AHEAD expired requests
-  // of other slices. With two slices, no write of
-  // its line hash leaves another slice while it waits, which the round robin
-  // would otherwise allow without bound. The aside head watched is that of
-  // the tracked slice.
+  // of other slices. With two slices, no live request of its line hash that
+  // is as old as it or older stands at the front of another slice while it
+  // waits unexpired, and no write of its line hash leaves another slice once
+  // it has expired. The aside head watched is that of the tracked slice.
   localparam int WAIT_W = $clog2(HEAD_WAIT + 2) + 1;
   localparam int AGE_W = $clog2(ANSWER_BOUND + 2);
 
@@ -1136,12 +1142,35 @@ module formal_link_aside
   logic                          other_write_pick;
   logic                          aside_pass;
   logic [1:0]                    pass_count_q;
+  logic                          watched_expired;
+  logic                          older_front;
 
   assign watched_valid = aside_valid[tracked_q];
   assign watched_left  = aside_left[tracked_q];
   assign watched_hash  = head_hash[SLICES+int'(tracked_q)];
   assign aside_blocked = aside_blocked_all[tracked_q];
   assign aside_pass    = free_send_all[tracked_q] && !watched_left;
+  assign watched_expired = u_issue.aside_expired[tracked_q];
+
+  // A live request of the watched hash at the front of another slice, as old
+  // as the watched aside head or older by its stamp
+  always_comb begin
+    older_front = 1'b0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      if (slice != int'(tracked_q)) begin
+        if (aside_valid[slice] && !u_issue.aside_expired[slice]
+            && head_hash[SLICES+slice] == watched_hash
+            && u_issue.aside_elapsed[slice] >= u_issue.aside_elapsed[tracked_q]) begin
+          older_front = 1'b1;
+        end
+        if (head_valid_q[slice] && !u_issue.head_expired[slice]
+            && head_hash[slice] == watched_hash
+            && u_issue.head_elapsed[slice] >= u_issue.aside_elapsed[tracked_q]) begin
+          older_front = 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     other_fill_pick  = 1'b0;
@@ -1223,8 +1252,17 @@ module formal_link_aside
       if (aside_yield) begin
         assume (yield_count_q < EXPIRED_AHEAD);
       end
-      if (SLICES > 1 && watched_valid && write_alloc && !u_issue.aside_sent[tracked_q]) begin
+      if (SLICES > 1 && watched_valid && !watched_expired) begin
+        assume (!older_front);
+      end
+      if (SLICES > 1 && watched_valid && watched_expired && write_alloc) begin
         assume (write_hash != watched_hash);
+      end
+
+      // Writes of another slice that share the line hash of a live aside
+      // head wait until it has left
+      if (watched_valid && !watched_expired && write_alloc && !u_issue.aside_sent[tracked_q]) begin
+        assert (write_hash != watched_hash);
       end
 
       // An expired aside write never gives its slice's discard to the slice
