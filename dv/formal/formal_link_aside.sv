@@ -1084,8 +1084,9 @@ module formal_link_aside
 
   // Cases the proof must reach: a slice's aside head held by a write of the
   // other slice's line of the same hash, both discard slots taking one
-  // request each from different slices, and the fill slot taking a younger
-  // request while an older one waits behind its slice's expired aside write
+  // request each from different slices, the fill slot taking a younger
+  // request while an older one waits behind its slice's expired aside write,
+  // and a free write of slice 1 held for an older aside head of slice 0
   if (SLICES == 2) begin : g_two_covers
     always_comb begin
       if (checks_on && ROUNDS) begin
@@ -1094,6 +1095,8 @@ module formal_link_aside
         cover (fill_discarded && write_discarded && discard.slice != write_discard.slice);
         cover (fill_discarded && u_issue.discard_fill_pick[1] && write_aside_first[0]
             && u_issue.fill_elapsed[0] > u_issue.fill_elapsed[1]);
+        cover (u_issue.head_send_ok[1] && head_q[1].kind != LREQ_READ && u_issue.head_held[1]
+            && aside_valid[0] && !u_issue.aside_expired[0]);
       end
     end
 
