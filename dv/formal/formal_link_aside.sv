@@ -17,7 +17,7 @@ module formal_link_aside
     parameter bit RESET_ANY = 1'b0,
     parameter int ANSWER_BOUND = 4,
     parameter int CHANNEL_GAP = 1,
-    parameter int EXPIRED_AHEAD = 1,
+    parameter int EXPIRED_AHEAD = SLICES > 1 ? 1 : 0,
     parameter int HEAD_WAIT = ANSWER_BOUND + 2 + (EXPIRED_AHEAD + 1) * CHANNEL_GAP + EXPIRED_AHEAD
         + (SLICES - 1) * (CHANNEL_GAP + 1),
     localparam int TRACKED_TRACKERS = 4,
@@ -922,14 +922,26 @@ module formal_link_aside
   // ---------------------------------------------------------------------------
   // Expired requests of one class are discarded oldest first across the
   // slices: no other slice offers an older one of that class in the cycle a
-  // discard slot takes a request. The write slot leaves out the slice that
+  // discard slot takes a request. A slice whose expired write stands aside
+  // while its expired read or far atomic is at the slice head offers only
+  // the write, which entered first. The write slot leaves out the slice that
   // the fill slot took.
+  logic [SLICES-1:0] write_aside_first;
+
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_write_first
+    assign write_aside_first[slice] = u_issue.write_candidate_aside[slice]
+        && u_issue.fill_candidate[slice] && !u_issue.fill_candidate_aside[slice];
+  end
+
   always_comb begin
     if (checks_on && ROUNDS) begin
       for (int slice = 0; slice < SLICES; slice++) begin
+        if (write_aside_first[slice]) begin
+          assert (!u_issue.discard_fill_pick[slice]);
+        end
         for (int other = 0; other < SLICES; other++) begin
           if (other != slice && fill_discarded && u_issue.discard_fill_pick[slice]
-              && u_issue.fill_candidate[other]) begin
+              && u_issue.fill_candidate[other] && !write_aside_first[other]) begin
             assert (u_issue.fill_elapsed[other] <= u_issue.fill_elapsed[slice]);
           end
           if (other != slice && write_discarded && u_issue.discard_write_pick[slice]
@@ -963,6 +975,7 @@ module formal_link_aside
     logic favoured;
     logic [1:0] passes_q;
     logic       passes_open_q;
+    logic       aside_stopped;
 
     always_comb begin
       fill_taken_elsewhere  = 1'b0;
@@ -986,10 +999,15 @@ module formal_link_aside
     assign free_send_all[slice] = aside_free_send;
     assign free_discard_all[slice] = aside_free_discard;
 
+    // Blocked on its line, or a live write held for an older request of its
+    // line hash at the front of another slice
+    assign aside_stopped = u_issue.g_slice[slice].aside_blocked
+        || (u_issue.aside_held[slice] && !aside_read && !aside_expired);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         aside_passed_q[slice] <= 1'b0;
-      end else if (aside_left[slice] || u_issue.g_slice[slice].aside_blocked) begin
+      end else if (aside_left[slice] || aside_stopped) begin
         aside_passed_q[slice] <= 1'b0;
       end else if (aside_free_send || aside_free_discard) begin
         aside_passed_q[slice] <= 1'b1;
@@ -1022,7 +1040,7 @@ module formal_link_aside
       end else if (aside_free_send && passes_open_q) begin
         passes_q      <= passes_q + (passes_q != 2'd3);
         passes_open_q <= 1'b0;
-      end else if (u_issue.g_slice[slice].aside_blocked) begin
+      end else if (aside_stopped) begin
         passes_open_q <= 1'b1;
       end
     end
@@ -1065,14 +1083,20 @@ module formal_link_aside
   end
 
   // Cases the proof must reach: a slice's aside head held by a write of the
-  // other slice's line of the same hash, and both discard slots taking one
-  // request each from different slices
+  // other slice's line of the same hash, both discard slots taking one
+  // request each from different slices, the fill slot taking a younger
+  // request while an older one waits behind its slice's expired aside write,
+  // and a free write of slice 1 held for an older aside head of slice 0
   if (SLICES == 2) begin : g_two_covers
     always_comb begin
       if (checks_on && ROUNDS) begin
         cover (aside_valid[0] && u_issue.g_slice[0].aside_blocked && wr_valid
             && wr_msg.line_addr[2]);
         cover (fill_discarded && write_discarded && discard.slice != write_discard.slice);
+        cover (fill_discarded && u_issue.discard_fill_pick[1] && write_aside_first[0]
+            && u_issue.fill_elapsed[0] > u_issue.fill_elapsed[1]);
+        cover (u_issue.head_send_ok[1] && head_q[1].kind != LREQ_READ && u_issue.head_held[1]
+            && aside_valid[0] && !u_issue.aside_expired[0]);
       end
     end
 
@@ -1097,11 +1121,11 @@ module formal_link_aside
   // discard slots are all open at least once in every CHANNEL_GAP + 1
   // cycles. Each write tracker is answered at most ANSWER_BOUND + 1 cycles
   // after the cycle of its allocation, one answer a cycle. An expired aside
-  // head yields its discard slot to at most EXPIRED_AHEAD expired requests,
-  // of its own slice head or of other slices. With two slices, no write of
-  // its line hash leaves another slice while it waits, which the round robin
-  // would otherwise allow without bound. The aside head watched is that of
-  // the tracked slice.
+  // head yields its discard slot to at most EXPIRED_AHEAD expired requests
+  // of other slices. With two slices, no live request of its line hash that
+  // is as old as it or older stands at the front of another slice while it
+  // waits unexpired, and no write of its line hash leaves another slice once
+  // it has expired. The aside head watched is that of the tracked slice.
   localparam int WAIT_W = $clog2(HEAD_WAIT + 2) + 1;
   localparam int AGE_W = $clog2(ANSWER_BOUND + 2);
 
@@ -1121,12 +1145,35 @@ module formal_link_aside
   logic                          other_write_pick;
   logic                          aside_pass;
   logic [1:0]                    pass_count_q;
+  logic                          watched_expired;
+  logic                          older_front;
 
   assign watched_valid = aside_valid[tracked_q];
   assign watched_left  = aside_left[tracked_q];
   assign watched_hash  = head_hash[SLICES+int'(tracked_q)];
   assign aside_blocked = aside_blocked_all[tracked_q];
   assign aside_pass    = free_send_all[tracked_q] && !watched_left;
+  assign watched_expired = u_issue.aside_expired[tracked_q];
+
+  // A live request of the watched hash at the front of another slice, as old
+  // as the watched aside head or older by its stamp
+  always_comb begin
+    older_front = 1'b0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      if (slice != int'(tracked_q)) begin
+        if (aside_valid[slice] && !u_issue.aside_expired[slice]
+            && head_hash[SLICES+slice] == watched_hash
+            && u_issue.aside_elapsed[slice] >= u_issue.aside_elapsed[tracked_q]) begin
+          older_front = 1'b1;
+        end
+        if (head_valid_q[slice] && !u_issue.head_expired[slice]
+            && head_hash[slice] == watched_hash
+            && u_issue.head_elapsed[slice] >= u_issue.aside_elapsed[tracked_q]) begin
+          older_front = 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     other_fill_pick  = 1'b0;
@@ -1141,8 +1188,7 @@ module formal_link_aside
 
   assign channel_open = link_running && read_credit_available && write_credit_available
       && read_tracker_free && write_free && discard_ready && write_discard_ready;
-  assign aside_yield = (u_issue.write_candidate_aside[tracked_q]
-      && (u_issue.discard_fill_pick[tracked_q] || other_write_pick))
+  assign aside_yield = (u_issue.write_candidate_aside[tracked_q] && other_write_pick)
       || (u_issue.fill_candidate_aside[tracked_q] && other_fill_pick);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1209,12 +1255,23 @@ module formal_link_aside
       if (aside_yield) begin
         assume (yield_count_q < EXPIRED_AHEAD);
       end
-      if (SLICES > 1 && watched_valid && write_alloc && !u_issue.aside_sent[tracked_q]) begin
+      if (SLICES > 1 && watched_valid && !watched_expired) begin
+        assume (!older_front);
+      end
+      if (SLICES > 1 && watched_valid && watched_expired && write_alloc) begin
         assume (write_hash != watched_hash);
       end
 
-      // A free aside head leaves at once, and every aside head leaves
-      // within HEAD_WAIT cycles
+      // Writes of another slice that share the line hash of a live aside
+      // head wait until it has left
+      if (watched_valid && !watched_expired && write_alloc && !u_issue.aside_sent[tracked_q]) begin
+        assert (write_hash != watched_hash);
+      end
+
+      // An expired aside write never gives its slice's discard to the slice
+      // head, so only other slices take its slot first. A free aside head
+      // leaves at once, and every aside head leaves within HEAD_WAIT cycles.
+      assert (!(u_issue.write_candidate_aside[tracked_q] && u_issue.discard_fill_pick[tracked_q]));
       if (aside_free) begin
         assert (watched_left);
       end
