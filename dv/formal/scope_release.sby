@@ -1,7 +1,8 @@
 # bth_scope_release with the counters of two contexts and the shared lines,
 # unbounded by abc pdr, except for the status task, which abc pdr did not
-# close and which is bounded. Bitwuzla takes the status task to 40 steps in
-# under 20 minutes, where yices needed 15 for 26.
+# close and which is bounded. Bitwuzla takes the status task to 34 steps in
+# about ten minutes on an idle machine, where yices needed 15 for 26. At 40
+# steps it ran past the 40-minute limit of make formal-long on a loaded one.
 [tasks]
 drain prove
 bound prove
@@ -15,7 +16,7 @@ prove: mode prove
 cover: mode cover
 cover: depth 24
 status: mode bmc
-status: depth 40
+status: depth 34
 status_cover: mode cover
 status_cover: depth 30
 
