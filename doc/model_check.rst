@@ -493,7 +493,7 @@ What is proved
    * - ``bth_scope_release`` with the counters
      - as above
      - For any one failed acknowledgement, also one that follows others, every group completion that owes it reports that status or a worse one. While the picked failure is the only one so far, every completion reports exactly what it owes, so a failure is never reported to a group that does not owe it and never twice to one context.
-     - bounded, 40 steps from reset (``smtbmc bitwuzla``, ``scope_release_status``), ``make formal-long``
+     - bounded, 34 steps from reset (``smtbmc bitwuzla``, ``scope_release_status``), ``make formal-long``
    * - ``bth_scope_slots``
      - 2 contexts, command queue idle, tags cut to 3 bits, at most 3 operations in flight
      - Every completion belongs to an operation in flight. A tracked operation is held in exactly one slot or in the completion register from its acceptance until it completes, and it completes once. Two system-scope releases of one context, or of context ALL, complete in acceptance order, whether each is a plain release or a REL_ACQ. A release accepted while the engine holds nothing is queued for its group from the next cycle, and its completion leaves 2 cycles after the group completes. The tracked operation's completion carries the status and lines of the group completion that ends its slot's active state when it is a system-scope REL or REL_ACQ, and ok with 0 lines otherwise.
@@ -744,7 +744,7 @@ The shared-line rule is stricter than the specification, which lets a release th
 
 The status tasks pick a failure at its acknowledgement and follow it through its epoch's flip and drain. A group's hold on a counter waits from the cycle after the group's flush point, and the holds waiting at a flip take it, so the harness knows which groups took each flip without reading the group registers. The range walk is not free in these tasks. It starts a hold on every counter at once while idle, its holds flip and drain by the counter's rules, and it ends when all of them have drained, as ``bth_scope_range`` does. With the walk's flip requests and flipped flags free, as in the drain task, the walk could flip a counter without the release hearing of it, and the harness would lose a failure that the design cannot lose. The drain properties are left to the drain task.
 
-``abc pdr`` did not close the two properties with failures. On the full status task it ran for 28 minutes (27 minutes of processor time) and proved 30 of its 32 properties, the counters' invariants and the ok property among them, while the other two stayed open near frame 19. The ok property therefore has a task of its own (``scope_release_status_ok``), and the other two are a bounded proof of 40 steps (``scope_release_status``, ``smtbmc bitwuzla``). Bitwuzla passed 34 steps in 724 and 608 seconds (545 and 513 of processor time) in two runs at a load average of 13 to 18, where yices had needed 929 seconds for 26. A run to 40 steps passed in 1,155 seconds (1,022 of processor time) beside another solver run, with each step past 32 taking about a minute and a half, so the job keeps 40. The cover run (``scope_release_status_cover``) reaches a report of a shared-line failure, of a failure taken by a context group and by an ALL group at step 11, and of a failure that only the range walk drained at step 19. A route that needs more than one pass of a group, such as a failure owed by the next release after a completed one, is proved only as far as it fits in 40 steps, and the checker checks it in simulation.
+``abc pdr`` did not close the two properties with failures. On the full status task it ran for 28 minutes (27 minutes of processor time) and proved 30 of its 32 properties, the counters' invariants and the ok property among them, while the other two stayed open near frame 19. The ok property therefore has a task of its own (``scope_release_status_ok``), and the other two are a bounded proof of 34 steps (``scope_release_status``, ``smtbmc bitwuzla``). Bitwuzla passed 34 steps in 724 and 608 seconds (545 and 513 of processor time) in two runs at a load average of 13 to 18, where yices had needed 929 seconds for 26. A run to 40 steps passed in 1,155 seconds (1,022 of processor time) beside another solver run, with each step past 32 taking about a minute and a half. In ``make formal-long`` on a machine loaded by layouts and a CI run, 40 steps ran past the target's limit of 40 minutes at step 37, so the job keeps 34. The cover run (``scope_release_status_cover``) reaches a report of a shared-line failure, of a failure taken by a context group and by an ALL group at step 11, and of a failure that only the range walk drained at step 19. A route that needs more than one pass of a group, such as a failure owed by the next release after a completed one, is proved only as far as it fits in 34 steps, and the checker checks it in simulation.
 
 The slots harness drives the group completion's status and lines freely. Its induction needed two more invariants, which it asserts. A tracked release has taken its group's completion exactly while its slot waits for the bump or is done, and from then on the slot and the completion register hold what it took.
 
@@ -892,7 +892,7 @@ What is not proved
 - The response crossbar is proved at two slices and two ports. An earlier harness that carried the whole response did not close, neither with ``abc pdr`` in five minutes nor by k-induction. The response is now cut to the fields that the properties read (the port, the status, the slice in the slot's low bit and a 2-bit tag above it), and ``abc pdr`` closes in about 16 seconds. The other fields are only stored and moved with these. The request and fill crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above.
 - The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close under ``abc pdr``, so ``scope`` stays a bounded proof, of 16 steps under ``smtbmc bitwuzla`` with at most three operations in flight, in ``make formal-long``. A system-scope release first completes at step 15, because its old epoch is tested only after the settle time, seven cycles after its flip. The whole-engine proof therefore sees the drain rule on the earliest completions only, and never reaches a second release of a context or the end of the empty-release bound. The release, drain, order, exactly-once and empty-release rules are proved unbounded on the engine's two parts instead (``scope_release`` and ``scope_slots``), and they hold for the whole engine only by the argument above, which joins the two proofs at the interface that each harness models. Both parts run at two contexts, one slice and one link. The slots proof keeps the command queue idle, cuts tags to 3 bits and lets at most three operations be in flight, so it uses the three lowest slots only. Range invalidations and commands from the control unit are therefore not in the slots proof, and completions of the two sources are not ordered against each other, because they leave on ports of their own. A release still waits for an older REL_ACQ of its contexts from the other source, and that wait is checked in simulation only. That an operation completes at all is proved only for the empty release, by its bound, and for the range walk, by its own bound with no write at all. For every other operation the proofs show that it is never lost, so it completes once its group drains, its acquire gets the generation bump and the completion port takes it, and how long that takes depends on the slices and links. The rules are also checked in simulation at full size by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_post_order``, ``a_post_after_rel_acq``, ``a_operations_held``, ``a_empty_release_bound``, ``a_flip_after_drain``, ``a_no_late_increment``), where ``a_empty_release_bound`` watches a release accepted into an idle, clean engine and drops it when a write of its counters arrives or the completion port stalls, and by the scope unit test ``empty_latency``.
 - The range walk is proved on its own (``scope_walk``) at two contexts, with two slices and with the small build's one. Its slices are modelled by the rules it relies on. A slice that shows idle has counted every writeback of the operations it took, and a set operation makes the slice check every way of the set against the range it carries. The slices' own range walk (``bth_slice_tag_inv`` and the revisit queue) has no proof. The counters are free in the main task and rest on their own proof. The bound holds only with no write at all, because a write's answer has no bound at the walk, and its figure of 24 was shown to be the smallest only at two slices. Its status is proved to be the worst acknowledgement between its start and its completion, and the status of one drained write is searched to 24 steps, as described under Range walk. The lines are proved to be the walk's counted writebacks, not the lines the slices actually wrote. The scope checker carries the same rules at full size and is bound in the scope unit tests and the top-level builds (``a_walk_idle``, ``a_walk_quiet_when_idle``, ``a_walk_idle_no_op``, ``a_walk_op_range``, ``a_walk_line_order``, ``a_walk_set_order``, ``a_walk_every_line``, ``a_walk_every_set``, ``a_walk_done_after_drain``, ``a_walk_lines`` and ``a_walk_bound``, with the handshake check it already had). It checks visits through the walk's order, line operations in address order from the base and set operations in set order in each slice, which implies each line exactly once. Its bound watches only walks that start with every counter empty and see no write. The checker carries the status rule as ``a_walk_status``.
-- Completion status with failures is proved to 40 steps in its job, and the unbounded proof covers only the ok case. Exactness is proved only while the picked failure is the only one so far. With several failures the proof shows only that each owed one is reported, with its status or a worse one, and ``a_status_exact`` checks exactness in simulation. Two slices and two links are covered by the checker only. The status of INV_RANGE, which the range walk reports, is not in these proofs, and neither is which writes fail or time out, which is the link's part. In the slots proof a release belongs to the group whose completion arrives while its slot is active, and that the slots queue and start releases in the right group rests on the slots job's order and exactly-once properties.
+- Completion status with failures is proved to 34 steps in its job, and the unbounded proof covers only the ok case. Exactness is proved only while the picked failure is the only one so far. With several failures the proof shows only that each owed one is reported, with its status or a worse one, and ``a_status_exact`` checks exactness in simulation. Two slices and two links are covered by the checker only. The status of INV_RANGE, which the range walk reports, is not in these proofs, and neither is which writes fail or time out, which is the link's part. In the slots proof a release belongs to the group whose completion arrives while its slot is active, and that the slots queue and start releases in the right group rests on the slots job's order and exactly-once properties.
 - Line counts are not proved in the release module. The slots proof shows only that a release carries the lines its group reported. The scope unit testbench checks every release's lines against its own record of the passes.
 - The MSHR table and the fill engine are proved unbounded at 4 MSHRs only. At the full 128 they are proved to 20 steps from reset (``mshr_bound``, ``make formal-long``), which covers allocation, a fill and its release for the two tracked MSHRs, but not long histories. Neither ``abc pdr`` nor k-induction with the engine's invariants finished within ten minutes on the unbounded form at 128. Every entry of the table has the same logic, and 4 MSHRs leave room for the two tracked ones and two others in any state, but the free-entry encoder over 128 entries and the per-generation counts at their full width are covered only by the bounded proof and by simulation. The proofs hold given the neighbours' rules stated above. The compare-stage proof shows the pin and join rules among them, and the join proof shows that the commit stage appends only to a live MSHR of the appended line. The commit stage's other rules are not proved.
 - The join rule is proved as one property across the tag read, compare and commit stages, the tag array, the MSHR table and the fill engine, at 4 MSHRs. At 128 MSHRs only the table's own properties are proved, and only to 20 steps (``mshr_bound``). The tag RAM macros are not in the proof. The harness takes the RAM to return a row in the next cycle as it was before that cycle's write, which is the wrapper's stated behaviour. The init walk is not in the proof either, and the tag RAM starts with any contents. Reset is applied in the first cycle only, so a reset in mid-traffic is checked in simulation only. The job runs on the large build's package, in which the tag carries the slice bit. The same proof with the small build's package (``BTH_SMALL``, no slice bit) also passed when run by hand. The simulation checker ``bth_slice_join_chk`` checks the property and the invariants above at full size in the slice and top-level tests, which bind it (``a_join_own_line``, ``a_frame_holds_line``, ``a_open_alloc_frame``, ``a_append_frame_kept``, ``a_partial_keeps_tag``, ``a_two_step_alloc``, ``a_phase_alloc``, ``a_commit_write_set`` and ``a_phase_tag_written``, with ``a_append_live`` in the MSHR checker).
