@@ -429,7 +429,7 @@ What is proved
    * - ``bth_link_issue``, two slices, progress
      - as the row above
      - Under the fairness of the progress task, with its E counting expired requests of the other slice that take the aside head's discard slot first, and with no live request of the aside head's line hash at the other slice's aside head or slice head that is as old as it or older while it waits unexpired, the aside head is sent or discarded within H + 3 + (E + 2) G + E cycles, which is 11 cycles at H = 4, G = 1 and E = 1. While it waits unexpired, no write of its line hash leaves the other slice.
-     - unbounded, k-induction (``smtbmc yices``, depth 3, ``link_aside_two_progress``, ``make formal-long``). With a bound of 10 the tight task fails (``link_aside_two_progress_tight``, bounded, 16 steps)
+     - unbounded, k-induction (``smtbmc yices``, depth 3, ``link_aside_two_progress``, ``make formal-long``). With a bound of 10 the tight task fails at step 15 as expected (``link_aside_two_progress_tight``, bounded, 16 steps)
    * - ``bth_port_order``
      - 128 slots and 256 IDs, with issues to slots 0 to 3 and IDs 0 and 1
      - Every taken line, head, waiting successor and successor read from the link RAM is the oldest live slot of its ID, and a successor has the ID of the slot taken before it. A successor is never a head, and an issued slot is in no list. Only live slots are listed or offered, and only live slots are live tails, except a successor taken in the previous cycle. The pick is an answered head. An oldest slot that is not listed is in the link pipeline, is the successor being read, or is a slot whose link was undone. It is listed within 2 cycles, and a held one is shown within 2 cycles once a younger slot of its ID follows it or its hold is clear.
@@ -577,7 +577,7 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
    * - ``link_aside_two_order``, ``link_aside_two_fences``, ``link_aside_two_rounds``, ``link_aside_two_progress`` (``make formal-long``)
      - 18 (17), 40 (35), 23 (20), 31 (23)
    * - ``link_aside_two_progress_tight`` (``make formal-long``), ``link_aside_two_cover``
-     - [[PENDING: time of link_aside_two_progress_tight on release 1.1]], 39 (32)
+     - 702 (643), run alone by the same command as its job beside the ``make formal-long`` run, and 39 (32)
    * - ``port_order_bmc``, ``port_order_cover``
      - 55 to 72, 16 to 20
    * - ``port_walk``
@@ -784,7 +784,7 @@ The tight task (``link_aside_progress_tight``) runs without the invariants and w
 
 An expired aside write used to give up its discard slot to expired reads at its own slice head, for as long as they kept coming, so the one-slice bound needed E. A slice now offers its aside write first, and the harness asserts that an expired aside write is never passed over for its own slice head. Yields now come only from the other slice, so E is 0 at one slice and the bound drops from 9 to 7 cycles. With the fill slot allowed to take the slice head again (the rule of release 1.0), the progress task fails at step 4 on that assertion, and with the assertion removed the bound of 7 fails at step 11.
 
-Note that a tight task passes on any failed assertion, not only on the bound, so after each run we checked that the failing line is the bound.
+The two tight tasks have a weakness. Each is a job that must fail, and the job passes on any failed assertion, not only on the line of its bound. In every run reported here we read the failing line by hand and found the bound, but the job itself does not check which line failed, so a fault that breaks another assertion first would still let it pass.
 
 Aside queue reset
 -----------------
@@ -804,17 +804,16 @@ The trackers' hash is checked against the write on the wire, in every task of bo
 
 The discard order across slices is stated for the slices that offer a request of the slot's class. A slice whose expired write stands aside while its expired read is at the slice head offers the write only, so the fill slot may take a younger read of the other slice in that cycle. The harness checks that the fill slot never takes such a slice.
 
-A write or far atomic waits while the other slice has an older live request of its line hash at its front. The round-robin properties treat such a hold like a block on the line, so the count of passes over a free aside head starts again after it.
+A write or far atomic waits while the other slice has an older live request of its line hash at its aside head or slice head (older by stamp, or of the same stamp and at its head first). The round-robin properties treat such a hold like a block on the line, so the count of passes over a free aside head starts again after it.
 
 The cover run (``link_aside_two_cover``) reaches an aside head of slice 0 held by a write from slice 1, a free aside head passed over by the round robin and taken on its next free cycle, and the two discard slots taking requests of different slices in one cycle. With the marks in slice 1 it reaches a request leaving the aside queue behind an older one of its hash and a far atomic sent behind its acknowledged writeback. It also reaches the fill slot taking a younger read of slice 1 while the older read of slice 0 waits behind its expired aside write, and a write of slice 1, free to send, held for the live aside head of slice 0 (both at step 4).
 
-On the link before release 1.1, the other slice's writes of the aside head's hash could pass it one round trip after another, and the cover run reached one aside head passed over three times in this way, at step 8. The link now keeps the line hash in age order between the slices. The progress task (``link_aside_two_progress``) no longer assumes that the other slice sends no such write. It proves it, for as long as the aside head waits unexpired. What it assumes instead is that no live request of the head's hash that is as old as it or older stands at the other slice's front in that time. The harness takes stamps as free inputs, so without this the other slice could show any number of older requests of the hash, and the head must wait for each of them, which is the order the link now keeps. Once the head has expired it needs only its discard slot, and the harness keeps the earlier assumption (no write of its hash from the other slice) for that time only. E still counts expired requests of the other slice that take the discard slot first, and the round robin may still pass the head over once (by a write of another line hash), so the bound stays H + 3 + (E + 2) G + E, 11 cycles. The induction adds to the progress invariants a count of these passes, at most one, and the rule that a passed-over head keeps the arbiter's priority. The tight task (``link_aside_two_progress_tight``) runs without the progress invariants and with a bound of 10 cycles in place of 11.
-[[PENDING: step at which link_aside_two_progress_tight finds the late head on release 1.1]]
+On the link before release 1.1, the other slice's writes of the aside head's hash could pass it one round trip after another, and the cover run reached one aside head passed over three times in this way, at step 8. The link now keeps the line hash in age order between the slices. The progress task (``link_aside_two_progress``) no longer assumes that the other slice sends no such write. It proves it, for as long as the aside head waits unexpired. What it assumes instead is that no live request of the head's hash that is as old as it or older stands at the other slice's front in that time. The harness takes stamps as free inputs, so without this the other slice could show any number of older requests of the hash, and the head must wait for each of them, which is the order the link now keeps. Once the head has expired it needs only its discard slot, and the harness keeps the earlier assumption (no write of its hash from the other slice) for that time only. E still counts expired requests of the other slice that take the discard slot first, and the round robin may still pass the head over once (by a write of another line hash), so the bound stays H + 3 + (E + 2) G + E, 11 cycles. The induction adds to the progress invariants a count of these passes, at most one, and the rule that a passed-over head keeps the arbiter's priority. The tight task (``link_aside_two_progress_tight``) runs without the progress invariants and with a bound of 10 cycles in place of 11. It finds the late head at step 15, so the bound of 11 is reached. With the new assumption taken out, the bounded search fails at step 4 on the property that no write of the head's hash leaves the other slice. By the link's rule, that write is at least as old as the head.
 
-The cover of an aside head passed over three times is still reached (step 8). Every such pass now comes from a write of the other slice with an older stamp, which the harness lets in because its stamps are free. The issue checker asserts the order between slices in simulation (``a_write_hash_order``).
+The cover of an aside head passed over three times is still reached (step 8). By the link's rule, every such pass now comes from a write of the other slice that is at least as old as the head, which the harness lets in because its stamps are free. We did not read that trace. The issue checker asserts the order between slices in simulation (``a_write_hash_order``).
 
 
-Both link changes of release 1.1 reached these proofs. On the timeout change alone, ``link_aside_two_rounds`` and ``link_aside_two_progress`` failed their induction step (the base case passed) on the fill-order property, which then compared every fill candidate of the other slice, while the fill slot now rightly passes over the older read of a slice whose expired write stands aside. It was not an unreachable state, because the cover run reaches that case at step 4. The one-slice tight search passed because the bound had become 7. On the order between slices, ``link_aside_two_rounds`` failed its induction on the invariant that a passed-over aside head keeps the arbiter's priority, and ``link_aside_two_progress_tight`` reached that same invariant in a real trace at step 6, so it passed as an expected failure for the wrong reason. A write held for another slice's older request behaves like a blocked one, and its slice head may send meanwhile. ``link_aside_two_progress`` failed its induction on the count of cycles waited with the line free, because the old assumption kept an older write of the other slice from leaving while the RTL held the aside head behind it. The harness now states the rules above, and the jobs were run again on the design of this tree (times in the table above).
+Both link changes of release 1.1 reached these proofs. On the timeout change alone, ``link_aside_two_rounds`` and ``link_aside_two_progress`` failed their induction step (the base case passed) on the fill-order property, which then compared every fill candidate of the other slice, while the fill slot now rightly passes over the older read of a slice whose expired write stands aside. It was not an unreachable state, because the cover run reaches that case at step 4. The one-slice tight search passed because the bound had become 7. On the order between slices, ``link_aside_two_rounds`` failed its induction on the invariant that a passed-over aside head keeps the arbiter's priority, and ``link_aside_two_progress_tight`` reached that same invariant in a real trace at step 6, so it passed as an expected failure for the wrong reason. A write held for another slice's older request behaves like a blocked one, and its slice head may send meanwhile. ``link_aside_two_progress`` failed its induction on the count of cycles waited with the line free. We did not read that trace. By the rules, the old assumption could keep an older write of the other slice from leaving while the link held the aside head behind it, and the new assumption removes that case. The harness now states the rules above, and the jobs were run again on the design of this tree (times in the table above).
 
 
 Aside queue checks in simulation
@@ -832,7 +831,7 @@ Each fault below was planted in a copy of the RTL outside the repository and run
      - fails at
    * - an aside read goes only when the slice head cannot be sent
      - ``link_aside``, progress
-     - step 13, the aside head waits past 9 cycles
+     - step 11, the aside head waits past 7 cycles
    * - the write channel goes only in cycles without a read
      - ``link_aside``, progress
      - step 4, a free aside write not taken
@@ -860,25 +859,37 @@ Each fault below was planted in a copy of the RTL outside the repository and run
    * - the discard slots take the youngest expired request instead of the oldest
      - ``link_aside_two``, rounds
      - step 2, a fill discard while the other slice offers an older one
+   * - the fill slot takes a slice whose expired write stands aside (the discard rule of release 1.0)
+     - ``link_aside_two``, rounds
+     - step 4, the fill slot takes the read at the head of a slice whose expired write stands aside
+   * - the same fault
+     - ``link_aside``, progress, invariants on
+     - step 4, an expired aside write passed over for its own slice head
+   * - the same fault, with that assertion taken out of the harness
+     - ``link_aside``, progress
+     - step 11, the aside head waits past 7 cycles
    * - the round robin keeps its priority at the lowest slice
      - ``link_aside_two``, rounds
-     - step 5, a free aside head of the other slice passed over twice
+     - step 5, a passed-over aside head whose arbiter does not turn to its slice
    * - the write tracker takes the hash of slice 0's head whatever it sends
      - ``link_aside_two``, rounds
      - step 2, the tracker's hash is not that of the write on the wire
    * - an aside read goes only when the slice head cannot be sent
      - ``link_aside``, behind
-     - step 13, the aside head waits past 9 cycles
+     - step 11, the aside head waits past 7 cycles
    * - the round robin keeps its priority at the lowest slice
      - ``link_aside_two``, progress
      - step 5, a passed-over aside head whose arbiter does not turn to its slice
    * - the write channel goes only in cycles without a read
      - ``link_aside_two``, progress
      - step 5, the same
+   * - a write at the slice head is not held for an older request of its line hash in the other slice
+     - ``link_aside_two``, progress
+     - step 4, a write of the other slice takes the line hash of a live aside head
 
-The two-slice and behind faults were run as bounded searches of their task's harness with every assertion of that task on, the induction invariants included, except that the behind and progress runs had the progress invariants off. Several of them first fail one of the other invariants or a property of another group in the same task, as the last column says. The planted faults of both tables were run on the harness before it took up the timeout change, against the bound of 9 cycles.
-[[PENDING: planted faults of the aside tables on the harness of release 1.1]]
-The one-slice faults of the table were run again on the shared harness and fail at the steps listed there (order 4, departures 4, fences 6, progress 13 and 4, reset 3 and 1, reset_rows 3). All 18 runs took 4 to 83 seconds each.
+The two-slice and behind faults were run as bounded searches of their task's harness with every assertion of that task on, the induction invariants included, except that the behind and progress runs had the progress invariants off. Several of them first fail one of the other invariants or a property of another group in the same task, as the last column says.
+
+Nine rows were run on the harness of release 1.1, in a copy of the merged RTL under the build folder, with every assertion of the task on and the progress invariants off except where the row says otherwise. They are the rows of the aside read that goes only when the slice head cannot be sent (progress and behind), the discard slots that take the youngest request, the fill slot that takes a slice whose expired write stands aside (three rows), the round robin that keeps its priority at the lowest slice (rounds and progress) and the write that is not held for an older request of its hash. Each took 10 to 50 seconds. The other rows were run on the harness before it took up the timeout change, against the bound of 9 cycles, and were not run again. On that harness, once one and two slices shared it, the one-slice faults of this table and of Fault found: two marked writes in one cycle were run again and failed at the same steps as before (order 4, departures 4, fences 6, progress 13 and 4, reset 3 and 1, reset_rows 3), in 18 runs of 4 to 83 seconds each.
 
 Two faults were not caught. With the write slot allowed to take the slice that the fill slot took, neither ``link_aside_two_fences`` nor ``link_aside_two_order`` found anything in 12 steps. By reading, a slice may then give up its aside head and its slice head in one cycle, one in each slot, and both leave correctly, because each fence takes the status of its own write. The rule stays in the RTL, but no proof shows that it is needed. With the aside queue refilling its head only in the cycle after a pop, the behind task at H = 1 and G = E = 0 found nothing in 16 steps, but that run checked the earlier bound of (p + 1) W + p, which allows one such cycle for each row ahead. Against the present bound it fails only in a trace where the rows ahead and the request itself all wait their whole W, and a run of 18 steps was stopped unfinished.
 
@@ -886,8 +897,8 @@ What is not proved
 ------------------
 
 - The order table's slot and ID counts are package constants, so it cannot be built small. Its harness issues to four slots and two IDs, but the table's three RAMs keep their full depth with arbitrary contents, and ``abc pdr`` did not finish. The proof is therefore bounded at ten steps, because a run at eleven steps (the job with its depth raised, run by hand) took 143 seconds on the loaded machine, and ``abc bmc3`` needed over eight minutes for nine steps. A slot lost after a late case would break the 2-cycle bound only after the tenth step, so the harness also checks directly that an oldest slot which is not listed is on its way to a list. A cover run of the same harness (``port_order_cover``) shows what fits in the ten steps: a successor taken at once (step 6) and after waiting in its register (step 7), a waiting successor sent back to the heads (step 8), a link undone by a successor take in the same cycle (step 7), and a taken slot issued again behind a live slot of its ID (step 6). Longer histories, such as a list of three slots or a slot reused twice, may not fit and are left to simulation. After reset the table writes its 256 tail rows empty before the port takes a transfer, which is far past ten steps, so the script cuts the walk's done flag free and the harness takes the walk as done from the first cycle out of reset. The tail RAM then starts with any contents, a harder start than the empty rows. The walk has a proof of its own (``port_walk``), which shows that the walk leaves every other register at its reset value and every tail row empty, so the two proofs together cover the table from reset. The walk proof frees the RAMs' read data, because it reads none of their contents, and takes 30 seconds where the RAM models made it twice as long. The bound checker runs the same properties at full size in the port's unit tests and in every top-level test, except the no-loss check, which reads the link pipeline and is proved only. The checker also allows any slot taken in the previous cycle to remain a live tail, while the proof allows it only for a taken successor.
-- The link trackers are proved at their full count, because the count is a package constant, and only for allocation and release. Their ages, timeout engines and tables are not proved, and neither is the age order of the timeout answers. The link checker asserts the timeout answer bound of 1.25 T + 16 cycles for every timeout answer in simulation.
-- The link's request side (``link_aside``) is proved for one slice queue and its aside queue, at 4 aside rows (the ``ASIDE_ROWS`` parameter of ``bth_link_issue``, 32 in both builds), and for two slices at 2 rows each, so the rows sit in flops. Only the 10-step reset task (``link_aside_reset_rows``) has the register-file model in the proof. Otherwise the 32-row queue's read timing is covered by the ``bth_ram_queue`` proof in the 32x46 model, and the queue at full depth by simulation only. A first harness at 32 rows in the macro models did not close: ``abc pdr`` had proved 11 of its 19 properties after nine minutes, and ``abc bmc3`` reached 11 steps in ten minutes. At 4 rows ``abc pdr`` closed the departure properties but not the order and fence properties in twenty minutes, so those two are proved by k-induction on invariants that the harness states. The slice queue is modelled by its output register, because its order is proved on its own (``bth_ram_queue``). Two slices are proved at 2 aside rows each, unbounded, on the same harness as one slice. The write trackers are modelled by their rules with four of them: allocation only when offered free, an answer (any status) only for a live tracker, and one timeout while live, after which the tracker stays live for its late answer. Stamps of new heads and the age tick are free, so expiry may come at any time, and credits, tracker offers and the discard slots' ready are free. Reset is applied in any cycle in the reset tasks and in the first cycle only in the others. The link reset message is tied off. The aside head's progress and the bound behind it are proved under the fairness of the progress task at H = 4, G = 1 and E = 1. The bound behind the aside head is proved at one slice only, and at two slices the aside head's bound holds only while the other slice sends no write of its line hash (see Aside queue at two slices). The path between the wire and the tracker release, which turns the unit's H into the home agent's H, is not in the proof, so the interface specification's answer bound is checked only in simulation, by the top-level tests and the link unit tests. The fence property covers the far atomic that follows a tracked writeback and any far atomic whose predecessor is not a marked writeback. A far atomic behind an untracked marked writeback is covered only through the choice of the tracked pair. The induction tasks rest on invariants in the harness, which are asserted too: the queue's count is its head plus its stored rows and its pointers agree, every line slot counts exactly its rows and holds their hash, live slots hold distinct hashes, a marked writeback in the rows is followed by its atomic, and the fences hold the status of their writes.
+- The link trackers are proved at their full count, because the count is a package constant, and only for allocation and release. Their ages, timeout engines and tables are not proved, and neither is the age order of the timeout answers. One departure from that order is known by reasoning and is still open. At two slices, when slice 0 has an expired write aside and an expired read at its slice head, a younger expired read of slice 1 can take the fill slot ahead of that read, because slice 0 offers only its write (the two-slice cover run reaches this at step 4). How far this stretches the order of timeout answers was not measured. The link checker asserts the timeout answer bound of 1.25 T + 16 cycles for every timeout answer in every link and top-level test.
+- The link's request side (``link_aside``) is proved for one slice queue and its aside queue, at 4 aside rows (the ``ASIDE_ROWS`` parameter of ``bth_link_issue``, 32 in both builds), and for two slices at 2 rows each, so the rows sit in flops. Only the 10-step reset task (``link_aside_reset_rows``) has the register-file model in the proof. Otherwise the 32-row queue's read timing is covered by the ``bth_ram_queue`` proof in the 32x46 model, and the queue at full depth by simulation only. A first harness at 32 rows in the macro models did not close: ``abc pdr`` had proved 11 of its 19 properties after nine minutes, and ``abc bmc3`` reached 11 steps in ten minutes. At 4 rows ``abc pdr`` closed the departure properties but not the order and fence properties in twenty minutes, so those two are proved by k-induction on invariants that the harness states. The slice queue is modelled by its output register, because its order is proved on its own (``bth_ram_queue``). Two slices are proved at 2 aside rows each, unbounded, on the same harness as one slice. The write trackers are modelled by their rules with four of them: allocation only when offered free, an answer (any status) only for a live tracker, and one timeout while live, after which the tracker stays live for its late answer. Stamps of new heads and the age tick are free, so expiry may come at any time, and credits, tracker offers and the discard slots' ready are free. Reset is applied in any cycle in the reset tasks and in the first cycle only in the others. The link reset message is tied off. The aside head's progress and the bound behind it are proved under the fairness of the progress task at H = 4 and G = 1, with E = 0 at one slice and 1 at two. The bound behind the aside head is proved at one slice only, and at two slices the aside head's bound holds only while no live request of its line hash as old as it or older waits at the other slice's front (see Aside queue at two slices). The harness's stamps are free inputs, so how many such requests the other slice can hold is not bounded by the proof, and each costs the head one turn on its line. The path between the wire and the tracker release, which turns the unit's H into the home agent's H, is not in the proof, so the interface specification's answer bound is checked only in simulation, by the top-level tests and the link unit tests. The fence property covers the far atomic that follows a tracked writeback and any far atomic whose predecessor is not a marked writeback. A far atomic behind an untracked marked writeback is covered only through the choice of the tracked pair. The induction tasks rest on invariants in the harness, which are asserted too: the queue's count is its head plus its stored rows and its pointers agree, every line slot counts exactly its rows and holds their hash, live slots hold distinct hashes, a marked writeback in the rows is followed by its atomic, and the fences hold the status of their writes.
 - The FIFOs and queues are proved at 2 bits of data and the depths above. A wider word adds no behaviour, because the data is only stored and moved, but a depth that is not tried (a RAM body split over several macro rows, for example) is covered by simulation only.
 - The response crossbar is proved at two slices and two ports. An earlier harness that carried the whole response did not close, neither with ``abc pdr`` in five minutes nor by k-induction. The response is now cut to the fields that the properties read (the port, the status, the slice in the slot's low bit and a 2-bit tag above it), and ``abc pdr`` closes in about 16 seconds. The other fields are only stored and moved with these. The request and fill crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above.
 - The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close under ``abc pdr``, so ``scope`` stays a bounded proof, of 16 steps under ``smtbmc bitwuzla`` with at most three operations in flight, in ``make formal-long``. A system-scope release first completes at step 15, because its old epoch is tested only after the settle time, seven cycles after its flip. The whole-engine proof therefore sees the drain rule on the earliest completions only, and never reaches a second release of a context or the end of the empty-release bound. The release, drain, order, exactly-once and empty-release rules are proved unbounded on the engine's two parts instead (``scope_release`` and ``scope_slots``), and they hold for the whole engine only by the argument above, which joins the two proofs at the interface that each harness models. Both parts run at two contexts, one slice and one link. The slots proof keeps the command queue idle, cuts tags to 3 bits and lets at most three operations be in flight, so it uses the three lowest slots only. Range invalidations and commands from the control unit are therefore not in the slots proof, and completions of the two sources are not ordered against each other, because they leave on ports of their own. A release still waits for an older REL_ACQ of its contexts from the other source, and that wait is checked in simulation only. That an operation completes at all is proved only for the empty release, by its bound, and for the range walk, by its own bound with no write at all. For every other operation the proofs show that it is never lost, so it completes once its group drains, its acquire gets the generation bump and the completion port takes it, and how long that takes depends on the slices and links. The rules are also checked in simulation at full size by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_post_order``, ``a_post_after_rel_acq``, ``a_operations_held``, ``a_empty_release_bound``, ``a_flip_after_drain``, ``a_no_late_increment``), where ``a_empty_release_bound`` watches a release accepted into an idle, clean engine and drops it when a write of its counters arrives or the completion port stalls, and by the scope unit test ``empty_latency``.
