@@ -270,3 +270,33 @@ The aside queue's proof (the model-checking note, Fault found: two marked writes
 The seed sweep found another case that no review had listed, in the release order. A REL_ACQ's release drains a failed writeback of its context, takes the failure into its own status and clears the context's sticky status, and its completion then waits for its acquire. A plain release of that context accepted in that wait had its own work done at once and completed with ok status ahead of the REL_ACQ, so nothing had reported the lost store when it completed. Releases of one context now complete in acceptance order with REL_ACQ included, and a release of all contexts that waits for a REL_ACQ holds the later releases of every context, because it may have drained a failure of any of them (interface specification, Releases and acquires). top_random_link_errors_seed64 and _seed84 (the sweep's seeds), top_rel_acq_holds_later_release, top_rel_acq_all_holds_other_contexts and top_rel_acq_spares_other_context on both builds, the scope tests rel_acq_order, rel_acq_all_order, rel_acq_other_ctx, rel_acq_all_chain and rel_acq_cross_source on both builds, and the slots proof (scope_slots:prove, which pairs a REL_ACQ with a later plain release) cover it.
 
 The range walk's proof (the model-checking note, the range walk) found a case that no review had listed. INV_RANGE reported the status of the epochs that its own flips ended. When a release flipped a counter before the walk did, a write that the walk drained sat in the epoch the release ended, so the release reported the failure and the walk's flip reopened that epoch with a clean status. INV_RANGE then completed with ok although a write it drained had failed. Taking the old epoch's status at every flip instead would report failures answered long before the command, which the epoch keeps until it reopens. The walk now takes the worst acknowledgement of any counter that reaches the engine between its start and its completion, and the interface specification (Range invalidation) states which writes it waits for and which answers its status counts. The scope tests range_after_release_flip, range_skips_earlier_failure and range_counts_later_failure on both builds, the random scope tests with their two-sided status check, the checker's a_walk_status and the range walk's proof (scope_walk:prove, and the status search scope_walk_status) cover it.
+
+Faults fixed in release 1.1
+===========================
+
+No review listed the cases below. They were found after release 1.0 and fixed in release 1.1, and each is shown by a directed link test that failed on the design of release 1.0. They continue the numbering of the aside queue cases because they lie on the same request side of the link.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A9
+     - Large build at T = 64. A write expires unsent, aside or at its slice queue head, while 40 younger writes of the other slice time out on the wire in the same ticks. It is answered up to 109 cycles after entry against the bound of 96, because tracker timeouts took the write answer path ahead of unsent writes and the timeout engine searched its trackers by index, not by age. With younger reads of its own slice discarded as well, the answer came 110 cycles after entry.
+     - high
+     - Each answer path now answers in entry order to within one tick. An expired tracker keeps counting ticks up to an age of 21, and the engine searches only the oldest age present. An engine gives way for a cycle to an unsent request that is at least as old as its age group and finds the path taken. When both engines want the fill path, the older group goes first. A slice gives its one discard of the cycle to an expired write aside ahead of an expired read at its slice head. Completion credits are held while write completions keep an unsent write from its path. The link checker asserts the bound for every timeout answer.
+     - link_large_aside_write_expiry_other_1, _head_1 and _both_1, link_large_aside_write_expiry_other_slow_1 (T = 256, 120 writes), link_large_one_link_expiry_1 and _mixed_1, and at the top level top_t5_mass_expiry_one_link, top_random_link_errors, top_random_lost_answers and top_perf_read_miss on both builds
+   * - A10
+     - Two slices on one link. A far atomic of slice 0 stands aside behind a write of its line, and slice 1 pushes writes of other lines with the same line hash. Each time the hash frees, the round robin grants slice 1's next write, because slice 0's own head sent on the write channel in the meantime, and the atomic waits another round trip. The specification's j did not count those writes, and the atomic was answered up to 250 cycles past the answer bound.
+     - high
+     - A write or far atomic is not sent while another slice has an older unexpired request of its line hash at its aside head or slice head. Age comes from the stamps, and equal stamps are ordered by arrival at the heads (a flop per pair of heads of different slices), then by slice, so the order is total and no two requests wait for each other. Reads are not held. The interface specification (Waiting requests and other lines) now counts in j the older writes and far atomics of the hash that wait in the other slice. The issue checker asserts the order (``a_write_hash_order``).
+     - link_large_aside_other_writes_1 (32 rounds, 2 to 9 writes of the other slice, each slice in turn the waiting one), and the proof ``link_aside_two_progress`` (model-checking note, Aside queue at two slices)
+   * - A11
+     - Two slices on one link at T = 64. Slice 0 pushes a far atomic and slice 1 a write in every cycle for 32 cycles, and all of them expire on the wire together. The intake limit passed both classes at one per cycle each, but far atomics time out on write trackers, whose engine answers writes and far atomics together at one per cycle. The last timeout answers left 97 and 98 cycles after entry, past 1.25 T + 16.
+     - medium
+     - The crossbar counts a far atomic against the intake of both answer classes, fills and write answers, and a link queue opens only when every class of its request is open. The interface specification (Timeouts) states the two counts.
+     - link_large_atomic_write_expiry_1 (T = 64, 16 to 48 far atomics and as many writes), and the intake check of every link test
