@@ -116,7 +116,8 @@ SIM_RESERVED_NAMES := poppy
 # proves, run once on Poppy as the requirements ask. Outside CI.
 POPPY_CHECKER_TESTS := common_units link_large_random_1 link_small_random_1 \
   link_large_trackers_held_1 port_unit scope_large_random_seed1 scope_small_random_seed1 \
-  slice_random_seed1
+  slice_random_seed1 link_large_aside_write_expiry_other_1 link_large_aside_other_writes_1 \
+  scope_large_range_after_release_flip slice_retry_pressure_fixed
 
 .PHONY: poppy-checkers
 poppy-checkers:
