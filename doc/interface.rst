@@ -140,23 +140,23 @@ system-scope load or atomic answered with error or timeout                      
 system-scope atomic whose writeback of dirty bytes fails or times out (the far atomic is not sent)  SLVERR
 ==================================================================================================  ========
 
-A request that is answered with an error is not performed. The W beats of a refused write are still accepted and dropped. R beats answered with an error carry zero data, and an atomic gets its one R beat even when it is refused. A read burst returns every beat, each with the response of its line. A write burst returns one B with the worst response of its lines (DECERR above SLVERR above OKAY).
+A request that is answered with an error is not performed. The W beats of a refused write are still accepted and dropped. R beats answered with an error carry zero data, and an atomic gets its one R beat even when it is refused. A read burst returns every beat, each with the response of its line. A write burst returns one B with the worst response of its lines (DECERR above SLVERR above OKAY). A write with a reserved atomic op (11 to 15) is no atomic and gets only its B. A request that meets a SLVERR row is answered SLVERR, also outside the host window. A line is marked poisoned from its poisoned fill until it leaves the cache or is fetched again, which a load of the clean line does once an acquire has made it stale.
 
 Ordering
 --------
 
-Responses of one ID return in request order, separately for reads and writes. Responses of different IDs may return in any order, so a hit is never held behind a miss of another ID, and read data of different IDs may interleave at line boundaries. Any mix of the 256 IDs may be outstanding at once, from one ID to a new ID per request, and the only limit on outstanding requests is the response buffer. A read burst returns its beats in address order. An atomic's R beat belongs to the write side, so an ID must not be used by an outstanding atomic and an outstanding read at the same time.
+Responses of one ID return in request order, separately for reads and writes. Responses of different IDs may return in any order, so a hit is never held behind a miss of another ID, and read data of different IDs may interleave at line boundaries, and the error beats of a refused burst at any beat. Any mix of the 256 IDs may be outstanding at once, from one ID to a new ID per request, and the only limit on outstanding requests is the response buffer. A read burst returns its beats in address order. An atomic's R beat belongs to the write side, so an ID must not be used by an outstanding atomic and an outstanding read at the same time.
 
 Limits
 ------
 
-===========================================================  ==================================
+===========================================================  =====================================================================================================
 limit                                                        value
-===========================================================  ==================================
+===========================================================  =====================================================================================================
 line requests outstanding per port (response buffer slots)   128
 MSHRs per slice                                              128
-hit latency, AR handshake to first R beat                    8 cycles at most
-===========================================================  ==================================
+hit latency, AR handshake to first R beat                    8 cycles at most, for a hit in an otherwise idle slice (no other lookup, release pass, scrub or fill)
+===========================================================  =====================================================================================================
 
 Scope-operation port
 ====================
@@ -184,12 +184,12 @@ status  name        meaning
 3       link error  a write drained by the operation was answered with error
 ======  ==========  =========================================================
 
-When several apply, the highest status is reported. Lines is the number of masked writes the operation's pass sent (saturating at 65,535). An operation with scope device, or an INV_RANGE sent to this port (op 3), completes at once with status ok and 0 lines. The port accepts an operation whenever the release queue has room. Outstanding operations are limited only by that queue.
+When several apply, the highest status is reported. Lines is the number of masked writes the operation's pass sent (saturating at 65,535). An operation with scope device, or an INV_RANGE sent to this port (op 3), completes at once (within 24 cycles of acceptance, as an empty release) with status ok and 0 lines. The port accepts an operation whenever the release queue has room. Outstanding operations are limited only by that queue.
 
 What a load returns
 ===================
 
-For each byte of a device-scope load, the bridge returns the value of the latest GPU store or atomic to that byte whose response returned before the load's AR was accepted, or of a later one that overlaps the load in time (accepted before the load's response). A byte that the GPU has not written returns a value that the home socket held at some time between the acceptance of the last system-scope acquire completed before the load, and the load's response. Before any acquire, that window starts at reset. A system-scope load returns GPU-written bytes as above, and every other byte as the home socket held it when the bridge's read reached it. Bytes that the load did not request are undefined on R.
+For each byte of a device-scope load, the bridge returns the value of the latest GPU store or atomic to that byte whose response returned before the load's AR was accepted, or of a later one that overlaps the load in time (accepted before the load's response). A byte that the GPU has not written returns a value that the home socket held at some time between the acceptance of the last system-scope acquire completed before the load, and the load's response. Before any acquire, that window starts at reset. A byte whose latest GPU value has reached its home socket counts from then on as a byte the GPU has not written, with its window starting no earlier than that arrival. A system-scope load returns GPU-written bytes as above, and every other byte as the home socket held it when the bridge's read reached it. Bytes that the load did not request are undefined on R.
 
 These rules hold while the GPU's writes reach their home. A write that is answered with ERR, or times out, may or may not have been applied, and the cache may already have given up the bytes it carried. A load of such a byte may then return the value that the home socket holds, which can be older than the write. The failure itself is reported by a release (see Sticky status).
 
@@ -198,11 +198,11 @@ Releases and acquires
 
 A system-scope release of context ``c`` (REL) completes once every byte that ``c`` dirtied by a device-scope store or atomic whose response was returned before the release was accepted has reached its home socket and been acknowledged, and once every write-through and writeback of ``c`` sent before that point has been acknowledged. A line written by two contexts is marked shared and is written back by the next release of any context. Releases of one context complete in the order they were accepted, REL_ACQ included. A REL_ACQ's completion also waits for its acquire, so a later release of its context, whose own work may be done, completes only after the REL_ACQ, also while the acquire waits for the scrub window. That way a failure that the REL_ACQ's release drained is reported before any later release of the context completes. A release of all contexts that waits for a REL_ACQ holds the later releases of every context in the same way, because it may have drained a failure of any of them. The order is kept where completions are posted to their port. The scope-operation port and the command queue's completion queue are read independently, so a completion taken from one can be seen before an older completion that still waits to be taken from the other. Queued releases of one context that have not started are merged into one pass and complete together, each with its own completion. Each of those completions carries the pass's status and lines. A release with ``all`` set covers every context.
 
-The lines a release writes back are found through a snapshot of the groups (eight consecutive sets of a slice) that its contexts stored to, taken when its pass starts rather than when it is accepted. A store marks its group before its response is returned, so the snapshot holds every store that the rule above requires, also for a release that waited behind a running pass. Such a release also writes back the lines its contexts stored to between its acceptance and the start of its pass, and counts them in its lines. A store that arrives while the pass runs is written back by this release if the scan has not yet read the store's group, and otherwise by a later release, the next one of its context at the latest. The pass writes a line, and counts it in its lines, only if the frame still holds the line that the scan read when the pass's flush reaches it. A dirty line that a store miss or a fetch replaces in between leaves as an eviction. Its write is counted for its owner as any eviction is, so the release still waits for it and reports its status, but it is not one of the pass's masked writes and is not counted in the release's lines.
+The lines a release writes back are found through a snapshot of the groups (eight consecutive sets of a slice) that its contexts stored to, taken when its pass starts rather than when it is accepted. A store marks its group before its response is returned, so the snapshot holds every store that the rule above requires, also for a release that waited behind a running pass. Such a release also writes back the lines its contexts stored to between its acceptance and the start of its pass, and counts them in its lines. A store that arrives while the pass runs is written back by this release if the scan has not yet read the store's group, and otherwise by a later release, the next one of its context at the latest. The pass writes a line, and counts it in its lines, only if the frame still holds the line that the scan read when the pass's flush reaches it. A dirty line that a store miss or a fetch replaces in between leaves as an eviction. Its write is counted for its owner as any eviction is, so the release still waits for it and reports its status, but it is not one of the pass's masked writes and is not counted in the release's lines. A miss takes an unused way of its set first, and otherwise evicts the pseudo-LRU way, clean or dirty.
 
 A system-scope acquire (ACQ) makes every clean line in the cache stale, so that later loads fetch again. Dirty bytes stay valid. A load accepted after the acquire's completion never returns a byte fetched before the acquire was accepted, unless the GPU wrote that byte. REL_ACQ performs its release and then its acquire, and completes after both.
 
-The release of a context with nothing dirty and nothing in flight completes within 24 cycles of acceptance. A REL_ACQ of the context that has not completed counts as in flight, and so does a release of all contexts accepted after a REL_ACQ of any context that has not completed.
+The release of a context with nothing dirty and nothing in flight completes within 24 cycles of acceptance. A REL_ACQ of the context that has not completed counts as in flight, and so does a release of all contexts accepted after a REL_ACQ of any context that has not completed. An older release of the context, or of all contexts, that has not completed counts as in flight too.
 
 Sticky status
 -------------
@@ -248,7 +248,7 @@ tag          8      tracker tag: bit 7 class (0 read, 1 write), bits 6:0 index; 
 line_addr    42     byte address bits 47:6
 mask         64     bytes of data that are meant (bit i is byte i)
 data         512    byte i in bits 8i+7:8i
-poison       1      the written line is poisoned (WR)
+poison       1      set when the line it writes is marked poisoned in the cache (WR)
 ctx          4      context of the request, for error reports
 atom_op      4      atomic op (ATOM), encoded as in AWUSER
 atom_wide    1      64-bit operand (ATOM)
@@ -258,7 +258,7 @@ atom_offset  6      operand byte offset in the line (ATOM)
 ====  ========  =========  ============================================================================================
 code  message   direction  use
 ====  ========  =========  ============================================================================================
-0x1   RD        out        coherent read of a whole line, answered by DATA, POISON or ERR
+0x1   RD        out        coherent read of a whole line, mask zero, answered by DATA, POISON or ERR
 0x2   WR        out        masked write of the bytes in mask, answered by ACK, POISON or ERR
 0x3   ATOM      out        far atomic, answered by DATA (old value at the operand bytes) or ERR
 0x4   LRST      out        link reset, data[7:0] cmp credits and data[15:8] hreq credits granted
@@ -277,7 +277,7 @@ code  message   direction  use
 Tags
 ----
 
-Each link has 128 read and 128 write trackers. A read uses a read tracker. A write and a far atomic use a write tracker. An answer names the tag of its request, and answers may return in any order. The socket may reorder freely. A request for a line waits while a write or far atomic to that line is outstanding on that link, so a write is never passed by a later request. Reads of one line may be outstanding together, and a write or far atomic may be sent while reads of its line are outstanding. The socket may then serve such a read before or after the write, and either order is correct, because the bytes of that write are dirty or newer in the bridge and the fill never overwrites them (the MSHR keep mask). The same-line check compares a 20-bit hash of the line address, so a request can also wait behind a write to another line with the same hash. For a line address L (bits 41 to 0) the hash is L[19:0] xor L[39:20] xor L[41:40], the last zero-extended. So two lines whose addresses differ only in bits 19 to 0 always hash apart, and L collides with L xor (k << 20) xor k for any k below 2^20 (for example 0x100000 and 0x000001 with k = 1, against 0x000000).
+Each link has 128 read and 128 write trackers. A read uses a read tracker. A write and a far atomic use a write tracker. An answer names the tag of its request, and answers may return in any order. The bridge matches answers by tag alone and ignores their line_addr. The socket may reorder freely. A request for a line waits while a write or far atomic to that line is outstanding on that link, so a write is never passed by a later request. Reads of one line may be outstanding together, and a write or far atomic may be sent while reads of its line are outstanding. The socket may then serve such a read before or after the write, and either order is correct, because the bytes of that write are dirty or newer in the bridge and the fill never overwrites them (the MSHR keep mask). The same-line check compares a 20-bit hash of the line address, so a request can also wait behind a write to another line with the same hash. For a line address L (bits 41 to 0) the hash is L[19:0] xor L[39:20] xor L[41:40], the last zero-extended. So two lines whose addresses differ only in bits 19 to 0 always hash apart, and L collides with L xor (k << 20) xor k for any k below 2^20 (for example 0x100000 and 0x000001 with k = 1, against 0x000000).
 
 Waiting requests and other lines
 --------------------------------
@@ -293,7 +293,7 @@ The bound below can be checked at the ports. H is the largest number of cycles t
 Timeouts
 --------
 
-A request is aged from the cycle it enters the link's queue for its slice, whether it is waiting behind older requests of that queue, for the same-line rule at the front of the queue or aside, for a tracker or for a credit, or is on the wire. It expires between T and 1.25 T + 16 cycles after that, where T is the TIMEOUT register. An answer that reaches the link before T has passed always ends its request with its own status, however long its fill then waits in the link. An expired request that was not sent is discarded and answered inside the bridge: a read with SLVERR to the GPU, a write with timeout status to its counter. An expired request on the wire is answered the same way, but its tracker and its same-line entry stay held until the late answer arrives, which is then dropped. A tracker whose answer never comes stays held until reset.
+A request is aged from the cycle it enters the link's queue for its slice, whether it is waiting behind older requests of that queue, for the same-line rule at the front of the queue or aside, for a tracker or for a credit, or is on the wire. It expires between T and 1.25 T + 16 cycles after that, where T is the TIMEOUT register. An answer that reaches the link before T has passed always ends its request with its own status, however long its fill then waits in the link. An expired request that was not sent is discarded and answered inside the bridge: a read with SLVERR to the GPU, a write with timeout status to its counter. An expired request on the wire is answered the same way, but its tracker and its same-line entry stay held until the late answer arrives, which is then dropped, with no error report and no poison count. A tracker whose answer never comes stays held until reset.
 
 Timeout answers of reads and far atomics leave as fills, and those of writes as write answers, one of each per cycle, and a timeout fill goes ahead of completion fills waiting in the link. Far atomics and writes both time out on write trackers, which give one timeout answer per cycle between them. To keep requests that expire together inside the bound, a link keeps two counts of the requests it takes into its queues, one of reads and far atomics and one of writes and far atomics, so a far atomic counts in both. Over any run of cycles, neither count may grow by more than the number of cycles plus T/8 - 4. A slice whose request would break either count waits. For example, at T = 64 the allowance is 4, so if one slice offers a far atomic and the other a write in every cycle, the link takes the two together at one per cycle once its first 4 extra requests are in. Error reports leave one per cycle. When two errors arise in one cycle, the second is reported in the next cycle. The order is: an error answer of a completion, a report held from the cycle before, a write tracker's timeout, a read tracker's timeout, the expiry of an unsent read or far atomic, and the expiry of an unsent write. Timeout reports beyond that are merged, so a timeout in a mass expiry does not always get a report of its own, but a completion error is always reported.
 
@@ -311,7 +311,7 @@ Home agent
 
 The socket applies each WR to exactly the bytes of its mask, and each ATOM to its operand bytes. An ATOM carries its operand in data at atom_offset, and a compare-swap carries its compare value there and its swap value in the next four or eight bytes, with mask set over the bytes carried. DATA answers a far atomic with the old value at atom_offset, the operand's size, and its mask covers those bytes. The bridge returns those bytes on R as described for atomics on the GPU ports. It may answer any request with ERR, and read requests with POISON. The bridge always accepts a completion: it grants completion credits for its whole input buffer and returns each as the buffer drains. LRST_ACK uses no completion credit, and a completion dropped before it returns none.
 
-A completion whose tag names a free tracker is dropped, reported as error type 4, and its credit is returned. A completion of the wrong kind for its tracker (an ACK for a read, say) ends that request with link-error status.
+A completion whose tag names a free tracker is dropped, reported as error type 4, and its credit is returned. A completion of the wrong kind for its tracker (an ACK for a read, say) ends that request with link-error status, and is reported as an error answer (type 1).
 
 Host-access master
 ==================
@@ -362,7 +362,7 @@ offset  name            type  reset       contents
 0x010   CMD_OP          RW    0x00000000  [1:0] op, [4] all, [11:8] ctx, [16] scope (1 system), [31:24] tag
 0x014   CMD_BASE_LO     RW    0x00000000  [31:6] base address bits 31:6
 0x018   CMD_BASE_HI     RW    0x00000000  [15:0] base address bits 47:32
-0x01C   CMD_LEN         RW    0x00000000  INV_RANGE length in 64-byte lines
+0x01C   CMD_LEN         RW    0x00000000  [31:0] INV_RANGE length in 64-byte lines
 0x020   CMD_DOORBELL    WO    0x00000000  any write pushes the command staged in CMD_*
 0x030   CMPL_DATA       RO    0x00000000  read pops: [31] valid, [25:24] status, [23:16] tag, [15:0] lines
 0x040   HOST_BASE_LO    RW    0x00000000  [31:12] first host page address bits 31:12
@@ -372,7 +372,7 @@ offset  name            type  reset       contents
 0x050   MAP_CTRL        RW    0x00000600  [0] split mode, [12:8] interleave line-address bit (6 is bit 12 of the byte address, 4 KiB)
 0x054   SPLIT_LO        RW    0x00000000  [31:12] first page of socket 1 in split mode
 0x058   SPLIT_HI        RW    0x00000000  [15:0] address bits 47:32
-0x060   TIMEOUT         RW    0x00001000  [23:0] link timeout T in cycles (a value written below 64 is stored as 64)
+0x060   TIMEOUT         RW    0x00001000  [23:0] link timeout T in cycles (a value below 64 after the strobes are applied is stored as 64)
 0x064   SCRUB           RW    0x00000000  [1:0] scrub share of tag-pipeline slots while the scrub is due: 0 one slot in 16, 1 in 8, 2 in 4, 3 in 2
 0x080   ERR_STATUS      W1C   0x00000000  [0] error captured, [1] more errors since, [2] command dropped on a full queue
 0x084   ERR_INFO        RO    0x00000000  [3:0] type, [4] link, [11:8] ctx, [17:16] status
@@ -386,7 +386,7 @@ offset  name            type  reset       contents
 0x0C4   IRQ_MASK        RW    0x00000000  bit per IRQ_STATUS bit, 1 enables
 ======  ==============  ====  ==========  ===================================================================================================================================
 
-ID reads 0x01022401 in the large build and 0x00811201 in the small one. STATUS reads 0x00400000 until the slices finish their init walk, except that its command queue fields count the commands rung meanwhile. It then shows init done and each link as it comes up. In the small build the link 1 fields of STATUS and DROP_COUNT read 0.
+ID reads 0x01022402 in the large build and 0x00811202 in the small one. STATUS reads 0x00400000 until the slices finish their init walk, except that its command queue fields count the commands rung meanwhile. It then shows init done and each link as it comes up. In the small build the link 1 fields of STATUS and DROP_COUNT read 0.
 
 Configuration
 -------------
@@ -403,7 +403,7 @@ Errors and interrupt
 
 Every link reports its error answers, timeouts, completions for free trackers and completions dropped before LRST_ACK, one report per cycle, and the host-access master reports stray answers. The first report is captured: ERR_INFO takes its type, link, context and completion status, ERR_ADDR its line address, and ERR_STATUS bit 0 is set. Later reports set bit 1 and change nothing else, until software clears bit 0. When reports of several sources arrive in one cycle, link 0 is captured ahead of link 1, and link 1 ahead of the host-access master, and bit 1 is set as well. Clearing bit 0 in the cycle a report arrives captures that report. ERR_INFO and ERR_ADDR hold the captured error until the next capture. A report of the host-access master (type 6) has link 0, context 0 and line address 0.
 
-Error types in ERR_INFO: 1 link error answer, 2 poison answer, 3 timeout, 4 completion for a free tracker, 5 completion dropped before LRST_ACK, 6 a B or R on the host-access master for an ID with nothing outstanding.
+Error types in ERR_INFO: 1 link error answer, 2 poison answer, 3 timeout, 4 completion for a free tracker, 5 completion dropped before LRST_ACK, 6 a B or R on the host-access master for an ID with nothing outstanding. Reports of types 4 and 5 carry status link error, context 0 and line address 0.
 
 Each poisoned answer (type 2) adds one to POISON_COUNT, which stops at 0xFFFFFFFF. POISON_ADDR keeps the line of the first poisoned answer since reset, which is link 0's when two arrive in the first cycle.
 
@@ -446,7 +446,7 @@ full completion queue                                   Commands stay in the com
 Reset
 =====
 
-``rst_n`` resets every flop asynchronously and is released to the logic through a two-flop synchronizer. Reset discards the cache contents, dirty bytes included, and every queue, tracker, MSHR, counter and sticky status. A release or command in flight at reset never completes, and its completion is never posted.
+``rst_n`` resets every control flop asynchronously and is released to the logic through a two-flop synchronizer. Reset discards the cache contents, dirty bytes included, and every queue, tracker, MSHR, counter and sticky status. A release or command in flight at reset never completes, and its completion is never posted.
 
 Reset returns every register to its reset value and empties the command and completion queues. The captured error, the counters and the interrupt status are cleared, and ``bth_irq`` is low. ``bth_apb_pready`` is low from ``rst_n`` falling until the third rising edge of ``clk`` after ``rst_n`` rises (the two synchronizer edges and one more), so an access in that time waits, and nothing is written or popped. From that edge on ``bth_apb_pready`` is high, and an access whose access phase falls in the first cycle is served like any other. The registers can be read and written during the slices' init walk.
 
@@ -455,9 +455,9 @@ After reset is released the slices clear their tag arrays, leaf bitmaps and owne
 Limits
 ======
 
-==================================  =====================
+==================================  =============================================================================================
 limit                               value
-==================================  =====================
+==================================  =============================================================================================
 release contexts                    16 (large), 8 (small)
 GPU ports, ID width, address width  4 or 2, 8, 48
 burst length                        256 beats
@@ -468,8 +468,8 @@ same-line hash                      20 bits
 slice-to-link queue per pair        32 requests
 command queue, completion queue     64, 64
 host-access outstanding             64
-hit latency, AR to first R          8 cycles
+hit latency, AR to first R          8 cycles, for a hit in an otherwise idle slice (no other lookup, release pass, scrub or fill)
 empty release                       24 cycles
 init walk                           512 cycles
 generation                          4 bits
-==================================  =====================
+==================================  =============================================================================================
