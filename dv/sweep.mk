@@ -75,53 +75,61 @@ sweep-report:
 
 # Performance sweeps, outside CI
 #
-# make perf-sweep runs the release write-channel measurement over
+# make perf-sweep measures the release write channel over
 # PERF_SWEEP_PLACEMENTS random placements and the random read-miss rate over
 # PERF_SWEEP_SETS address sets, from seed PERF_SWEEP_FIRST_SEED, on both
-# builds. Each run judges its own worst placement or set against the target,
-# and the report lists every figure of the four runs.
+# builds. A run takes PERF_SWEEP_CHUNK placements or sets in turn and judges
+# its own worst against the target, so that runs share the job slots and an
+# assertion stops only its own run. The report lists every figure and the
+# worst of each case.
+#
+# A case is NAME:BUILD:TEST:COUNT PLUSARG:COUNT.
 
-PERF_SWEEP_PLACEMENTS ?= 16
+PERF_SWEEP_PLACEMENTS ?= 64
 PERF_SWEEP_SETS ?= 40
 PERF_SWEEP_FIRST_SEED ?= 1
-PERF_SWEEP_TIMEOUT ?= 3600
+PERF_SWEEP_CHUNK ?= 4
 PERF_SWEEP_OUT := $(BUILD_DIR)/perf_sweep
 
 PERF_SWEEP_CASES := \
-  release_busy_random:top_smoke:+test=top_perf_release_busy_random,+placements=$(PERF_SWEEP_PLACEMENTS) \
-  release_busy_random_large:top_smoke_large:+test=top_perf_release_busy_random,+placements=$(PERF_SWEEP_PLACEMENTS) \
-  read_miss:top_smoke:+test=top_perf_read_miss,+sets=$(PERF_SWEEP_SETS) \
-  read_miss_large:top_smoke_large:+test=top_perf_read_miss,+sets=$(PERF_SWEEP_SETS)
-PERF_SWEEP_NAMES := $(foreach case,$(PERF_SWEEP_CASES),$(call sweep_name,$(case)))
+  release_busy_random:top_smoke:top_perf_release_busy_random:placements:$(PERF_SWEEP_PLACEMENTS) \
+  release_busy_random_large:top_smoke_large:top_perf_release_busy_random:placements:$(PERF_SWEEP_PLACEMENTS) \
+  read_miss:top_smoke:top_perf_read_miss:sets:$(PERF_SWEEP_SETS) \
+  read_miss_large:top_smoke_large:top_perf_read_miss:sets:$(PERF_SWEEP_SETS)
 
+# One run of a case, named by its first seed, and the runs of a case
 define perf_sweep_rule
-$(PERF_SWEEP_OUT)/$(call sweep_name,$(1))/result: $(TEST_OUT)/$(call sweep_field,$(1),2)/sim
+$(PERF_SWEEP_OUT)/$(call sweep_name,$(1))/%/result:
 	@mkdir -p $$(@D)
 	@rm -f $$@
-	@start=$$$$(date +%s); timeout $(PERF_SWEEP_TIMEOUT) $$< +verilator+rand+reset+2 +verilator+seed+1 \
-	  $(subst $(comma), ,$(call sweep_field,$(1),3)) +seed=$(PERF_SWEEP_FIRST_SEED) > $$(@D)/run.log 2>&1; \
+	@count=$$$$(( $(PERF_SWEEP_FIRST_SEED) + $(call sweep_field,$(1),5) - $$* )); \
+	[ $$$$count -le $(PERF_SWEEP_CHUNK) ] || count=$(PERF_SWEEP_CHUNK); \
+	start=$$$$(date +%s); \
+	timeout $(TEST_TIMEOUT) $(TEST_OUT)/$(call sweep_field,$(1),2)/sim +verilator+rand+reset+2 +verilator+seed+1 \
+	  +test=$(call sweep_field,$(1),3) +seed=$$* +$(call sweep_field,$(1),4)=$$$$count > $$(@D)/run.log 2>&1; \
 	status=$$$$?; \
 	echo "wall time: $$$$(( $$$$(date +%s) - start )) s" >> $$(@D)/run.log; \
 	if [ $$$$status -eq 0 ]; then echo pass; elif [ $$$$status -eq 124 ]; then echo timeout; \
 	else echo "exit $$$$status"; fi > $$@
 endef
+perf_sweep_runs = $(addprefix $(call sweep_name,$(1))/,$(shell seq $(PERF_SWEEP_FIRST_SEED) $(PERF_SWEEP_CHUNK) \
+  $$(( $(PERF_SWEEP_FIRST_SEED) + $(call sweep_field,$(1),5) - 1 ))))
 
 $(foreach case,$(PERF_SWEEP_CASES),$(eval $(call perf_sweep_rule,$(case))))
+PERF_SWEEP_RUNS := $(foreach case,$(PERF_SWEEP_CASES),$(call perf_sweep_runs,$(case)))
+PERF_SWEEP_BUILDS := $(sort $(foreach case,$(PERF_SWEEP_CASES),$(call sweep_field,$(case),2)))
 
-.PHONY: perf-sweep perf-sweep-runs perf-sweep-report
+.PHONY: perf-sweep perf-sweep-builds perf-sweep-runs perf-sweep-report
 
 perf-sweep:
-	@rm -f $(PERF_SWEEP_NAMES:%=$(PERF_SWEEP_OUT)/%/result)
+	@rm -f $(PERF_SWEEP_RUNS:%=$(PERF_SWEEP_OUT)/%/result)
+	@$(MAKE) -s --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(TEST_JOBS) perf-sweep-builds
 	-@$(MAKE) -s --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(TEST_JOBS) perf-sweep-runs
 	@$(MAKE) -s --no-print-directory -f $(firstword $(MAKEFILE_LIST)) perf-sweep-report
 
-perf-sweep-runs: $(PERF_SWEEP_NAMES:%=$(PERF_SWEEP_OUT)/%/result)
+perf-sweep-builds: $(PERF_SWEEP_BUILDS:%=$(TEST_OUT)/%/sim)
 
-# Every placement and set, then the figure and outcome of each run
+perf-sweep-runs: $(PERF_SWEEP_RUNS:%=$(PERF_SWEEP_OUT)/%/result)
+
 perf-sweep-report:
-	@status=0; for name in $(PERF_SWEEP_NAMES); do \
-	  dir=$(PERF_SWEEP_OUT)/$$name; outcome=$$(cat $$dir/result 2>/dev/null || echo "no result"); \
-	  echo "$$name: $$outcome"; \
-	  grep -E 'placement [0-9]+:|address set [0-9]+:|^figure:|^cycles:|^wall time:' $$dir/run.log 2>/dev/null | sed 's/^/  /'; \
-	  [ "$$outcome" = pass ] || status=1; \
-	done; exit $$status
+	@sh dv/perf_sweep_report.sh $(PERF_SWEEP_OUT) $(PERF_SWEEP_RUNS)

@@ -190,7 +190,7 @@ double release_placement(Env& env, uint64_t seed) {
     env.error("placement %llu: the release reported %d lines, and the context owned %zu",
               static_cast<unsigned long long>(seed), release->cmpl.lines, lines.size());
   const double busy = release_write_busy(env);
-  env.note("placement %llu: weaker link busy %.1f%%, %llu cycles from link-up", static_cast<unsigned long long>(seed),
+  env.note("placement %llu: weaker link busy %.2f%%, %llu cycles from link-up", static_cast<unsigned long long>(seed),
            busy, static_cast<unsigned long long>(env.now - begin));
   return busy;
 }
@@ -297,7 +297,7 @@ double read_miss_set(Env& env, ReadIds pattern, uint64_t seed) {
   const std::vector<TxnPtr> loads = issue_read_misses(env, pattern, 3000 * kLinks);
   env.wait_all(loads, 50000);
   const double worst = read_miss_throughput(env);
-  env.note("address set %llu: weaker link %.1f%%, %llu cycles from link-up", static_cast<unsigned long long>(seed),
+  env.note("address set %llu: weaker link %.2f%%, %llu cycles from link-up", static_cast<unsigned long long>(seed),
            worst, static_cast<unsigned long long>(env.now - begin));
   return worst;
 }
