@@ -81,7 +81,7 @@ sweep-report:
 # builds. A run takes PERF_SWEEP_CHUNK placements or sets in turn and judges
 # its own worst against the target, so that runs share the job slots and an
 # assertion stops only its own run. The report lists every figure and the
-# worst of each case.
+# worst of each case. PERF_SWEEP_NAMES picks cases by name.
 #
 # A case is NAME:BUILD:TEST:COUNT PLUSARG:COUNT.
 
@@ -116,8 +116,10 @@ perf_sweep_runs = $(addprefix $(call sweep_name,$(1))/,$(shell seq $(PERF_SWEEP_
   $$(( $(PERF_SWEEP_FIRST_SEED) + $(call sweep_field,$(1),5) - 1 ))))
 
 $(foreach case,$(PERF_SWEEP_CASES),$(eval $(call perf_sweep_rule,$(case))))
-PERF_SWEEP_RUNS := $(foreach case,$(PERF_SWEEP_CASES),$(call perf_sweep_runs,$(case)))
-PERF_SWEEP_BUILDS := $(sort $(foreach case,$(PERF_SWEEP_CASES),$(call sweep_field,$(case),2)))
+PERF_SWEEP_NAMES ?= $(foreach case,$(PERF_SWEEP_CASES),$(call sweep_name,$(case)))
+PERF_SWEEP_SELECTED := $(filter $(addsuffix :%,$(PERF_SWEEP_NAMES)),$(PERF_SWEEP_CASES))
+PERF_SWEEP_RUNS := $(foreach case,$(PERF_SWEEP_SELECTED),$(call perf_sweep_runs,$(case)))
+PERF_SWEEP_BUILDS := $(sort $(foreach case,$(PERF_SWEEP_SELECTED),$(call sweep_field,$(case),2)))
 
 .PHONY: perf-sweep perf-sweep-builds perf-sweep-runs perf-sweep-report
 
