@@ -54,6 +54,8 @@ void HomeAgent::cpu_write(uint64_t line, uint64_t mask, const uint8_t* data) {
   uint8_t* bytes = image_line(line);
   for (int offset = 0; offset < kLineBytes; ++offset)
     if ((mask >> offset) & 1) bytes[offset] = data[offset];
+  // A CPU write of the whole line repairs a poisoned line
+  if (mask == ~uint64_t{0}) poisoned_.erase(line);
   env_.model.home_changed(link_, line, mask, data, HomeSource::kCpu);
 }
 

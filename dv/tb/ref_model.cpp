@@ -116,6 +116,7 @@ void Model::bridge_reset(Cycle time) {
   release_results_.clear();
   reports_.clear();
   acquires_.clear();
+  done_releases_.clear();
   open_writes_.clear();
   atoms_.clear();
   fence_faults_.clear();
@@ -229,8 +230,9 @@ bool Model::read_error_allowed(uint64_t line, Cycle accepted, Cycle answered) co
           if (fault.answered + 2 >= accepted && fault.answered <= answered) return true;
           break;
         case FaultKind::kPoison:
-          // A poisoned fill may leave the line marked poisoned
-          if (fault.answered <= answered) return true;
+          // A poisoned fill leaves the line marked poisoned until it is
+          // fetched again
+          if (fault.answered <= answered && !poison_cleared(line, fault.answered, accepted, answered)) return true;
           break;
         case FaultKind::kLost:
           if (fault.arrived <= answered && accepted <= fault.arrived + timeout_max() + 64) return true;
@@ -255,14 +257,45 @@ bool Model::read_error_allowed(uint64_t line, Cycle accepted, Cycle answered) co
 
 // A device-scope atomic is refused only on a line marked poisoned. After a
 // link error or timeout it fetches again.
-bool Model::line_poisoned(uint64_t line, Cycle answered) const {
+bool Model::line_poisoned(uint64_t line, Cycle accepted, Cycle answered) const {
   auto found = read_faults_.find(line);
   if (found == read_faults_.end()) return false;
   for (size_t index : found->second) {
     const Fault& fault = faults_[index];
-    if (fault.kind == FaultKind::kPoison && fault.arrived > reset_time_ && fault.answered <= answered) return true;
+    if (fault.kind == FaultKind::kPoison && fault.arrived > reset_time_ && fault.answered <= answered &&
+        !poison_cleared(line, fault.answered, accepted, answered))
+      return true;
   }
   return false;
+}
+
+// A line marked poisoned stays marked until it leaves the cache or is fetched
+// again. A load or atomic fetches it again once an acquire accepted after the
+// poisoned fill has completed, provided no GPU byte of the line was dirty then
+// or has been stored since. Dirty bytes stay valid through the acquire, so a
+// dirty line keeps its mark.
+bool Model::poison_cleared(uint64_t line, Cycle poisoned, Cycle accepted, Cycle answered) const {
+  const LineRec* rec = find_line(line);
+  for (const auto& acquire : acquires_) {
+    if (acquire.first <= poisoned || acquire.second >= accepted) continue;
+    if (!rec || line_clean_at(*rec, acquire.first, answered)) return true;
+  }
+  return false;
+}
+
+// Every device-scope store or atomic of the line accepted up to `until` was
+// written back by a release of its context that completed before `time`
+bool Model::line_clean_at(const LineRec& rec, Cycle time, Cycle until) const {
+  for (const StorePtr& store : rec.stores) {
+    if (store->failed || store->scope != kScopeDevice || store->accepted > until) continue;
+    if (store->done == kNever || store->done >= time) return false;
+    bool written = false;
+    for (const DoneRelease& release : done_releases_)
+      if (((release.contexts >> store->ctx) & 1) && release.accepted > store->done && release.completed < time)
+        written = true;
+    if (!written) return false;
+  }
+  return true;
 }
 
 // A far atomic is refused when the writeback of its line fails, expires or
@@ -298,7 +331,7 @@ bool Model::failed_write_stands(const LineRec& rec, int offset, Cycle accepted) 
 // A far atomic may have expired in its link, or its writeback there, which
 // is aged from no earlier than the atomic's acceptance
 bool Model::far_atomic_may_expire(uint64_t line, Cycle accepted, Cycle answered) const {
-  return answered >= accepted + timeout_floor(accepted, answered) || line_poisoned(line, answered);
+  return answered >= accepted + timeout_floor(accepted, answered) || line_poisoned(line, accepted, answered);
 }
 
 // Each failed writeback or ATOM refuses one atomic of its line. The refusal
@@ -543,7 +576,7 @@ void Model::atomic_old_value(AxiTxn& txn) {
   }
   if (rbeat.resp != kRespOkay) {
     const bool allowed = txn.scope() == kScopeSystem ? far_atomic_refusal_allowed(txn, rbeat.time)
-                                                      : line_poisoned(line, rbeat.time);
+                                                      : line_poisoned(line, txn.accepted, rbeat.time);
     if (!allowed)
       env_.error("port %d atomic id %d addr %#" PRIx64 ": R response %d, expected OKAY", txn.port, txn.ax.id,
                  txn.ax.addr, rbeat.resp);
@@ -643,7 +676,7 @@ void Model::write_done(AxiTxn& txn) {
   bool allowed = txn.bresp == expected;
   if (!allowed && expected == kRespOkay && txn.is_atomic() && txn.bresp == kRespSlverr)
     allowed = txn.scope() == kScopeSystem ? far_atomic_refusal_allowed(txn, env_.now)
-                                          : line_poisoned(txn.ax.addr >> 6, env_.now);
+                                          : line_poisoned(txn.ax.addr >> 6, txn.accepted, env_.now);
   if (!allowed)
     env_.error("port %d write id %d addr %#" PRIx64 " len %d user %#x: B response %d, expected %d", txn.port,
                txn.ax.id, txn.ax.addr, txn.ax.len, txn.ax.user, txn.bresp, expected);
@@ -712,6 +745,9 @@ void Model::sop_completed(SopTxn& op) {
   }
   ++figures.releases_checked;
   const ReleaseSnap& snap = op.snap;
+  uint32_t released = 0;
+  for (int ctx : snap.contexts) released |= uint32_t{1} << ctx;
+  done_releases_.push_back({op.accepted, env_.now, released});
   for (LastRelease& last : last_release_)
     if (last.serial == op.serial) last.open = false;
   const char* name = op.op.op == kSopRelAcq ? "REL_ACQ" : "release";

@@ -184,7 +184,9 @@ class Model {
   bool far_atomic_refusal_allowed(const AxiTxn& txn, Cycle answered);
   bool far_atomic_may_expire(uint64_t line, Cycle accepted, Cycle answered) const;
   bool failed_write_stands(const LineRec& rec, int offset, Cycle accepted) const;
-  bool line_poisoned(uint64_t line, Cycle answered) const;
+  bool line_poisoned(uint64_t line, Cycle accepted, Cycle answered) const;
+  bool poison_cleared(uint64_t line, Cycle poisoned, Cycle accepted, Cycle answered) const;
+  bool line_clean_at(const LineRec& rec, Cycle time, Cycle until) const;
   bool status_allowed(int status, Cycle after, Cycle before) const;
   bool failure_reported_after(Cycle time) const;
   bool unsent_writes_possible(int link = -1, Cycle before = kNever) const;
@@ -244,6 +246,13 @@ class Model {
 
   // Acquires, as acceptance and completion times
   std::vector<std::pair<Cycle, Cycle>> acquires_;
+  // Completed system-scope releases, for the lines they left clean
+  struct DoneRelease {
+    Cycle accepted;
+    Cycle completed;
+    uint32_t contexts;
+  };
+  std::vector<DoneRelease> done_releases_;
   Cycle reset_time_ = 0;
 
   std::vector<Fault> faults_;

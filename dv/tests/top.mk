@@ -108,3 +108,15 @@ $(foreach test,$(TOP_FENCE_TESTS),$(eval $(call top_test,$(test),top_smoke,$(tes
 $(foreach test,$(TOP_FENCE_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))
 $(foreach test,top_far_atomic_fence_hot top_far_atomic_fence_hot_sparse,$(eval $(call top_test,$(test)_seed2,top_smoke,$(test),+seed=2 +verilator+seed+2)))
 $(foreach test,top_far_atomic_fence_hot top_far_atomic_fence_hot_sparse,$(eval $(call top_test,$(test)_seed2_large,top_smoke_large,$(test),+seed=2 +verilator+seed+2)))
+# Poisoned lines fetched again once an acquire has made them stale, on both
+# builds
+TOP_POISON_TESTS := top_poison_clean_refetch top_poison_partly_dirty_refetch
+
+$(foreach test,$(TOP_POISON_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test))))
+$(foreach test,$(TOP_POISON_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))
+# An empty release and a device-scope operation accepted behind a burst of
+# acquire completions, on both builds
+TOP_BURST_TESTS := top_empty_release_behind_acquires top_device_op_behind_acquires
+
+$(foreach test,$(TOP_BURST_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test))))
+$(foreach test,$(TOP_BURST_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))
