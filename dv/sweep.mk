@@ -72,3 +72,20 @@ sweep-runs: $(SWEEP_SELECTED:%=$(SWEEP_OUT)/%/result)
 # A run without a result, or with anything but pass, is a failing seed
 sweep-report:
 	@sh dv/sweep_report.sh $(SWEEP_OUT) $(SWEEP_SELECTED)
+
+# The retry bound of the slices' checker over SWEEP_RETRY_SEEDS address sets
+# of top_read_miss_retry_bound on the large build, apart from make sweep.
+# Seeds whose run fails are listed as above.
+SWEEP_RETRY_SEEDS ?= 100
+SWEEP_RETRY_CASE := top_read_miss_retry_bound_large:top_smoke_large:+test=top_read_miss_retry_bound
+SWEEP_RETRY_RUNS := $(foreach seed,$(shell seq $(SWEEP_FIRST_SEED) $$(($(SWEEP_FIRST_SEED) + $(SWEEP_RETRY_SEEDS) - 1))), \
+  top_read_miss_retry_bound_large/$(seed))
+$(eval $(call sweep_run_rule,$(SWEEP_RETRY_CASE)))
+
+.PHONY: sweep-retry
+sweep-retry:
+	@rm -f $(SWEEP_RETRY_RUNS:%=$(SWEEP_OUT)/%/result)
+	@$(MAKE) -s --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(TEST_JOBS) $(TEST_OUT)/top_smoke_large/sim
+	-@$(MAKE) -s --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(TEST_JOBS) \
+	  $(SWEEP_RETRY_RUNS:%=$(SWEEP_OUT)/%/result)
+	@sh dv/sweep_report.sh $(SWEEP_OUT) $(SWEEP_RETRY_RUNS)

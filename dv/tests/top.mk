@@ -120,3 +120,6 @@ TOP_BURST_TESTS := top_empty_release_behind_acquires top_device_op_behind_acquir
 
 $(foreach test,$(TOP_BURST_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test))))
 $(foreach test,$(TOP_BURST_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))
+# Random read misses of one address set that makes a starved retry in slice
+# 0 wait past the releases its MSHR was kept for, found by make sweep-retry
+$(eval $(call top_test,top_read_miss_retry_bound_seed151_large,top_smoke_large,top_read_miss_retry_bound,+seed=151 +verilator+seed+151))
