@@ -12,7 +12,7 @@ constexpr int kDirtyLines = 24;
 constexpr int kEarlierAcquires = 42;
 constexpr int kQueuedAcquires = 14;
 constexpr int kFastestScrub = 3;
-constexpr int kRounds = 8;
+constexpr int kRounds = 10;
 // Acquires that go at once when the scrub has retired every generation
 constexpr int kWindowRoom = 15;
 // Scrub passes without acquires before a round
@@ -105,8 +105,8 @@ void operation_behind_burst(Env& env, int op, int scope, int64_t lead) {
     return;
   }
   const Cycle period = bursts[1] - bursts[0];
-  int64_t delay = static_cast<int64_t>(bursts[0] - earlier.front()->accepted);
-  int64_t push_to_accept = kQueuedAcquires;
+  const int64_t delay = static_cast<int64_t>(bursts[0] - earlier.front()->accepted);
+  int64_t push_after = delay - lead - kQueuedAcquires;
   env.note("the first burst of the earlier acquires came %" PRId64 " cycles after the first of them, the next %" PRIu64
            " cycles later",
            delay, period);
@@ -118,14 +118,13 @@ void operation_behind_burst(Env& env, int op, int scope, int64_t lead) {
     Cycle first = 0;
     SopPtr waiting = fill_window(env, first);
     if (!waiting) break;
-    const int64_t wait = static_cast<int64_t>(first) + delay - lead - push_to_accept - static_cast<int64_t>(env.now);
+    const int64_t wait = static_cast<int64_t>(first) + push_after - static_cast<int64_t>(env.now);
     if (wait < 0) {
       env.error("round %d: the window filled too late to aim the burst", round);
       break;
     }
     env.run(static_cast<Cycle>(wait));
 
-    const Cycle pushed = env.now;
     std::vector<SopPtr> queued = {waiting};
     for (int index = 1; index < kQueuedAcquires; ++index) queued.push_back(env.acquire(index % kContexts));
     hitting = true;
@@ -161,9 +160,11 @@ void operation_behind_burst(Env& env, int op, int scope, int64_t lead) {
       env.error("round %d: the operation took %" PRIu64 " cycles, the limit is %d", round, op_latency(measured),
                 kEmptyReleaseLimit);
 
-    // Timing for the next round
-    delay = static_cast<int64_t>(start) - static_cast<int64_t>(first);
-    push_to_accept = static_cast<int64_t>(measured->accepted) - static_cast<int64_t>(pushed);
+    // Timing for the next round. Near the aim the burst can move by two
+    // cycles when the push moves by one, so the last steps are single cycles.
+    if (on_target) continue;
+    const int64_t error = offset - lead;
+    push_after += error > 3 || error < -3 ? error : (error > 0 ? 1 : -1);
   }
   if (aimed == 0)
     env.error("no round had a burst of %d or more acquire completions starting %" PRId64
