@@ -167,7 +167,7 @@ void operation_behind_burst(Env& env, int op, int scope, int64_t lead) {
     push_after += error > 3 || error < -3 ? error : (error > 0 ? 1 : -1);
   }
   if (aimed == 0)
-    env.error("no round had a burst of %d or more acquire completions starting %" PRId64
+    env.error("no round had a burst of %d or more acquire completions starting within a cycle of %" PRId64
               " cycles after the operation's acceptance, so the case was not exercised",
               kBurstMinimum, lead);
   env.note("%d rounds on target, the slowest operation took %" PRIu64 " cycles", aimed, worst);
