@@ -135,3 +135,19 @@ perf-sweep-runs: $(PERF_SWEEP_RUNS:%=$(PERF_SWEEP_OUT)/%/result)
 
 perf-sweep-report:
 	@sh dv/perf_sweep_report.sh $(PERF_SWEEP_OUT) $(PERF_SWEEP_RUNS)
+# The retry bound of the slices' checker over SWEEP_RETRY_SEEDS address sets
+# of top_read_miss_retry_bound on the large build, apart from make sweep.
+# Seeds whose run fails are listed as above.
+SWEEP_RETRY_SEEDS ?= 100
+SWEEP_RETRY_CASE := top_read_miss_retry_bound_large:top_smoke_large:+test=top_read_miss_retry_bound
+SWEEP_RETRY_RUNS := $(foreach seed,$(shell seq $(SWEEP_FIRST_SEED) $$(($(SWEEP_FIRST_SEED) + $(SWEEP_RETRY_SEEDS) - 1))), \
+  top_read_miss_retry_bound_large/$(seed))
+$(eval $(call sweep_run_rule,$(SWEEP_RETRY_CASE)))
+
+.PHONY: sweep-retry
+sweep-retry:
+	@rm -f $(SWEEP_RETRY_RUNS:%=$(SWEEP_OUT)/%/result)
+	@$(MAKE) -s --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(TEST_JOBS) $(TEST_OUT)/top_smoke_large/sim
+	-@$(MAKE) -s --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(TEST_JOBS) \
+	  $(SWEEP_RETRY_RUNS:%=$(SWEEP_OUT)/%/result)
+	@sh dv/sweep_report.sh $(SWEEP_OUT) $(SWEEP_RETRY_RUNS)
