@@ -135,6 +135,7 @@ perf-sweep-runs: $(PERF_SWEEP_RUNS:%=$(PERF_SWEEP_OUT)/%/result)
 
 perf-sweep-report:
 	@sh dv/perf_sweep_report.sh $(PERF_SWEEP_OUT) $(PERF_SWEEP_RUNS)
+
 # The retry bound of the slices' checker over SWEEP_RETRY_SEEDS address sets
 # of top_read_miss_retry_bound on the large build, apart from make sweep.
 # Seeds whose run fails are listed as above.
