@@ -132,6 +132,10 @@ A range invalidation flips and drains every counter in the same way once its wal
 
 An acquire bumps the generation in every slice in the same cycle. A background scrub walks the sets and clears full-valid on every way of an old generation, so that a generation value can be reused safely. An acquire that would reuse a generation the scrub has not yet retired waits, and the scrub then takes priority over the ports. A scrub pass reports the generation that was current when it took its first set, and it reports its wrap at most 4 cycles after its last set (3 in the slice testbench's slice_scrub_lead), so the next pass may take its first set before the previous pass has reported.
 
+Every scope operation holds one of 16 command slots from its acceptance until its completion is posted. Each source, the scope-operation port and the command queue, posts one completion per cycle through an output register, and the single grant per cycle is what frees the slots one at a time. The grant goes to the highest rank that has a completion ready, and to the oldest within it. The first rank holds device-scope operations, INV_RANGE sent to the port, and lead releases, which are plain releases that found no release of their contexts held (from either source, and no release of all contexts) when they were accepted. The second rank holds every other release, REL_ACQ included, and the third holds acquires and range walks. A lead REL_ACQ ranks second because REL_ACQs of several contexts can finish together on one generation bump.
+
+Rank never reorders releases of one context. A release posts only after every older release of its contexts from its own source, and after every older REL_ACQ of its contexts from either source, also through an older release of all contexts that waits for a REL_ACQ of any context. A lead release is older than every other release of its contexts, so it never waits. Its group holds no other lead release, and groups complete one per cycle, so at most one first-rank release becomes ready per cycle. An empty release is therefore never held behind the acquires that one bump completes together, as many as 15 while they wait for the scrub window, nor behind releases of another context that were merged into one pass. A device-scope operation waits only for older operations of the first rank, at most 15, so it leaves within 17 cycles of acceptance while the port takes completions. The scope unit test acquire_burst puts an empty release and a device-scope operation beside a burst of 13 acquires, and they take 13 and 2 cycles. Acquires and range walks, which have no bound, can wait as long as the port has a release or a device-scope completion ready in every cycle.
+
 Link
 ====
 

@@ -496,7 +496,7 @@ What is proved
      - bounded, 34 steps from reset (``smtbmc bitwuzla``, ``scope_release_status``), ``make formal-long``
    * - ``bth_scope_slots``
      - 2 contexts, command queue idle, tags cut to 3 bits, at most 3 operations in flight
-     - Every completion belongs to an operation in flight. A tracked operation is held in exactly one slot or in the completion register from its acceptance until it completes, and it completes once. Two system-scope releases of one context, or of context ALL, complete in acceptance order, whether each is a plain release or a REL_ACQ. A release accepted while the engine holds nothing is queued for its group from the next cycle, and its completion leaves 2 cycles after the group completes. The tracked operation's completion carries the status and lines of the group completion that ends its slot's active state when it is a system-scope REL or REL_ACQ, and ok with 0 lines otherwise.
+     - Every completion belongs to an operation in flight. A tracked operation is held in exactly one slot or in the completion register from its acceptance until it completes, and it completes once. Two system-scope releases of one context, or of context ALL, complete in acceptance order, whether each is a plain release or a REL_ACQ. A plain release accepted while no release of its context or of context ALL is held is queued for its group from the next cycle, and its completion leaves 2 cycles after the group completes, also when acquires, device-scope operations and releases of the other context are in flight beside it and acquires finish together on one bump. The tracked operation's completion carries the status and lines of the group completion that ends its slot's active state when it is a system-scope REL or REL_ACQ, and ok with 0 lines otherwise.
      - unbounded, k-induction (``smtbmc yices``), ``make formal-long``
    * - ``bth_scope_range``
      - 2 slices, and 1 slice in the small build's package, 2 contexts and the shared lines, full line addresses and 512 sets, behind a copy of the engine's input register, slices and counters free within their rules
@@ -507,7 +507,7 @@ The order table's harness takes at most one slot a cycle, the pick or the succes
 
 The two scope jobs split the engine where the command slots meet the release groups, and each harness models the other side by the rules that side keeps. The slots harness lets a group start only while a release of it is queued, and complete only after it started and never in its start cycle. The release harness lets the slots offer releases of every kind in any cycle and the range walk request flips at any time, which covers whatever the slots and the walk do. Each harness drives the other part's signals directly, so the short wiring in ``bth_scope`` between them (the input register, which the release harness copies) is checked by review only. Writes follow the counters' proof: a write is stamped with an epoch its counter showed within the settle time, and is acknowledged once.
 
-Together the two jobs give the engine's rules at two contexts. A release is accepted before its group starts or it joins the group, and the group flushes no earlier than that, so at its completion no write of its context or of the shared lines counted in an epoch up to the one current at its acceptance is outstanding, and its own pass's writes have drained too. An empty release, accepted while the engine holds nothing with its context and the shared lines clean and no write of either counter outstanding, is queued in the next cycle. Its group starts in that same cycle, because the group is idle, and completes at most 19 cycles later. The completion leaves 2 cycles after that, so the release completes within 22 cycles of its acceptance, inside the 24 cycles of the interface specification. The 19 cycles are the settle time twice (a flip of its counter made just before the start by another group or by the range walk must settle before the group's own flip, which settles in turn), the request and drain cycles, and a cycle each lost to the completion of the other context and of an ALL group in the completion arbiter. With a bound of 18 the proof finds that case, and the cover run reaches a completion at the bound. The bound task lets no write arrive at all, because with writes of the other counters allowed ``abc pdr`` passed once in 608 seconds and ran out of the 1,200 seconds once on the loaded machine. Writes of the other counters change only when the other groups complete, and the task already lets those groups start, and the range walk flip, in any cycle. The completion arbiter then costs the empty release at most one cycle for the other context and one for an ALL group, whenever they complete. So we expect the bound to hold with such writes too, but that case is argued, not proved. The architecture note's budget of 13 cycles, which is what an empty release takes on a quiet engine, leaves out a flip that is still settling at the start.
+Together the two jobs give the engine's rules at two contexts. A release is accepted before its group starts or it joins the group, and the group flushes no earlier than that, so at its completion no write of its context or of the shared lines counted in an epoch up to the one current at its acceptance is outstanding, and its own pass's writes have drained too. An empty release, accepted while no release of its context or of context ALL is held, with its context and the shared lines clean and no write of either counter outstanding, is queued in the next cycle. Its group starts in that same cycle, because the group is idle, and completes at most 19 cycles later. The completion leaves 2 cycles after that, so the release completes within 22 cycles of its acceptance, inside the 24 cycles of the interface specification. The 19 cycles are the settle time twice (a flip of its counter made just before the start by another group or by the range walk must settle before the group's own flip, which settles in turn), the request and drain cycles, and a cycle each lost to the completion of the other context and of an ALL group in the completion arbiter. With a bound of 18 the proof finds that case, and the cover run reaches a completion at the bound. The bound task lets no write arrive at all, because with writes of the other counters allowed ``abc pdr`` passed once in 608 seconds and ran out of the 1,200 seconds once on the loaded machine. Writes of the other counters change only when the other groups complete, and the task already lets those groups start, and the range walk flip, in any cycle. The completion arbiter then costs the empty release at most one cycle for the other context and one for an ALL group, whenever they complete. So we expect the bound to hold with such writes too, but that case is argued, not proved. The architecture note's budget of 13 cycles, which is what an empty release takes on a quiet engine, leaves out a flip that is still settling at the start.
 
 The whole-engine job (``scope``) runs the command slots, the release groups, the range walk, the acquire unit and the counters together, against one model of the outstanding writes of each counter epoch. It keeps at most three operations in flight, as the slots proof does, which roughly halves the solver's time per step. Under ``smtbmc bitwuzla`` it reaches 16 steps from reset, which took 1,239 and 870 seconds (928 and 824 of processor time) in two runs at a load average of 13 to 20, so a deeper job would not fit in about 20 minutes, and this one uses about half of the 2,400 seconds that a job of ``make formal-long`` may take. Each step past 12 costs about twice the step before (step 14 took about 5 minutes and step 15 about 9). A tracked system-scope release first completes at step 15. A copy of the harness that asserts that the first tracked release never completes, searching steps 14 to 19, failed at step 15. So did the same copy for the empty release, searching from step 12, and for a first release that completes after a flip of its context's counter since its reference, searching step 15 only, so the drain check meets a completion whose reference epoch was flipped and could still hold a write. The same copy for the second tracked release passed 16 steps (1,316 seconds), so no second release of a context completes within the depth and the order rule is not reached. The empty-release bound of 24 cycles cannot be exceeded within 16 steps either. Both rules rest on the two part proofs.
 
@@ -515,9 +515,9 @@ The whole-engine job (``scope``) runs the command slots, the release groups, the
 
 A REL_ACQ completes only after its acquire, and on the first design a plain release of its context, or a release of context ALL, accepted after it completed first whenever the acquire waited for the scrub window. The slots proof found this case at step 7, when the interface specification did not yet say whether a REL_ACQ counts as a release for the order rule. The seed sweep later showed its cost: the REL_ACQ's release had taken a failed write of the context and cleared its sticky status, so the later release completed ok before anything reported the failure. The specification now keeps the order with a REL_ACQ included.
 
-A completed release of the slots therefore waits until every older REL_ACQ of its contexts has had its acquire. It also waits while an older release of context ALL waits for a REL_ACQ of any context, because a chain of releases from one context to another always passes a release of ALL. With the first rule alone, a REL_ACQ of context 1, a release of ALL and then a release of context 0 let the last one post ahead of the release of ALL, which may hold a failure of context 0. The harness now pairs a REL_ACQ with a later plain release of its context or of context ALL as well, and the order property holds for every pair. The second release may be done while the first, a REL_ACQ, waits for its acquire, and it is then held until the first is done, so the first posts ahead of it. The planted faults below show that the proof tells both rules apart.
+A completed release of the slots therefore waits until every older REL_ACQ of its contexts has had its acquire, and until every older release of its contexts from its own source has posted. It also waits while an older release of context ALL waits for a REL_ACQ of any context, because a chain of releases from one context to another always passes a release of ALL. With the first rule alone, a REL_ACQ of context 1, a release of ALL and then a release of context 0 let the last one post ahead of the release of ALL, which may hold a failure of context 0. The harness now pairs a REL_ACQ with a later plain release of its context or of context ALL as well, and the order property holds for every pair. The second release may be done while the first, a REL_ACQ, waits for its acquire, and it is then held until the first is done, so the first posts ahead of it. From one source, a release also waits for every older release of its contexts, which covers both rules, so the slots proof, whose command queue is idle, sees the REL_ACQ rules only through that wait (planted fault below). The REL_ACQ rules themselves matter across the two sources and are checked in simulation: with them removed from a copy of the RTL, the scope unit test rel_acq_cross_source fails on the small build.
 
-The slots harness tracks any one operation, two releases that must stay in order, and an empty release, each by a tag that no other operation in flight uses. The induction needs invariants that the harness asserts as well: the counts by tag equal what the slots and the completion register hold, age is a strict order over the slots in use and is transitive, a group is open exactly while releases of it are active, a release of context ALL never runs while another waits, and a context release accepted while one of context ALL is outstanding waits behind it. The release harness keeps the counters' invariants (each epoch's count, with the event in the input register, equals the model).
+The slots harness tracks any one operation, two releases that must stay in order, and an empty release, each by a tag that no other operation in flight uses. The induction needs invariants that the harness asserts as well: the counts by tag equal what the slots and the completion register hold, age is a strict order over the slots in use and is transitive, a group is open exactly while releases of it are active, a release of context ALL never runs while another waits, and a context release accepted while one of context ALL is outstanding waits behind it. A lead release is older than every other release of its contexts, so two lead releases never share a context. Of the operations of the first posting rank that are older than the empty release, at most two are held while it is queued, at most one is done while its group runs, and none is done once it is done, so it posts in that cycle. The release harness keeps the counters' invariants (each epoch's count, with the event in the input register, equals the model).
 
 The arbiter's bound counts accepted grants, because a consumer that never accepts keeps the grant where it is. The FIFO and queue latencies are tighter than the older checker rules, which allowed two cycles.
 
@@ -619,7 +619,7 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
 
 Two bounded proofs take minutes and run in ``make formal-long``, outside CI, because CI has no time to spare for them: ``mshr_bound`` took 151 to 253 seconds on the loaded machine over two runs, and ``scope`` took 1,239 and 870 seconds (928 and 824 of processor time) at 16 steps, at a load average of 13 to 20. With the fill engine's tag-write rule added, ``mshr_bound`` took 433 seconds in one run at a load average near 20. The aside queue's fence proof (``link_aside_fences``) is unbounded but took 385 to 575 seconds at a load average of 15 to 18, so it runs there too. On the harness with the progress and reset tasks it took 52 seconds (51 of processor time) at a load average of 16 to 20. The join proof (``join_prove``), the task behind the aside head (``link_aside_behind``) and the two-slice aside jobs run there as well. A release of a tracked MSHR after its fill is reached from step 4 on, as a run of a copy of the harness that asserts it never happens showed. A bounded proof passes when no property fails within its depth, and the depth is part of its result.
 
-The three scope proofs and the status proof with failures (``scope_release_status``) run in ``make formal-long`` as well, and their cover runs (``scope_release_cover``, ``scope_slots_cover``, ``scope_release_status_cover``) in ``make formal``, so that CI sees both harnesses still reach a completion of every tracked release. On the machine at a load average of 13 to 22, ``scope_release_drain`` took 892 and 1,033 seconds of wall-clock time (178 and 159 seconds of processor time), ``scope_release_bound`` 42 to 195 seconds over three runs (21 to 44), and ``scope_slots_prove`` 172 and 199 seconds (60 and 74). The cover runs took 9 to 17 and 32 to 56 seconds. With the REL_ACQ pairing in the slots harness, the scope jobs ran once more together, three at a time at a load average of 17 to 23: ``scope_slots_prove`` took 412 seconds (78 of processor time), ``scope_slots_cover`` 85 (19), ``scope_release_drain`` 1,525 (306), ``scope_release_bound`` 140 (22), ``scope_release_cover`` 28 (5) and the whole-engine ``scope`` job 550 (94). The whole of ``make formal JOBS=2`` with the cover runs took 341 seconds at a load average of about 20, in which the order table's bounded proof alone took 213 seconds. The release tasks are unbounded ``abc pdr`` proofs, which CI has no time for, and the slots induction is over the 120 seconds that a CI job may take on that machine. The drain task took most of what was then the 1,200-second limit of ``make formal-long``, although its processor time is small, so a job of that target may now take 2,400 seconds.
+The three scope proofs and the status proof with failures (``scope_release_status``) run in ``make formal-long`` as well, and their cover runs (``scope_release_cover``, ``scope_slots_cover``, ``scope_release_status_cover``) in ``make formal``, so that CI sees both harnesses still reach a completion of every tracked release. On the machine at a load average of 13 to 22, ``scope_release_drain`` took 892 and 1,033 seconds of wall-clock time (178 and 159 seconds of processor time), ``scope_release_bound`` 42 to 195 seconds over three runs (21 to 44), and ``scope_slots_prove`` 172 and 199 seconds (60 and 74). The cover runs took 9 to 17 and 32 to 56 seconds. With the empty release beside other operations and the posting ranks, at a load average near 20, ``scope_slots_prove`` took 313 seconds (120 of processor time), ``scope_slots_cover`` 60, ``scope_release_drain`` 441 (271), ``scope_release_bound`` 99 and ``scope`` 801 (691). With the REL_ACQ pairing in the slots harness, the scope jobs ran once more together, three at a time at a load average of 17 to 23: ``scope_slots_prove`` took 412 seconds (78 of processor time), ``scope_slots_cover`` 85 (19), ``scope_release_drain`` 1,525 (306), ``scope_release_bound`` 140 (22), ``scope_release_cover`` 28 (5) and the whole-engine ``scope`` job 550 (94). The whole of ``make formal JOBS=2`` with the cover runs took 341 seconds at a load average of about 20, in which the order table's bounded proof alone took 213 seconds. The release tasks are unbounded ``abc pdr`` proofs, which CI has no time for, and the slots induction is over the 120 seconds that a CI job may take on that machine. The drain task took most of what was then the 1,200-second limit of ``make formal-long``, although its processor time is small, so a job of that target may now take 2,400 seconds.
 
 Each proof of the scope engine fails on a fault planted in a copy of the RTL outside the repository. The copy was run as a bounded proof of its harness, unless the job column names another engine or the proof itself. Range walk and Completion status below give more detail on the walk and status faults.
 
@@ -659,21 +659,21 @@ Each proof of the scope engine fails on a fault planted in a copy of the RTL out
    * - a posted command slot is not freed
      - ``scope``
      - step 5, a completion of no operation in flight
-   * - completions posted without the age order
+   * - completions posted without the age order within a rank
      - ``scope_slots``
-     - step 4, the tracked operation is no longer held in exactly one place
+     - step 5, the counts by tag no longer equal what the slots and the completion register hold
+   * - completions posted oldest first over every operation, with no ranks
+     - ``scope_slots``
+     - step 6, the empty release still waits in its slot the cycle after it is done, behind two acquires done on one bump
    * - a posted slot stays done
      - ``scope_slots``
      - step 3, more operations held than in flight
    * - a group's completion ends releases of every context
      - ``scope_slots``
      - step 5, a group is open while none of its releases is active
-   * - a completed release posts without waiting for an older REL_ACQ
+   * - a completed release posts without waiting for older releases of its contexts
      - ``scope_slots``
      - step 6, the second release posted while the first waits for its acquire
-   * - a release waits only for REL_ACQs of its own contexts, not through a release of ALL
-     - ``scope_slots``
-     - step 9, the same, with a REL_ACQ of the other context ahead of the first release
    * - the range ends one line past its last line
      - ``scope_walk``
      - step 2, an operation carries a range with one line more
@@ -901,7 +901,7 @@ What is not proved
 - The link's request side (``link_aside``) is proved for one slice queue and its aside queue, at 4 aside rows (the ``ASIDE_ROWS`` parameter of ``bth_link_issue``, 32 in both builds), and for two slices at 2 rows each, so the rows sit in flops. Only the 10-step reset task (``link_aside_reset_rows``) has the register-file model in the proof. Otherwise the 32-row queue's read timing is covered by the ``bth_ram_queue`` proof in the 32x46 model, and the queue at full depth by simulation only. A first harness at 32 rows in the macro models did not close: ``abc pdr`` had proved 11 of its 19 properties after nine minutes, and ``abc bmc3`` reached 11 steps in ten minutes. At 4 rows ``abc pdr`` closed the departure properties but not the order and fence properties in twenty minutes, so those two are proved by k-induction on invariants that the harness states. The slice queue is modelled by its output register, because its order is proved on its own (``bth_ram_queue``). Two slices are proved at 2 aside rows each, unbounded, on the same harness as one slice. The write trackers are modelled by their rules with four of them: allocation only when offered free, an answer (any status) only for a live tracker, and one timeout while live, after which the tracker stays live for its late answer. Stamps of new heads and the age tick are free, so expiry may come at any time, and credits, tracker offers and the discard slots' ready are free. Reset is applied in any cycle in the reset tasks and in the first cycle only in the others. The link reset message is tied off. The aside head's progress and the bound behind it are proved under the fairness of the progress task at H = 4 and G = 1, with E = 0 at one slice and 1 at two. The bound behind the aside head is proved at one slice only, and at two slices the aside head's bound holds only while no live request of its line hash as old as it or older waits at the other slice's front (see Aside queue at two slices). The harness's stamps are free inputs, so how many such requests the other slice can hold is not bounded by the proof, and each costs the head one turn on its line. The path between the wire and the tracker release, which turns the unit's H into the home agent's H, is not in the proof, so the interface specification's answer bound is checked only in simulation, by the top-level tests and the link unit tests. The fence property covers the far atomic that follows a tracked writeback and any far atomic whose predecessor is not a marked writeback. A far atomic behind an untracked marked writeback is covered only through the choice of the tracked pair. The induction tasks rest on invariants in the harness, which are asserted too: the queue's count is its head plus its stored rows and its pointers agree, every line slot counts exactly its rows and holds their hash, live slots hold distinct hashes, a marked writeback in the rows is followed by its atomic, and the fences hold the status of their writes.
 - The FIFOs and queues are proved at 2 bits of data and the depths above. A wider word adds no behaviour, because the data is only stored and moved, but a depth that is not tried (a RAM body split over several macro rows, for example) is covered by simulation only.
 - The response crossbar is proved at two slices and two ports. An earlier harness that carried the whole response did not close, neither with ``abc pdr`` in five minutes nor by k-induction. The response is now cut to the fields that the properties read (the port, the status, the slice in the slot's low bit and a 2-bit tag above it), and ``abc pdr`` closes in about 16 seconds. The other fields are only stored and moved with these. The request and fill crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above.
-- The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close under ``abc pdr``, so ``scope`` stays a bounded proof, of 16 steps under ``smtbmc bitwuzla`` with at most three operations in flight, in ``make formal-long``. A system-scope release first completes at step 15, because its old epoch is tested only after the settle time, seven cycles after its flip. The whole-engine proof therefore sees the drain rule on the earliest completions only, and never reaches a second release of a context or the end of the empty-release bound. The release, drain, order, exactly-once and empty-release rules are proved unbounded on the engine's two parts instead (``scope_release`` and ``scope_slots``), and they hold for the whole engine only by the argument above, which joins the two proofs at the interface that each harness models. Both parts run at two contexts, one slice and one link. The slots proof keeps the command queue idle, cuts tags to 3 bits and lets at most three operations be in flight, so it uses the three lowest slots only. Range invalidations and commands from the control unit are therefore not in the slots proof, and completions of the two sources are not ordered against each other, because they leave on ports of their own. A release still waits for an older REL_ACQ of its contexts from the other source, and that wait is checked in simulation only. That an operation completes at all is proved only for the empty release, by its bound, and for the range walk, by its own bound with no write at all. For every other operation the proofs show that it is never lost, so it completes once its group drains, its acquire gets the generation bump and the completion port takes it, and how long that takes depends on the slices and links. The rules are also checked in simulation at full size by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_post_order``, ``a_post_after_rel_acq``, ``a_operations_held``, ``a_empty_release_bound``, ``a_flip_after_drain``, ``a_no_late_increment``), where ``a_empty_release_bound`` watches a release accepted into an idle, clean engine and drops it when a write of its counters arrives or the completion port stalls, and by the scope unit test ``empty_latency``.
+- The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close under ``abc pdr``, so ``scope`` stays a bounded proof, of 16 steps under ``smtbmc bitwuzla`` with at most three operations in flight, in ``make formal-long``. A system-scope release first completes at step 15, because its old epoch is tested only after the settle time, seven cycles after its flip. The whole-engine proof therefore sees the drain rule on the earliest completions only, and never reaches a second release of a context or the end of the empty-release bound. The release, drain, order, exactly-once and empty-release rules are proved unbounded on the engine's two parts instead (``scope_release`` and ``scope_slots``), and they hold for the whole engine only by the argument above, which joins the two proofs at the interface that each harness models. Both parts run at two contexts, one slice and one link. The builds have 8 and 16 contexts, and the completion arbiter takes ready context groups round robin, so an empty release can lose a cycle to every other context whose group is ready with it, as when empty releases of several contexts wait for one flip of the shared counter. That case is not proved. The scope unit test ``empty_batch`` accepts empty releases of every context on consecutive cycles, and the slowest took 20 cycles on both builds. The slots proof keeps the command queue idle, cuts tags to 3 bits and lets at most three operations be in flight, so it uses the three lowest slots only. Range invalidations and commands from the control unit are therefore not in the slots proof, and completions of the two sources are not ordered against each other, because they leave on ports of their own. A release still waits for an older REL_ACQ of its contexts from the other source, and that wait is checked in simulation only. That an operation completes at all is proved only for the empty release, by its bound, and for the range walk, by its own bound with no write at all. For every other operation the proofs show that it is never lost, so it completes once its group drains, its acquire gets the generation bump and the completion port takes it, and how long that takes depends on the slices and links. The rules are also checked in simulation at full size by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_post_order``, ``a_post_after_rel_acq``, ``a_operations_held``, ``a_empty_release_bound``, ``a_flip_after_drain``, ``a_no_late_increment``), where ``a_empty_release_bound`` watches a release of a clean context accepted while no release of its context or of context ALL is held, and drops it when a write of its counters arrives or the completion port stalls, and ``a_device_scope_bound`` watches a device-scope operation in the same way, and by the scope unit tests ``empty_latency`` and ``acquire_burst``. With three operations in flight the slots proof cannot put more than two older operations of the first rank beside the empty release. With more, older device-scope operations left waiting by a stalled port, or a lead release of another context done in the cycle before, can post first, one per cycle, and that wait is not proved.
 - The range walk is proved on its own (``scope_walk``) at two contexts, with two slices and with the small build's one. Its slices are modelled by the rules it relies on. A slice that shows idle has counted every writeback of the operations it took, and a set operation makes the slice check every way of the set against the range it carries. The slices' own range walk (``bth_slice_tag_inv`` and the revisit queue) has no proof. The counters are free in the main task and rest on their own proof. The bound holds only with no write at all, because a write's answer has no bound at the walk, and its figure of 24 was shown to be the smallest only at two slices. Its status is proved to be the worst acknowledgement between its start and its completion, and the status of one drained write is searched to 24 steps, as described under Range walk. The lines are proved to be the walk's counted writebacks, not the lines the slices actually wrote. The scope checker carries the same rules at full size and is bound in the scope unit tests and the top-level builds (``a_walk_idle``, ``a_walk_quiet_when_idle``, ``a_walk_idle_no_op``, ``a_walk_op_range``, ``a_walk_line_order``, ``a_walk_set_order``, ``a_walk_every_line``, ``a_walk_every_set``, ``a_walk_done_after_drain``, ``a_walk_lines`` and ``a_walk_bound``, with the handshake check it already had). It checks visits through the walk's order, line operations in address order from the base and set operations in set order in each slice, which implies each line exactly once. Its bound watches only walks that start with every counter empty and see no write. The checker carries the status rule as ``a_walk_status``.
 - Completion status with failures is proved to 34 steps in its job, and the unbounded proof covers only the ok case. Exactness is proved only while the picked failure is the only one so far. With several failures the proof shows only that each owed one is reported, with its status or a worse one, and ``a_status_exact`` checks exactness in simulation. Two slices and two links are covered by the checker only. The status of INV_RANGE, which the range walk reports, is not in these proofs, and neither is which writes fail or time out, which is the link's part. In the slots proof a release belongs to the group whose completion arrives while its slot is active, and that the slots queue and start releases in the right group rests on the slots job's order and exactly-once properties.
 - Line counts are not proved in the release module. The slots proof shows only that a release carries the lines its group reported. The scope unit testbench checks every release's lines against its own record of the passes.

@@ -216,7 +216,9 @@ module formal_scope_slots
   // ---------------------------------------------------------------------------
   // Any one operation (tracked), two system-scope releases of one context or
   // of context ALL (first and second), either of them plain or a REL_ACQ,
-  // and a release of a context accepted while nothing is in flight (empty).
+  // and a release of a context accepted while no release of that context or
+  // of ALL is held (empty). Acquires, device-scope operations and releases of
+  // the other context may be in flight beside the empty release.
   // A tracked tag is used by no other operation while its own is in flight,
   // and the tag of the tracked operation is never used again.
   logic                  release_kind;
@@ -245,6 +247,17 @@ module formal_scope_slots
   logic                  first_done;
   logic                  second_done;
   logic                  empty_done;
+  logic                  empty_ctx_held;
+
+  always_comb begin
+    empty_ctx_held = 1'b0;
+    for (int i = 0; i < SCOPE_SLOTS; i++) begin
+      if (u_slots.slot_q[i].state != SLOT_FREE && u_slots.slot_q[i].kind == SLOT_RELEASE
+          && (u_slots.slot_q[i].all || u_slots.slot_q[i].ctx == sop_ctx)) begin
+        empty_ctx_held = 1'b1;
+      end
+    end
+  end
 
   assign release_kind = sop_scope == SCOPE_SYS && (sop_op == SOP_REL || sop_op == SOP_REL_ACQ);
   assign release_all = sop_all || sop_ctx >= ctx_t'(NUM_CTX);
@@ -256,7 +269,7 @@ module formal_scope_slots
       && !first_pick && second_state_q == OP_AHEAD && tag_ops_q[sop_tag] == '0
       && (first_all_q || release_all || sop_ctx[0] == first_ctx_q);
   assign empty_pick = accept && pick_empty && sop_scope == SCOPE_SYS && sop_op == SOP_REL
-      && !release_all && empty_state_q == OP_AHEAD && ops_q == '0 && !cmpl_valid;
+      && !release_all && empty_state_q == OP_AHEAD && !empty_ctx_held && tag_ops_q[sop_tag] == '0;
 
   assign tracked_done = tracked_state_q == OP_INSIDE && cmpl_fire
       && cmpl.tag == CMD_TAG_W'(tracked_tag_q);
@@ -683,7 +696,7 @@ module formal_scope_slots
       if (empty_state_q == OP_INSIDE) begin
         assert (tag_ops_q[empty_tag_q] == OPS_W'(1));
         if (empty_at < SCOPE_SLOTS) begin
-          assert (u_slots.older_q[empty_at] == '0);
+          assert (u_slots.slot_q[empty_at].lead);
           assert (u_slots.slot_q[empty_at].kind == SLOT_RELEASE);
           assert (!u_slots.slot_q[empty_at].all && !u_slots.slot_q[empty_at].after_all);
           assert (!u_slots.slot_q[empty_at].then_acquire);
@@ -706,6 +719,93 @@ module formal_scope_slots
     end
   end
 
+  // The empty release and the first rank of posting. A lead release is older
+  // than every other release of its contexts, so it never waits to post, and
+  // at most one lead release of the other context is older than the empty
+  // release, which is a lead release itself. Of the
+  // older operations of the first rank, at most two are held while it is
+  // queued and one is done while its group runs, and none is done once it is
+  // done, so it posts in that cycle.
+  logic [OPS_W-1:0] empty_ahead_done;
+  logic [OPS_W-1:0] empty_ahead_running;
+
+  always_comb begin
+    empty_ahead_done = '0;
+    empty_ahead_running = '0;
+    if (empty_at < SCOPE_SLOTS) begin
+      for (int j = 0; j < SCOPE_SLOTS; j++) begin
+        if (j != empty_at && u_slots.slot_q[j].state != SLOT_FREE && u_slots.older_q[empty_at][j]
+            && u_slots.rank_first[j]) begin
+          if (u_slots.slot_q[j].state == SLOT_DONE) begin
+            empty_ahead_done = empty_ahead_done + OPS_W'(1);
+          end else begin
+            empty_ahead_running = empty_ahead_running + OPS_W'(1);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (checks_on) begin
+      assert (ops_q <= OPS_W'(OPS_MAX));
+      for (int i = 0; i < SCOPE_SLOTS; i++) begin
+        for (int j = 0; j < SCOPE_SLOTS; j++) begin
+          if (i != j && u_slots.slot_q[i].state != SLOT_FREE && u_slots.slot_q[j].state != SLOT_FREE
+              && u_slots.slot_q[i].kind == SLOT_RELEASE && u_slots.slot_q[j].kind == SLOT_RELEASE
+              && u_slots.slot_q[i].lead && (u_slots.slot_q[i].all || u_slots.slot_q[j].all
+                                            || u_slots.slot_q[i].ctx == u_slots.slot_q[j].ctx)) begin
+            assert (!u_slots.slot_q[j].lead);
+            assert (u_slots.older_q[j][i] && !u_slots.older_q[i][j]);
+          end
+        end
+      end
+      if (empty_state_q == OP_INSIDE && empty_at < SCOPE_SLOTS) begin
+        for (int j = 0; j < SCOPE_SLOTS; j++) begin
+          if (j != empty_at && u_slots.slot_q[j].state != SLOT_FREE
+              && u_slots.slot_q[j].kind == SLOT_RELEASE
+              && (u_slots.slot_q[j].all || u_slots.slot_q[j].ctx == ctx_t'(empty_ctx_q))) begin
+            assert (u_slots.older_q[j][empty_at] && !u_slots.older_q[empty_at][j]);
+          end
+        end
+        assert (empty_ahead_running <= OPS_W'(1));
+        if (!empty_started_q) begin
+          assert (empty_ahead_done + empty_ahead_running <= OPS_W'(2));
+        end else if (!empty_done_q) begin
+          assert (empty_ahead_done <= OPS_W'(1));
+        end else begin
+          assert (empty_ahead_done == '0);
+        end
+      end
+    end
+  end
+
+  // The empty release done while two acquires that one bump finished wait to
+  // post, which the cover run must reach
+  logic       empty_beside_q;
+  logic [1:0] acquires_done;
+
+  always_comb begin
+    acquires_done = '0;
+    for (int i = 0; i < SCOPE_SLOTS; i++) begin
+      if (u_slots.slot_q[i].kind == SLOT_ACQUIRE && u_slots.slot_q[i].state == SLOT_DONE
+          && acquires_done != 2'd3) begin
+        acquires_done = acquires_done + 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      empty_beside_q <= 1'b0;
+    end else if (empty_pick) begin
+      empty_beside_q <= 1'b0;
+    end else if (empty_at < SCOPE_SLOTS && u_slots.slot_q[empty_at].state == SLOT_DONE
+                 && acquires_done >= 2'd2) begin
+      empty_beside_q <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
@@ -725,8 +825,8 @@ module formal_scope_slots
         assert (cmpl.tag != CMD_TAG_W'(tracked_tag_q));
       end
 
-      // A group is open only while a release of it is active, so nothing is
-      // open when the engine holds no operation
+      // A group is open only while a release of it is active, so the empty
+      // release's group and the group of ALL are closed
       if (empty_pick) begin
         assert (!group_open_q[sop_ctx[0]] && !all_open_q);
       end
@@ -758,6 +858,7 @@ module formal_scope_slots
       cover (second_done);
       cover (second_done && first_acquire_q && !second_acquire_q);
       cover (empty_done);
+      cover (empty_done && empty_beside_q);
     end
   end
 

@@ -697,35 +697,41 @@ module bth_scope_chk
   else $error("operations held %0d/%0d, accepted and not completed %0d/%0d", sop_held, ctrl_held,
               sop_open_q, ctrl_open_q);
 
-  // Empty release. A release of one context accepted from the port while the
-  // engine holds nothing, with its context and the shared lines clean and both
-  // counters empty, completes within EMPTY_RELEASE_BOUND cycles of its
-  // acceptance. The watch is dropped when a write of either counter arrives or
-  // the completion port stalls, since the bound is then not owed.
-  localparam int unsigned EMPTY_RELEASE_BOUND = 24;
-  localparam int unsigned EMPTY_AGE_W = 5;
+  // Empty release. A release of one context accepted from the port while no
+  // release of its context or of context ALL is held, from either source,
+  // with its context and the shared lines clean and both counters empty,
+  // completes within PROMPT_BOUND cycles of its acceptance. Acquires,
+  // device-scope operations and releases of other contexts may be in flight.
+  // The watch is dropped when a write of either counter arrives or the
+  // completion port stalls, since the bound is then not owed.
+  localparam int unsigned PROMPT_BOUND = 24;
+  localparam int unsigned PROMPT_AGE_W = 5;
 
   logic                       empty_accept;
   logic                       empty_armed_q;
   logic                       empty_watch_q;
   ctx_t                       empty_ctx_q;
   logic [      CMD_TAG_W-1:0] empty_tag_q;
-  logic [    EMPTY_AGE_W-1:0] empty_age_q;
+  logic [   PROMPT_AGE_W-1:0] empty_age_q;
   logic                       empty_quiet;
   logic                       empty_write;
-  logic                       engine_idle;
+  logic                       ctx_release_held;
+  logic                       sop_stall;
+
+  assign sop_stall = bth_sop_cmpl_valid && !sop_bth_cmpl_ready;
 
   always_comb begin
-    engine_idle = !bth_sop_cmpl_valid && !scope_ctrl_cmpl_valid;
+    ctx_release_held = 1'b0;
     for (int i = 0; i < SCOPE_SLOTS; i++) begin
-      if (slot[i].state != SLOT_FREE) begin
-        engine_idle = 1'b0;
+      if (slot[i].state != SLOT_FREE && slot[i].kind == SLOT_RELEASE &&
+          (slot[i].all || slot[i].ctx == sop_bth_op.ctx)) begin
+        ctx_release_held = 1'b1;
       end
     end
   end
 
   assign empty_accept = sop_accept && sop_bth_op.scope == SCOPE_SYS && sop_bth_op.op == SOP_REL &&
-      !sop_bth_op.all && 32'(sop_bth_op.ctx) < NUM_CTX && engine_idle;
+      !sop_bth_op.all && 32'(sop_bth_op.ctx) < NUM_CTX && !ctx_release_held;
 
   always_comb begin
     empty_write = 1'b0;
@@ -759,26 +765,64 @@ module bth_scope_chk
       empty_armed_q <= 1'b1;
       empty_ctx_q <= sop_bth_op.ctx;
       empty_tag_q <= sop_bth_op.tag;
-      empty_age_q <= EMPTY_AGE_W'(1);
+      empty_age_q <= PROMPT_AGE_W'(1);
     end else begin
       if (empty_armed_q) begin
         empty_armed_q <= 1'b0;
-        empty_watch_q <= empty_quiet;
-      end else if (empty_watch_q && (empty_write || (bth_sop_cmpl_valid && !sop_bth_cmpl_ready) ||
+        empty_watch_q <= empty_quiet && !sop_stall;
+      end else if (empty_watch_q && (empty_write || sop_stall ||
                                      (sop_post && bth_sop_cmpl.tag == empty_tag_q))) begin
         empty_watch_q <= 1'b0;
       end
       if (empty_age_q != '1) begin
-        empty_age_q <= empty_age_q + EMPTY_AGE_W'(1);
+        empty_age_q <= empty_age_q + PROMPT_AGE_W'(1);
       end
     end
   end
 
   a_empty_release_bound :
   assert property (@(posedge clk) disable iff (checks_off)
-      empty_watch_q |-> empty_age_q <= EMPTY_AGE_W'(EMPTY_RELEASE_BOUND))
+      empty_watch_q |-> empty_age_q <= PROMPT_AGE_W'(PROMPT_BOUND))
   else $error("empty release of context %0d not completed within %0d cycles", empty_ctx_q,
-              EMPTY_RELEASE_BOUND);
+              PROMPT_BOUND);
+
+  // Device scope. An operation with scope device, or an INV_RANGE, accepted
+  // from the port completes within PROMPT_BOUND cycles, whatever else is in
+  // flight. The watch is dropped when the completion port stalls. Another
+  // operation in flight with the same tag ends the watch early, so the check
+  // is looser where tags are reused.
+  logic                     device_accept;
+  logic                     device_watch_q;
+  logic [    CMD_TAG_W-1:0] device_tag_q;
+  logic [ PROMPT_AGE_W-1:0] device_age_q;
+
+  assign device_accept = sop_accept &&
+      (sop_bth_op.scope == SCOPE_DEV || sop_bth_op.op == SOP_INV_RANGE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      device_watch_q <= 1'b0;
+      device_tag_q <= '0;
+      device_age_q <= '0;
+    end else if (device_accept && !device_watch_q) begin
+      device_watch_q <= 1'b1;
+      device_tag_q <= sop_bth_op.tag;
+      device_age_q <= PROMPT_AGE_W'(1);
+    end else if (device_watch_q) begin
+      if (sop_stall || (sop_post && bth_sop_cmpl.tag == device_tag_q)) begin
+        device_watch_q <= 1'b0;
+      end
+      if (device_age_q != '1) begin
+        device_age_q <= device_age_q + PROMPT_AGE_W'(1);
+      end
+    end
+  end
+
+  a_device_scope_bound :
+  assert property (@(posedge clk) disable iff (checks_off)
+      device_watch_q |-> device_age_q <= PROMPT_AGE_W'(PROMPT_BOUND))
+  else $error("device-scope operation with tag %0d not completed within %0d cycles", device_tag_q,
+              PROMPT_BOUND);
 
 
   // Range walk. A line is in the range when it lies at or above the base and
@@ -1117,6 +1161,12 @@ module bth_scope_chk
   c_empty_release_watched :
   cover property (@(posedge clk) disable iff (checks_off)
       empty_watch_q && sop_post && bth_sop_cmpl.tag == empty_tag_q);
+  c_empty_release_beside_others :
+  cover property (@(posedge clk) disable iff (checks_off)
+      empty_watch_q && sop_post && bth_sop_cmpl.tag == empty_tag_q && sop_held > HELD_W'(1));
+  c_device_scope_watched :
+  cover property (@(posedge clk) disable iff (checks_off)
+      device_watch_q && sop_post && bth_sop_cmpl.tag == device_tag_q);
   c_release_waits_rel_acq :
   cover property (@(posedge clk) disable iff (checks_off) release_waits_rel_acq);
   c_release_joins_group :

@@ -75,6 +75,7 @@ package bth_scope_pkg;
     ctx_t                 ctx;
     logic                 then_acquire;  // REL_ACQ
     logic                 after_all;     // accepted behind a context-ALL release
+    logic                 lead;          // release accepted with none of its contexts held
     cmpl_status_e         status;
     logic [LINES_W-1:0]   lines;
   } slot_t;

@@ -2,8 +2,10 @@
 // scope-operation port or the command queue, holds one slot from acceptance
 // until its completion is posted, so each command keeps its own tag, source
 // and result while releases of a context are grouped and completed together.
-// A release accepted behind a context-ALL release waits for it, and each
-// source posts its ready completions oldest first through an output register.
+// A release accepted behind a context-ALL release waits for it. Each source
+// posts one ready completion per cycle through an output register, ranked so
+// that a burst of acquires or of merged releases never holds up a lone release
+// or a device-scope operation.
 module bth_scope_slots
   import bth_pkg::*;
   import bth_scope_pkg::*;
@@ -82,9 +84,14 @@ module bth_scope_slots
   logic                         all_done;
 
   // Posting
+  logic      [ SCOPE_SLOTS-1:0] release_held;
   logic      [ SCOPE_SLOTS-1:0] rel_acq_open;
   logic      [ SCOPE_SLOTS-1:0] all_held;
+  logic      [     SOURCES-1:0] source_lead;
   logic      [ SCOPE_SLOTS-1:0] post_request      [    SOURCES];
+  logic      [ SCOPE_SLOTS-1:0] rank_first;
+  logic      [ SCOPE_SLOTS-1:0] rank_second;
+  logic      [ SCOPE_SLOTS-1:0] post_rank         [    SOURCES];
   logic      [ SCOPE_SLOTS-1:0] post_grant        [    SOURCES];
   logic      [     SOURCES-1:0] post_load;
   logic      [     SOURCES-1:0] out_ready;
@@ -165,11 +172,34 @@ module bth_scope_slots
           scope: ctrl_scope_cmd.scope,
           tag: ctrl_scope_cmd.tag
       };
-  assign source_entry[SOURCE_SOP] = slot_entry(sop_bth_op, 1'b0, after_all_new);
-  assign source_entry[SOURCE_CTRL] = slot_entry(ctrl_op, 1'b1, after_all_new);
+
+  always_comb begin
+    source_entry[SOURCE_SOP] = slot_entry(sop_bth_op, 1'b0, after_all_new);
+    source_entry[SOURCE_CTRL] = slot_entry(ctrl_op, 1'b1, after_all_new);
+    source_entry[SOURCE_SOP].lead =
+        source_lead[SOURCE_SOP] && source_entry[SOURCE_SOP].kind == SLOT_RELEASE;
+    source_entry[SOURCE_CTRL].lead =
+        source_lead[SOURCE_CTRL] && source_entry[SOURCE_CTRL].kind == SLOT_RELEASE;
+  end
 
   for (genvar source = 0; source < SOURCES; source++) begin : g_source
     logic entry_ok;
+    ctx_t op_ctx;
+    logic op_all;
+    logic [SCOPE_SLOTS-1:0] op_ctx_held;
+
+    // A lead release finds no release of its contexts held, so its group
+    // holds no other slot of the first rank
+    assign op_ctx = source == SOURCE_SOP ? sop_bth_op.ctx : ctrl_op.ctx;
+    assign op_all = (source == SOURCE_SOP ? sop_bth_op.all : ctrl_op.all) || 32'(op_ctx) >= NUM_CTX;
+
+    always_comb begin
+      for (int j = 0; j < SCOPE_SLOTS; j++) begin
+        op_ctx_held[j] = release_held[j] && (op_all || slot_q[j].all || slot_q[j].ctx == op_ctx);
+      end
+    end
+
+    assign source_lead[source] = op_ctx_held == '0;
 
     assign entry_ok = source_entry[source].kind == SLOT_RANGE ? range_slots_idle
         : (source_entry[source].kind == SLOT_RELEASE && source_entry[source].all) ? all_accept_ok
@@ -290,15 +320,19 @@ module bth_scope_slots
       end
     end
 
-    // A release posts only after every older REL_ACQ of its contexts. The
-    // REL_ACQ's release may have taken a failure and cleared the sticky
-    // status, so this one must not be seen to complete ahead of that report.
-    // The same holds through an older release of ALL that waits for a REL_ACQ
-    // of any context, and one such step covers every chain between contexts.
+    // A release posts only after every older release of its contexts from
+    // its own source, and after every older REL_ACQ of its contexts from
+    // either source. The REL_ACQ's release may have taken a failure and
+    // cleared the sticky status, so this one must not be seen to complete
+    // ahead of that report. The same holds through an older release of ALL
+    // that waits for a REL_ACQ of any context, and one such step covers every
+    // chain between contexts.
     logic [SCOPE_SLOTS-1:0] same_ctx;
-    logic                   wait_rel_acq;
+    logic [SCOPE_SLOTS-1:0] same_source;
+    logic                   wait_older;
     logic                   post_ready;
 
+    assign release_held[i] = slot_q[i].kind == SLOT_RELEASE && slot_q[i].state != SLOT_FREE;
     assign rel_acq_open[i] = slot_q[i].kind == SLOT_RELEASE && slot_q[i].then_acquire &&
         slot_q[i].state != SLOT_DONE && slot_q[i].state != SLOT_FREE;
     assign all_held[i] = slot_q[i].kind == SLOT_RELEASE && slot_q[i].all &&
@@ -307,14 +341,22 @@ module bth_scope_slots
     always_comb begin
       for (int j = 0; j < SCOPE_SLOTS; j++) begin
         same_ctx[j] = slot_q[i].all || slot_q[j].all || slot_q[j].ctx == slot_q[i].ctx;
+        same_source[j] = slot_q[j].from_ctrl == slot_q[i].from_ctrl;
       end
     end
 
-    assign wait_rel_acq = slot_q[i].kind == SLOT_RELEASE &&
-        (older_q[i] & ((rel_acq_open & same_ctx) | all_held)) != '0;
-    assign post_ready = slot_q[i].state == SLOT_DONE && !wait_rel_acq;
+    assign wait_older = slot_q[i].kind == SLOT_RELEASE &&
+        (older_q[i] & same_ctx & ((release_held & same_source) | rel_acq_open | all_held)) != '0;
+    assign post_ready = slot_q[i].state == SLOT_DONE && !wait_older;
     assign post_request[SOURCE_SOP][i] = post_ready && !slot_q[i].from_ctrl;
     assign post_request[SOURCE_CTRL][i] = post_ready && slot_q[i].from_ctrl;
+
+    // Ranks: device-scope operations and lead releases, other releases, then
+    // acquires and range walks. A lead REL_ACQ ranks second, because REL_ACQs
+    // of several contexts can finish together on one generation bump.
+    assign rank_first[i] = slot_q[i].kind == SLOT_IMMEDIATE ||
+        (slot_q[i].kind == SLOT_RELEASE && slot_q[i].lead && !slot_q[i].then_acquire);
+    assign rank_second[i] = slot_q[i].kind == SLOT_RELEASE && !rank_first[i];
   end
 
   // Completion posting, one output register per source
@@ -322,12 +364,19 @@ module bth_scope_slots
   assign out_ready[SOURCE_CTRL] = ctrl_scope_cmpl_ready;
 
   for (genvar source = 0; source < SOURCES; source++) begin : g_post
-    // Oldest first, so that completions of one context leave in the order
-    // their commands were accepted
+    // Highest rank first, and oldest first within it. One grant per cycle
+    // frees at most one slot per source.
+    logic [SCOPE_SLOTS-1:0] post_first;
+    logic [SCOPE_SLOTS-1:0] post_second;
+
+    assign post_first = post_request[source] & rank_first;
+    assign post_second = post_request[source] & rank_second;
+    assign post_rank[source] = post_first != '0 ? post_first
+        : post_second != '0 ? post_second : post_request[source];
+
     always_comb begin
       for (int i = 0; i < SCOPE_SLOTS; i++) begin
-        post_grant[source][i] = post_request[source][i] &&
-            (post_request[source] & older_q[i]) == '0;
+        post_grant[source][i] = post_rank[source][i] && (post_rank[source] & older_q[i]) == '0;
       end
     end
 

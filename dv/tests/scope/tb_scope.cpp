@@ -382,6 +382,96 @@ void test_dev_scope(Env& env, Result&) {
   expect(env, env.passes.empty(), "device scope started a pass");
 }
 
+// Acquires that wait together for the scrub window complete in one cycle.
+// An empty release of another context, and a device-scope operation, must
+// still complete within 24 cycles when they finish beside that burst. Each
+// round fills the generation window again, and the release is accepted from
+// 1 to 12 scrub sets before the wrap, so one round lines its completion up
+// with the burst's.
+void test_acquire_burst(Env& env, Result& result) {
+  wait_init(env);
+  const int burst = 13;
+  const int rounds = 12;
+  long worst_release = 0;
+  long worst_device = 0;
+  int beside = 0;
+  for (int round = 0; round < rounds; round++) {
+    // Single acquires until one waits for the scrub
+    int waiting = -1;
+    for (int i = 0; i < 40 && waiting < 0; i++) {
+      int cmd = env.issue(kSrcSop, OP_ACQ, 0);
+      for (int cycle = 0; cycle < 40 && env.cmds[cmd].done < 0; cycle++) env.step();
+      if (env.cmds[cmd].done < 0) waiting = cmd;
+    }
+    if (waiting < 0) {
+      env.fail("round %d: the generation window never filled", round);
+      return;
+    }
+    std::vector<int> acquires = {waiting};
+    for (int i = 1; i < burst; i++) acquires.push_back(env.issue(kSrcSop, OP_ACQ, i % kCtx));
+
+    // The release and then the device-scope operation, sets_left scrub sets
+    // before the slowest slice wraps
+    const int sets_left = 1 + round;
+    auto left = [&] {
+      int most = 0;
+      for (const FakeSlice& slice : env.slices) {
+        most = std::max(most, slice.scrub_running ? env.cfg.scrub_sets - slice.scrub_set : 0);
+      }
+      return most;
+    };
+    env.run_until([&] { return left() <= sets_left; }, 4 * env.cfg.scrub_sets, "scrub progress");
+    const int ctx = 1 + round % (kCtx - 1);
+    int release = env.issue(kSrcSop, OP_REL, ctx);
+    int device = env.issue(kSrcSop, OP_REL, ctx, false, SCOPE_DEV);
+    for (int cmd : acquires) env.wait_done(cmd, 2000);
+    env.wait_done(release, 2000);
+    env.wait_done(device, 2000);
+
+    const Cmd& r = env.cmds[release];
+    long first_acquire = env.cmds[acquires.back()].first_valid;
+    for (int cmd : acquires) first_acquire = std::min(first_acquire, env.cmds[cmd].first_valid);
+    if (r.first_valid >= first_acquire && r.first_valid <= env.cmds[acquires.back()].first_valid + 1) {
+      beside++;
+    }
+    worst_release = std::max(worst_release, latency(env, release));
+    worst_device = std::max(worst_device, latency(env, device));
+    expect(env, latency(env, release) <= kEmptyReleaseLimit,
+           "round %d: empty release of context %d took %ld cycles, limit %ld", round, ctx,
+           latency(env, release), kEmptyReleaseLimit);
+    expect(env, latency(env, device) <= kEmptyReleaseLimit,
+           "round %d: device-scope operation took %ld cycles, limit %ld", round,
+           latency(env, device), kEmptyReleaseLimit);
+    env.run(4);
+  }
+  expect(env, beside > 0, "no release completed beside the acquires' burst");
+  result.figures = "worst empty release " + std::to_string(worst_release) +
+                   " cycles, worst device-scope " + std::to_string(worst_device) + " cycles, " +
+                   std::to_string(beside) + " of " + std::to_string(rounds) +
+                   " releases completed beside the burst (limit 24)";
+}
+
+// Empty releases of every context, accepted on consecutive cycles, so that
+// their groups wait for the same flips of the shared counter and meet in the
+// completion arbiter. Rounds start at different contexts and spacings.
+void test_empty_batch(Env& env, Result& result) {
+  wait_init(env);
+  long worst = 0;
+  for (int round = 0; round < 40; round++) {
+    std::vector<int> batch;
+    for (int i = 0; i < kCtx; i++) batch.push_back(env.issue(kSrcSop, OP_REL, (round + i) % kCtx));
+    for (int cmd : batch) env.wait_done(cmd, 2000);
+    for (int cmd : batch) {
+      worst = std::max(worst, latency(env, cmd));
+      expect(env, latency(env, cmd) <= kEmptyReleaseLimit,
+             "round %d: empty release of context %d took %ld cycles, limit %ld", round,
+             env.cmds[cmd].ctx, latency(env, cmd), kEmptyReleaseLimit);
+    }
+    env.run(round % 9);
+  }
+  result.figures = "worst empty release " + std::to_string(worst) + " cycles (limit 24)";
+}
+
 // Context-ALL releases order against context releases and coalesce
 void test_all_release(Env& env, Result&) {
   env.cfg.p_flush_stall = 0.3;
@@ -719,6 +809,8 @@ int main(int argc, char** argv) {
   else if (test == "range_skips_earlier_failure") test_range_skips_earlier_failure(env, result);
   else if (test == "range_counts_later_failure") test_range_counts_later_failure(env, result);
   else if (test == "dev_scope") test_dev_scope(env, result);
+  else if (test == "acquire_burst") test_acquire_burst(env, result);
+  else if (test == "empty_batch") test_empty_batch(env, result);
   else if (test == "all_release") test_all_release(env, result);
   else if (test == "lines_saturate") test_lines_saturate(env, result);
   else if (test == "rel_acq_order") test_rel_acq_order(env, result);
