@@ -198,23 +198,22 @@ The request crossbar then held the large build back. The MSHRs of a slice are fu
 
 With one-entry queues, the MSHRs of the large build ran 122 to 125 full at a 158-cycle life, and the weaker link reached 76.3% with a new ID per load. A second full entry per queue gave 77.3% for twice the flip-flops, so it was not kept, and the load entry described above came later. Each slice serves both links, so the weaker link gets its share of the total (2,966 of the 6,000 misses in the measured run), and 80% on that link needs about 162% of a line per cycle in total, which is 0.81 allocations per cycle in each slice.
 
-To find the second limit we traced misses step by step. The table gives the cycles from the step before, for the first miss of the run, when the bridge is still nearly empty, and as the average over all 6,000 misses under full load, on today's design with the two fill bypasses described below. An MSHR lives from the cycle after its allocation to the cycle after its release, so the quiet miss holds its MSHR for 153 cycles, 144 of them in the home agent, and 9 are our own.
+We trace misses step by step. The table gives the cycles from the step before, for the first miss of a run, when the bridge is still nearly empty, and as the average over all 6,000 misses of a run under full load, over seven address sets of top_perf_read_miss on the large build. An MSHR lives from the cycle after its allocation to the cycle after its release, so the quiet miss holds its MSHR for 149 cycles, 144 of them in the home agent and 5 our own: the commit step (1), the slice-to-link queue's head register, from which the read is checked and sent in one cycle (1), the completion's table read and its lookup and answer (2), and the fill engine's issue step (1). Under load an MSHR lives 152 to 154 cycles. The largest part of the difference is the wait for the link's rd channel, which sends one read per cycle for both slices.
 
 ==============================================  =====  ===========
 step                                            quiet  under load
 ==============================================  =====  ===========
-request crossbar to arbitration grant           0      0.8 to 0.9
+request crossbar to arbitration grant (last)    0      2.6 to 3.8
 MSHR allocation (tag read, compare)             2      2.1
-push into the slice-to-link queue               2      2.0
-link takes the queue head                       2      2.6 to 2.9
-read sent                                       1      1.0
+push into the slice-to-link queue               1      1.0
+link takes the queue head and sends the read    1      2.7 to 4.4
 answer received (home agent)                    144    144.0
-fill leaves the link                            3      3.3
-fill taken by the fill engine                   0      0.8
+fill leaves the link                            2      2.3 to 2.5
+fill taken by the fill engine                   0      0.8 to 0.9
 MSHR release                                    1      1.1
 ==============================================  =====  ===========
 
-The second limit was the feed of the two slices together with the MSHR life. Per slice and cycle, the arbitration stage granted 0.77 to 0.79 port loads and 0.06 to 0.09 retries, the compare stage waited 0.04 to 0.05 cycles for a bank that a fill engine write held, and about 0.1 cycles were idle. The MSHRs were full in 6% to 10% of the cycles, and 4 to 9 of them were free on average, because a freed MSHR waited 7.5 cycles on average for its next miss. We first put this down to a full slice starving the other one, but the slot counts further down show that this explains only a small part of the idle cycles. Each cycle of MSHR life is worth about half a point on the weaker link: with the fill bypass described below, answering after 141 cycles instead of 144 raised it from 77.1% to 78.5% in the probes build. At today's supply, 80% therefore needs an MSHR life of about 150 cycles under load, about 5 cycles less than the 155 measured with both fill bypasses, which would leave 4 of the 9 cycles of our own. The cycles of our own are the commit stage and its link request register (2), the slice-to-link queue and the link's head check (2), the link's send register (1), the completion buffer's write, tracker lookup and answer stages (3) and the fill engine's issue step (1).
+The second limit was the feed of the two slices together with the MSHR life. Per slice and cycle, the arbitration stage granted 0.77 to 0.79 port loads and 0.06 to 0.09 retries, the compare stage waited 0.04 to 0.05 cycles for a bank that a fill engine write held, and about 0.1 cycles were idle. The MSHRs were full in 6% to 10% of the cycles, and 4 to 9 of them were free on average, because a freed MSHR waited 7.5 cycles on average for its next miss. We first put this down to a full slice starving the other one, but the slot counts further down show that this explains only a small part of the idle cycles. Each cycle of MSHR life is worth about half a point on the weaker link: with the fill bypass described below, answering after 141 cycles instead of 144 raised it from 77.1% to 78.5% in the probes build.
 
 Four changes were measured. The bypass of the fill crossbar's slice register is in the design and is described below. When it first went in, top_random_link_errors_seed2 failed on a release of all contexts whose link-error status no failed write since the previous release seemed to explain. The bypass had only moved the timing, so that this release was accepted while an earlier release of all contexts still queued behind a context's pass, and it joined that release. Joined releases carry the status of their group, which here was a failed write of a shared line, answered some 370 cycles before the first of them was accepted and still owed to the contexts that had not released since. The fault was in the reference model, which looked for the failure only from the acceptance of the release that the second one joined. A release accepted while the previous release of its kind is still open now has its status judged from where that release's window opens, and top_t19_merged_all_releases_earlier_failure builds the case on purpose. The other three are not in the design. Letting the compare stage go on without its bank read when a fill takes the bank for another set removed the bank waits but turned the freed slots into retries, for 0.3 points more. A 64-entry retry queue and granting the crossbar queues of blocked ports first gained nothing.
 
@@ -241,6 +240,8 @@ With both changes a fill leaves the link 2 cycles after its completion arrives w
 The compare stage may now allocate the MSHR that the fill engine releases in the same cycle, where it would otherwise send a load to the retry queue for want of a free MSHR. The fill's last data write is ordered by the bank grant of that cycle, and the new owner writes the MSHR's payload only in its commit step, so the table applies the allocation after the release and the filled mark of that cycle. An entry that waits for the release was pushed from the compare stage's view of the cycle before, so it still hears the release. With every release open to the compare stage, the weaker link of the large build reached 81.1% with a new ID per load, 80.9% with four IDs per port and 81.7% with random IDs, but 76.5% with one ID per port. Port loads then took nearly every release, and a retry that waits for a free MSHR asks for the tag pipeline only when the table shows one free, so the oldest lines of an ID waited longest and held the port's later ones. Leaving the released MSHR free whenever the head of the retry queue waits for a free MSHR gave 79.9% with a new ID per load, with four IDs and with one ID per port, and 80.7% with random IDs. The design now leaves a release free only once such a head has waited four cycles since the last retry for a free MSHR went in, and the weaker link reaches 80.1% with a new ID per load and with four IDs per port, 80.0% with one ID per port and 80.6% with random IDs, against 79.7% and 80.3% before, and the small build 85.0% with a new ID per load (``make build/top_perf_read_miss_large/result`` and its variants). The release decides between allocation and retry late in the compare stage's cycle, and the slice's synthesis has not been run on this change. Because an MSHR can now be busy across two owners without a free cycle, the probes give its mean life as the occupancy over the allocations.
 
 The bound on a retry's wait for a free MSHR (Tag pipeline) costs throughput wherever retries starve early, because an MSHR kept for a retry reaches it through the arbitration and read stages, two cycles after its release, where a port load in the compare stage would have taken it at once. On the weaker link of the large build with a new ID per load, a reservation for every retry that waits for a free MSHR, with the head parked, gave 75.8% (78.8% on the small build). Starvation after 8 releases gave 78.5% (80.8%), after 32 releases 79.7%, and after 64 releases 80.4%. With the release hold described above kept beside starvation after 64 releases, the large build gave 79.5% with a new ID per load, with four IDs and with one ID per port, and 80.4% with random IDs. The hold is therefore gone. A retry head that waits for a free MSHR now asks for the pipeline when an MSHR frees in the same cycle, and the MSHR is then reserved for it, which does the hold's work for the oldest lines of an ID. The design starves a retry after 64 releases, and the weaker link of the large build reaches 80.4% with a new ID per load, with four IDs and with one ID per port, and 80.5% with random IDs, and the small build 85.0% in all four (``make build/top_perf_read_miss_large/result`` and its variants). In top_perf_read_miss_large five retries starved in one slice and one in the other.
+
+The weaker link's rate depends on the address set, because the two links share each slice's MSHRs in proportion to their lines. A set that sends 48.7% of its lines to one link holds that link about five points under the other. Over 80 address sets (the simulator of ``make build/top_perf_read_miss_large/result`` run with ``+test=top_perf_read_miss +seed=1`` to ``+seed=80``) the weaker link reaches 78.2% to 82.3% with a median of 80.1%, and it is under 80% in 33 of them. Once a run is under way the MSHRs of each slice are about 127 of 128 busy, so 80% on every set needs about 2.5% more misses per cycle than the median set reaches, which is an MSHR life about 4 cycles shorter. The read trackers of the busier link run up to 125 of 128 busy over a window of 1,000 cycles, and a read then waits for a tracker in up to 8% of the cycles. Two changes were measured on the same 80 sets and are not in the design, because each gains far less than the spread between sets. Letting a read take the tracker that a completion's lookup frees in the same cycle raised the weaker link by 0.13 points on average (higher in 46 sets, lower in 20). A second head register in ``bth_ram_queue``, which takes a push that would otherwise go through the RAM and its two-cycle refill, raised the first 40 sets by 0.16 points. It costs a register as wide as the queue in each slice-to-link queue, aside queue and host-request buffer (about 660 flip-flops in each of the first two). Together they gave 0.20 points, 78.2% to 82.4% with a median of 80.4%.
 
 Budgets
 =======
