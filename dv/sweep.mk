@@ -72,3 +72,56 @@ sweep-runs: $(SWEEP_SELECTED:%=$(SWEEP_OUT)/%/result)
 # A run without a result, or with anything but pass, is a failing seed
 sweep-report:
 	@sh dv/sweep_report.sh $(SWEEP_OUT) $(SWEEP_SELECTED)
+
+# Performance sweeps, outside CI
+#
+# make perf-sweep runs the release write-channel measurement over
+# PERF_SWEEP_PLACEMENTS random placements and the random read-miss rate over
+# PERF_SWEEP_SETS address sets, from seed PERF_SWEEP_FIRST_SEED, on both
+# builds. Each run judges its own worst placement or set against the target,
+# and the report lists every figure of the four runs.
+
+PERF_SWEEP_PLACEMENTS ?= 16
+PERF_SWEEP_SETS ?= 40
+PERF_SWEEP_FIRST_SEED ?= 1
+PERF_SWEEP_TIMEOUT ?= 3600
+PERF_SWEEP_OUT := $(BUILD_DIR)/perf_sweep
+
+PERF_SWEEP_CASES := \
+  release_busy_random:top_smoke:+test=top_perf_release_busy_random,+placements=$(PERF_SWEEP_PLACEMENTS) \
+  release_busy_random_large:top_smoke_large:+test=top_perf_release_busy_random,+placements=$(PERF_SWEEP_PLACEMENTS) \
+  read_miss:top_smoke:+test=top_perf_read_miss,+sets=$(PERF_SWEEP_SETS) \
+  read_miss_large:top_smoke_large:+test=top_perf_read_miss,+sets=$(PERF_SWEEP_SETS)
+PERF_SWEEP_NAMES := $(foreach case,$(PERF_SWEEP_CASES),$(call sweep_name,$(case)))
+
+define perf_sweep_rule
+$(PERF_SWEEP_OUT)/$(call sweep_name,$(1))/result: $(TEST_OUT)/$(call sweep_field,$(1),2)/sim
+	@mkdir -p $$(@D)
+	@rm -f $$@
+	@start=$$$$(date +%s); timeout $(PERF_SWEEP_TIMEOUT) $$< +verilator+rand+reset+2 +verilator+seed+1 \
+	  $(subst $(comma), ,$(call sweep_field,$(1),3)) +seed=$(PERF_SWEEP_FIRST_SEED) > $$(@D)/run.log 2>&1; \
+	status=$$$$?; \
+	echo "wall time: $$$$(( $$$$(date +%s) - start )) s" >> $$(@D)/run.log; \
+	if [ $$$$status -eq 0 ]; then echo pass; elif [ $$$$status -eq 124 ]; then echo timeout; \
+	else echo "exit $$$$status"; fi > $$@
+endef
+
+$(foreach case,$(PERF_SWEEP_CASES),$(eval $(call perf_sweep_rule,$(case))))
+
+.PHONY: perf-sweep perf-sweep-runs perf-sweep-report
+
+perf-sweep:
+	@rm -f $(PERF_SWEEP_NAMES:%=$(PERF_SWEEP_OUT)/%/result)
+	-@$(MAKE) -s --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(TEST_JOBS) perf-sweep-runs
+	@$(MAKE) -s --no-print-directory -f $(firstword $(MAKEFILE_LIST)) perf-sweep-report
+
+perf-sweep-runs: $(PERF_SWEEP_NAMES:%=$(PERF_SWEEP_OUT)/%/result)
+
+# Every placement and set, then the figure and outcome of each run
+perf-sweep-report:
+	@status=0; for name in $(PERF_SWEEP_NAMES); do \
+	  dir=$(PERF_SWEEP_OUT)/$$name; outcome=$$(cat $$dir/result 2>/dev/null || echo "no result"); \
+	  echo "$$name: $$outcome"; \
+	  grep -E 'placement [0-9]+:|address set [0-9]+:|^figure:|^cycles:|^wall time:' $$dir/run.log 2>/dev/null | sed 's/^/  /'; \
+	  [ "$$outcome" = pass ] || status=1; \
+	done; exit $$status

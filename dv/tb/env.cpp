@@ -50,6 +50,7 @@ Env::Env(int argc, char** argv, uint64_t seed, Cycle limit)
     home[link]->hcmp_hook = [this, link](const LinkMsg& msg) { host[link]->answer(msg); };
   }
   pins.rst_n = false;
+  args_.assign(argv + 1, argv + argc);
   for (int index = 1; index < argc; ++index)
   {
     if (std::strncmp(argv[index], "+debug_line=", 12) == 0) model.debug_line = std::strtoull(argv[index] + 12, nullptr, 16);
@@ -59,6 +60,13 @@ Env::Env(int argc, char** argv, uint64_t seed, Cycle limit)
 }
 
 Env::~Env() = default;
+
+uint64_t Env::plusarg(const char* prefix, uint64_t fallback) const {
+  const size_t length = std::strlen(prefix);
+  for (const std::string& arg : args_)
+    if (arg.compare(0, length, prefix) == 0) return std::strtoull(arg.c_str() + length, nullptr, 10);
+  return fallback;
+}
 
 void Env::error(const char* format, ...) {
   ++errors;

@@ -107,12 +107,16 @@ class Env {
   Cycle oldest_live() const;
   uint64_t new_serial() { return ++serial_; }
 
+  // Value of a numeric plusarg such as +sets=, or `fallback` without it
+  uint64_t plusarg(const char* prefix, uint64_t fallback) const;
+
   // Cycle limit of the whole run, the watchdog
   Cycle cycle_limit;
   int finish(const std::string& test_name);
 
  private:
   std::unique_ptr<Dut> dut_;
+  std::vector<std::string> args_;
   std::vector<Agent*> agents_;
   uint64_t serial_ = 0;
   bool stop_ = false;

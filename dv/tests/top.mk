@@ -45,7 +45,7 @@ TOP_TESTS := \
   top_spurious_completions top_atomics_directed top_atomics_pending_and_poisoned top_atomics_races \
   top_far_atomic_failed_writeback top_atomics_one_location top_secondary_reads_scrub top_release_skips_clean_groups top_release_shared_groups \
   top_regs_reset_values top_regs_command_release top_regs_error_capture top_regs_drop_count \
-  top_perf_hit_latency top_perf_empty_release top_perf_release_busy top_perf_release_busy_mixed \
+  top_perf_hit_latency top_perf_empty_release top_perf_release_busy top_perf_release_busy_mixed top_perf_release_busy_random \
   top_perf_read_miss
 
 # Every top-level test runs on both builds

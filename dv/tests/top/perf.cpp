@@ -135,6 +135,93 @@ TOP_TEST(top_perf_release_busy, 400000) { release_busy(env, 0); }
 
 TOP_TEST(top_perf_release_busy_mixed, 600000) { release_busy(env, 2); }
 
+namespace {
+
+constexpr int kPlacementWays = 6;
+constexpr Cycle kPlacementCycles = 150000;
+
+// A quarter of the cache's frames at random lines of 0x4000000 to 0x4FFFFFF,
+// half on each socket of the default interleave and at most six per set
+std::vector<uint64_t> random_quarter(uint64_t seed) {
+  const int count = kSlices * kFramesPerSlice / 4;
+  const int interleave_bit = AddressMap().interleave_bit;
+  // The set index is the nine line bits above the slice bit, or the lowest
+  // nine when there is one slice
+  const int set_shift = kSlices > 1 ? 1 : 0;
+  Random rng(seed);
+  std::set<uint64_t> used;
+  std::vector<int> per_set(static_cast<size_t>(kSlices * kSets), 0);
+  int per_socket[2] = {};
+  std::vector<uint64_t> lines;
+  while (static_cast<int>(lines.size()) < count) {
+    const uint64_t line = 0x4000000 + rng.below(uint64_t{1} << 24);
+    const int socket = static_cast<int>((line >> interleave_bit) & 1);
+    const size_t set = static_cast<size_t>(line_slice(line) * kSets + static_cast<int>((line >> set_shift) % kSets));
+    if (per_socket[socket] == count / 2 || per_set[set] == kPlacementWays || !used.insert(line).second) continue;
+    ++per_socket[socket];
+    ++per_set[set];
+    lines.push_back(line);
+  }
+  return lines;
+}
+
+// One placement from reset: the stores of ctx 6, then its release alone
+double release_placement(Env& env, uint64_t seed) {
+  constexpr int kCtx = 6;
+  env.start();
+  const Cycle begin = env.now;
+  const std::vector<uint64_t> lines = random_quarter(seed);
+  for (auto& port : env.gpu) port->config.max_outstanding = 64;
+  std::vector<TxnPtr> stores;
+  for (size_t index = 0; index < lines.size(); ++index) {
+    const int serial = static_cast<int>(index);
+    stores.push_back(env.store(serial % kPorts, lines[index] * kLineBytes, pattern(64, serial), kCtx, kScopeDevice,
+                               serial % 64));
+  }
+  env.wait_all(stores, 100000);
+  env.wait_idle();
+  env.run(200);
+
+  for (auto& agent : env.home) agent->clear_activity();
+  SopPtr release = env.release(kCtx);
+  env.wait(release, 50000);
+  expect_status(env, release, kStatusOk, "the measured release");
+  if (release->done && release->cmpl.lines != static_cast<int>(lines.size()))
+    env.error("placement %llu: the release reported %d lines, and the context owned %zu",
+              static_cast<unsigned long long>(seed), release->cmpl.lines, lines.size());
+  const double busy = release_write_busy(env);
+  env.note("placement %llu: weaker link busy %.1f%%, %llu cycles from link-up", static_cast<unsigned long long>(seed),
+           busy, static_cast<unsigned long long>(env.now - begin));
+  return busy;
+}
+
+}  // namespace
+
+// Random placements of the quarter, placement s from seed s. +seed= gives the
+// first and +placements= the count.
+TOP_TEST(top_perf_release_busy_random, kPlacementCycles) {
+  const uint64_t first = env.plusarg("+seed=", 1);
+  const uint64_t count = std::max<uint64_t>(env.plusarg("+placements=", 4), 1);
+  env.cycle_limit = std::max(env.cycle_limit, count * kPlacementCycles);
+  env.note("pattern: %d random lines of 0x4000000 to 0x4FFFFFF, at most %d per set, half per socket, stored by ctx 6",
+           kSlices * kFramesPerSlice / 4, kPlacementWays);
+  double worst = 100.0;
+  uint64_t worst_seed = first;
+  for (uint64_t seed = first; seed < first + count; ++seed) {
+    const double busy = release_placement(env, seed);
+    if (busy < worst) {
+      worst = busy;
+      worst_seed = seed;
+    }
+  }
+  env.note("worst of %llu placements: placement %llu", static_cast<unsigned long long>(count),
+           static_cast<unsigned long long>(worst_seed));
+  std::string figure = "release write channel busy, random lines";
+  if (count > 1) figure += ", worst of " + std::to_string(count) + " placements";
+  env.figure(figure.c_str(), worst, "% of cycles", ">= 85%", worst >= 85.0);
+  full_flush(env);
+}
+
 std::vector<TxnPtr> issue_read_misses(Env& env, ReadIds pattern, int count, int id_count,
                                       const std::vector<uint64_t>& lines) {
   std::set<uint64_t> used;
@@ -191,33 +278,61 @@ double read_miss_throughput(Env& env, const std::vector<Cycle>& from, const std:
 
 // Random read misses, each to a line never read before, at the home agents'
 // 144-cycle answer latency. The ID pattern of the GPU is the variable: a new
-// ID per load, random IDs, four IDs per port or one ID per port.
+// ID per load, random IDs, four IDs per port or one ID per port. Address set
+// s is drawn from seed s, from reset. +seed= gives the first set and +sets=
+// the count, and the figure is the worst set's.
 namespace {
 
-double read_miss_rate(Env& env, ReadIds pattern, const char* name) {
+constexpr Cycle kReadMissSetCycles = 100000;
+
+double read_miss_set(Env& env, ReadIds pattern, uint64_t seed) {
   env.start();
+  const Cycle begin = env.now;
   for (auto& port : env.gpu) port->config.max_outstanding = 128;
   for (auto& agent : env.home) {
     agent->record_times = true;
     agent->clear_activity();
   }
+  env.rng = Random(seed);
   const std::vector<TxnPtr> loads = issue_read_misses(env, pattern, 3000 * kLinks);
-  env.wait_all(loads, 200000);
+  env.wait_all(loads, 50000);
   const double worst = read_miss_throughput(env);
-  const std::string figure = std::string("random read-miss throughput per link, ") + name;
+  env.note("address set %llu: weaker link %.1f%%, %llu cycles from link-up", static_cast<unsigned long long>(seed),
+           worst, static_cast<unsigned long long>(env.now - begin));
+  return worst;
+}
+
+void read_miss_rate(Env& env, ReadIds pattern, const char* name, uint64_t default_sets) {
+  const uint64_t first = env.plusarg("+seed=", 1);
+  const uint64_t count = std::max<uint64_t>(env.plusarg("+sets=", default_sets), 1);
+  env.cycle_limit = std::max(env.cycle_limit, count * kReadMissSetCycles);
+  double worst = 1000.0;
+  uint64_t worst_seed = first;
+  for (uint64_t seed = first; seed < first + count; ++seed) {
+    const double rate = read_miss_set(env, pattern, seed);
+    if (rate < worst) {
+      worst = rate;
+      worst_seed = seed;
+    }
+  }
+  env.note("worst of %llu address sets: set %llu", static_cast<unsigned long long>(count),
+           static_cast<unsigned long long>(worst_seed));
+  std::string figure = std::string("random read-miss throughput per link, ") + name;
+  if (count > 1) figure += ", worst of " + std::to_string(count) + " address sets";
   env.figure(figure.c_str(), worst, "% of 64 B per cycle", ">= 80%", worst >= 80.0);
   full_flush(env);
-  return worst;
 }
 
 }  // namespace
 
-TOP_TEST(top_perf_read_miss, 600000) { read_miss_rate(env, ReadIds::kNew, "a new ID per load"); }
+TOP_TEST(top_perf_read_miss, 4 * kReadMissSetCycles) { read_miss_rate(env, ReadIds::kNew, "a new ID per load", 4); }
 
-TOP_TEST(top_perf_read_miss_random_ids, 600000) { read_miss_rate(env, ReadIds::kRandom, "random IDs"); }
+TOP_TEST(top_perf_read_miss_random_ids, kReadMissSetCycles) {
+  read_miss_rate(env, ReadIds::kRandom, "random IDs", 1);
+}
 
-TOP_TEST(top_perf_read_miss_four_ids, 600000) { read_miss_rate(env, ReadIds::kFour, "4 IDs per port"); }
+TOP_TEST(top_perf_read_miss_four_ids, kReadMissSetCycles) { read_miss_rate(env, ReadIds::kFour, "4 IDs per port", 1); }
 
-TOP_TEST(top_perf_read_miss_one_id, 600000) { read_miss_rate(env, ReadIds::kOne, "1 ID per port"); }
+TOP_TEST(top_perf_read_miss_one_id, kReadMissSetCycles) { read_miss_rate(env, ReadIds::kOne, "1 ID per port", 1); }
 
 }  // namespace tb
