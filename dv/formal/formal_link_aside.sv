@@ -264,20 +264,27 @@ module formal_link_aside
   // answer. Read trackers are not modelled: only their free signal is used.
   logic       [TRACKED_TRACKERS-1:0] tracker_live_q;
   logic       [TRACKED_TRACKERS-1:0] tracker_timed_out_q;
-  line_hash_t                        tracker_hash_q       [TRACKED_TRACKERS];
+  line_addr_t                        tracker_line_q       [TRACKED_TRACKERS];
   logic       [TRACKED_TRACKERS-1:0] release_small;
   logic       [TRACKED_TRACKERS-1:0] failed_small;
   logic       [        TRACKERS-1:0] write_release;
   logic       [        TRACKERS-1:0] write_failed;
   logic                              write_free;
   logic       [       TRACKER_W-1:0] write_index;
+  line_addr_t                        head_line            [2*SLICES];
   line_hash_t                        head_hash            [2*SLICES];
   logic       [        TRACKERS-1:0] head_match           [2*SLICES];
   logic                              write_alloc;
+  line_addr_t                        write_line;
   line_hash_t                        write_hash;
 
   assign write_free  = write_tracker_offered && tracker_live_q != '1;
   assign write_index = TRACKER_W'(write_pick);
+  assign write_hash  = line_hash(write_line);
+
+  for (genvar row = 0; row < 2 * SLICES; row++) begin : g_head_hash
+    assign head_hash[row] = line_hash(head_line[row]);
+  end
 
   always_comb begin
     if (checks_on) begin
@@ -313,7 +320,7 @@ module formal_link_aside
     for (genvar tracker = 0; tracker < TRACKERS; tracker++) begin : g_tracker
       if (tracker < TRACKED_TRACKERS) begin : g_live
         assign head_match[row][tracker] = tracker_live_q[tracker]
-            && tracker_hash_q[tracker] == head_hash[row];
+            && tracker_line_q[tracker] == head_line[row];
       end else begin : g_none
         assign head_match[row][tracker] = 1'b0;
       end
@@ -342,7 +349,7 @@ module formal_link_aside
   always_ff @(posedge clk) begin
     for (int tracker = 0; tracker < TRACKED_TRACKERS; tracker++) begin
       if (write_alloc && write_pick == PICK_W'(tracker)) begin
-        tracker_hash_q[tracker] <= write_hash;
+        tracker_line_q[tracker] <= write_line;
       end
     end
   end
@@ -388,11 +395,11 @@ module formal_link_aside
       .track_issue_read_index       ('0),
       .issue_track_write_alloc      (write_alloc),
       .issue_track_write_age        (),
-      .issue_track_write_hash       (write_hash),
+      .issue_track_write_line       (write_line),
       .issue_track_write_entry      (),
       .track_issue_write_free       (write_free),
       .track_issue_write_index      (write_index),
-      .issue_track_head_hash        (head_hash),
+      .issue_track_head_line        (head_line),
       .track_issue_head_match       (head_match),
       .track_issue_write_release    (write_release),
       .track_issue_write_failed     (write_failed),
@@ -880,23 +887,23 @@ module formal_link_aside
         assert (first_state_q == TRACK_GONE);
       end
 
-      // The trackers take the hash of the write on the wire
+      // The trackers take the line of the write on the wire
       assert (wr_valid == write_alloc);
       if (write_alloc) begin
-        assert (write_hash == line_hash(wr_msg.line_addr));
+        assert (write_line == wr_msg.line_addr);
       end
 
-      // Nothing is sent while a write of its line hash is outstanding, from
-      // any slice
+      // Nothing is sent while a write of its line is outstanding, from any
+      // slice
       if (rd_valid) begin
         assert (rd_msg.op == MSG_RD);
         for (int tracker = 0; tracker < TRACKED_TRACKERS; tracker++) begin
-          assert (!(tracker_live_q[tracker] && tracker_hash_q[tracker] == line_hash(rd_msg.line_addr)));
+          assert (!(tracker_live_q[tracker] && tracker_line_q[tracker] == rd_msg.line_addr));
         end
       end
       if (wr_valid) begin
         for (int tracker = 0; tracker < TRACKED_TRACKERS; tracker++) begin
-          assert (!(tracker_live_q[tracker] && tracker_hash_q[tracker] == line_hash(wr_msg.line_addr)));
+          assert (!(tracker_live_q[tracker] && tracker_line_q[tracker] == wr_msg.line_addr));
         end
       end
 
@@ -1082,8 +1089,8 @@ module formal_link_aside
     end
   end
 
-  // Cases the proof must reach: a slice's aside head held by a write of the
-  // other slice's line of the same hash, both discard slots taking one
+  // Cases the proof must reach: a slice's aside head held by a write of its
+  // line while the other slice sends a write, both discard slots taking one
   // request each from different slices, the fill slot taking a younger
   // request while an older one waits behind its slice's expired aside write,
   // and a free write of slice 1 held for an older aside head of slice 0
@@ -1278,7 +1285,7 @@ module formal_link_aside
       if (watched_valid) begin
         assert (aside_wait_q < WAIT_W'(HEAD_WAIT));
       end
-      // Invariants for induction. A write of the aside head's hash was
+      // Invariants for induction. A write of the aside head's line was
       // allocated before the head came up, and none is allocated while it
       // waits, so it waits on its line for at most ANSWER_BOUND + 1 cycles,
       // and from then on only for closed channels and yields.
@@ -1288,7 +1295,7 @@ module formal_link_aside
         for (int tracker = 0; tracker < TRACKED_TRACKERS; tracker++) begin
           if (tracker_live_q[tracker]) begin
             assert (tracker_age_q[tracker] <= AGE_W'(ANSWER_BOUND));
-            if (watched_valid && tracker_hash_q[tracker] == watched_hash) begin
+            if (watched_valid && tracker_line_q[tracker] == head_line[SLICES+int'(tracked_q)]) begin
               assert (int'(tracker_age_q[tracker]) >= int'(aside_wait_q));
               assert (since_free_q == '0);
             end
@@ -1517,7 +1524,7 @@ module formal_link_aside
       if (first_fate_q == WRITE_SENT) begin
         assert (first_state_q == TRACK_GONE && first_kind_q != LREQ_READ);
         assert (tracker_live_q[first_tracker_q] && !tracker_timed_out_q[first_tracker_q]);
-        assert (tracker_hash_q[first_tracker_q] == line_hash(line_of(int'(tracked_q), first_line_q)));
+        assert (tracker_line_q[first_tracker_q] == line_of(int'(tracked_q), first_line_q));
       end
       assert ((first_fate_q == WRITE_WAITING) == (first_state_q != TRACK_GONE));
       if (first_from_head_q) begin

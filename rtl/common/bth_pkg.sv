@@ -93,6 +93,8 @@ package bth_pkg;
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [GEN_W-1:0] gen_t;
   typedef logic [GROUP_W-1:0] group_t;
+  localparam int unsigned GROUP_BIT_W = 3;
+  typedef logic [GROUP_BIT_W-1:0] group_bit_t;
 
   localparam int unsigned MSHRS = 128;
   localparam int unsigned MSHR_W = 7;
@@ -497,6 +499,18 @@ package bth_pkg;
     if (BUILD_LINKS == 1) return '0;
     if (cfg.map_split) return line_addr[LINE_ADDR_W-1:12-LINE_OFFSET_W] >= cfg.split_page;
     return line_addr[{1'b0, cfg.ilv_bit}];
+  endfunction
+
+  // Group bit that selects the home socket, or 0 when no group bit does. The
+  // scan visits groups with this bit varying fastest.
+  function automatic group_bit_t cfg_socket_group_bit(cfg_t cfg);
+    int unsigned group_lsb;
+    int unsigned ilv_bit;
+    group_lsb = SLICE_SEL_W + SET_W - GROUP_W;
+    ilv_bit = 32'(cfg.ilv_bit);
+    if (BUILD_LINKS == 1 || cfg.map_split) return '0;
+    if (ilv_bit < group_lsb || ilv_bit >= group_lsb + GROUP_W) return '0;
+    return group_bit_t'(ilv_bit - group_lsb);
   endfunction
 
   // An engine may test an old epoch's counters for zero only this many

@@ -1,5 +1,5 @@
 // Request side of one link. Each slice queue head is checked against the
-// write trackers' line hashes. A head that must wait stands aside into its
+// write trackers' line addresses. A head that must wait stands aside into its
 // slice's aside queue, with every later head of the same line hash, so that
 // requests to other lines can pass. Aside heads and slice heads go
 // round-robin over the slices onto the rd and wr channels, each taking a
@@ -41,11 +41,11 @@ module bth_link_issue
     input  logic         [TRACKER_W-1:0] track_issue_read_index,
     output logic                         issue_track_write_alloc,
     output age_t                         issue_track_write_age,
-    output line_hash_t                   issue_track_write_hash,
+    output line_addr_t                   issue_track_write_line,
     output write_entry_t                 issue_track_write_entry,
     input  logic                         track_issue_write_free,
     input  logic         [TRACKER_W-1:0] track_issue_write_index,
-    output line_hash_t                   issue_track_head_hash    [2*NUM_SLICES],
+    output line_addr_t                   issue_track_head_line    [2*NUM_SLICES],
     input  logic         [ TRACKERS-1:0] track_issue_head_match   [2*NUM_SLICES],
     input  logic         [ TRACKERS-1:0] track_issue_write_release,
     input  logic         [ TRACKERS-1:0] track_issue_write_failed,
@@ -79,6 +79,9 @@ module bth_link_issue
   age_t                             aside_age_next        [NUM_SLICES];
   slice_link_req_t                  aside_request         [NUM_SLICES];
   stamp_t                           aside_stamp           [NUM_SLICES];
+
+  // Line hashes of the slice heads and then the aside heads
+  line_hash_t                       front_hash            [2*NUM_SLICES];
 
   logic            [NUM_SLICES-1:0] aside_live;
   logic            [NUM_SLICES-1:0] head_live;
@@ -208,7 +211,8 @@ module bth_link_issue
     assign head = xbar_link_lreq[slice];
     assign head_valid[slice] = xbar_link_lreq_valid[slice];
     assign head_hash = line_hash(head.line_addr);
-    assign issue_track_head_hash[slice] = head_hash;
+    assign front_hash[slice] = head_hash;
+    assign issue_track_head_line[slice] = head.line_addr;
 
     // A request is aged from its entry into the slice queue. In its first
     // cycle at the queue output the age comes from its stamp, and from then
@@ -276,7 +280,7 @@ module bth_link_issue
         .issue_aside_discarded     (aside_discarded[slice]),
         .issue_aside_head_sent     (head_sent[slice]),
         .issue_aside_head_discarded(head_discarded[slice]),
-        .aside_issue_hash          (issue_track_head_hash[NUM_SLICES+slice]),
+        .aside_issue_hash          (front_hash[NUM_SLICES+slice]),
         .issue_aside_match         (track_issue_head_match[NUM_SLICES+slice]),
         .issue_aside_write_index   (track_issue_write_index),
         .issue_aside_write_release (track_issue_write_release),
@@ -285,6 +289,7 @@ module bth_link_issue
 
     // Aside head
     assign aside_request[slice] = aside_head;
+    assign issue_track_head_line[NUM_SLICES+slice] = aside_head.line_addr;
     assign aside_elapsed[slice] = stamp_q - aside_stamp[slice];
     assign aside_expired[slice] = aside_valid && (aside_late || aside_fenced);
     assign aside_send_ok[slice] = aside_valid && !aside_expired[slice] && !aside_blocked;
@@ -411,25 +416,25 @@ module bth_link_issue
       for (int other = 0; other < NUM_SLICES; other++) begin
         if (other != slice) begin
           if (aside_live[other]
-              && issue_track_head_hash[NUM_SLICES+other] == issue_track_head_hash[NUM_SLICES+slice]
+              && front_hash[NUM_SLICES+other] == front_hash[NUM_SLICES+slice]
               && older_front(aside_elapsed[other], aside_elapsed[slice],
               aside_before_aside[other][slice])) begin
             aside_held[slice] = 1'b1;
           end
           if (head_live[other]
-              && issue_track_head_hash[other] == issue_track_head_hash[NUM_SLICES+slice]
+              && front_hash[other] == front_hash[NUM_SLICES+slice]
               && older_front(head_elapsed[other], aside_elapsed[slice],
               head_before_aside[other][slice])) begin
             aside_held[slice] = 1'b1;
           end
           if (aside_live[other]
-              && issue_track_head_hash[NUM_SLICES+other] == issue_track_head_hash[slice]
+              && front_hash[NUM_SLICES+other] == front_hash[slice]
               && older_front(aside_elapsed[other], head_elapsed[slice],
               aside_before_head[other][slice])) begin
             head_held[slice] = 1'b1;
           end
           if (head_live[other]
-              && issue_track_head_hash[other] == issue_track_head_hash[slice]
+              && front_hash[other] == front_hash[slice]
               && older_front(head_elapsed[other], head_elapsed[slice],
               head_before_head[other][slice])) begin
             head_held[slice] = 1'b1;
@@ -513,7 +518,7 @@ module bth_link_issue
 
   assign issue_track_write_alloc = write_go;
   assign issue_track_write_age = write_chosen_age;
-  assign issue_track_write_hash = line_hash(write_chosen.line_addr);
+  assign issue_track_write_line = write_chosen.line_addr;
   assign issue_track_write_entry = '{
           atomic: write_chosen.kind == LREQ_ATOMIC,
           acct: write_chosen.acct,

@@ -26,6 +26,8 @@ module bth_slice
     input  logic            xbar_slice_fill_valid,
     input  link_slice_rsp_t xbar_slice_fill,
     output logic            slice_xbar_fill_ready,
+    // Configuration
+    input  cfg_t            cfg,
     // Scope engine
     input  scope_slice_t    scope_slice_ctl,
     input  logic            scope_slice_inv_valid,
@@ -667,6 +669,7 @@ module bth_slice
   ) u_scan (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .cfg                      (cfg),
       .tag_scan_upd_valid       (tag_scan_upd_valid),
       .tag_scan_upd             (tag_scan_upd),
       .tag_scan_mark_valid      (tag_scan_mark_valid),

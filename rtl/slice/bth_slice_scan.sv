@@ -13,6 +13,7 @@ module bth_slice_scan
 ) (
     input  logic          clk,
     input  logic          rst_n,
+    input  cfg_t          cfg,
     // Updates from the tag pipeline
     input  logic          tag_scan_upd_valid,
     input  dirty_upd_t    tag_scan_upd,
@@ -322,6 +323,7 @@ module bth_slice_scan
       .scope_scan_pass_ctx      (scope_slice_ctl.pass_ctx),
       .scope_scan_pass_all      (scope_slice_ctl.pass_all),
       .scan_issue_start_groups  (scan_issue_start_groups),
+      .scan_issue_socket_bit    (cfg_socket_group_bit(cfg)),
       .issue_ram_read_valid_p0  (issue_ram_read_valid_p0),
       .issue_ram_read_group_p0  (issue_ram_read_group_p0),
       .issue_row_valid_p1       (issue_row_valid_p1),
@@ -344,10 +346,12 @@ module bth_slice_scan
   // Engine fields of the broadcast that the scan does not use, and the
   // vectors and counts that only the checkers read
   logic unused_scope_fields;
+  logic unused_cfg_fields;
   logic unused_check_signals;
   assign unused_scope_fields = ^{scope_slice_ctl.scrub_share, scope_slice_ctl.epoch, scope_slice_ctl.epoch_shared,
                                  scope_slice_ctl.gen_bump, scope_slice_ctl.scrub_due,
                                  scope_slice_ctl.scrub_urgent};
+  assign unused_cfg_fields = ^{cfg.scrub_share, cfg.host_base, cfg.host_limit, cfg.split_page, cfg.timeout};
   assign unused_check_signals = ^{group_summary, group_dirty_rows, group_shared_rows,
                                   count_ctx_frames, count_shared_frames, issue_outstanding};
 

@@ -1,14 +1,16 @@
-// Release pass walk of one slice. The pass vector is loaded at pass start, and
-// each cycle a find-first picks its lowest pending group, so clean groups cost
-// no cycle. The group is read from the leaf bitmap and owner plane, its dirty
-// frames that belong to the pass are kept as a frame mask, and the masks are
-// drained one flush operation per cycle. Three row slots (the row being
-// drained and a two-entry queue) cover the one-cycle read, so groups follow
-// each other without a bubble when the tag pipeline takes every flush. The
-// operations leave through a two-entry buffer, so the tag pipeline's ready,
-// which arrives late in the cycle, never steers the row slots. A frame that
-// takes a new line after its row was read is dropped from the row slots, or
-// marked as replaced once its flush operation has left them.
+// Release pass walk of one slice. The pass vector is loaded at pass start in
+// visiting order, and each cycle a find-first picks its first pending group, so
+// clean groups cost no cycle. Groups are visited with the group bit that
+// selects the home socket varying fastest, so that the writebacks alternate
+// between the links group by group. The group is read from the leaf bitmap and
+// owner plane, its dirty frames that belong to the pass are kept as a frame
+// mask, and the masks are drained one flush operation per cycle. Three row
+// slots (the row being drained and a two-entry queue) cover the one-cycle read,
+// so groups follow each other without a bubble when the tag pipeline takes
+// every flush. The operations leave through a two-entry buffer, so the tag
+// pipeline's ready, which arrives late in the cycle, never steers the row
+// slots. A frame that takes a new line after its row was read is dropped from
+// the row slots, or marked as replaced once its flush operation has left them.
 module bth_slice_scan_issue
   import bth_pkg::*;
 #(
@@ -16,34 +18,35 @@ module bth_slice_scan_issue
     localparam int unsigned OWNER_ROW_W = FRAMES_PER_GROUP * OWNER_W,
     localparam int unsigned OUTSTANDING_W = $clog2(FRAMES + 1)
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
+    input  logic                              clk,
+    input  logic                              rst_n,
     // Pass start
-    input  logic                             scope_scan_pass_start,
-    input  ctx_vec_t                         scope_scan_pass_ctx,
-    input  logic                             scope_scan_pass_all,
-    input  logic      [          GROUPS-1:0] scan_issue_start_groups,
+    input  logic                              scope_scan_pass_start,
+    input  ctx_vec_t                          scope_scan_pass_ctx,
+    input  logic                              scope_scan_pass_all,
+    input  logic       [          GROUPS-1:0] scan_issue_start_groups,
+    input  group_bit_t                        scan_issue_socket_bit,
     // Row reads
-    output logic                             issue_ram_read_valid_p0,
-    output group_t                           issue_ram_read_group_p0,
-    output logic                             issue_row_valid_p1,
-    output group_t                           issue_row_group_p1,
-    output logic                             issue_row_settled_p1,
-    input  logic      [FRAMES_PER_GROUP-1:0] ram_issue_leaf_row_p1,
-    input  logic      [     OWNER_ROW_W-1:0] ram_issue_owner_row_p1,
+    output logic                              issue_ram_read_valid_p0,
+    output group_t                            issue_ram_read_group_p0,
+    output logic                              issue_row_valid_p1,
+    output group_t                            issue_row_group_p1,
+    output logic                              issue_row_settled_p1,
+    input  logic       [FRAMES_PER_GROUP-1:0] ram_issue_leaf_row_p1,
+    input  logic       [     OWNER_ROW_W-1:0] ram_issue_owner_row_p1,
     // Flush operations
-    output logic                             scan_tag_flush_valid,
-    output flush_op_t                        scan_tag_flush,
-    output logic                             scan_tag_flush_replaced,
-    input  logic                             tag_scan_flush_ready,
-    input  logic                             tag_scan_flush_done_valid,
-    output logic      [   OUTSTANDING_W-1:0] issue_outstanding,
+    output logic                              scan_tag_flush_valid,
+    output flush_op_t                         scan_tag_flush,
+    output logic                              scan_tag_flush_replaced,
+    input  logic                              tag_scan_flush_ready,
+    input  logic                              tag_scan_flush_done_valid,
+    output logic       [   OUTSTANDING_W-1:0] issue_outstanding,
     // Frame replacements
-    input  logic                             tag_scan_replace_valid,
-    input  set_t                             tag_scan_replace_set,
-    input  way_t                             tag_scan_replace_way,
+    input  logic                              tag_scan_replace_valid,
+    input  set_t                              tag_scan_replace_set,
+    input  way_t                              tag_scan_replace_way,
     // Pass end
-    output logic                             slice_scope_pass_done
+    output logic                              slice_scope_pass_done
 );
 
   localparam int unsigned ROW_SLOTS = 3;
@@ -76,9 +79,12 @@ module bth_slice_scan_issue
   logic                                pass_active_q;
   ctx_vec_t                            pass_ctx_q;
   logic                                pass_all_q;
+  group_bit_t                          pass_socket_bit_q;
+  logic         [          GROUPS-1:0] pass_order_start;
   logic         [          GROUPS-1:0] pass_groups_q;
 
   // Pick and read
+  group_t                              pick_index_p0;
   group_t                              pick_group_p0;
   logic                                pick_found_p0;
   logic         [    SLOT_COUNT_W-1:0] slots_used_p0;
@@ -147,14 +153,36 @@ module bth_slice_scan_issue
   logic                                pass_finish;
   logic                                pass_done_q;
 
+  // Visiting order. Position i of the order holds the group whose socket bit
+  // is i[0] and whose other bits are i[5:1], so rotating the group bits at and
+  // below the socket bit right by one gives the position.
+  function automatic group_t order_group(group_t index, group_bit_t socket_bit);
+    group_t group;
+    for (int bit_index = 0; bit_index < GROUP_W; bit_index++) begin
+      if (bit_index > int'(socket_bit)) group[bit_index] = index[bit_index];
+      else if (bit_index == int'(socket_bit)) group[bit_index] = index[0];
+      else group[bit_index] = index[bit_index+1];
+    end
+    return group;
+  endfunction
+
+  always_comb begin
+    for (int index = 0; index < GROUPS; index++) begin
+      pass_order_start[index] =
+          scan_issue_start_groups[order_group(GROUP_W'(index), scan_issue_socket_bit)];
+    end
+  end
+
   // Pass registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_ctx_q <= '0;
-      pass_all_q <= 1'b0;
+      pass_ctx_q        <= '0;
+      pass_all_q        <= 1'b0;
+      pass_socket_bit_q <= '0;
     end else if (scope_scan_pass_start) begin
-      pass_ctx_q <= scope_scan_pass_ctx;
-      pass_all_q <= scope_scan_pass_all;
+      pass_ctx_q        <= scope_scan_pass_ctx;
+      pass_all_q        <= scope_scan_pass_all;
+      pass_socket_bit_q <= scan_issue_socket_bit;
     end
   end
 
@@ -170,20 +198,22 @@ module bth_slice_scan_issue
     if (!rst_n) begin
       pass_groups_q <= '0;
     end else if (scope_scan_pass_start) begin
-      pass_groups_q <= scan_issue_start_groups;
+      pass_groups_q <= pass_order_start;
     end else if (read_launch_p0) begin
-      pass_groups_q <= pass_groups_q & ~(GROUPS'(1) << pick_group_p0);
+      pass_groups_q <= pass_groups_q & ~(GROUPS'(1) << pick_index_p0);
     end
   end
 
-  // Pick the lowest pending group
+  // Pick the first pending group in visiting order
   bth_ffs #(
       .N(GROUPS)
   ) u_group_ffs (
       .vector(pass_groups_q),
-      .index (pick_group_p0),
+      .index (pick_index_p0),
       .found (pick_found_p0)
   );
+
+  assign pick_group_p0 = order_group(pick_index_p0, pass_socket_bit_q);
 
   // A read is launched only when a row slot is sure to be free for its data,
   // counting the read still in flight, so the queue never refuses a row

@@ -345,6 +345,7 @@ module bth_top
         .xbar_slice_fill_valid(xbar_slice_fill_valid[slice]),
         .xbar_slice_fill      (xbar_slice_fill[slice]),
         .slice_xbar_fill_ready(slice_xbar_fill_ready[slice]),
+        .cfg                  (cfg),
         .scope_slice_ctl      (scope_slice_ctl),
         .scope_slice_inv_valid(scope_slice_inv_valid[slice]),
         .scope_slice_inv      (scope_slice_inv[slice]),

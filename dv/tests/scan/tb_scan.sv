@@ -5,8 +5,9 @@ module tb_scan
     input logic clk,
     input logic rst_n,
 
-    // Build
+    // Build and interleave bit of the address map
     output logic [4:0] build_ctx,
+    input  logic [4:0] ilv_bit,
 
     // Dirty-state update
     input logic             upd_valid,
@@ -53,8 +54,14 @@ module tb_scan
   summary_mark_t mark;
   flush_op_t     flush;
   scope_slice_t  control;
+  cfg_t          cfg;
 
   assign build_ctx = 5'(BUILD_CTX);
+
+  always_comb begin
+    cfg = CFG_RESET;
+    cfg.ilv_bit = ilv_bit;
+  end
 
   assign upd = '{
           set: upd_set,
@@ -84,6 +91,7 @@ module tb_scan
   bth_slice_scan u_dut (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .cfg                      (cfg),
       .tag_scan_upd_valid       (upd_valid),
       .tag_scan_upd             (upd),
       .tag_scan_mark_valid      (mark_valid),

@@ -173,6 +173,8 @@ class Harness {
       : top_(top), context_(context), random_(random) {}
 
   int num_ctx = 0;
+  // Interleave bit of the address map, which sets the order of the groups
+  int ilv_bit = 0;
 
   // Traffic settings
   bool random_traffic = false;
@@ -335,6 +337,7 @@ class Harness {
     top_.flush_ready = 0;
     top_.flush_done = 0;
     top_.pass_start = 0;
+    top_.ilv_bit = static_cast<uint8_t>(ilv_bit);
   }
 
   void drive(bool ready, const Update& update, const Mark& mark, bool done, bool start,
@@ -797,9 +800,14 @@ int main(int argc, char** argv) {
   Random random(seed);
   auto top = std::make_unique<Vtb_scan>(context.get());
   Harness harness(*top, *context, random);
+  // The model is blind to the group order, and the snapshot case keeps groups
+  // 12, 30 and 45 in that order under each of these
+  static const int kIlvBits[] = {0, 6, 7, 8};
+  harness.ilv_bit = kIlvBits[seed % 4];
   harness.power_on();
   const int num_ctx = harness.num_ctx;
-  std::printf("scan test: seed %lu, %d contexts\n", static_cast<unsigned long>(seed), num_ctx);
+  std::printf("scan test: seed %lu, %d contexts, interleave bit %d\n", static_cast<unsigned long>(seed), num_ctx,
+              harness.ilv_bit);
 
   int passed = 0;
   int failed = 0;

@@ -132,6 +132,7 @@ module tb_slice_smoke
       .xbar_slice_fill_valid(fill_valid),
       .xbar_slice_fill      (fill),
       .slice_xbar_fill_ready(fill_ready),
+      .cfg                  (CFG_RESET),
       .scope_slice_ctl      (ctl),
       .scope_slice_inv_valid(inv_valid),
       .scope_slice_inv      (inv),

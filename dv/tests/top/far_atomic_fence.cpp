@@ -212,13 +212,15 @@ void judge(Env& env, const Fenced& fenced, const char* what, int round, int& ack
 // cycle at a time across the window in which the discard can fall.
 //
 // Discard at the aside head: line X's writeback waits aside behind a
-// write-through of a colliding line Y that is answered after T, and expires
-// there. The writeback of line L2 leaves the slice head and is acknowledged.
+// system-scope write-through of other bytes of X that is answered after T,
+// and expires there. The writeback of line L2 leaves the slice head and is
+// acknowledged.
 //
 // Discard at the slice head: line L2's writeback waits at the slice head
-// behind a late write-through of its colliding line Z (it cannot stand aside
-// while X's writeback and atomic stand aside) and expires there, while X's
-// writeback leaves the aside head when Y's answer arrives, swept in time.
+// behind a late write-through of L2 (it cannot stand aside while X's
+// writeback and atomic stand aside) and expires there, while X's writeback
+// leaves the aside head when the answer to X's write-through arrives, swept
+// in time. The first WR of each line in a round is its write-through.
 void fence_pair(Env& env, bool discard_aside) {
   env.start();
   constexpr int kTimeout = 64;
@@ -230,13 +232,9 @@ void fence_pair(Env& env, bool discard_aside) {
 
   const char* what = discard_aside ? "discard at the aside head" : "discard at the slice head";
   const uint64_t x = 0x640000 + env.rng.below(32) * 128;
-  const uint64_t y = colliding_line(x);
   const uint64_t l2 = neighbour_line(x);
-  const uint64_t z = colliding_line(l2);
-  if (line_hash(x) != line_hash(y) || line_hash(l2) != line_hash(z) || line_hash(x) == line_hash(l2) ||
-      !same_queue(x, y) || !same_queue(x, l2) || !same_queue(l2, z))
-    env.error("testbench: lines %#" PRIx64 " %#" PRIx64 " %#" PRIx64 " %#" PRIx64 " are not placed as intended", x, y,
-              l2, z);
+  if (line_hash(x) == line_hash(l2) || !same_queue(x, l2))
+    env.error("testbench: lines %#" PRIx64 " %#" PRIx64 " are not placed as intended", x, l2);
   env.model.expect_marked_writebacks(x);
   env.model.expect_marked_writebacks(l2);
 
@@ -254,16 +252,32 @@ void fence_pair(Env& env, bool discard_aside) {
     Fenced fenced_l2;
     fenced_x.line = x;
     fenced_l2.line = l2;
-    bool y_seen = false;
-    bool z_seen = false;
+    bool x_through_seen = false;
+    bool l2_through_seen = false;
+    bool x_through_planned = false;
+    bool l2_through_planned = false;
 
     for (auto& agent : env.home) {
       agent->plan_hook = [&](const LinkMsg& msg, AnswerPlan& plan) {
         if (msg.op != kMsgWr) return;
-        if (msg.line_addr == y) plan.extra_delay = discard_aside ? kLate : sweep;
-        if (msg.line_addr == z) plan.extra_delay = kLate;
+        if (msg.line_addr == x && !x_through_planned) {
+          x_through_planned = true;
+          plan.extra_delay = discard_aside ? kLate : sweep;
+        }
+        if (msg.line_addr == l2 && !l2_through_planned && !discard_aside) {
+          l2_through_planned = true;
+          plan.extra_delay = kLate;
+        }
       };
       agent->arrival_hook = [&](const LinkMsg& msg) {
+        if (msg.op == kMsgWr && msg.line_addr == x && !x_through_seen) {
+          x_through_seen = true;
+          return;
+        }
+        if (msg.op == kMsgWr && msg.line_addr == l2 && !l2_through_seen && !discard_aside) {
+          l2_through_seen = true;
+          return;
+        }
         for (Fenced* fenced : {&fenced_x, &fenced_l2}) {
           if (msg.line_addr != fenced->line) continue;
           if (msg.op == kMsgWr) {
@@ -272,8 +286,6 @@ void fence_pair(Env& env, bool discard_aside) {
           }
           if (msg.op == kMsgAtom) fenced->atom_seen = true;
         }
-        if (msg.op == kMsgWr && msg.line_addr == y) y_seen = true;
-        if (msg.op == kMsgWr && msg.line_addr == z) z_seen = true;
       };
       agent->answer_hook = [&](const LinkMsg& msg) {
         for (Fenced* fenced : {&fenced_x, &fenced_l2})
@@ -281,15 +293,16 @@ void fence_pair(Env& env, bool discard_aside) {
       };
     }
 
-    // Both lines dirty, then the colliding write-throughs that hold the hashes
+    // Both lines dirty, then the write-throughs of other bytes that hold them
     const uint8_t seed = static_cast<uint8_t>(rounds);
     std::vector<TxnPtr> stores = {env.store(0, x * kLineBytes + 40, filled(8, seed), 1),
                                   env.store(1 % kPorts, l2 * kLineBytes + 40, filled(8, seed ^ 0x55), 1)};
     env.wait_all(stores, 5000);
-    stores = {env.store(0, y * kLineBytes + 48, filled(8, seed ^ 0xA5), 3, kScopeSystem)};
+    stores = {env.store(0, x * kLineBytes + 48, filled(8, seed ^ 0xA5), 3, kScopeSystem)};
     if (!discard_aside)
-      stores.push_back(env.store(1 % kPorts, z * kLineBytes + 48, filled(8, seed ^ 0x5A), 3, kScopeSystem));
-    env.run_until([&] { return y_seen && (discard_aside || z_seen); }, 2000, "the colliding write-throughs at home");
+      stores.push_back(env.store(1 % kPorts, l2 * kLineBytes + 48, filled(8, seed ^ 0x5A), 3, kScopeSystem));
+    env.run_until([&] { return x_through_seen && (discard_aside || l2_through_seen); }, 2000,
+                  "the write-throughs at home");
 
     // The atomics
     const uint64_t operand = 0x7100 + static_cast<uint64_t>(rounds);
