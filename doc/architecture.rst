@@ -120,9 +120,9 @@ The scan then picks the next group left in the pass vector with a find-first, so
 
 The order of the groups matters to the links. When the interleave bit of the address map is a group bit (line bits 4 to 9 in the two-slice build), every frame of a group has the same home, and in ascending order the groups change socket only every few groups. At the reset interleave (line bit 6, group bit 2) both slices would then spend about 4 groups feeding one link while the other link's write channel idled. The pass vector is therefore loaded in visiting order, with the socket bit of the group as the lowest bit of the position, and the scan visits groups 0, 4, 1, 5, 2, 6, 3, 7, 8, 12 and so on, changing link at every group. Each slice and link pair has a 32-deep queue, which covers a group's writebacks while the slice feeds the other link. The socket bit is taken from the address map when the pass starts, and in split mode, on a one-link build or with the interleave outside the group bits the order is ascending. The find-first stays one 64-bit search per cycle, and the order costs a 6-way select per bit of the vector at pass start and one on the picked index.
 
-A writeback waits at the link only for an outstanding write of its own line, which a release never has, because the link compares whole lines (see Link). A 20-bit hash would not do. Two lines of a release whose addresses differ by k << 20 xor k for a small k share a hash and a group, so the second would wait a round trip for the first. Other lines pass it in the middle of a pass, but among the last writebacks nothing is left to send, and the write channels would idle for up to 127 cycles.
+A writeback waits at the link only for an outstanding write of a line with the same 32-bit key (see Link), and two lines share a key only when their addresses lie at least 256 GiB apart, so in practice a release never waits there. The 20-bit line hash would not do. Two lines of a release whose addresses differ by k << 20 xor k for a small k share a hash and a group, so the second would wait a round trip for the first. Other lines pass it in the middle of a pass, but among the last writebacks nothing is left to send, and the write channels would idle for up to 127 cycles.
 
-At a 144-cycle acknowledgement a link sends at most about 1,024 writes in 1,150 cycles (89%), because each write holds one of the 128 write trackers for its round trip. With the order above and the line compare, a release of a quarter of the frames at random lines (``make build/top_perf_release_busy_random_large/result``, whose ``+placements=`` and ``+seed=`` arguments and ``make perf-sweep`` run more placements) keeps the weaker link busy 85.2% to 89.0% of cycles over 160 placements on the large build, and 89.0% in each of 96 placements on the small build. Four of the large build's placements stay under 86%, and the median is 88.4%. What the large build loses below 89% has not been traced. It is not mainly the difference between the two slices' numbers of lines, which varies by up to 160 over these placements but goes with the figure only weakly.
+At a 144-cycle acknowledgement a link sends at most about 1,024 writes in 1,150 cycles (89%), because each write holds one of the 128 write trackers for its round trip. With the order above and the line key, a release of a quarter of the frames at random lines (``make build/top_perf_release_busy_random_large/result``, whose ``+placements=`` and ``+seed=`` arguments and ``make perf-sweep`` run more placements) keeps the weaker link busy 85.2% to 89.0% of cycles over 160 placements on the large build, and 89.0% in each of 96 placements on the small build. Four of the large build's placements stay under 86%, and the median is 88.4%. The write stream of the worst placement (85.2%) shows where the rest goes. Each link sends a write in every cycle until its 128 trackers are taken, then waits 16 to 20 cycles for the first acknowledgement, which is the 89% above. In its last 100 or so writes only one slice was left to feed both links, because that slice held 160 more of the lines than the other, and the links then waited up to 33 cycles. Over all 160 placements the difference between the slices' numbers of lines goes with the figure only weakly.
 
 A frame can also take a new line after its row was read, when a store miss or a fetch takes it as a victim. Its flush must then leave it alone, because the new line was stored after the scan read the group and belongs to a later release. The tag pipeline reports every replacement to the scan one cycle after the commit stage writes the new tag, which is also the first cycle whose row read sees the new dirty state. The scan drops the frame from the rows it read before that (the row just read, the two queued rows and the row being drained). A flush operation that has already left them is marked as replaced in the flush buffer or in the tag read and compare stages, and the compare stage also marks a flush of the frame that a replacement in the commit stage is about to write. A marked flush writes nothing. The old line leaves as an eviction, charged to its owner, so the release still waits for it, but it is not one of the pass's masked writes and does not count in its lines. This costs about 15 flops per slice and no search of the rows. The slice test flush_replaced builds the case with the new line of a pass context, of another context, and in a pass of all contexts, and with a load miss that takes the victim before a store hits the new line.
 
@@ -141,7 +141,7 @@ An acquire bumps the generation in every slice in the same cycle. A background s
 Link
 ====
 
-Each link has 128 read and 128 write trackers with tag-only tables in 1R1W macros and free bitmaps in flops. Requests from a slice reach the link through one in-order queue per slice and link pair, and the same-line check runs at the head of each queue against the line address of every write tracker. The whole line is compared, so a request never waits for a write of another line. That costs 42 flops per write tracker, 2,816 per link more than a 20-bit hash, and the wider compare needs one more level in its AND tree, but the head no longer passes through the hash, so the check should be no deeper than before. Synthesis has not been run on it. A head that must wait stands aside, as described below, so that other lines can pass. A request that passes the check goes onto the rd or wr channel in that same cycle, with its tracker and credit, and there is no send register. A read that finds its channel free therefore leaves on the wire in the cycle after its push. The channels are driven through the head check and the round-robin grant from flops only, and the path has the whole cycle less the port's output budget.
+Each link has 128 read and 128 write trackers with tag-only tables in 1R1W macros and free bitmaps in flops. Requests from a slice reach the link through one in-order queue per slice and link pair, and the same-line check runs at the head of each queue against a 32-bit key of the line per write tracker, which is the 20-bit line hash with line bits 31 to 20 above it. Lines that share a key share the hash, so the aside queue and the order between slices, which work on the hash, keep every request behind an older one of its key. Lines whose addresses differ only in bits 31 to 0 (256 GiB of host memory) never share a key, so a request waits for a write of another line only when the two lie at least that far apart. The keys fill 4,096 flops per link, 1,536 more than the hashes did, and 4,096 bits is the most an array may keep in flops. The key compare is 12 bits wider than the hash compare, and the 12 bits need no XOR on the head. A head that must wait stands aside, as described below, so that other lines can pass. A request that passes the check goes onto the rd or wr channel in that same cycle, with its tracker and credit, and there is no send register. A read that finds its channel free therefore leaves on the wire in the cycle after its push. The channels are driven through the head check and the round-robin grant from flops only, and the path has the whole cycle less the port's output budget.
 
 Requests that wait
 ------------------
@@ -156,16 +156,16 @@ aside head         the queue's head register (662), with the age (5) and first-c
 queue control      pointers and counts of ``bth_ram_queue``                                                                 27 flip-flops
 line table         4 slots of 20-bit hash and 6-bit count (a slot is live while its count is not zero)                      104 flip-flops
 far-atomic fences  one at the slice head, one at the aside head and one per line slot (valid, failed, write tracker)        54 flip-flops
-aside check        the aside head's line against the 128 write tracker lines, in compare rows of the tracker unit           logic only
+aside check        the aside head's key against the 128 write tracker keys, in compare rows of the tracker unit             logic only
 =================  =======================================================================================================  ============================
 
 Against the one-request aside slot they replace (794 flip-flops with its 128-bit blocker set, and a 29-bit fence), a pair gains 30 flip-flops and 15 macros of 6.08 x 16.80 um (1,532 um2, or 3,145 um2 with the placement halo). The large build has four pairs and gains 120 flip-flops and 60 macros, the small build one pair, 30 flip-flops and 15 macros. The counts above are from the widths. Synthesis agreed (``make synth``, before the RAM wrapper stopped using ``fakeregfile_128x64``): 67,221 flip-flops and 455 macros on the large build, 120 and 60 more than before, and 32,561 flip-flops and 200 macros on the small one, 36 and 15 more. The rows fill 15 macro columns (690 bits) whatever their width between 645 and 690 bits, and 32 is the smallest macro depth, so a shallower queue would cost the same. The one new logic cost is a second row of 128 tracker compares per pair.
 
 A head that must wait joins the slot of its hash if the line table has one, and otherwise takes a free slot. It stays at the head when the aside queue is full, when all four slots hold other hashes, or when it would take a new slot while another slot counts two or more entries, and then holds the queue behind it as before. The last rule keeps short chains from queuing behind long ones. For example, with far atomics L2a2, L1a2 and L2a3 aside (the second and third of line L2 and the second of L1), the second atomic of L3 would leave only after L2a3, two round trips away, although its own line frees after one. It waits at the head instead and is sent from there when its line frees, and the third atomic of L3 then finds single entries aside and stands aside. A request that waits at the head this way holds the requests behind it until its own line frees or the chain ahead drains to one entry, whichever comes first. A slot counts its entries. The count goes up when a request stands aside and down when the aside head leaves, by the slot number stored in the row, and the slot frees at zero. The table and the count are read from flops, so a slot that frees can be taken from the next cycle. A head whose hash has a slot stands aside even when no tracker holds it back and even when it has expired, because an older request of its line is still aside. Such an expired head is discarded in its turn from the aside head. Requests stand aside in queue order, so their stamps rise from the aside head back, and the aside head is the oldest unsent request of its slice and link. It goes first within its slice, both to the channels and to the discard slots, and the discard order by stamp is kept.
 
-The aside head is compared with every write tracker's line in each cycle, so it waits for the writes its own predecessors sent from the aside queue as well as for those it found on entry. The tracker unit is built with one compare row per slice head and one per aside head. The aside head is sent in the cycle after the answer that frees its last matching tracker, as the slot was.
+The aside head is compared with every write tracker's key in each cycle, so it waits for the writes its own predecessors sent from the aside queue as well as for those it found on entry. The tracker unit is built with one compare row per slice head and one per aside head. The aside head is sent in the cycle after the answer that frees its last matching tracker, as the slot was.
 
-Two slices share no line, so a write of one slice never holds a request of the other at the trackers. They do share line hashes, and the link keeps the requests of one hash in age order between the slices, so a write or far atomic of one slice stays off the wr channel while another slice has an older request of the same hash at its aside head or slice head, unexpired. The answer bound of the interface specification is stated with this rule, and the link test aside_other_writes checks it with 2 to 9 writes of one hash from the other slice. The age comes from the stamps. A stamp counts ticks of T/16, which is 512 cycles at the default T, so many requests share one. Equal stamps are therefore ordered by which request reached its slice head or aside head first, and by slice within one cycle. A flop per ordered pair of heads of different slices holds that order, eight on the large build, and a flop per aside head marks it as seen before. The order is total, so two requests never wait for each other. Among requests of one tick, a request that reached its head later can still be passed by those already waiting at the other slice's two heads, at most two per step of its own aside queue. Reads are not held, because a read on the wire holds nothing back. The compares take only the hashes and stamps of the heads and the pair flops, all from flops and queue outputs, and they feed the channel request beside the tracker match. The issue checker asserts the rule for strictly older stamps (``a_write_hash_order``).
+Two slices share no line, so a write of one slice holds a request of the other at the trackers only when their lines share a key. They do share line hashes, and the link keeps the requests of one hash in age order between the slices, so a write or far atomic of one slice stays off the wr channel while another slice has an older request of the same hash at its aside head or slice head, unexpired. The answer bound of the interface specification is stated with this rule, and the link test aside_other_writes checks it with 2 to 9 writes of one hash from the other slice. The age comes from the stamps. A stamp counts ticks of T/16, which is 512 cycles at the default T, so many requests share one. Equal stamps are therefore ordered by which request reached its slice head or aside head first, and by slice within one cycle. A flop per ordered pair of heads of different slices holds that order, eight on the large build, and a flop per aside head marks it as seen before. The order is total, so two requests never wait for each other. Among requests of one tick, a request that reached its head later can still be passed by those already waiting at the other slice's two heads, at most two per step of its own aside queue. Reads are not held, because a read on the wire holds nothing back. The compares take only the hashes and stamps of the heads and the pair flops, all from flops and queue outputs, and they feed the channel request beside the tracker match. The issue checker asserts the rule for strictly older stamps (``a_write_hash_order``).
 
 The far-atomic fence follows the position of the atomic. A system-scope atomic's writeback and its far atomic are pushed back to back into their slice's queue and are of one line, so when the write leaves (sent or discarded) the atomic is the next request to leave the place the write left from. We keep three kinds of fence, each holding the write's tracker and whether the write failed.
 
@@ -175,7 +175,7 @@ The far-atomic fence follows the position of the atomic. A system-scope atomic's
 
 Each fence watches its tracker. An ACK ends it, and any other answer or a timeout marks it failed, as does a write discarded unsent. A far atomic with a failed fence is discarded instead of sent, and the request that a fence applies to ends it whichever way it leaves. So a fence never outlives its atomic, a later atomic of the line cannot take it over, and a reused tracker cannot mark it.
 
-The pipeline keeps every macro read behind a register. The head check reads only flops (the head register, the tracker lines and the line table). A head that stands aside is written into the aside rows in the cycle of its check, with the write data from the head register and the enable from the check, which does not depend on the channel grant. A request that stands aside into an empty queue goes to the aside head register and is checked in the next cycle. One behind others waits in the rows, whose output holds the oldest stored row and is loaded into the aside head register in the cycle the aside head leaves, so the aside head sends or discards one request per cycle. A row written in the cycle before the aside head leaves is not yet on the RAM output, because the RAM returns old contents for a row read and written in one cycle. ``bth_ram_queue`` counts such a row as stored only from the next cycle, so the aside head stays empty for one cycle and then loads it. The aside pop reaches the RAM's read address through the head check and the channel grant, where it only selects between two addresses, the same path as the slice queue's pop. It is one of the worst paths of the plain timing report of ``make synth`` on the large build (-331 ps, with the report's worst at -378 ps), and the estimate of the layout meets the clock with 118 ps to spare on the large build and 20 ps on the small one.
+The pipeline keeps every macro read behind a register. The head check reads only flops (the head register, the tracker keys and the line table). A head that stands aside is written into the aside rows in the cycle of its check, with the write data from the head register and the enable from the check, which does not depend on the channel grant. A request that stands aside into an empty queue goes to the aside head register and is checked in the next cycle. One behind others waits in the rows, whose output holds the oldest stored row and is loaded into the aside head register in the cycle the aside head leaves, so the aside head sends or discards one request per cycle. A row written in the cycle before the aside head leaves is not yet on the RAM output, because the RAM returns old contents for a row read and written in one cycle. ``bth_ram_queue`` counts such a row as stored only from the next cycle, so the aside head stays empty for one cycle and then loads it. The aside pop reaches the RAM's read address through the head check and the channel grant, where it only selects between two addresses, the same path as the slice queue's pop. It is one of the worst paths of the plain timing report of ``make synth`` on the large build (-331 ps, with the report's worst at -378 ps), and the estimate of the layout meets the clock with 118 ps to spare on the large build and 20 ps on the small one.
 
 Nothing else changes. The aside rows hold only requests the slice has already pushed, so the intake limit counts pushes into the slice queues as before, and a request aside keeps the stamp of its push. Credits and trackers are taken when a request is sent, from the head or the aside head alike, and a request aside holds neither. Reset empties the aside queue, the line table and the fences. Until the link runs no write tracker is live, so nothing stands aside before the handshake ends, and the rows are never read before they are written.
 
@@ -258,7 +258,7 @@ hit, AR handshake to first R beat (8 cycles)         port decode and hash 1, cro
 empty release (24 cycles)                            acceptance 1, clean check 2, epoch flip 1, settle 6, zero test 1, completion 2
 release write channel busy (85%)                     write tracker life of at most 150 cycles at a 144-cycle acknowledgement, so at most 3 cycles from an acknowledgement to the next write, and 32-deep queues per slice and link pair
 random read misses (80% of 64 B per cycle per link)  MSHR life of at most 150 cycles under load, so about 4 cycles of the bridge's own per miss, and read-tracker life of at most 160 cycles
-flip-flops, large build (90,000)                     ports 3,000 each, slices 11,000 each, links 10,500 each, crossbars 6,000, scope engine 3,000, inbound 4,000, control 3,500
+flip-flops, large build (90,000)                     ports 3,000 each, slices 11,000 each, links 9,000 each, crossbars 6,000, scope engine 3,000, inbound 4,000, control 3,500
 flip-flops, small build (45,000)                     the same units at their small counts
 ===================================================  ==================================================================================================================================================================================
 

@@ -404,7 +404,7 @@ What is proved
      - unbounded, k-induction (``smtbmc yices``)
    * - ``bth_link_issue`` with ``bth_link_aside``
      - one slice, 4 aside rows in flops, 4 line slots, 4 modelled write trackers, data fields cut
-     - Departures: each tracked request leaves exactly once (sent on rd or wr, or taken by a discard slot), from the slice head or from the aside head at its own place in the aside order, and nothing else carries its mark. Nothing is sent while a write of its line is outstanding. Order: two requests of one line hash leave in the order they entered, never in one cycle. Fences: a far atomic behind its marked writeback is sent only after that write was acknowledged, and a far atomic that is not behind a failed writeback is discarded only once it has expired.
+     - Departures: each tracked request leaves exactly once (sent on rd or wr, or taken by a discard slot), from the slice head or from the aside head at its own place in the aside order, and nothing else carries its mark. Nothing is sent while a write of its line key is outstanding. Order: two requests of one line hash leave in the order they entered, never in one cycle. Fences: a far atomic behind its marked writeback is sent only after that write was acknowledged, and a far atomic that is not behind a failed writeback is discarded only once it has expired.
      - unbounded: departures by ``abc pdr``, order and fences by k-induction (``smtbmc yices``, depth 3), fences in ``make formal-long``
    * - ``bth_link_issue`` with ``bth_link_aside``, progress
      - one slice, 4 aside rows in flops, 4 modelled write trackers, data fields cut
@@ -424,7 +424,7 @@ What is proved
      - unbounded, k-induction (``smtbmc yices``, depth 3, ``link_aside_behind``, ``make formal-long``)
    * - ``bth_link_issue``, two slices
      - two slice queues, 2 aside rows each in flops, 4 line slots each, 4 modelled write trackers, slice 1's lines sharing their hashes with slice 0's, the tracked requests in either slice
-     - The departure, order and fence properties of the one-slice row, for the requests of either slice. Nothing is sent while a write of its line is outstanding, from either slice, and the trackers take the line of the write on the wire. A discard slot takes no request while another slice offers an older one of its class. A slice whose expired write stands aside while its expired read or far atomic is at the slice head offers only the write, so the fill slot never takes that read, and the write slot leaves out the slice that the fill slot took. A free aside head is passed over at most once by the round robin between two cycles in which it is blocked on its line or held for an older request of its line hash in the other slice, and leaves in the next free cycle, and a free expired aside head leaves at once.
+     - The departure, order and fence properties of the one-slice row, for the requests of either slice. Nothing is sent while a write of its line key is outstanding, from either slice, and the trackers take the key of the write on the wire. A discard slot takes no request while another slice offers an older one of its class. A slice whose expired write stands aside while its expired read or far atomic is at the slice head offers only the write, so the fill slot never takes that read, and the write slot leaves out the slice that the fill slot took. A free aside head is passed over at most once by the round robin between two cycles in which it is blocked on its line or held for an older request of its line hash in the other slice, and leaves in the next free cycle, and a free expired aside head leaves at once.
      - unbounded, k-induction (``smtbmc yices``, depth 3): ``link_aside_two_order`` (departures and order), ``link_aside_two_fences`` and ``link_aside_two_rounds``, in ``make formal-long``, with a cover run (``link_aside_two_cover``)
    * - ``bth_link_issue``, two slices, progress
      - as the row above
@@ -774,7 +774,7 @@ The progress task (``link_aside_progress``) states its fairness as assumptions o
 * Every write tracker is answered at most H + 1 cycles after the cycle of its allocation, one answer a cycle (H is ``ANSWER_BOUND``). A timeout still leaves the tracker held until its answer.
 * At two slices, an expired aside head yields its discard slot to at most E expired requests of the other slice (E is ``EXPIRED_AHEAD``, 1 at two slices and 0 at one).
 
-The bound has three parts. A write of the aside head's line was allocated before the head came up, because a slice head of that line stands aside behind it, so the head waits on its line for at most H + 1 cycles. Once its line is free it stays free, and the head leaves in the first cycle in which its channel is open and it does not yield. Gaps can put that off by at most G cycles. The induction rests on invariants that the harness asserts as well. They are the queue and line-table invariants of the order task, that a live tracker is never older than H, that a live tracker of the head's line is at least as old as the head's wait while no cycle of the wait has yet passed with the line free, and that the cycles waited with the line free are at most the yields times G + 1 plus the current run of closed cycles.
+The bound has three parts. A write of the aside head's line key was allocated before the head came up, because a slice head of that key, whose line has the same hash, stands aside behind it, so the head waits on its line for at most H + 1 cycles. Once its line is free it stays free, and the head leaves in the first cycle in which its channel is open and it does not yield. Gaps can put that off by at most G cycles. The induction rests on invariants that the harness asserts as well. They are the queue and line-table invariants of the order task, that a live tracker is never older than H, that a live tracker of the head's key is at least as old as the head's wait while no cycle of the wait has yet passed with the line free, and that the cycles waited with the line free are at most the yields times G + 1 plus the current run of closed cycles.
 
 With G = E = 0 the aside head leaves within H + 2 cycles, one cycle after the latest answer. Here H + 1 is counted in the unit, from the cycle a write takes its tracker to the cycle its answer frees it. That is the home agent's H plus the link's path out and back, which this proof does not contain. Each write or far atomic of the line hash ahead of a request therefore costs one turn of at most H + 2 cycles at the aside head, against the H + 16 of the specification's bound. A request of another line hash ahead of it costs one turn too, which the specification takes out by starting the bound when the last of them leaves.
 
@@ -796,17 +796,17 @@ The reset task (``link_aside_reset``) lets ``rst_n`` fall in any cycle after the
 Aside queue at two slices
 -------------------------
 
-Every line belongs to one slice, so two slices share no line and their requests have no same-line order. The write trackers compare whole lines, so a write of one slice never holds a request of the other. The slices meet on the age order of the line hash, on the two channels and on the discard slots. One harness (``formal_link_aside.sv``) builds the link with one slice queue or two. With two it checks the rules between the slices as well as every one-slice property for the requests of either slice. The solver picks the tracked slice in the reset cycle, and only that slice's requests carry the marks. Slice 1's lines set address bits 2 and 22, which cancel in the hash, so each of them collides with a line of slice 0. The two-slice tasks run at 2 aside rows per slice, so that a row can wait behind each aside head.
+Every line belongs to one slice, so two slices share no line and their requests have no same-line order. The write trackers compare 32-bit line keys (the line hash with line bits 31 to 20), under which no two of the harness's lines collide, so a write of one slice never holds a request of the other there. The slices meet on the age order of the line hash, on the two channels and on the discard slots. One harness (``formal_link_aside.sv``) builds the link with one slice queue or two. With two it checks the rules between the slices as well as every one-slice property for the requests of either slice. The solver picks the tracked slice in the reset cycle, and only that slice's requests carry the marks. Slice 1's lines set address bits 2 and 22, which cancel in the hash, so each of them collides with a line of slice 0. The two-slice tasks run at 2 aside rows per slice, so that a row can wait behind each aside head.
 
 An earlier two-slice harness did not close. ``abc pdr`` had not finished after 30 minutes, and k-induction failed on unreachable states. It lacked the queue, line-table and mark invariants that the one-slice harness states, which now hold for each slice, and the expiry map of the stamps. The round robin needs three more, which the harness asserts as well. A passed-over aside head is still at the head of its queue, and unless it has expired since, the arbiter of its channel gives its slice the priority. Bit 0 of each arbiter's priority mask is clear. An aside head's held age is never past the expired value, and its line slot is live. With these, every two-slice task closes at depth 3 in about a minute, and the jobs replace the bounded proof of 20 steps.
 
-The trackers' line is checked against the write on the wire, in every task of both sizes, and the issue checker holds the same rule in simulation (``a_write_line``).
+The trackers' key is checked against the write on the wire, in every task of both sizes, and the issue checker holds the same rule in simulation (``a_write_key``).
 
 The discard order across slices is stated for the slices that offer a request of the slot's class. A slice whose expired write stands aside while its expired read is at the slice head offers the write only, so the fill slot may take a younger read of the other slice in that cycle. The harness checks that the fill slot never takes such a slice.
 
 A write or far atomic waits while the other slice has an older live request of its line hash at its aside head or slice head (older by stamp, or of the same stamp and at its head first). The round-robin properties treat such a hold like a block on the line, so the count of passes over a free aside head starts again after it.
 
-The cover run (``link_aside_two_cover``) reaches an aside head of slice 0 held by a write of its line while slice 1 sends a write, a free aside head passed over by the round robin and taken on its next free cycle, and the two discard slots taking requests of different slices in one cycle. With the marks in slice 1 it reaches a request leaving the aside queue behind an older one of its hash and a far atomic sent behind its acknowledged writeback. It also reaches the fill slot taking a younger read of slice 1 while the older read of slice 0 waits behind its expired aside write, and a write of slice 1, free to send, held for the live aside head of slice 0 (both at step 4).
+The cover run (``link_aside_two_cover``) reaches an aside head of slice 0 held by a write of its line key while slice 1 sends a write, a free aside head passed over by the round robin and taken on its next free cycle, and the two discard slots taking requests of different slices in one cycle. With the marks in slice 1 it reaches a request leaving the aside queue behind an older one of its hash and a far atomic sent behind its acknowledged writeback. It also reaches the fill slot taking a younger read of slice 1 while the older read of slice 0 waits behind its expired aside write, and a write of slice 1, free to send, held for the live aside head of slice 0 (both at step 4).
 
 On the link before release 1.1, the other slice's writes of the aside head's hash could pass it one round trip after another, and the cover run reached one aside head passed over three times in this way, at step 8. The link now keeps the line hash in age order between the slices. The progress task (``link_aside_two_progress``) no longer assumes that the other slice sends no such write. It proves it, for as long as the aside head waits unexpired. What it assumes instead is that no live request of the head's hash that is as old as it or older stands at the other slice's front in that time. The harness takes stamps as free inputs, so without this the other slice could show any number of older requests of the hash, and the head must wait for each of them, which is the order the link now keeps. Once the head has expired it needs only its discard slot, and the harness keeps the earlier assumption (no write of its hash from the other slice) for that time only. E still counts expired requests of the other slice that take the discard slot first, and the round robin may still pass the head over once (by a write of another line hash), so the bound stays H + 3 + (E + 2) G + E, 11 cycles. The induction adds to the progress invariants a count of these passes, at most one, and the rule that a passed-over head keeps the arbiter's priority. The tight task (``link_aside_two_progress_tight``) runs without the progress invariants and with a bound of 10 cycles in place of 11. It finds the late head at step 15, so the bound of 11 is reached. With the new assumption taken out, the bounded search fails at step 4 on the property that no write of the head's hash leaves the other slice. By the link's rule, that write is at least as old as the head.
 

@@ -264,27 +264,22 @@ module formal_link_aside
   // answer. Read trackers are not modelled: only their free signal is used.
   logic       [TRACKED_TRACKERS-1:0] tracker_live_q;
   logic       [TRACKED_TRACKERS-1:0] tracker_timed_out_q;
-  line_addr_t                        tracker_line_q       [TRACKED_TRACKERS];
+  line_key_t                         tracker_key_q        [TRACKED_TRACKERS];
   logic       [TRACKED_TRACKERS-1:0] release_small;
   logic       [TRACKED_TRACKERS-1:0] failed_small;
   logic       [        TRACKERS-1:0] write_release;
   logic       [        TRACKERS-1:0] write_failed;
   logic                              write_free;
   logic       [       TRACKER_W-1:0] write_index;
-  line_addr_t                        head_line            [2*SLICES];
+  line_key_t                         head_key             [2*SLICES];
   line_hash_t                        head_hash            [2*SLICES];
   logic       [        TRACKERS-1:0] head_match           [2*SLICES];
   logic                              write_alloc;
-  line_addr_t                        write_line;
+  line_key_t                         write_key;
   line_hash_t                        write_hash;
 
   assign write_free  = write_tracker_offered && tracker_live_q != '1;
   assign write_index = TRACKER_W'(write_pick);
-  assign write_hash  = line_hash(write_line);
-
-  for (genvar row = 0; row < 2 * SLICES; row++) begin : g_head_hash
-    assign head_hash[row] = line_hash(head_line[row]);
-  end
 
   always_comb begin
     if (checks_on) begin
@@ -320,7 +315,7 @@ module formal_link_aside
     for (genvar tracker = 0; tracker < TRACKERS; tracker++) begin : g_tracker
       if (tracker < TRACKED_TRACKERS) begin : g_live
         assign head_match[row][tracker] = tracker_live_q[tracker]
-            && tracker_line_q[tracker] == head_line[row];
+            && tracker_key_q[tracker] == head_key[row];
       end else begin : g_none
         assign head_match[row][tracker] = 1'b0;
       end
@@ -349,7 +344,7 @@ module formal_link_aside
   always_ff @(posedge clk) begin
     for (int tracker = 0; tracker < TRACKED_TRACKERS; tracker++) begin
       if (write_alloc && write_pick == PICK_W'(tracker)) begin
-        tracker_line_q[tracker] <= write_line;
+        tracker_key_q[tracker] <= write_key;
       end
     end
   end
@@ -395,11 +390,11 @@ module formal_link_aside
       .track_issue_read_index       ('0),
       .issue_track_write_alloc      (write_alloc),
       .issue_track_write_age        (),
-      .issue_track_write_line       (write_line),
+      .issue_track_write_key        (write_key),
       .issue_track_write_entry      (),
       .track_issue_write_free       (write_free),
       .track_issue_write_index      (write_index),
-      .issue_track_head_line        (head_line),
+      .issue_track_head_key         (head_key),
       .track_issue_head_match       (head_match),
       .track_issue_write_release    (write_release),
       .track_issue_write_failed     (write_failed),
@@ -414,6 +409,13 @@ module formal_link_aside
       .bth_link_wr_valid            (wr_valid),
       .bth_link_wr_msg              (wr_msg)
   );
+
+  // Line hashes for the order between slices, as the unit forms them
+  assign write_hash = line_hash(wr_msg.line_addr);
+
+  for (genvar row = 0; row < 2 * SLICES; row++) begin : g_head_hash
+    assign head_hash[row] = u_issue.front_hash[row];
+  end
 
   // ---------------------------------------------------------------------------
   // Aside queues
@@ -887,23 +889,23 @@ module formal_link_aside
         assert (first_state_q == TRACK_GONE);
       end
 
-      // The trackers take the line of the write on the wire
+      // The trackers take the key of the write on the wire
       assert (wr_valid == write_alloc);
       if (write_alloc) begin
-        assert (write_line == wr_msg.line_addr);
+        assert (write_key == line_key(wr_msg.line_addr));
       end
 
-      // Nothing is sent while a write of its line is outstanding, from any
-      // slice
+      // Nothing is sent while a write of its line key is outstanding, from
+      // any slice
       if (rd_valid) begin
         assert (rd_msg.op == MSG_RD);
         for (int tracker = 0; tracker < TRACKED_TRACKERS; tracker++) begin
-          assert (!(tracker_live_q[tracker] && tracker_line_q[tracker] == rd_msg.line_addr));
+          assert (!(tracker_live_q[tracker] && tracker_key_q[tracker] == line_key(rd_msg.line_addr)));
         end
       end
       if (wr_valid) begin
         for (int tracker = 0; tracker < TRACKED_TRACKERS; tracker++) begin
-          assert (!(tracker_live_q[tracker] && tracker_line_q[tracker] == wr_msg.line_addr));
+          assert (!(tracker_live_q[tracker] && tracker_key_q[tracker] == line_key(wr_msg.line_addr)));
         end
       end
 
@@ -1090,7 +1092,7 @@ module formal_link_aside
   end
 
   // Cases the proof must reach: a slice's aside head held by a write of its
-  // line while the other slice sends a write, both discard slots taking one
+  // line key while the other slice sends a write, both discard slots taking one
   // request each from different slices, the fill slot taking a younger
   // request while an older one waits behind its slice's expired aside write,
   // and a free write of slice 1 held for an older aside head of slice 0
@@ -1285,7 +1287,7 @@ module formal_link_aside
       if (watched_valid) begin
         assert (aside_wait_q < WAIT_W'(HEAD_WAIT));
       end
-      // Invariants for induction. A write of the aside head's line was
+      // Invariants for induction. A write of the aside head's line key was
       // allocated before the head came up, and none is allocated while it
       // waits, so it waits on its line for at most ANSWER_BOUND + 1 cycles,
       // and from then on only for closed channels and yields.
@@ -1295,7 +1297,7 @@ module formal_link_aside
         for (int tracker = 0; tracker < TRACKED_TRACKERS; tracker++) begin
           if (tracker_live_q[tracker]) begin
             assert (tracker_age_q[tracker] <= AGE_W'(ANSWER_BOUND));
-            if (watched_valid && tracker_line_q[tracker] == head_line[SLICES+int'(tracked_q)]) begin
+            if (watched_valid && tracker_key_q[tracker] == head_key[SLICES+int'(tracked_q)]) begin
               assert (int'(tracker_age_q[tracker]) >= int'(aside_wait_q));
               assert (since_free_q == '0);
             end
@@ -1524,7 +1526,7 @@ module formal_link_aside
       if (first_fate_q == WRITE_SENT) begin
         assert (first_state_q == TRACK_GONE && first_kind_q != LREQ_READ);
         assert (tracker_live_q[first_tracker_q] && !tracker_timed_out_q[first_tracker_q]);
-        assert (tracker_line_q[first_tracker_q] == line_of(int'(tracked_q), first_line_q));
+        assert (tracker_key_q[first_tracker_q] == line_key(line_of(int'(tracked_q), first_line_q)));
       end
       assert ((first_fate_q == WRITE_WAITING) == (first_state_q != TRACK_GONE));
       if (first_from_head_q) begin

@@ -10,10 +10,10 @@ module formal_link_track
     input logic                          write_alloc,
     input age_t                          read_age,
     input age_t                          write_age,
-    input line_addr_t                    write_line,
+    input line_key_t                     write_key,
     input read_entry_t                   read_entry,
     input write_entry_t                  write_entry,
-    input line_addr_t                    head_line,
+    input line_key_t                     head_key,
     input logic                          fetch_valid,
     input logic         [LINK_TAG_W-1:0] fetch_tag,
     input logic                          fetch_looked_up,
@@ -31,7 +31,7 @@ module formal_link_track
   logic       [ TRACKER_W-1:0] read_index;
   logic                        write_free;
   logic       [ TRACKER_W-1:0] write_index;
-  line_addr_t                  head_lines       [1];
+  line_key_t                   head_keys        [1];
   logic       [  TRACKERS-1:0] head_match       [1];
   logic       [  TRACKERS-1:0] write_release;
   logic       [  TRACKERS-1:0] write_failed;
@@ -53,7 +53,7 @@ module formal_link_track
   always_comb assume (rst_n == started_q);
   assign checks_on = started_q && rst_n;
 
-  assign head_lines[0] = head_line;
+  assign head_keys[0] = head_key;
 
   bth_link_track #(
       .NUM_SLICES(1)
@@ -69,11 +69,11 @@ module formal_link_track
       .track_issue_read_index       (read_index),
       .issue_track_write_alloc      (write_alloc),
       .issue_track_write_age        (write_age),
-      .issue_track_write_line       (write_line),
+      .issue_track_write_key        (write_key),
       .issue_track_write_entry      (write_entry),
       .track_issue_write_free       (write_free),
       .track_issue_write_index      (write_index),
-      .issue_track_head_line        (head_lines),
+      .issue_track_head_key         (head_keys),
       .track_issue_head_match       (head_match),
       .track_issue_write_release    (write_release),
       .track_issue_write_failed     (write_failed),

@@ -60,7 +60,7 @@ bind bth_link_issue bth_link_issue_chk #(
     .issue_track_read_entry   (issue_track_read_entry),
     .issue_track_write_alloc  (issue_track_write_alloc),
     .issue_track_write_entry  (issue_track_write_entry),
-    .issue_track_write_line   (issue_track_write_line),
+    .issue_track_write_key    (issue_track_write_key),
     .track_issue_write_index  (track_issue_write_index),
     .track_issue_write_release(track_issue_write_release),
     .track_issue_head_match   (track_issue_head_match),

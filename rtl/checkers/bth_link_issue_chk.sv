@@ -18,7 +18,7 @@ module bth_link_issue_chk
     input logic                             issue_track_write_alloc,
     input write_entry_t                     issue_track_write_entry,
     /* verilator lint_on UNUSEDSIGNAL */
-    input line_addr_t                       issue_track_write_line,
+    input line_key_t                        issue_track_write_key,
     input logic            [ TRACKER_W-1:0] track_issue_write_index,
     input logic            [  TRACKERS-1:0] track_issue_write_release,
     input logic            [  TRACKERS-1:0] track_issue_head_match       [2*NUM_SLICES],
@@ -103,10 +103,12 @@ module bth_link_issue_chk
   ))
   else $error("write sent to line %h with a write outstanding", issue_track_write_entry.line_addr);
 
-  a_write_line :
+  a_write_key :
   assert property (@(posedge clk) disable iff (checks_off)
-      issue_track_write_alloc |-> issue_track_write_line == issue_track_write_entry.line_addr)
-  else $error("write tracker takes a wrong line address");
+      issue_track_write_alloc |-> issue_track_write_key == line_key(
+      issue_track_write_entry.line_addr
+  ))
+  else $error("write tracker takes a wrong line key");
 
   // Line hash order between slices. A write or far atomic on the wire leaves
   // no older request of its line hash waiting at the head or aside head of
@@ -175,12 +177,12 @@ module bth_link_issue_chk
     end
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       if (slice != sent_slice) begin
-        if (aside_live[slice] && line_hash(aside_request[slice].line_addr) == line_hash(issue_track_write_line)
+        if (aside_live[slice] && line_hash(aside_request[slice].line_addr) == line_hash(issue_track_write_entry.line_addr)
             && waits_longer(stamp_q - aside_stamp[slice], aside_arrival[slice], slice,
             sent_elapsed, sent_arrival, sent_slice)) begin
           write_passes_older = 1'b1;
         end
-        if (head_live[slice] && line_hash(xbar_link_lreq[slice].line_addr) == line_hash(issue_track_write_line)
+        if (head_live[slice] && line_hash(xbar_link_lreq[slice].line_addr) == line_hash(issue_track_write_entry.line_addr)
             && waits_longer(stamp_q - xbar_link_lreq_stamp[slice], head_arrival[slice], slice,
             sent_elapsed, sent_arrival, sent_slice)) begin
           write_passes_older = 1'b1;
@@ -231,10 +233,10 @@ module bth_link_issue_chk
     else $error("slice %0d aside request both sent and discarded", slice);
 
     // A head sent straight from the queue matches no live write tracker
-    a_head_line_clear :
+    a_head_key_clear :
     assert property (@(posedge clk) disable iff (checks_off)
         head_sent[slice] |-> track_issue_head_match[slice] == '0)
-    else $error("slice %0d head sent past a live write of its line", slice);
+    else $error("slice %0d head sent past a live write of its line key", slice);
 
     a_head_slice_field :
     assert property (@(posedge clk) disable iff (checks_off)

@@ -140,6 +140,18 @@ package bth_pkg;
     return line_addr[19:0] ^ {line_addr[39:20]} ^ {18'b0, line_addr[41:40]};
   endfunction
 
+  // Write tracker compare key of a line address: the line hash with line
+  // bits 31 to 20 above it. Lines that share a key share the hash, and lines
+  // whose addresses differ only in bits 31 to 0 never share a key. At 32 bits
+  // the keys of 128 trackers fill 4,096 flops, the most an array may hold
+  // outside a macro.
+  localparam int unsigned LINE_KEY_W = 32;
+  typedef logic [LINE_KEY_W-1:0] line_key_t;
+
+  function automatic line_key_t line_key(line_addr_t line_addr);
+    return {line_addr[31:20], line_hash(line_addr)};
+  endfunction
+
   // ---------------------------------------------------------------------------
   // GPU port encodings
   // ---------------------------------------------------------------------------

@@ -99,11 +99,11 @@ module bth_link
   logic            [ TRACKER_W-1:0] track_issue_read_index;
   logic                             issue_track_write_alloc;
   age_t                             issue_track_write_age;
-  line_addr_t                       issue_track_write_line;
+  line_key_t                        issue_track_write_key;
   write_entry_t                     issue_track_write_entry;
   logic                             track_issue_write_free;
   logic            [ TRACKER_W-1:0] track_issue_write_index;
-  line_addr_t                       issue_track_head_line     [2*NUM_SLICES];
+  line_key_t                        issue_track_head_key      [2*NUM_SLICES];
   logic            [  TRACKERS-1:0] track_issue_head_match    [2*NUM_SLICES];
   logic            [  TRACKERS-1:0] track_issue_write_release;
   logic            [  TRACKERS-1:0] track_issue_write_failed;
@@ -230,11 +230,11 @@ module bth_link
       .track_issue_read_index   (track_issue_read_index),
       .issue_track_write_alloc  (issue_track_write_alloc),
       .issue_track_write_age    (issue_track_write_age),
-      .issue_track_write_line   (issue_track_write_line),
+      .issue_track_write_key    (issue_track_write_key),
       .issue_track_write_entry  (issue_track_write_entry),
       .track_issue_write_free   (track_issue_write_free),
       .track_issue_write_index  (track_issue_write_index),
-      .issue_track_head_line    (issue_track_head_line),
+      .issue_track_head_key     (issue_track_head_key),
       .track_issue_head_match   (track_issue_head_match),
       .track_issue_write_release(track_issue_write_release),
       .track_issue_write_failed (track_issue_write_failed),
@@ -266,11 +266,11 @@ module bth_link
       .track_issue_read_index   (track_issue_read_index),
       .issue_track_write_alloc  (issue_track_write_alloc),
       .issue_track_write_age    (issue_track_write_age),
-      .issue_track_write_line   (issue_track_write_line),
+      .issue_track_write_key    (issue_track_write_key),
       .issue_track_write_entry  (issue_track_write_entry),
       .track_issue_write_free   (track_issue_write_free),
       .track_issue_write_index  (track_issue_write_index),
-      .issue_track_head_line    (issue_track_head_line),
+      .issue_track_head_key     (issue_track_head_key),
       .track_issue_head_match   (track_issue_head_match),
       .track_issue_write_release(track_issue_write_release),
       .track_issue_write_failed (track_issue_write_failed),

@@ -1,5 +1,5 @@
 // Request side of one link. Each slice queue head is checked against the
-// write trackers' line addresses. A head that must wait stands aside into its
+// write trackers' line keys. A head that must wait stands aside into its
 // slice's aside queue, with every later head of the same line hash, so that
 // requests to other lines can pass. Aside heads and slice heads go
 // round-robin over the slices onto the rd and wr channels, each taking a
@@ -41,11 +41,11 @@ module bth_link_issue
     input  logic         [TRACKER_W-1:0] track_issue_read_index,
     output logic                         issue_track_write_alloc,
     output age_t                         issue_track_write_age,
-    output line_addr_t                   issue_track_write_line,
+    output line_key_t                    issue_track_write_key,
     output write_entry_t                 issue_track_write_entry,
     input  logic                         track_issue_write_free,
     input  logic         [TRACKER_W-1:0] track_issue_write_index,
-    output line_addr_t                   issue_track_head_line    [2*NUM_SLICES],
+    output line_key_t                    issue_track_head_key     [2*NUM_SLICES],
     input  logic         [ TRACKERS-1:0] track_issue_head_match   [2*NUM_SLICES],
     input  logic         [ TRACKERS-1:0] track_issue_write_release,
     input  logic         [ TRACKERS-1:0] track_issue_write_failed,
@@ -212,7 +212,7 @@ module bth_link_issue
     assign head_valid[slice] = xbar_link_lreq_valid[slice];
     assign head_hash = line_hash(head.line_addr);
     assign front_hash[slice] = head_hash;
-    assign issue_track_head_line[slice] = head.line_addr;
+    assign issue_track_head_key[slice] = line_key(head.line_addr);
 
     // A request is aged from its entry into the slice queue. In its first
     // cycle at the queue output the age comes from its stamp, and from then
@@ -289,7 +289,7 @@ module bth_link_issue
 
     // Aside head
     assign aside_request[slice] = aside_head;
-    assign issue_track_head_line[NUM_SLICES+slice] = aside_head.line_addr;
+    assign issue_track_head_key[NUM_SLICES+slice] = line_key(aside_head.line_addr);
     assign aside_elapsed[slice] = stamp_q - aside_stamp[slice];
     assign aside_expired[slice] = aside_valid && (aside_late || aside_fenced);
     assign aside_send_ok[slice] = aside_valid && !aside_expired[slice] && !aside_blocked;
@@ -518,7 +518,7 @@ module bth_link_issue
 
   assign issue_track_write_alloc = write_go;
   assign issue_track_write_age = write_chosen_age;
-  assign issue_track_write_line = write_chosen.line_addr;
+  assign issue_track_write_key = line_key(write_chosen.line_addr);
   assign issue_track_write_entry = '{
           atomic: write_chosen.kind == LREQ_ATOMIC,
           acct: write_chosen.acct,

@@ -1,9 +1,9 @@
 // Read and write trackers of one link. Free bitmaps, coarse ages and the
-// write trackers' line addresses are flops; the requester of each tracker sits in
+// write trackers' line keys are flops; the requester of each tracker sits in
 // a 1R1W table. A completion reads its row in the cycle it arrives, by the tag
 // on the wire, and in the next cycle its lookup frees the tracker and takes
 // the row. A tracker that expires is answered by the timeout engine but stays
-// held, with its line, until its late answer arrives. Reads and writes have a
+// held, with its key, until its late answer arrives. Reads and writes have a
 // timeout engine each, so that a mass expiry drains at two answers per cycle,
 // as fast as trackers can be taken. Each engine answers its oldest expired
 // tracker first, and gives way to an older unsent request of its answer path.
@@ -28,13 +28,13 @@ module bth_link_track
     output logic         [TRACKER_W-1:0] track_issue_read_index,
     input  logic                         issue_track_write_alloc,
     input  age_t                         issue_track_write_age,
-    input  line_addr_t                   issue_track_write_line,
+    input  line_key_t                    issue_track_write_key,
     input  write_entry_t                 issue_track_write_entry,
     output logic                         track_issue_write_free,
     output logic         [TRACKER_W-1:0] track_issue_write_index,
 
     // Same-line check of the slice queue heads
-    input  line_addr_t                issue_track_head_line    [NUM_SLICES],
+    input  line_key_t                 issue_track_head_key     [NUM_SLICES],
     output logic       [TRACKERS-1:0] track_issue_head_match   [NUM_SLICES],
     output logic       [TRACKERS-1:0] track_issue_write_release,
     output logic       [TRACKERS-1:0] track_issue_write_failed,
@@ -82,7 +82,7 @@ module bth_link_track
   logic            [ TRACKERS-1:0] write_atomic_q;
   age_t                            read_age_q            [TRACKERS];
   age_t                            write_age_q           [TRACKERS];
-  line_addr_t                      write_line_q          [TRACKERS];
+  line_key_t                       write_key_q           [TRACKERS];
 
   // Tick
   logic            [TIMEOUT_W-1:0] tick_phase_q;
@@ -458,10 +458,10 @@ module bth_link_track
       end
     end
 
-    // Compare line and kind, qualified by the free bit, so they need no reset
+    // Compare key and kind, qualified by the free bit, so they need no reset
     always_ff @(posedge clk) begin
       if (write_alloc_here) begin
-        write_line_q[tracker]   <= issue_track_write_line;
+        write_key_q[tracker]    <= issue_track_write_key;
         write_atomic_q[tracker] <= issue_track_write_entry.atomic;
       end
     end
@@ -473,7 +473,7 @@ module bth_link_track
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_head
     for (genvar tracker = 0; tracker < TRACKERS; tracker++) begin : g_compare
       assign track_issue_head_match[slice][tracker] = !write_free_q[tracker]
-          && write_line_q[tracker] == issue_track_head_line[slice];
+          && write_key_q[tracker] == issue_track_head_key[slice];
     end
   end
 
