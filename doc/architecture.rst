@@ -141,7 +141,7 @@ An acquire bumps the generation in every slice in the same cycle. A background s
 Link
 ====
 
-Each link has 128 read and 128 write trackers with tag-only tables in 1R1W macros and free bitmaps in flops. Requests from a slice reach the link through one in-order queue per slice and link pair, and the same-line check runs at the head of each queue against a 32-bit key of the line per write tracker, which is the 20-bit line hash with line bits 31 to 20 above it. Lines that share a key share the hash, so the aside queue and the order between slices, which work on the hash, keep every request behind an older one of its key. Lines whose addresses differ only in bits 31 to 0 (256 GiB of host memory) never share a key, so a request waits for a write of another line only when the two lie at least that far apart. The keys fill 4,096 flops per link, 1,536 more than the hashes did, and 4,096 bits is the most an array may keep in flops. The key compare is 12 bits wider than the hash compare, and the 12 bits need no XOR on the head. A head that must wait stands aside, as described below, so that other lines can pass. A request that passes the check goes onto the rd or wr channel in that same cycle, with its tracker and credit, and there is no send register. A read that finds its channel free therefore leaves on the wire in the cycle after its push. The channels are driven through the head check and the round-robin grant from flops only, and the path has the whole cycle less the port's output budget.
+Each link has 128 read and 128 write trackers with tag-only tables in 1R1W macros and free bitmaps in flops. Requests from a slice reach the link through one in-order queue per slice and link pair, and the same-line check runs at the head of each queue against a 32-bit key of the line per write tracker, which is the 20-bit line hash with line bits 31 to 20 above it. Lines that share a key share the hash, so the aside queue and the order between slices, which work on the hash, keep every request behind an older one of its key. Lines whose addresses differ only in bits 31 to 0 (256 GiB of host memory) never share a key, so a request waits for a write of another line only when the two lie at least that far apart. The keys fill 4,096 flops per link, 1,536 more than the hashes did, and 4,096 bits is the most an array may keep in flops. The key compare is 12 bits wider than the hash compare, and the 12 bits need no XOR on the head. Synthesis of the link alone (``make pnr-synth PNR_UNIT=bth_link``, large build) gives 8,794 flip-flops and meets the clock by its layout estimate with 3 ps to spare, against 7,258 flip-flops and 5 ps with trackers of 20-bit hashes. A head that must wait stands aside, as described below, so that other lines can pass. A request that passes the check goes onto the rd or wr channel in that same cycle, with its tracker and credit, and there is no send register. A read that finds its channel free therefore leaves on the wire in the cycle after its push. The channels are driven through the head check and the round-robin grant from flops only, and the path has the whole cycle less the port's output budget.
 
 Requests that wait
 ------------------
