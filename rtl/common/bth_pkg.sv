@@ -93,6 +93,8 @@ package bth_pkg;
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [GEN_W-1:0] gen_t;
   typedef logic [GROUP_W-1:0] group_t;
+  localparam int unsigned GROUP_BIT_W = 3;
+  typedef logic [GROUP_BIT_W-1:0] group_bit_t;
 
   localparam int unsigned MSHRS = 128;
   localparam int unsigned MSHR_W = 7;
@@ -136,6 +138,18 @@ package bth_pkg;
 
   function automatic line_hash_t line_hash(line_addr_t line_addr);
     return line_addr[19:0] ^ {line_addr[39:20]} ^ {18'b0, line_addr[41:40]};
+  endfunction
+
+  // Write tracker compare key of a line address: the line hash with line
+  // bits 31 to 20 above it. Lines that share a key share the hash, and lines
+  // whose addresses differ only in bits 31 to 0 never share a key. At 32 bits
+  // the keys of 128 trackers fill 4,096 flops, the most an array may hold
+  // outside a macro.
+  localparam int unsigned LINE_KEY_W = 32;
+  typedef logic [LINE_KEY_W-1:0] line_key_t;
+
+  function automatic line_key_t line_key(line_addr_t line_addr);
+    return {line_addr[31:20], line_hash(line_addr)};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -497,6 +511,18 @@ package bth_pkg;
     if (BUILD_LINKS == 1) return '0;
     if (cfg.map_split) return line_addr[LINE_ADDR_W-1:12-LINE_OFFSET_W] >= cfg.split_page;
     return line_addr[{1'b0, cfg.ilv_bit}];
+  endfunction
+
+  // Group bit that selects the home socket, or 0 when no group bit does. The
+  // scan visits groups with this bit varying fastest.
+  function automatic group_bit_t cfg_socket_group_bit(cfg_t cfg);
+    int unsigned group_lsb;
+    int unsigned ilv_bit;
+    group_lsb = SLICE_SEL_W + SET_W - GROUP_W;
+    ilv_bit = 32'(cfg.ilv_bit);
+    if (BUILD_LINKS == 1 || cfg.map_split) return '0;
+    if (ilv_bit < group_lsb || ilv_bit >= group_lsb + GROUP_W) return '0;
+    return group_bit_t'(ilv_bit - group_lsb);
   endfunction
 
   // An engine may test an old epoch's counters for zero only this many
