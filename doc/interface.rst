@@ -277,7 +277,7 @@ code  message   direction  use
 Tags
 ----
 
-Each link has 128 read and 128 write trackers. A read uses a read tracker. A write and a far atomic use a write tracker. An answer names the tag of its request, and answers may return in any order. The bridge matches answers by tag alone and ignores their line_addr. The socket may reorder freely. A request for a line waits while a write or far atomic to that line is outstanding on that link, so a write is never passed by a later request. Reads of one line may be outstanding together, and a write or far atomic may be sent while reads of its line are outstanding. The socket may then serve such a read before or after the write, and either order is correct, because the bytes of that write are dirty or newer in the bridge and the fill never overwrites them (the MSHR keep mask). The same-line check compares a 20-bit hash of the line address, so a request can also wait behind a write to another line with the same hash. For a line address L (bits 41 to 0) the hash is L[19:0] xor L[39:20] xor L[41:40], the last zero-extended. So two lines whose addresses differ only in bits 19 to 0 always hash apart, and L collides with L xor (k << 20) xor k for any k below 2^20 (for example 0x100000 and 0x000001 with k = 1, against 0x000000).
+Each link has 128 read and 128 write trackers. A read uses a read tracker. A write and a far atomic use a write tracker. An answer names the tag of its request, and answers may return in any order. The bridge matches answers by tag alone and ignores their line_addr. The socket may reorder freely. A request for a line waits while a write or far atomic to that line is outstanding on that link, so a write is never passed by a later request. Reads of one line may be outstanding together, and a write or far atomic may be sent while reads of its line are outstanding. The socket may then serve such a read before or after the write, and either order is correct, because the bytes of that write are dirty or newer in the bridge and the fill never overwrites them (the MSHR keep mask). The same-line check compares a 32-bit key of the line address, the 20-bit line hash below with line bits 31 to 20 above it, so a request can also wait behind a write to another line with the same key. For a line address L (bits 41 to 0) the hash is L[19:0] xor L[39:20] xor L[41:40], the last zero-extended. Requests that wait stand aside by hash (Waiting requests and other lines). Two lines whose addresses differ only in bits 31 to 0 never share a key, and L shares its key with L xor (m << 32) xor (m << 12) for any m below 2^8, and with L xor (n << 40) xor n for any n below 4.
 
 Waiting requests and other lines
 --------------------------------
@@ -464,7 +464,7 @@ burst length                        256 beats
 response buffer slots per port      128
 MSHRs per slice                     128
 trackers per link                   128 read, 128 write
-same-line hash                      20 bits
+same-line key, line hash            32 bits, 20 bits
 slice-to-link queue per pair        32 requests
 command queue, completion queue     64, 64
 host-access outstanding             64
