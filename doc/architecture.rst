@@ -68,6 +68,8 @@ Cache state
 
 A tag holds the address tag, valid, full-valid, a 4-bit generation, the owner context, the shared bit, a dirty bit and a poison bit (46 bits). The valid bytes of a line are all 64 when full-valid is set and the tag's generation equals the slice's current generation, and otherwise exactly the bytes of the line's dirty mask. This is what lets an acquire make every clean line stale in one cycle: it only bumps the generation.
 
+A fill answered with POISON sets the tag's poison bit, and the line stays marked until it leaves the cache or is fetched again. A load or device atomic that finds a marked line current or dirty is answered SLVERR, while a system-scope load or atomic refuses only a dirty one. Once an acquire has made a clean marked line stale, the compare stage fetches it like any other stale line, and the tag write of that fetch clears the bit with the generation. So the host can repair the line, and after an acquire the next load returns the new bytes. A poisoned answer to the fetch sets the bit again. A partly dirty marked line refuses until a release has written its dirty bytes back (that write carries the poison bit), and the next acquire then makes it stale, so it is fetched as well. The slice test poison_refetch runs these cases.
+
 Tags sit in 1R1W macros, so the pipeline can read one set and write another in the same cycle. Data and dirty masks sit in single-port macros, banked by way, so a partial write is a read-modify-write in the data path. A bank conflict stalls only the younger operation.
 
 Each slice also keeps a leaf bitmap (a dirty bit per frame) and an owner plane (owner and shared bit per frame) in the same row layout, both 1R1W macros with a bit write mask, so an update never needs a read. For every context, a 64-bit summary in flops marks the groups where that context stored since its last pass began. Counts of dirty frames per context and of shared dirty frames let a release with nothing dirty skip the scan.

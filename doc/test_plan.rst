@@ -35,7 +35,7 @@ Link messages, credits and trackers   ``link_``, ``top_random_backpressure``
 Same-line rule                        ``link_large_same_line_1``, ``top_link_write_after_read``, ``top_s3_lost_ack_same_line``
 Waiting requests and other lines      ``top_atomic_latency_chains``, ``top_atomic_latency_other_lines``, ``top_atomic_latency_writes_ahead``, ``top_atomic_latency_full_aside``, ``top_atomic_latency_same_hash``, ``top_atomic_latency_four_hashes``, ``top_atomic_latency_busy_link``, ``top_atomic_latency_long_home``, ``link_large_aside_bound_writes_1``, ``link_large_aside_bound_behind_1``, ``link_small_aside_bound_writes_1``, ``link_small_aside_bound_behind_1``, ``link_large_aside_other_writes_1``
 Timeouts                              ``link_large_timeout_1``, ``link_large_mass_expiry_1``, ``top_random_lost_answers``, ``top_ctrl_timeout_change``, ``top_r5_late_write_answer``, ``link_large_aside_write_expiry_1``, ``link_large_aside_write_expiry_writes_1``, ``link_large_aside_write_expiry_other_1``, ``link_large_aside_write_expiry_other_slow_1``, ``link_large_aside_write_expiry_head_1``, ``link_large_aside_write_expiry_both_1``, ``link_small_aside_write_expiry_1``, ``link_small_aside_write_expiry_writes_1``, ``link_large_atomic_write_expiry_1``
-Error and poison answers              ``top_random_link_errors``, ``top_poison_during_flush``, ``slice_fill_errors``, ``top_spurious_completions``
+Error and poison answers              ``top_random_link_errors``, ``top_poison_during_flush``, ``slice_fill_errors``, ``slice_poison_refetch``, ``top_spurious_completions``
 Link reset                            ``link_large_reset_1``, ``link_large_no_reset_ack_1``, ``link_large_stale_reset_ack_1``, ``link_large_reset_edges_1``, ``top_regs_drop_count``, ``top_host_lrst_replay``, ``top_reset_stale_acks``
 Host-access master                    ``top_host_``, ``top_host_read_ids_all_used``
 Registers and commands                ``top_ctrl_``, ``top_regs_command_release``

@@ -13,7 +13,7 @@ SLICE_TB_SOURCES := rtl/common/bth_pkg.sv -f rtl/common/common.f -f $(MODEL_LIST
 
 SLICE_TB_DIRECTED := init load_store evict system release acquire gen_wrap scrub_lead range_walk \
   fill_errors atomics hit_perf clean_status mshr_full mshr_status retry_order atomic_refetch \
-  retry_full sys_atomic_pending flush_replaced
+  retry_full sys_atomic_pending flush_replaced poison_refetch
 
 # slice_tb_test PREFIX, OWNER, NAME: one directed test on the build of OWNER
 define slice_tb_test

@@ -230,7 +230,7 @@ package bth_slice_pkg;
       owner: '0,
       shared: 1'b0,
       dirty: 1'b0,
-      poison: 1'b0
+      poison: 1'b1
   };
   localparam tag_entry_t FIELD_DIRTY_STATE = '{
       tag: '0,

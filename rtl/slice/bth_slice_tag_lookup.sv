@@ -34,6 +34,7 @@ module bth_slice_tag_lookup
   logic                         hit_current;
   logic                         hit_pinned;
   logic                         hit_pending;
+  logic                         hit_poisoned;
   mshr_id_t                     hit_mshr;
   logic       [       WAYS-1:0] valid_ways;
   logic       [       WAYS-1:0] free_ways;
@@ -81,6 +82,10 @@ module bth_slice_tag_lookup
   assign hit_pending = cam_pending_s2[hit_way];
   assign hit_mshr = cam_index_s2[hit_way];
 
+  // A poisoned line refuses while it is current or dirty. Once an acquire has
+  // made it stale and it is clean, a load fetches it again like any stale line.
+  assign hit_poisoned = hit && hit_entry.poison && (hit_current || hit_entry.dirty);
+
   // Victim: a free way first, then the tree among unpinned ways
   assign free_ways = ~valid_ways & ~cam_pinned_s2;
   assign victim_way = (free_ways != '0) ? lowest_way(free_ways) : plru_victim(plru, ~cam_pinned_s2);
@@ -102,6 +107,7 @@ module bth_slice_tag_lookup
     fetch_entry = hit_entry;
     fetch_entry.full_valid = 1'b1;
     fetch_entry.gen = gen;
+    fetch_entry.poison = 1'b0;
 
     alloc_load_entry = '0;
     alloc_load_entry.tag = tag;
@@ -181,7 +187,8 @@ module bth_slice_tag_lookup
   // Fetch of a load or device atomic that found no usable frame. A pinned
   // frame waits for its MSHR. Otherwise, with an MSHR and a pin to spare, it
   // fetches into the frame on a hit, and the dirty bytes become the keep
-  // mask, or into a victim on a miss.
+  // mask, or into a victim on a miss. A fetch into the frame clears its
+  // poison bit, which a poisoned fill sets again.
   always_comb begin
     if (hit && hit_pinned) begin
       fetch_cmd = wait_cmd;
@@ -226,7 +233,7 @@ module bth_slice_tag_lookup
         end else if (hit && hit_pending) begin
           // The fetch predates the generation, so look up again after its fill
           cmd_s2 = wait_cmd;
-        end else if (hit && hit_entry.poison) begin
+        end else if (hit_poisoned) begin
           cmd_s2.way = hit_way;
           cmd_s2.respond = 1'b1;
           cmd_s2.status = RSP_SLVERR;
@@ -338,7 +345,7 @@ module bth_slice_tag_lookup
           cmd_s2.status  = RSP_SLVERR;
         end else if (hit && hit_pending) begin
           cmd_s2 = wait_cmd;
-        end else if (hit && hit_entry.poison) begin
+        end else if (hit_poisoned) begin
           cmd_s2.way = hit_way;
           cmd_s2.respond = 1'b1;
           cmd_s2.status = RSP_SLVERR;

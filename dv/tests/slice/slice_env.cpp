@@ -489,6 +489,7 @@ void Env::sample() {
     else
       ++mshr_live_low_system;
   }
+  if (init && !stat.mshr_live) model.mshrs_idle(t);
 
   // Generation follows gen_bump only
   if (init_seen_ && init && stat_prev_.init_done && stat.gen != stat_prev_.gen) {

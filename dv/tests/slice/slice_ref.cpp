@@ -259,13 +259,13 @@ void Model::check_load(uint64_t t, const Outstanding& o, const Rsp& rsp) {
   LineState& ls = line(req.line);
   const char* scope = req.scope == kSys ? "system" : "device";
   if (rsp.status == kRspSlverr) {
-    if (ls.taint_t < t) {
+    if (req.scope == kSys ? ls.taint_t < t : load_may_fail(ls, o.t_acc, t)) {
       ++fig.slverr_loads;
       for (auto& e : ls.error_fills)
         if (e.t > o.t_acc && e.t <= t) e.answered = true;
       return;
     }
-    report_.error(t, fmt("%s load of line %s (accepted cycle %llu) answered SLVERR, but no fill of the line was answered with an error",
+    report_.error(t, fmt("%s load of line %s (accepted cycle %llu) answered SLVERR, but no fill it may have waited for was answered with an error, and the line was not marked poisoned",
                          scope, hex_line(req.line).c_str(), (unsigned long long)o.t_acc));
     return;
   }
@@ -350,12 +350,12 @@ void Model::check_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
   std::string what = fmt("device atomic op %d ctx %d on line %s byte %d (accepted cycle %llu)", req.atom_op, req.ctx,
                          hex_line(req.line).c_str(), offset, (unsigned long long)o.t_acc);
   if (rsp.status != kRspOk) {
-    if (rsp.status == kRspSlverr && atomic_may_fail(ls, o.t_acc, t)) {
+    if (rsp.status == kRspSlverr && atomic_may_fail(ls, o.t_acc, t, req.requester())) {
       for (auto& e : ls.error_fills)
         if (e.t > o.t_acc && e.t <= t) e.answered = true;
       return;
     }
-    report_.error(t, what + fmt(": status %d, and no fill it may have waited for was answered with an error",
+    report_.error(t, what + fmt(": status %d, but no fill it may have waited for was answered with an error, and the line was not marked poisoned",
                                 rsp.status));
     return;
   }
@@ -476,15 +476,97 @@ void Model::check_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp) {
   rebuild_gpu(ls);
 }
 
+// A line is marked poisoned from its poisoned fill until a device fetch of
+// the line is answered OK, or until it leaves the cache. A load or device
+// atomic refuses a marked line while it is current or dirty. Once an acquire
+// has made it stale, and it is clean, the lookup fetches it again instead.
+// The line counts as marked at the lookup unless an acquire came between the
+// poisoned fill and the acceptance and the line stayed clean until the answer.
+bool Model::poison_marked(const LineState& ls, uint64_t t_acc, uint64_t t, int requester) const {
+  for (const ErrorFill& e : ls.error_fills) {
+    if (e.status != kCmplPoison || e.t > t_acc) continue;
+    bool fetched = false;
+    for (uint64_t f : ls.fetch_times) fetched |= f > e.t && f <= t_acc;
+    if (fetched) continue;
+    bool stale = false;
+    for (uint64_t b : bumps_) stale |= b > e.t && b < t_acc;
+    if (stale && clean_during(ls, t_acc, t, requester)) continue;
+    return true;
+  }
+  return false;
+}
+
+// A write carries poison only while the line is marked. A dirty line is
+// never fetched, and the slice's requests reach the link in order, so a
+// write that read the mark leaves ahead of the read that clears it.
+bool Model::marked_at_write(const LineState& ls, uint64_t t) const {
+  for (const ErrorFill& e : ls.error_fills) {
+    if (e.status != kCmplPoison || e.t >= t) continue;
+    bool fetched = false;
+    for (uint64_t f : ls.fetch_times) fetched |= f > e.t && f < t;
+    if (!fetched) return true;
+  }
+  return false;
+}
+
+// No dirty byte from the acceptance to the answer, as far as the ports show.
+// A store accepted shortly before or during the load may have reached the
+// tag ahead of the lookup, and a write of the line in that time means it was
+// dirty when the lookup came.
+// Stores accepted this many cycles ahead of a load may reach the tags after it
+constexpr uint64_t kStoreAhead = 16;
+
+bool Model::clean_during(const LineState& ls, uint64_t t_acc, uint64_t t, int requester) const {
+  if (ls.committed.dirty || ls.committed.optional) return false;
+  for (size_t i = ls.settled; i < ls.stores.size(); ++i)
+    if (ls.stores[i].scope == kDev && ls.stores[i].t_acc < t) return false;
+  const uint64_t from = t_acc > kStoreAhead ? t_acc - kStoreAhead : 0;
+  for (const StoreRec& st : ls.stores)
+    if (st.t_acc >= from && st.t_acc < t) return false;
+  for (const AtomicSpan& span : ls.atomic_spans)
+    if (span.requester != requester && span.t_done >= from && span.t_acc < t) return false;
+  auto write = ls.write_cuts.lower_bound(from);
+  return write == ls.write_cuts.end() || write->first > t;
+}
+
+void Model::mshrs_idle(uint64_t t) {
+  if (!idle_runs_.empty() && idle_runs_.rbegin()->second + 1 == t)
+    idle_runs_.rbegin()->second = t;
+  else
+    idle_runs_[t] = t;
+}
+
+// A cycle in (from, to) in which no MSHR was live
+bool Model::mshrs_idle_between(uint64_t from, uint64_t to) const {
+  auto run = idle_runs_.upper_bound(to);
+  while (run != idle_runs_.begin()) {
+    --run;
+    if (run->second <= from) return false;
+    if (run->first < to) return true;
+  }
+  return false;
+}
+
+// A device load is refused on a line marked poisoned, or when a fill it
+// waited for was answered with an error. A link error or timeout leaves no
+// mark, and is taken here as the refusal of any later load of the line.
+bool Model::load_may_fail(const LineState& ls, uint64_t t_acc, uint64_t t) const {
+  for (const ErrorFill& e : ls.error_fills)
+    if (e.t < t && (e.t > t_acc || e.status != kCmplPoison)) return true;
+  return poison_marked(ls, t_acc, t, -1);
+}
+
 // A device atomic is refused on a line marked poisoned, or when the fill it
 // waited for was answered with an error. That fill is one answered while the
 // atomic was outstanding, or one answered before it with no good fill of the
-// line in between, whose MSHR the atomic may still have found live.
-bool Model::atomic_may_fail(const LineState& ls, uint64_t t_acc, uint64_t t) const {
-  if (ls.poison_t < t) return true;
+// line in between, whose MSHR the atomic may still have found live. The MSHR
+// of a poisoned fill was gone once a cycle with no MSHR live has passed.
+bool Model::atomic_may_fail(const LineState& ls, uint64_t t_acc, uint64_t t, int requester) const {
+  if (poison_marked(ls, t_acc, t, requester)) return true;
   for (const ErrorFill& e : ls.error_fills) {
     if (e.t > t) continue;
     if (e.t > t_acc) return true;
+    if (e.status == kCmplPoison && mshrs_idle_between(e.t + 2, t_acc)) continue;
     bool superseded = false;
     for (uint64_t f : ls.ok_fill_times) superseded |= f > e.t && f <= t_acc;
     if (!superseded) return true;
@@ -756,6 +838,7 @@ Line Model::fill_accepted(uint64_t t, int mshr, int status) {
   if (mshr_device_[mshr]) --device_reads_;
   if (status == kCmplOk) {
     ls.ok_fill_times.push_back(t);
+    if (mshr_device_[mshr]) ls.fetch_times.push_back(t);
     return l;
   }
   // A device atomic fetches again after a link error or timeout, so a fill
@@ -960,7 +1043,8 @@ void Model::process_write(uint64_t t, const Inc& inc, const WriteObs& w) {
   if (!acct_matches(lreq.acct, inc.acct) || lreq.acct.epoch != inc.acct.epoch)
     report_.error(t, where + ": write carries " + lreq.acct.str() + " but its increment " + inc.acct.str());
   if (!lreq.mask) report_.error(t, where + ": empty byte mask");
-  if (lreq.poison && ls.poison_t >= t) report_.error(t, where + ": poison set, but no fill of the line was poisoned");
+  if (lreq.poison && !marked_at_write(ls, w.t))
+    report_.error(t, where + ": poison set, but the line was not marked poisoned (no poisoned fill since its last fetch)");
   if (inc.from_pass && !pass_.active) report_.error(t, where + ": increment marked from_pass outside a pass");
   if (inc.from_pass && pass_.active) check_scan_saw(t, lreq.line, where);
   if (inc.from_inv) {
@@ -1266,6 +1350,7 @@ void Model::reset(uint64_t t) {
     ls.floor_from = kNever;
     ls.fill_times.clear();
     ls.ok_fill_times.clear();
+    ls.fetch_times.clear();
     ls.far_atomics.clear();
     ls.far_shown = FarAtomic();
     ls.last_write_t = 0;

@@ -120,6 +120,7 @@ struct LineState {
   uint64_t taint_t = kNever;
   std::vector<uint64_t> fill_times;
   std::vector<uint64_t> ok_fill_times;
+  std::vector<uint64_t> fetch_times;  // device fetches answered OK, which clear the poison mark
   // Reads seen on the link
   int reads = 0;
   // Far atomics performed at home, and the last write of the line seen on the link
@@ -229,6 +230,7 @@ class Model {
   Bytes lreq_accepted(uint64_t t, const Lreq& lreq);
   Line fill_accepted(uint64_t t, int mshr, int status);
   void gen_bump(uint64_t t) { bumps_.push_back(t); }
+  void mshrs_idle(uint64_t t);
   void inv_accepted_now(uint64_t t, const InvOp& op);
   void inv_finished_now(uint64_t t);
   void cpu_write(uint64_t t, Line line, int max_bytes, std::mt19937_64& rng);
@@ -264,7 +266,12 @@ class Model {
   bool home_legal(LineState& ls, int byte, uint8_t value, uint64_t from, uint64_t to) const;
   void check_load(uint64_t t, const Outstanding& o, const Rsp& rsp);
   void check_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp);
-  bool atomic_may_fail(const LineState& ls, uint64_t t_acc, uint64_t t) const;
+  bool atomic_may_fail(const LineState& ls, uint64_t t_acc, uint64_t t, int requester) const;
+  bool load_may_fail(const LineState& ls, uint64_t t_acc, uint64_t t) const;
+  bool poison_marked(const LineState& ls, uint64_t t_acc, uint64_t t, int requester) const;
+  bool marked_at_write(const LineState& ls, uint64_t t) const;
+  bool clean_during(const LineState& ls, uint64_t t_acc, uint64_t t, int requester) const;
+  bool mshrs_idle_between(uint64_t from, uint64_t to) const;
   void check_far_atomic(uint64_t t, const Outstanding& o, const Rsp& rsp);
   GpuImage image_before(const LineState& ls, size_t count) const;
   void rebuild_gpu(LineState& ls) const;
@@ -293,6 +300,7 @@ class Model {
   std::deque<std::pair<uint64_t, std::pair<Line, size_t>>> settle_queue_;
   std::set<Line> dirty_lines_;
   std::vector<uint64_t> bumps_;
+  std::map<uint64_t, uint64_t> idle_runs_;  // cycles with no MSHR live, first to last
   uint64_t last_reset_ = 0;
 
   std::deque<CycleRec> cycles_;

@@ -1073,6 +1073,98 @@ void test_atomics(Env& env, const Args&) {
 }
 
 // ---------------------------------------------------------------------------
+// A poisoned line is refused while it is current or dirty, and fetched again
+// once an acquire has made it stale and it is clean
+// ---------------------------------------------------------------------------
+void poison_bump(Env& env) {
+  env.request_bumps(1);
+  env.wait_for([&] { return env.bumps_left() == 0; }, 20000, "gen_bump");
+  env.run(4);
+}
+
+int poisoned_load(Env& env, Line line, Mask mask, int ctx) {
+  env.knobs.fill_poison = 1000;
+  int tag = env.load(line, mask, ctx);
+  wait_all(env, {tag});
+  env.knobs.fill_poison = 0;
+  return tag;
+}
+
+void test_poison_refetch(Env& env, const Args&) {
+  if (!env.wait_init()) return;
+  Line a = pool_line(30, 0), d = pool_line(31, 0), g = pool_line(32, 0);
+  env.cpu_lines = {a, d, g};
+
+  // Clean line: refused until an acquire, then fetched with the home's new bytes
+  int first = poisoned_load(env, a, kFull, 0);
+  expect_status(env, first, kRspSlverr, "load answered with poison");
+  int current = env.load(a, kFull, 0);
+  wait_all(env, {current});
+  expect_status(env, current, kRspSlverr, "load of a current poisoned line");
+  env.expect(reads_of(env, a) == 1, "load of a current poisoned line fetched it");
+  env.model.cpu_write(env.t, a, 64, env.rng);
+  poison_bump(env);
+  int stale = env.load(a, kFull, 0);
+  wait_all(env, {stale});
+  expect_status(env, stale, kRspOk, "load of a stale clean poisoned line");
+  env.expect(reads_of(env, a) == 2, text("load of a stale clean poisoned line fetched %d times in all, expected 2",
+                                         reads_of(env, a)));
+  int hit = env.load(a, kFull, 0);
+  wait_all(env, {hit});
+  expect_status(env, hit, kRspOk, "load after the line was fetched again");
+  env.expect(reads_of(env, a) == 2, "fetch of a poisoned line left it marked poisoned");
+
+  // The fetch again answered with poison marks the line again
+  poison_bump(env);
+  int again = poisoned_load(env, a, kFull, 0);
+  expect_status(env, again, kRspSlverr, "fetch again answered with poison");
+  int marked = env.load(a, kFull, 0);
+  wait_all(env, {marked});
+  expect_status(env, marked, kRspSlverr, "load after a poisoned fetch again");
+  env.expect(reads_of(env, a) == 3, "load of a line poisoned again fetched it");
+
+  // Partly dirty line: refused while dirty and while current, fetched once a
+  // release has written it back and an acquire has made it stale
+  int store = env.store(d, range_mask(0, 8), 2);
+  wait_all(env, {store});
+  int dirty_first = poisoned_load(env, d, kFull, 2);
+  expect_status(env, dirty_first, kRspSlverr, "load of a partly dirty line answered with poison");
+  poison_bump(env);
+  int dirty_stale = env.load(d, kFull, 2);
+  wait_all(env, {dirty_stale});
+  expect_status(env, dirty_stale, kRspSlverr, "load of a stale dirty poisoned line");
+  size_t writes = env.write_log.size();
+  env.start_pass(1u << 2, false);
+  env.drain(10000);
+  bool written = false;
+  for (size_t i = writes; i < env.write_log.size(); ++i)
+    if (env.write_log[i].second.line == d) written = true;
+  env.expect(written, "release did not write back the poisoned dirty line");
+  int reads_before = reads_of(env, d);
+  poison_bump(env);
+  int dirty_after = env.load(d, kFull, 2);
+  wait_all(env, {dirty_after});
+  expect_status(env, dirty_after, kRspOk, "load of a written-back poisoned line after an acquire");
+  env.expect(reads_of(env, d) == reads_before + 1, "load of a written-back poisoned line after an acquire did not fetch");
+
+  // Device atomic: refused on the current line, performed after an acquire
+  int atom_first = poisoned_load(env, g, kFull, 3);
+  expect_status(env, atom_first, kRspSlverr, "load answered with poison");
+  int refused = send_atomic(env, g, 1, 4, 0, 1, 0, 3);
+  wait_all(env, {refused});
+  expect_status(env, refused, kRspSlverr, "atomic on a current poisoned line");
+  poison_bump(env);
+  int performed = send_atomic(env, g, 1, 4, 0, 1, 0, 3);
+  wait_all(env, {performed});
+  expect_status(env, performed, kRspOk, "atomic on a stale clean poisoned line");
+  env.expect(reads_of(env, g) == 2, text("atomic on a stale clean poisoned line fetched %d times in all, expected 2",
+                                         reads_of(env, g)));
+  env.drain(20000);
+  env.start_pass(0, true);
+  env.drain(20000);
+}
+
+// ---------------------------------------------------------------------------
 // Retry queue: a load waiting on a held fill does not hold up retries whose
 // MSHR is already free
 // ---------------------------------------------------------------------------
@@ -1682,6 +1774,7 @@ const TestEntry kTests[] = {
     {"retry_order", test_retry_order},     {"atomic_refetch", test_atomic_refetch},
     {"retry_full", test_retry_full},       {"sys_atomic_pending", test_sys_atomic_pending},
     {"flush_replaced", test_flush_replaced}, {"retry_pressure", test_retry_pressure},
+    {"poison_refetch", test_poison_refetch},
 };
 
 }  // namespace
