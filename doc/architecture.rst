@@ -83,9 +83,9 @@ A miss, or a read whose bytes are not all valid, allocates an MSHR and writes th
 
 A lookup that must wait for an MSHR goes to the retry queue and replays from there. A retry at the head that still has to wait (for any free MSHR, or for the release of the MSHR it ran into) moves to the back of the queue in a cycle when the commit stage cannot push, so it never holds up a retry whose MSHR is already free. A retry that waits for any free MSHR lets a port request go first, at most three times in a row, as described under Read misses. A starved retry, described below, is the exception to both rules. The slice test retry_order shows it: loads whose fill returns after 100 cycles finish while retries of a line held for 3,000 cycles are still waiting ahead of them.
 
-A retry that waits for any free MSHR could wait without bound, because port loads and retries granted before it can take every MSHR that frees. We bound the wait with starvation and a reservation. Every entry that waits for a free MSHR counts the MSHR releases it sees in the queue, and after 64 of them (``RETRY_STARVE_FREES``) it is starved. A starved entry at the head never moves to the back and never yields to a port request. The MSHR table keeps one free MSHR for each starved entry in the queue and for each reserved retry in the read and compare stages, and an operation that is not a reserved retry takes an MSHR only while more are free than are kept, counting an MSHR released in the same cycle. Every retry that the arbiter grants from the waits for a free MSHR is reserved. A starved head is granted only when an MSHR is free beyond the reserved retries in flight, and any other head that waits for an MSHR only when one is free beyond those and the starved entries, so a reserved retry always finds a free MSHR at the compare stage, and the starved entries take the kept MSHRs in queue order.
+A retry that waits for any free MSHR could wait without bound, because port loads and retries granted before it can take every MSHR that frees. We bound the wait with starvation and a reservation. Every entry that waits for a free MSHR counts the MSHR releases it sees in the queue, and after 64 of them (``RETRY_STARVE_FREES``) it is starved. Entries starve in queue order: when an entry starves, every entry ahead of it that waits for a free MSHR starves with it, because those reach the head first and would otherwise take the MSHRs kept for it. A starved entry at the head never moves to the back and never yields to a port request. The MSHR table keeps one free MSHR for each starved entry in the queue and for each reserved retry in the read and compare stages, and an operation that is not a reserved retry takes an MSHR only while more are free than are kept, counting an MSHR released in the same cycle. Every retry that the arbiter grants from the waits for a free MSHR is reserved. A starved head is granted only when an MSHR is free beyond the reserved retries in flight, and any other head that waits for an MSHR only when one is free beyond those and the starved entries, so a reserved retry always finds a free MSHR at the compare stage, and the starved entries take the kept MSHRs in queue order.
 
-The bound, in releases, is as follows. When an entry starves, let W be the number of reserved retries in flight plus the entries ahead of it that wait for a free MSHR, starved or not (W is at most 15, because the queue and the loads in flight hold at most 16). Once W + 1 more releases have passed, enough MSHRs are free for it in every cycle until it is granted, and no other operation can take them. An entry therefore has its MSHR kept at most 64 + 16 = 80 releases after it began to wait. In cycles, the bound is proved only for the head: a starved head with its MSHR kept is granted within 23 cycles in which the pipeline takes an operation (the arbiter proof), and it takes the MSHR two stage advances later. Before it reaches the head, the entries ahead of it leave in their own turns or move to the back, and that part is measured, not proved. The retry checker checks the release bound in every slice and top-level test (``a_starved_release_bound``, ``a_release_bound`` and ``a_reserved_finds_mshr``) and prints the largest figures at the end of a run.
+The bound, in releases, is as follows. When an entry starves, let W be the number of reserved retries in flight plus the entries ahead of it that wait for a free MSHR, which have all starved by then (W is at most 15, because the queue and the loads in flight hold at most 16). The entry needs W + 1 free MSHRs, one for each of those and its own. That need never grows, because a head granted ahead of it only moves from the queue to the reserved retries, every later entry that waits for an MSHR stands behind it, and the need falls as the reserved retries take their MSHRs. While no more MSHRs are free than are kept, no other operation can take one, so each release brings it one closer. Once W + 1 more releases have passed, enough MSHRs are free for it in every cycle until it is granted. For example, an entry that starves with two waiting entries ahead of it and one reserved retry in the compare stage is covered at the latest four releases later. An entry therefore has its MSHR kept at most 64 + 16 = 80 releases after it began to wait. In cycles, the bound is proved only for the head: a starved head with its MSHR kept is granted within 23 cycles in which the pipeline takes an operation (the arbiter proof), and it takes the MSHR two stage advances later. Before it reaches the head, the starved entries ahead of it leave in their own turns, and that part is measured, not proved. The retry checker checks the release bound in every slice and top-level test (``a_starved_release_bound``, ``a_release_bound`` and ``a_reserved_finds_mshr``) and prints the largest figures at the end of a run. The slice tests retry_pressure_order_seed103 and retry_pressure_order_seed107 put waiting entries that have seen fewer than 64 releases ahead of an entry that starves.
 
 The queue (``bth_slice_retry``) keeps its entries in a RAM FIFO of 17 rows, one more than the 16 entries that the admission rule lets the pipeline hold, so the head can move to the back even when all 16 entries wait. The slice test retry_full fills the queue with waiting atomics and system-scope operations and releases their fetches from the back of the queue, and every operation must finish within 300 cycles of its release.
 
@@ -242,7 +242,7 @@ With both changes a fill leaves the link 2 cycles after its completion arrives w
 
 The compare stage may now allocate the MSHR that the fill engine releases in the same cycle, where it would otherwise send a load to the retry queue for want of a free MSHR. The fill's last data write is ordered by the bank grant of that cycle, and the new owner writes the MSHR's payload only in its commit step, so the table applies the allocation after the release and the filled mark of that cycle. An entry that waits for the release was pushed from the compare stage's view of the cycle before, so it still hears the release. With every release open to the compare stage, the weaker link of the large build reached 81.1% with a new ID per load, 80.9% with four IDs per port and 81.7% with random IDs, but 76.5% with one ID per port. Port loads then took nearly every release, and a retry that waits for a free MSHR asks for the tag pipeline only when the table shows one free, so the oldest lines of an ID waited longest and held the port's later ones. Leaving the released MSHR free whenever the head of the retry queue waits for a free MSHR gave 79.9% with a new ID per load, with four IDs and with one ID per port, and 80.7% with random IDs. The design now leaves a release free only once such a head has waited four cycles since the last retry for a free MSHR went in, and the weaker link reaches 80.1% with a new ID per load and with four IDs per port, 80.0% with one ID per port and 80.6% with random IDs, against 79.7% and 80.3% before, and the small build 85.0% with a new ID per load (``make build/top_perf_read_miss_large/result`` and its variants). The release decides between allocation and retry late in the compare stage's cycle, and the slice's synthesis has not been run on this change. Because an MSHR can now be busy across two owners without a free cycle, the probes give its mean life as the occupancy over the allocations.
 
-The bound on a retry's wait for a free MSHR (Tag pipeline) costs throughput wherever retries starve early, because an MSHR kept for a retry reaches it through the arbitration and read stages, two cycles after its release, where a port load in the compare stage would have taken it at once. On the weaker link of the large build with a new ID per load, a reservation for every retry that waits for a free MSHR, with the head parked, gave 75.8% (78.8% on the small build). Starvation after 8 releases gave 78.5% (80.8%), after 32 releases 79.7%, and after 64 releases 80.4%. With the release hold described above kept beside starvation after 64 releases, the large build gave 79.5% with a new ID per load, with four IDs and with one ID per port, and 80.4% with random IDs. The hold is therefore gone. A retry head that waits for a free MSHR now asks for the pipeline when an MSHR frees in the same cycle, and the MSHR is then reserved for it, which does the hold's work for the oldest lines of an ID. The design starves a retry after 64 releases, and the weaker link of the large build reaches 80.4% with a new ID per load, with four IDs and with one ID per port, and 80.5% with random IDs, and the small build 85.0% in all four (``make build/top_perf_read_miss_large/result`` and its variants). In top_perf_read_miss_large five retries starved in one slice and one in the other.
+The bound on a retry's wait for a free MSHR (Tag pipeline) costs throughput wherever retries starve early, because an MSHR kept for a retry reaches it through the arbitration and read stages, two cycles after its release, where a port load in the compare stage would have taken it at once. On the weaker link of the large build with a new ID per load, a reservation for every retry that waits for a free MSHR, with the head parked, gave 75.8% (78.8% on the small build). Starvation after 8 releases gave 78.5% (80.8%), after 32 releases 79.7%, and after 64 releases 80.4%. With the release hold described above kept beside starvation after 64 releases, the large build gave 79.5% with a new ID per load, with four IDs and with one ID per port, and 80.4% with random IDs. The hold is therefore gone. A retry head that waits for a free MSHR now asks for the pipeline when an MSHR frees in the same cycle, and the MSHR is then reserved for it, which does the hold's work for the oldest lines of an ID. The design starves a retry after 64 releases, together with the waiting entries ahead of it, and the weaker link of the large build reaches 80.5% with a new ID per load, with random IDs, with four IDs and with one ID per port, and the small build 85.0% in all four (``make build/top_perf_read_miss_large/result`` and its variants). Over the address sets of ``+seed=1`` to ``+seed=40`` its median is 80.1% and its minimum 78.4%, as when only the entry that had seen 64 releases starved. Keeping a free MSHR for every waiting entry while any entry was starved held the bound as well, but lowered that median to 79.9%. In top_perf_read_miss_large five retries starved in one slice and none in the other.
 
 Budgets
 =======

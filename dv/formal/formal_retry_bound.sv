@@ -319,8 +319,10 @@ module formal_retry_bound
   end
 
   // Order model: the followed retry's place, the entries ahead of it that
-  // wait for an MSHR and the releases each has seen
+  // wait for an MSHR, the releases each has seen and which have starved
   logic [        SLOTS-1:0] model_wait_q;
+  logic [        SLOTS-1:0] model_starved_q;
+  logic [        SLOTS-1:0] model_starved_next;
   logic [        SLOTS-1:0] model_track_q;
   logic [SLOTS-1:0][TRACK_W-1:0] model_frees_q;
   logic [  COUNT_W-1:0] model_count_q;
@@ -331,35 +333,50 @@ module formal_retry_bound
 
   always_comb begin
     logic [COUNT_W-1:0] size;
+    logic starved_behind;
     model_wait_next  = model_wait_q;
+    model_starved_next = model_starved_q;
     model_track_next = model_track_q;
     model_frees_next = model_frees_q;
     size = model_count_q;
     if (pop_valid && pop_ready) begin
       for (int slot = 0; slot < SLOTS - 1; slot++) begin
         model_wait_next[slot]  = model_wait_q[slot+1];
+        model_starved_next[slot] = model_starved_q[slot+1];
         model_track_next[slot] = model_track_q[slot+1];
         model_frees_next[slot] = model_frees_q[slot+1];
       end
       model_wait_next[SLOTS-1]  = 1'b0;
+      model_starved_next[SLOTS-1] = 1'b0;
       model_track_next[SLOTS-1] = 1'b0;
       model_frees_next[SLOTS-1] = '0;
       size = size - COUNT_W'(1);
     end
     if (rotate) begin
       model_wait_next[size]  = model_wait_q[0];
+      model_starved_next[size] = model_starved_q[0];
       model_track_next[size] = model_track_q[0];
       model_frees_next[size] = model_frees_q[0];
       size = size + COUNT_W'(1);
     end else if (push_valid) begin
       model_wait_next[size]  = s3_wait_q;
+      model_starved_next[size] = 1'b0;
       model_track_next[size] = track_push;
       model_frees_next[size] = '0;
       size = size + COUNT_W'(1);
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (release_fire && model_wait_next[slot] && model_frees_next[slot] != TRACK_W'(STARVE)) begin
+      if (release_fire && model_wait_next[slot] && !model_starved_next[slot]) begin
         model_frees_next[slot] = model_frees_next[slot] + TRACK_W'(1);
+        model_starved_next[slot] = model_frees_next[slot] == TRACK_W'(STARVE);
+      end
+    end
+    // Every waiting entry ahead of a starved one starves with it
+    starved_behind = 1'b0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (model_wait_next[slot]) begin
+        model_starved_next[slot] = model_starved_next[slot] || starved_behind;
+        starved_behind = model_starved_next[slot];
       end
     end
     model_count_next = size;
@@ -368,11 +385,13 @@ module formal_retry_bound
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_wait_q  <= '0;
+      model_starved_q <= '0;
       model_track_q <= '0;
       model_frees_q <= '0;
       model_count_q <= '0;
     end else begin
       model_wait_q  <= model_wait_next;
+      model_starved_q <= model_starved_next;
       model_track_q <= model_track_next;
       model_frees_q <= model_frees_next;
       model_count_q <= model_count_next;
@@ -380,9 +399,8 @@ module formal_retry_bound
   end
 
   // The followed retry: MSHRs it needs (the reserved retries in flight, the
-  // starved entries ahead of it and its own), what it was owed when it
-  // starved (the reserved retries in flight, every waiting entry ahead of
-  // it and its own), and the releases since
+  // entries ahead of it that wait for one and its own), what it was owed
+  // when it starved (as many as it then needed), and the releases since
   logic               track_starved;
   logic [TRACK_W-1:0] need;
   logic [TRACK_W-1:0] owed_now;
@@ -399,21 +417,18 @@ module formal_retry_bound
   always_comb begin
     logic ahead;
     need = TRACK_W'(s1_reserved_q) + TRACK_W'(s2_reserved_q) + TRACK_W'(1);
-    owed_now = need;
     track_starved = 1'b0;
     ahead = 1'b1;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (model_track_q[slot]) begin
         ahead = 1'b0;
-        track_starved = model_frees_q[slot] == TRACK_W'(STARVE);
-      end
-      if (ahead && model_wait_q[slot] && model_frees_q[slot] == TRACK_W'(STARVE)) begin
-        need = need + TRACK_W'(1);
+        track_starved = model_starved_q[slot];
       end
       if (ahead && model_wait_q[slot]) begin
-        owed_now = owed_now + TRACK_W'(1);
+        need = need + TRACK_W'(1);
       end
     end
+    owed_now = need;
   end
 
   assign available = TRACK_W'(free_count) + TRACK_W'(release_fire && take_release_enable);
@@ -465,7 +480,7 @@ module formal_retry_bound
       end
       assert (model_count_q == count);
       if (pop_valid && model_count_q != '0) begin
-        assert (pop_wait.starved == (model_wait_q[0] && model_frees_q[0] == TRACK_W'(STARVE)));
+        assert (pop_wait.starved == (model_wait_q[0] && model_starved_q[0]));
         assert (pop_entry.wait_mshr == model_wait_q[0]);
       end
 

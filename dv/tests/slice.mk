@@ -60,6 +60,14 @@ slice_retry_pressure.args := +test=retry_pressure +seed=1 +cycles=30000
 slice_retry_pressure_fixed.build := slice_init
 slice_retry_pressure_fixed.args := +test=retry_pressure +seed=7 +cycles=40000 +fresh=90 +fill_min=600 +fill_max=600
 
+# Retry pressure with nearly every load a new line, on seeds whose queues put
+# waiting entries ahead of a starved entry that starve later themselves
+TESTS += slice_retry_pressure_order_seed103 slice_retry_pressure_order_seed107
+slice_retry_pressure_order_seed103.build := slice_init
+slice_retry_pressure_order_seed103.args := +test=retry_pressure +seed=103 +cycles=20000 +fresh=95 +fill_min=400 +fill_max=400
+slice_retry_pressure_order_seed107.build := slice_init
+slice_retry_pressure_order_seed107.args := +test=retry_pressure +seed=107 +cycles=20000 +fresh=90 +fill_min=600 +fill_max=600
+
 # Random traffic on fixed seeds, with backpressure, errors and resets
 TESTS += slice_random_seed1 slice_random_seed2 slice_random_seed3 slice1_random_seed4 slice_small_random_seed5
 TESTS += slice_random_hot_seed6 slice_random_hot_seed13 slice_random_hot_seed14 slice_random_hot_seed23 \

@@ -52,13 +52,12 @@ module bth_slice_retry_chk
   // Wait for a free MSHR
   // A model of the queue order, kept from the handshakes alone, follows each
   // entry that waits for a free MSHR: the releases it sees, its starvation
-  // after RETRY_STARVE_FREES of them, and whether enough MSHRs are free for
-  // it. Those are one for each reserved retry in flight, one for each
-  // starved entry ahead of it, and its own, counting a release of the same
-  // cycle that the compare stage may take (one it may not take counts from
-  // the next cycle). When it starves, an entry is owed one MSHR for each
-  // reserved retry in flight and each entry ahead of it that waits for one,
-  // starved or not, and one for itself. Checked: once it has seen that many
+  // after RETRY_STARVE_FREES of them or with a waiting entry behind it, and
+  // whether enough MSHRs are free for it. Those are one for each reserved
+  // retry in flight, one for each entry ahead of it that waits for one, and
+  // its own, counting a release of the same cycle that the compare stage may
+  // take (one it may not take counts from the next cycle). When it starves,
+  // an entry is owed that many MSHRs. Checked: once it has seen that many
   // releases since it starved, and so within FREE_BOUND releases of its
   // push, enough MSHRs are free for it in every cycle until it is granted,
   // and a reserved retry finds a free MSHR at the compare stage.
@@ -116,10 +115,10 @@ module bth_slice_retry_chk
 
   // Checks on the queue as it stands, and its order after this cycle
   always_comb begin
-    int unsigned starved_ahead;
     int unsigned waiters_ahead;
     int unsigned size;
     logic covered;
+    logic starved_behind;
     entry_model_t marked [RETRY_SLOTS];
     reserved_short = reserved_s2 && available == 0;
     covered = 1'b0;
@@ -128,7 +127,6 @@ module bth_slice_retry_chk
     frees_over = 1'b0;
 
     // MSHRs free for each starved entry, with this cycle's release
-    starved_ahead = 0;
     waiters_ahead = 0;
     for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
       marked[slot] = model_q[slot];
@@ -141,7 +139,7 @@ module bth_slice_retry_chk
           marked[slot].owed = inflight + waiters_ahead + 1;
         end
         if (model_q[slot].starved) begin
-          covered = available >= inflight + starved_ahead + 1;
+          covered = available >= inflight + waiters_ahead + 1;
           if (covered && !model_q[slot].kept) begin
             marked[slot].kept = 1'b1;
             marked[slot].kept_cycle = cycle_q;
@@ -152,7 +150,6 @@ module bth_slice_retry_chk
           if (!covered && model_q[slot].frees + marked[slot].owed_frees >= FREE_BOUND) begin
             frees_over = 1'b1;
           end
-          starved_ahead = starved_ahead + 1;
         end
         waiters_ahead = waiters_ahead + 1;
       end
@@ -178,13 +175,21 @@ module bth_slice_retry_chk
     end
     model_count_next = size;
 
-    // Releases counted towards starvation. In its first cycle starved an
-    // entry is owed the MSHRs it then needs, as the checks above set.
+    // Releases counted towards starvation, and every waiting entry ahead of
+    // a starved one starves with it. In its first cycle starved an entry is
+    // owed the MSHRs it then needs, as the checks above set.
     for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
       if (slot < int'(size) && model_next[slot].wait_mshr && release_valid
           && !model_next[slot].starved) begin
         model_next[slot].frees = model_next[slot].frees + 1;
         model_next[slot].starved = model_next[slot].frees == RETRY_STARVE_FREES;
+      end
+    end
+    starved_behind = 1'b0;
+    for (int slot = RETRY_SLOTS - 1; slot >= 0; slot--) begin
+      if (slot < int'(size) && model_next[slot].wait_mshr) begin
+        model_next[slot].starved = model_next[slot].starved || starved_behind;
+        starved_behind = model_next[slot].starved;
       end
     end
   end

@@ -5,8 +5,9 @@
 // waits. The queue has one slot more than the pipeline ever fills, so a
 // waiting head can always go to the back, also with every entry waiting. An
 // entry that waits for a free MSHR counts the releases it sees, and after
-// STARVE_FREES of them it starves: it no longer goes to the back, and
-// the slice keeps a free MSHR for each starved entry.
+// STARVE_FREES of them it starves, and so does every waiting entry ahead of
+// it. A starved entry no longer goes to the back, and the slice keeps a free
+// MSHR for each starved entry.
 module bth_slice_retry
   import bth_pkg::*;
   import bth_slice_pkg::*;
@@ -48,6 +49,9 @@ module bth_slice_retry
   retry_wait_t                     wait_in;
   logic                            fifo_full;
   logic                            fifo_empty;
+  logic         [SLOT_W-1:0]       head_next;
+  logic         [ SLOTS-1:0]       from_head;
+  retry_wait_t  [ SLOTS-1:0]       wait_next;
 
   function automatic logic [SLOT_W-1:0] next_slot(logic [SLOT_W-1:0] slot);
     return (slot == SLOT_W'(SLOTS - 1)) ? '0 : slot + SLOT_W'(1);
@@ -125,19 +129,45 @@ module bth_slice_retry
     end
   end
 
+  // Entries starve in queue order, so that the MSHRs kept for a starved
+  // entry are never taken by an entry ahead of it that starves later. Slot
+  // other is behind slot in next cycle's order when the head then stands in
+  // the part of the ring that reaches slot first, which needs only the
+  // compare of the head with each slot number.
+  assign head_next = pop_fire ? next_slot(head_q) : head_q;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      from_head[slot] = head_next <= SLOT_W'(slot);
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (push_fire && tail_q == SLOT_W'(slot)) begin
+        wait_next[slot] = wait_in;
+      end else if (pop_fire && head_q == SLOT_W'(slot)) begin
+        wait_next[slot] = '0;
+      end else begin
+        wait_next[slot] = heard(wait_q[slot], release_valid, release_index, release_failed);
+      end
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int other = 0; other < SLOTS; other++) begin
+        if (other != slot && wait_next[other].starved && wait_next[slot].wait_mshr
+            && ((other > slot) ? (from_head[slot] || !from_head[other])
+                               : (from_head[slot] && !from_head[other]))) begin
+          wait_next[slot].starved = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q <= '0;
     end else begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        if (push_fire && tail_q == SLOT_W'(slot)) begin
-          wait_q[slot] <= wait_in;
-        end else if (pop_fire && head_q == SLOT_W'(slot)) begin
-          wait_q[slot] <= '0;
-        end else if (release_valid) begin
-          wait_q[slot] <= heard(wait_q[slot], release_valid, release_index, release_failed);
-        end
-      end
+      wait_q <= wait_next;
     end
   end
 
