@@ -196,8 +196,8 @@ Measured with ``make model`` on the 8-core build machine while several simulator
      - run
    * - messages
      - 7,305,056
-     - 30,555,655
-     - 235 s
+     - 30,555,807
+     - 330 s
    * - pipeline
      - 436,222
      - 862,242
@@ -257,7 +257,7 @@ Each case of the design review is reachable, and every cover below was hit in th
      - empty release drains a shared write, which sits in the rule by which an empty release skips the scan
      - messages
    * - other
-     - store lands behind the scan pointer. Flush finds its frame changed since the row read. Poisoned line written back. Far atomic cancelled after its writeback failed. Tag read waits for the tag write of compare. Data read waits for its bank. Store to a pending frame sets keep bits. Store updates a frame whose flush is in the data stages. Row read in the cycle a store writes the leaf bitmap. Pass starts in the cycle a store sets its summary. Load of a stale line allocates over its dirty bytes. Acquire waits for a fill of the generation it would reuse
+     - store lands behind the scan pointer. Flush finds its frame changed since the row read. Poisoned line written back. Stale clean poisoned line fetched again. Far atomic cancelled after its writeback failed. Tag read waits for the tag write of compare. Data read waits for its bank. Store to a pending frame sets keep bits. Store updates a frame whose flush is in the data stages. Row read in the cycle a store writes the leaf bitmap. Pass starts in the cycle a store sets its summary. Load of a stale line allocates over its dirty bytes. Acquire waits for a fill of the generation it would reuse
      - both
 
 What the models leave out

@@ -1350,7 +1350,8 @@ end;
 ruleset c: context_t; b: byte_t do
   rule "load miss"
     full_set() & operations < operation_budget()
-    & !frame[0].pending & !byte_valid(0, b) & !(frame[0].valid & frame[0].poison) & room(0, 1)
+    & !frame[0].pending & !byte_valid(0, b)
+    & !(frame[0].valid & frame[0].poison & (current(0) | any_dirty(0))) & room(0, 1)
   ==>
   var
     r: request_t;
@@ -1363,6 +1364,10 @@ ruleset c: context_t; b: byte_t do
         f.shared := false;
         f.dirty[0] := false;
         f.dirty[1] := false;
+      end;
+      if f.poison then
+        cover "stale clean poisoned line fetched again" true;
+        f.poison := false;
       end;
       f.full_valid := true;
       f.age := 0;

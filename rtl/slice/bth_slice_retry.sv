@@ -49,7 +49,6 @@ module bth_slice_retry
   retry_wait_t                     wait_in;
   logic                            fifo_full;
   logic                            fifo_empty;
-  logic         [SLOT_W-1:0]       head_next;
   logic         [ SLOTS-1:0]       from_head;
   retry_wait_t  [ SLOTS-1:0]       wait_next;
 
@@ -131,14 +130,14 @@ module bth_slice_retry
 
   // Entries starve in queue order, so that the MSHRs kept for a starved
   // entry are never taken by an entry ahead of it that starves later. Slot
-  // other is behind slot in next cycle's order when the head then stands in
-  // the part of the ring that reaches slot first, which needs only the
-  // compare of the head with each slot number.
-  assign head_next = pop_fire ? next_slot(head_q) : head_q;
-
+  // other is behind slot when the head stands in the part of the ring that
+  // reaches slot first, which needs only the compare of the head with each
+  // slot number. The current head serves for next cycle's order as well,
+  // because a popped head's slot is emptied and a rotated head is written
+  // at the tail, and it keeps the grant off this path.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      from_head[slot] = head_next <= SLOT_W'(slot);
+      from_head[slot] = head_q <= SLOT_W'(slot);
     end
   end
 
