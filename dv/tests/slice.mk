@@ -13,7 +13,7 @@ SLICE_TB_SOURCES := rtl/common/bth_pkg.sv -f rtl/common/common.f -f $(MODEL_LIST
 
 SLICE_TB_DIRECTED := init load_store evict system release acquire gen_wrap scrub_lead range_walk \
   fill_errors atomics hit_perf clean_status mshr_full mshr_status retry_order atomic_refetch \
-  retry_full sys_atomic_pending flush_replaced
+  retry_full sys_atomic_pending flush_replaced poison_refetch
 
 # slice_tb_test PREFIX, OWNER, NAME: one directed test on the build of OWNER
 define slice_tb_test
@@ -59,6 +59,14 @@ slice_retry_pressure.build := slice_init
 slice_retry_pressure.args := +test=retry_pressure +seed=1 +cycles=30000
 slice_retry_pressure_fixed.build := slice_init
 slice_retry_pressure_fixed.args := +test=retry_pressure +seed=7 +cycles=40000 +fresh=90 +fill_min=600 +fill_max=600
+
+# Retry pressure with nearly every load a new line, on seeds whose queues put
+# waiting entries ahead of a starved entry that starve later themselves
+TESTS += slice_retry_pressure_order_seed103 slice_retry_pressure_order_seed107
+slice_retry_pressure_order_seed103.build := slice_init
+slice_retry_pressure_order_seed103.args := +test=retry_pressure +seed=103 +cycles=20000 +fresh=95 +fill_min=400 +fill_max=400
+slice_retry_pressure_order_seed107.build := slice_init
+slice_retry_pressure_order_seed107.args := +test=retry_pressure +seed=107 +cycles=20000 +fresh=90 +fill_min=600 +fill_max=600
 
 # Random traffic on fixed seeds, with backpressure, errors and resets
 TESTS += slice_random_seed1 slice_random_seed2 slice_random_seed3 slice1_random_seed4 slice_small_random_seed5
