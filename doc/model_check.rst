@@ -18,7 +18,9 @@ The scope engine keeps, per context, a queued release (later releases merge into
 
 Each link has one read and one write tracker, one queue per slice and link pair with two entries and one aside slot, and the same-line rule at the queue head. Requests are aged from their entry into the link, so a request may expire in its queue, in the aside slot or in its tracker. An expiry counts as one of the run's faults, except behind an answer that will never come, where it is free. A tracker that times out answers its requester and stays held, with its same-line entry, until the late answer arrives. After a reset of the bridge alone the link runs the link-reset handshake while the socket still holds old requests.
 
-Each socket's home agent holds up to two requests and answers them in any order. It may refuse a write with or without applying it, answer a read with poison, or lose an answer. A write of a poisoned line is answered with POISON. A CPU agent reads the home image whenever a release that covers the watched store has completed (see Checks).
+Each socket's home agent holds up to two requests and answers them in any order. It may refuse a write with or without applying it, answer a read with poison, or lose an answer. A write of a poisoned line is answered with POISON. A read answered with good data after a poisoned one stands for a line that the host has repaired. A CPU agent reads the home image whenever a release that covers the watched store has completed (see Checks).
+
+A poisoned answer marks the frame, and a marked frame refuses loads while it is current or dirty. A load of a clean marked frame that an acquire has made stale fetches it like any stale frame, and the fetch clears the mark, which a poisoned answer to it sets again. The mark also goes when the frame leaves the cache.
 
 The GPU side issues device-scope and system-scope stores, device-scope loads, system-scope atomics, evictions, releases, acquires and range invalidations, each at any time.
 
@@ -34,7 +36,7 @@ Abstractions
 Configurations
 --------------
 
-Five start states fix the configuration of a run. All five are explored in one run of ``make model``. The budgets bound how many GPU operations (stores, load misses, atomics, evictions) and commands (releases, acquires, range invalidations) a run may issue, which keeps every run finite while every interleaving within the budget is explored.
+Six start states fix the configuration of a run. All six are explored in one run of ``make model``. The budgets bound how many GPU operations (stores, load misses, atomics, evictions) and commands (releases, acquires, range invalidations) a run may issue, which keeps every run finite while every interleaving within the budget is explored.
 
 .. list-table::
    :header-rows: 1
@@ -82,6 +84,13 @@ Five start states fix the configuration of a run. All five are explored in one r
      - 1
      - 0
      - device stores, evictions and releases only
+   * - poison
+     - split
+     - 3
+     - 2
+     - 1
+     - 0
+     - loads and system-scope stores of line 0, releases and acquires only, and the one fault is a poisoned read
 
 Pipeline model
 ==============
@@ -146,8 +155,11 @@ Checks
      - invariant on the frames (messages) and assertion on every load hit (pipeline) that clean bytes come from a fetch after the last acquire
      - both
    * - a load sees the last release it must observe
-     - a load by the watched store's context, or by a context whose acquire followed a covering release, returns the watched byte or newer, unless the byte was lost
+     - a load by the watched store's context, or by a context whose acquire followed a covering release, returns the watched byte or newer, unless the byte was lost or the fill was poisoned. A load that fetches a line once marked poisoned is checked in the same way
      - both
+   * - a poisoned line is fetched again once stale
+     - invariant: a load is refused only on a dirty line or on one fetched since the last acquire. Assertion on every fill that is not poisoned: the line is not marked
+     - messages
    * - home image after a release
      - the CPU agent's read: after a covering release reports ok, home holds the watched byte or newer
      - messages
@@ -184,7 +196,7 @@ A covering release is a release of the watched store's context accepted after th
 Results
 =======
 
-Measured with ``make model`` on the 8-core build machine while several simulator builds shared it. Generating and compiling the two checkers took 206 s more in that run, which is not part of the 300-second limit.
+Measured with ``make model`` on the 8-core build machine while other jobs shared it. Generating and compiling the two checkers took 181 s more in that run, which is not part of the 300-second limit.
 
 .. list-table::
    :header-rows: 1
@@ -195,15 +207,15 @@ Measured with ``make model`` on the 8-core build machine while several simulator
      - rules fired
      - run
    * - messages
-     - 7,305,056
-     - 30,555,655
-     - 235 s
+     - 7,435,068
+     - 31,097,589
+     - 155 s
    * - pipeline
      - 436,222
      - 862,242
-     - 16 s
+     - 13 s
 
-Every invariant, assertion and cover passed, and neither model deadlocked. The pipeline model was also run once outside ``make model`` with a budget of three port operations: 13,346,870 states, 551 s, no error.
+Every invariant, assertion and cover passed, and neither model deadlocked. The messages model's run time follows the machine's load, and it took 271 s in a run of ``make model`` under a heavier load. The poison configuration alone, run outside ``make model`` from a copy that starts only in that configuration, has 129,932 states. The pipeline model was also run once outside ``make model`` with a budget of three port operations: 13,346,870 states, 551 s, no error.
 
 Covers
 ------
@@ -257,7 +269,7 @@ Each case of the design review is reachable, and every cover below was hit in th
      - empty release drains a shared write, which sits in the rule by which an empty release skips the scan
      - messages
    * - other
-     - store lands behind the scan pointer. Flush finds its frame changed since the row read. Poisoned line written back. Far atomic cancelled after its writeback failed. Tag read waits for the tag write of compare. Data read waits for its bank. Store to a pending frame sets keep bits. Store updates a frame whose flush is in the data stages. Row read in the cycle a store writes the leaf bitmap. Pass starts in the cycle a store sets its summary. Load of a stale line allocates over its dirty bytes. Acquire waits for a fill of the generation it would reuse
+     - store lands behind the scan pointer. Flush finds its frame changed since the row read. Poisoned line written back. Load of a poisoned line refused. Load fetches a poisoned line that an acquire made stale. Load that must see the watched store refetches a line once poisoned. Far atomic cancelled after its writeback failed. Tag read waits for the tag write of compare. Data read waits for its bank. Store to a pending frame sets keep bits. Store updates a frame whose flush is in the data stages. Row read in the cycle a store writes the leaf bitmap. Pass starts in the cycle a store sets its summary. Load of a stale line allocates over its dirty bytes. Acquire waits for a fill of the generation it would reuse
      - both
 
 What the models leave out
@@ -271,7 +283,7 @@ What the models leave out
 * Same-line hash collisions (a false match only delays a request).
 * After a reset, the watched store is dropped and checking starts again with a new one, so releases completed before the reset are not checked after it.
 * After a release of the watched store's context reports a failure, that store is no longer checked.
-* The pipeline model has no eviction, system-scope operation or link: a flush reaches home in its data-write cycle, and a fill carries home data as of its fetch or later.
+* The pipeline model has no eviction, system-scope operation, link or poison: a flush reaches home in its data-write cycle, and a fill carries home data as of its fetch or later. The poison mark and its rule are checked in the messages model only, and the order of the compare stage's mark clear against a poisoned fill's tag write in the same set is not checked by either model.
 
 Findings
 ========
@@ -326,7 +338,7 @@ These rules were needed to make the models pass, or were chosen where the plan l
 Planted faults
 ==============
 
-Each known fault of the review was planted in a copy of the messages model outside the repository, and the copy was run with the same compiler flags. Depth is the number of rules in the counterexample.
+Each known fault of the review and two faults of the poison rule were planted in copies of the messages model outside the repository, and each copy was run with the same compiler flags. Depth is the number of rules in the counterexample.
 
 .. list-table::
    :header-rows: 1
@@ -364,6 +376,14 @@ Each known fault of the review was planted in a copy of the messages model outsi
      - found
      - 7
      - range invalidation completed before its line reached home
+   * - a marked line refuses every load, also when it is clean and stale
+     - found
+     - 5
+     - a load is refused on a clean line poisoned before the last acquire. The acquire overtook the fetch, so the poisoned answer marked a stale line
+   * - the fetch of a marked line keeps the mark
+     - found
+     - 8
+     - a clean fill left the line poisoned, on the good answer to the load that fetched the line again after an acquire
 
 Formal proofs of units
 ======================

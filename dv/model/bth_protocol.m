@@ -33,7 +33,7 @@ type
   home_fill_t: 0 .. home_slot_count;
 
   layout_t: enum { layout_split, layout_joint };
-  config_t: enum { config_release, config_queue, config_fault, config_reset, config_shared_failure };
+  config_t: enum { config_release, config_queue, config_fault, config_reset, config_shared_failure, config_poison };
   value_t: enum { value_old, value_new };
   payload_t: enum { payload_none, payload_old, payload_new };
   request_kind_t: enum { request_read, request_write, request_atomic };
@@ -59,6 +59,7 @@ type
     keep: mask_t;
     fetch_age: age_t;
     load_check: boolean;
+    refetch: boolean;
     data: value_t;
     fresh: boolean;
   end;
@@ -205,12 +206,14 @@ var
 -- Each start state fixes a configuration: the address layout, how many GPU
 -- operations, commands, faults and resets it allows, and which operations it
 -- uses. The shared-failure configuration only runs device stores, evictions
--- and releases.
+-- and releases. The poison configuration only runs loads and system-scope
+-- stores of line 0, releases and acquires, and its one fault is a poisoned
+-- read.
 
 function operation_budget(): 0 .. operation_limit;
 begin
   switch config
-  case config_release, config_queue: return 3;
+  case config_release, config_queue, config_poison: return 3;
   case config_shared_failure: return 4;
   else return 2;
   end;
@@ -223,7 +226,7 @@ end;
 
 function fault_budget(): 0 .. fault_limit;
 begin
-  if config = config_fault | config = config_shared_failure then
+  if config = config_fault | config = config_shared_failure | config = config_poison then
     return 1;
   end;
   return 0;
@@ -240,6 +243,22 @@ end;
 function full_set(): boolean;
 begin
   return config != config_shared_failure;
+end;
+
+function poison_only(): boolean;
+begin
+  return config = config_poison;
+end;
+
+function timing_fault_allowed(): boolean;
+begin
+  return faults < fault_budget() & !poison_only();
+end;
+
+function reply_allowed(reply: reply_t): boolean;
+begin
+  return reply = reply_good
+    | (faults < fault_budget() & (!poison_only() | reply = reply_poison));
 end;
 
 -- Address map
@@ -285,6 +304,13 @@ end;
 function byte_valid(l: line_t; b: byte_t): boolean;
 begin
   return frame[l].valid & !frame[l].pending & (frame[l].dirty[b] | current(l));
+end;
+
+-- A poisoned line refuses loads while it is current or dirty. A clean line
+-- that an acquire made stale is fetched again, and the fetch clears the mark.
+function refuses_load(l: line_t): boolean;
+begin
+  return frame[l].valid & !frame[l].pending & frame[l].poison & (current(l) | any_dirty(l));
 end;
 
 function current_value(): value_t;
@@ -352,6 +378,7 @@ begin
         undefine f.keep;
         undefine f.fetch_age;
         undefine f.load_check;
+        undefine f.refetch;
       end;
       if !current(l) then
         f.fresh := false;
@@ -957,12 +984,17 @@ begin
           returned := value;
           f.data := value;
         end;
-        if f.load_check & !lost & !poisoned & !f.poison then
+        if f.load_check & !lost & !poisoned then
           assert returned = value_new "load returned a byte older than a release it must observe";
+          if f.refetch then
+            cover "load that must see the watched store refetches a line once poisoned" true;
+          end;
         end;
       end;
       if poisoned then
         f.poison := true;
+      else
+        assert !f.poison "a clean fill left the line poisoned";
       end;
     else
       f.full_valid := false;
@@ -1245,6 +1277,7 @@ ruleset c: context_t; l: line_t; m: store_mask_t; system: boolean; watch: boolea
   rule "store"
     operations < operation_budget()
     & (l = 0 | (!system & m = 3))
+    & (system | !poison_only())
     & (!system | full_set())
     & (!watch | (l = 0 & in_mask(m, 0) & !watched))
     & (!system | room(l, 1))
@@ -1350,7 +1383,7 @@ end;
 ruleset c: context_t; b: byte_t do
   rule "load miss"
     full_set() & operations < operation_budget()
-    & !frame[0].pending & !byte_valid(0, b) & !(frame[0].valid & frame[0].poison) & room(0, 1)
+    & !frame[0].pending & !byte_valid(0, b) & !refuses_load(0) & room(0, 1)
   ==>
   var
     r: request_t;
@@ -1359,11 +1392,15 @@ ruleset c: context_t; b: byte_t do
     alias f: frame[0] do
       if !f.valid then
         f.valid := true;
-        f.poison := false;
         f.shared := false;
         f.dirty[0] := false;
         f.dirty[1] := false;
       end;
+      f.refetch := f.valid & f.poison;
+      if f.refetch then
+        cover "load fetches a poisoned line that an acquire made stale" true;
+      end;
+      f.poison := false;
       f.full_valid := true;
       f.age := 0;
       f.pending := true;
@@ -1385,7 +1422,7 @@ end;
 
 ruleset c: context_t; b: byte_t do
   rule "system atomic"
-    full_set() & operations < operation_budget() & !atomic_busy & !frame[0].pending & room(0, 2)
+    full_set() & !poison_only() & operations < operation_budget() & !atomic_busy & !frame[0].pending & room(0, 2)
   ==>
   var
     r: request_t;
@@ -1420,7 +1457,8 @@ end;
 
 ruleset l: line_t do
   rule "evict"
-    operations < operation_budget() & frame[l].valid & !frame[l].pending & (!any_dirty(l) | room(l, 1))
+    operations < operation_budget() & !poison_only()
+    & frame[l].valid & !frame[l].pending & (!any_dirty(l) | room(l, 1))
   ==>
   begin
     operations := operations + 1;
@@ -1689,7 +1727,7 @@ end;
 -- Range invalidation of line 0
 
 rule "range invalidation accepted"
-  full_set() & commands < command_budget() & range_state = range_idle
+  full_set() & !poison_only() & commands < command_budget() & range_state = range_idle
 ==>
 begin
   commands := commands + 1;
@@ -1812,7 +1850,7 @@ ruleset s: slice_t; k: socket_t do
   -- Aging runs from entry into the link queue. An expiry counts as a fault
   -- unless the link holds a tracker whose answer will never come.
   rule "aside request expires"
-    queue[s][k].aside_full & (faults < fault_budget() | link_stuck(k))
+    queue[s][k].aside_full & (timing_fault_allowed() | link_stuck(k))
   ==>
   var
     r: request_t;
@@ -1832,7 +1870,7 @@ end;
 
 ruleset s: slice_t; k: socket_t; i: queue_index_t do
   rule "queued request expires"
-    i < queue[s][k].fill & (faults < fault_budget() | link_stuck(k))
+    i < queue[s][k].fill & (timing_fault_allowed() | link_stuck(k))
   ==>
   var
     r: request_t;
@@ -1852,7 +1890,7 @@ end;
 ruleset k: socket_t do
   rule "write tracker times out"
     link[k].write_tracker.busy & !link[k].write_tracker.timed_out
-    & (faults < fault_budget() | link[k].write_tracker.lost)
+    & (timing_fault_allowed() | link[k].write_tracker.lost)
   ==>
   begin
     alias t: link[k].write_tracker do
@@ -1875,7 +1913,7 @@ ruleset k: socket_t do
 
   rule "read tracker times out"
     link[k].read_tracker.busy & !link[k].read_tracker.timed_out
-    & (faults < fault_budget() | link[k].read_tracker.lost)
+    & (timing_fault_allowed() | link[k].read_tracker.lost)
   ==>
   begin
     if !link[k].read_tracker.lost then
@@ -1904,7 +1942,7 @@ end;
 ruleset k: socket_t; i: home_index_t; reply: reply_t do
   rule "home answers a request"
     i < home[k].fill
-    & (reply = reply_good | faults < fault_budget())
+    & reply_allowed(reply)
     & !(reply = reply_poison & home[k].message[i].kind != request_read)
     & !(reply = reply_error_applied & home[k].message[i].kind != request_write)
   ==>
@@ -2057,6 +2095,14 @@ invariant "dirty bytes are in the leaf bitmap and in their writers' summaries"
   forall l: line_t do
     any_dirty(l) -> (leaf[l] & forall c: context_t do writer(l, c) -> covered(l, c) end)
   end;
+
+-- A load could be refused at any time, so its check is an invariant too. The
+-- fresh bit says the line was fetched after the last acquire.
+invariant "a load is refused only on a dirty line or one poisoned since the last acquire"
+  refuses_load(0) -> (any_dirty(0) | frame[0].fresh);
+
+cover "a load of a poisoned line is refused"
+  refuses_load(0);
 
 invariant "no clean line survives an acquire"
   forall l: line_t do
