@@ -86,6 +86,8 @@ module bth_link
   logic            [  CREDIT_W-1:0] read_credit_q;
   logic            [  CREDIT_W-1:0] write_credit_q;
   logic            [  CREDIT_W-1:0] hcmp_credit_q;
+  logic                             issue_rd_valid;
+  logic                             issue_wr_valid;
   logic                             issue_read_sent;
   logic                             issue_write_sent;
   logic                             hcmp_sent;
@@ -246,9 +248,9 @@ module bth_link
       .cmp_issue_write_discard_ready(cmp_issue_write_discard_ready),
       .issue_track_discard_elapsed      (issue_track_discard_elapsed),
       .issue_track_write_discard_elapsed(issue_track_write_discard_elapsed),
-      .bth_link_rd_valid        (bth_link_rd_valid),
+      .bth_link_rd_valid        (issue_rd_valid),
       .bth_link_rd_msg          (bth_link_rd_msg),
-      .bth_link_wr_valid        (bth_link_wr_valid),
+      .bth_link_wr_valid        (issue_wr_valid),
       .bth_link_wr_msg          (bth_link_wr_msg)
   );
 
@@ -368,8 +370,15 @@ module bth_link
 
   assign link_inb_hcmp_ready = link_running && hcmp_credit_q != '0;
   assign hcmp_sent = inb_link_hcmp_valid && link_inb_hcmp_ready;
-  assign bth_link_hcmp_valid = hcmp_sent;
   assign bth_link_hcmp_msg = inb_link_hcmp;
+
+  // Outbound valids
+  // A falling rst_n drops them at once, through one gate, because the clears
+  // reach the messages through the whole grant and can leave them unsettled
+  // at the next edge. The socket takes a message only with its valid.
+  assign bth_link_rd_valid = issue_rd_valid && rst_n;
+  assign bth_link_wr_valid = issue_wr_valid && rst_n;
+  assign bth_link_hcmp_valid = hcmp_sent && rst_n;
 
   // The buffer holds every message the grant allows. A socket that sends past
   // its credits loses the extra messages.

@@ -47,6 +47,7 @@ module bth_scope
   localparam int unsigned SHARED_INDEX = NUM_CTX;
 
   // Input stage
+  logic                                slots_sop_ready;
   logic                                slice_scope_inc_valid_p1      [  NUM_SLICES];
   acct_inc_t                           slice_scope_inc_p1            [  NUM_SLICES];
   logic                                link_scope_ack_valid_p1       [   NUM_LINKS];
@@ -63,6 +64,12 @@ module bth_scope
   logic            [      NUM_CTX-1:0] ctx_clean_all;
   logic                                shared_clean_all;
   logic                                init_done_all;
+
+  // Operation ready
+  // A falling rst_n drops it at once, through one gate, because the clears
+  // reach it through the slot grant and can leave it unsettled at the next
+  // edge.
+  assign bth_sop_ready = slots_sop_ready && rst_n;
 
   // Command slots
   logic            [      NUM_CTX-1:0] slots_release_ctx_queued;
@@ -187,7 +194,7 @@ module bth_scope
       .rst_n                    (rst_n),
       .sop_bth_valid            (sop_bth_valid),
       .sop_bth_op               (sop_bth_op),
-      .bth_sop_ready            (bth_sop_ready),
+      .bth_sop_ready            (slots_sop_ready),
       .bth_sop_cmpl_valid       (bth_sop_cmpl_valid),
       .bth_sop_cmpl             (bth_sop_cmpl),
       .sop_bth_cmpl_ready       (sop_bth_cmpl_ready),
