@@ -6,6 +6,21 @@ bathurst-ccb sits between a GPU's host-memory traffic and two CPU sockets. GPU r
 
 Everything runs on one clock, ``clk`` (360 MHz target), with one active-low reset, ``rst_n``.
 
+The system and the bridge share the cycle at every port. An input must settle within half a period after the rising edge of ``clk``, and the bridge settles its outputs within the other half, so the system has half a period from its register to a bridge input and from a bridge output to its register. The ports below differ, because a path runs through the bridge from them to an output in the same cycle, or through more logic than half a period allows. Times are in periods after the rising edge.
+
+============================================  ====================  =============================
+ports                                         settled by (periods)  left to the system's register
+============================================  ====================  =============================
+``rst_n`` (see Reset)                         0.1
+``link_bth_cmp_valid``, ``link_bth_cmp_msg``  0.3
+``gpu_bth_rready``                            0.35
+``sop_bth_valid``, ``sop_bth_op``             0.4
+``bth_link_rd_*``, ``bth_link_wr_*``          0.55                  0.45
+``bth_apb_prdata``, ``bth_apb_pslverr``       0.65                  0.35
+============================================  ====================  =============================
+
+As APB allows, ``bth_apb_prdata`` and ``bth_apb_pslverr`` may take two cycles from ``apb_bth_psel``, ``apb_bth_pwrite`` and ``apb_bth_paddr``, which hold from the setup phase through the access phase.
+
 Builds
 ======
 
@@ -31,7 +46,7 @@ Ports that repeat per GPU port or per link are packed arrays with the port or li
 port                      dir  width                    meaning
 ========================  ===  =======================  =================================================================================================
 ``clk``                   in   1                        clock
-``rst_n``                 in   1                        asynchronous reset, active low
+``rst_n``                 in   1                        reset, active low, asserted synchronously to ``clk``
 ``gpu_bth_aw*``           in   per AXI4                 AW channel: id 8, addr 48, len 8, size 3, burst 2, lock 1, cache 4, prot 3, qos 4, user 10, valid
 ``bth_gpu_awready``       out  1 per port
 ``gpu_bth_w*``            in                            W channel: data 256, strb 32, last, valid
@@ -446,7 +461,7 @@ full completion queue                                   Commands stay in the com
 Reset
 =====
 
-``rst_n`` resets every flop asynchronously and is released to the logic through a two-flop synchronizer. Reset discards the cache contents, dirty bytes included, and every queue, tracker, MSHR, counter and sticky status. A release or command in flight at reset never completes, and its completion is never posted.
+``rst_n`` must be asserted synchronously to ``clk``, from a register clocked by ``clk``, and must settle low within the time that the port timing table gives. Its fall clears every flop asynchronously, and before the next rising edge every valid and ready output settles, while messages and read data may still change. The link's valids fall through a single gate, so the socket never takes a message made partly before and partly after the reset, and ``bth_apb_pready`` falls, so an APB access in that cycle waits. The outputs of the host-access master are not settled then, because the memory behind it is reset together with ``rst_n``. Its rise may come at any time, because it is released to the logic through a two-flop synchronizer. Reset discards the cache contents, dirty bytes included, and every queue, tracker, MSHR, counter and sticky status. A release or command in flight at reset never completes, and its completion is never posted.
 
 Reset returns every register to its reset value and empties the command and completion queues. The captured error, the counters and the interrupt status are cleared, and ``bth_irq`` is low. ``bth_apb_pready`` is low from ``rst_n`` falling until the third rising edge of ``clk`` after ``rst_n`` rises (the two synchronizer edges and one more), so an access in that time waits, and nothing is written or popped. From that edge on ``bth_apb_pready`` is high, and an access whose access phase falls in the first cycle is served like any other. The registers can be read and written during the slices' init walk.
 

@@ -34,7 +34,13 @@ export MACRO_PLACE_HALO = 2 2
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # The reset net is buffered only by the resize step after global placement,
-# so recovery and removal are left untimed before it.
+# so recovery and removal, and the paths through the clears, are left untimed
+# before it.
 export PRE_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))data_pins_only.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(dir $(DESIGN_CONFIG))data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(dir $(DESIGN_CONFIG))data_pins_only.tcl
+
+# Every stage loads the design through this hook, which runs the platform's
+# own settings and times the paths through the clears (the constraints'
+# Reset). It replaces the platform's value, which is set after this file.
+override export PLATFORM_TCL = $(dir $(DESIGN_CONFIG))stage_setup.tcl
