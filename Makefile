@@ -62,6 +62,54 @@ lint-%:
 elab: $(BUILDS:%=elab-%)
 synth: $(BUILDS:%=synth-%)
 
+# Port budgets of the unit layouts, outside CI
+# Each unit's netlist (make pnr-synth, here or in BUDGET_NETLIST_DIR) is read
+# by the timer with the constraints, and at every boundary between two units
+# the sender's output delay and the receiver's input delay must add up to at
+# least one period. BUDGET_SDC names other constraints to check.
+BUDGET_NETLIST_DIR ?= $(BUILD_DIR)/pnr
+BUDGET_SDC ?= syn/constraints.sdc
+BUDGET_DIR ?= $(BUILD_DIR)/port_budgets
+
+.PHONY: port-budgets
+port-budgets:
+	@mkdir -p $(BUDGET_DIR)
+	@for unit in $(PNR_UNITS); do \
+	  netlist=$(BUDGET_NETLIST_DIR)/$$unit/$$unit/netlist.v; \
+	  [ -f $$netlist ] || $(MAKE) --no-print-directory pnr-synth PNR_UNIT=$$unit PNR_DIR=$(BUDGET_NETLIST_DIR)/$$unit || exit 1; \
+	  LIBERTY_FILES="$(SLOW_LIBS) $(MACRO_LIBS)" NETLIST=$$netlist UNIT=$$unit SDC_FILE=$(BUDGET_SDC) \
+	    OUT_FILE=$(BUDGET_DIR)/$$unit.sdc sta -no_init -exit syn/port_delays.tcl > $(BUDGET_DIR)/$$unit.log 2>&1 || \
+	    { tail -n 5 $(BUDGET_DIR)/$$unit.log; exit 1; }; \
+	done
+	@python3 syn/check_port_budgets.py $(foreach unit,$(PNR_UNITS),$(unit)=$(BUDGET_DIR)/$(unit).sdc) > $(BUDGET_DIR)/report.txt; \
+	status=$$?; \
+	grep -v '^ok' $(BUDGET_DIR)/report.txt; \
+	exit $$status
+
+# Reset paths to the top's outputs, outside CI
+# In the netlists of the units that drive the top's outputs (as for
+# port-budgets), every valid, ready, credit and interrupt output towards the
+# system must be timed from rst_n. The slack printed is that of the netlist
+# before layout, whose reset net has no buffers yet; the layouts time these
+# paths for sign-off.
+RESET_PATH_UNITS := bth_port bth_link bth_scope bth_inbound bth_ctrl
+RESET_PATH_DIR ?= $(BUILD_DIR)/reset_paths
+
+.PHONY: reset-paths
+reset-paths:
+	@mkdir -p $(RESET_PATH_DIR)
+	@status=0; \
+	for unit in $(RESET_PATH_UNITS); do \
+	  netlist=$(BUDGET_NETLIST_DIR)/$$unit/$$unit/netlist.v; \
+	  [ -f $$netlist ] || $(MAKE) --no-print-directory pnr-synth PNR_UNIT=$$unit PNR_DIR=$(BUDGET_NETLIST_DIR)/$$unit || exit 1; \
+	  LIBERTY_FILES="$(SLOW_LIBS) $(MACRO_LIBS)" NETLIST=$$netlist UNIT=$$unit SDC_FILE=$(BUDGET_SDC) \
+	    OUT_FILE=$(RESET_PATH_DIR)/$$unit.txt sta -no_init -exit syn/reset_paths.tcl > $(RESET_PATH_DIR)/$$unit.log 2>&1 || \
+	    { tail -n 5 $(RESET_PATH_DIR)/$$unit.log; exit 1; }; \
+	  echo "$$unit:"; sed 's/^/  /' $(RESET_PATH_DIR)/$$unit.txt; \
+	  grep -q '^outputs not timed from rst_n: 0$$' $(RESET_PATH_DIR)/$$unit.txt || status=1; \
+	done; \
+	exit $$status
+
 # Flip-flop budgets
 FLIP_FLOP_BUDGET.large := 90000
 FLIP_FLOP_BUDGET.small := 45000

@@ -257,3 +257,35 @@ flip-flops, small build (45,000)                     the same units at their sma
 ===================================================  ==================================================================================================================================================================================
 
 Every array over 4,096 bits goes through a RAM wrapper to an ASAP7 macro. The mapping is listed in the RAM mapping note.
+
+Port timing
+===========
+
+The units are laid out one by one, so every signal between two units, and every port of the top, gets one settle time after the clock edge, as a share of the period. The sender's output must settle by then and the receiver has the rest of the period, so the two layouts of a path between units add up to exactly one period. Most signals settle at half a period. The paths below run through a unit from an input to an output in the same cycle, and their signals settle earlier or later, so that each unit on the path gets its share (``syn/constraints.sdc`` holds all of them). The shares came from the port paths of each unit's synthesized netlist at the slow corner, with about 40 ps left on each side of a boundary.
+
+=============  ===============================================================================  ===============================================================================  ============================  ==============
+unit           inputs                                                                           outputs                                                                          inputs settle                 outputs settle
+=============  ===============================================================================  ===============================================================================  ============================  ==============
+bth_ctrl       ``apb_bth_penable``, ``init_done``, ``link_ctrl_drop_count``, ``link_ctrl_up``   ``bth_apb_prdata``, ``bth_apb_pslverr``                                          0.5, 0.35, 0.5, 0.5           0.65
+bth_ctrl       ``apb_bth_psel``, ``apb_bth_pwrite``, ``apb_bth_paddr``                          ``bth_apb_prdata``, ``bth_apb_pslverr``                                          two cycles (APB setup phase)
+bth_port       ``init_done``, ``xbar_port_req_ready``                                           ``bth_gpu_arready``, ``bth_gpu_awready``, ``bth_gpu_wready``                     0.35, 0.4                     0.5
+bth_xbar_req   ``port_xbar_req``, ``port_xbar_req_valid``, ``port_xbar_req_slice``              ``xbar_port_req_ready``                                                          0.3                           0.4
+bth_xbar_rsp   ``slice_xbar_rsp_valid``                                                         ``xbar_slice_rsp_ready``                                                         0.3                           0.4
+bth_xbar_rsp   ``port_xbar_rsp_ready``                                                          ``xbar_slice_rsp_ready``                                                         none (tied high by the port)
+bth_xbar_fill  ``link_xbar_fill``, ``link_xbar_fill_valid``                                     ``xbar_slice_fill``, ``xbar_slice_fill_valid``                                   0.35                          0.6
+bth_xbar_fill  ``link_xbar_fill``, ``link_xbar_fill_valid``, ``slice_xbar_fill_ready``          ``xbar_link_fill_ready``                                                         0.35, 0.35, 0.6               0.72
+bth_xbar_lreq  ``slice_xbar_lreq``, ``cfg``                                                     ``xbar_slice_lreq_ready``                                                        0.3, 0.12                     0.45
+bth_inbound    ``link_inb_hreq``, ``link_inb_hreq_valid``                                       ``inb_link_hreq_ready``                                                          0.3                           0.5
+bth_inbound    ``link_inb_hcmp_ready``                                                          ``bth_gmem_rready``, ``bth_gmem_bready``                                         0.25                          0.5
+bth_scope      ``sop_bth_valid``, ``sop_bth_op``, ``ctrl_scope_cmd``, ``ctrl_scope_cmd_valid``  ``bth_sop_ready``, ``scope_ctrl_cmd_ready``                                      0.4, 0.4, 0.3, 0.3            0.5, 0.55
+bth_scope      ``cfg``                                                                          ``scope_slice_ctl``                                                              0.12                          0.2
+bth_slice      ``xbar_slice_rsp_ready``, ``xbar_slice_lreq_ready``                              ``slice_xbar_fill_ready``, ``slice_xbar_lreq_valid``, ``slice_scope_inc_valid``  0.4, 0.45                     0.6
+bth_slice      ``scope_slice_inv``                                                              ``slice_scope_inv_ready``                                                        0.25                          0.45
+bth_slice      ``scope_slice_ctl``                                                              ``slice_scope_inc``, ``slice_xbar_lreq``                                         0.2                           0.5, 0.3
+bth_link       ``xbar_link_lreq``, ``xbar_link_lreq_stamp``, ``xbar_link_lreq_valid``           ``bth_link_rd_*``, ``bth_link_wr_*``, ``link_xbar_lreq_ready``                   0.15, 0.15, 0.2               0.55
+bth_link       ``inb_link_hcmp``, ``inb_link_hcmp_valid``                                       ``bth_link_hcmp_msg``, ``bth_link_hcmp_valid``                                   0.35                          0.5
+=============  ===============================================================================  ===============================================================================  ============================  ==============
+
+The longest chain crosses four boundaries in one cycle: the slice's request to its link (ready at 0.3) decides the request crossbar's ready (0.45), which stalls the slice's fill acceptance (0.6), which decides the fill crossbar's ready to the link (0.72), which the link's completion stage takes. Each unit on it has about 40 to 110 ps to spare by the synthesized netlists, and none can be moved without taking it from the next. ``make port-budgets`` checks that every boundary between two units adds up to a period.
+
+Reset reaches the outputs through the clears in the cycle in which ``rst_n`` falls. The paths from ``rst_n`` to the valids and readies at the top's ports are timed, those to registers and to other units are not, because the flops that take them are held in clear by then. The link's valids and the scope-operation ready are ANDed with ``rst_n``, because their logic from the cleared flops is too deep to settle in that cycle. ``make reset-paths`` lists which of these outputs the constraints time.
