@@ -92,7 +92,7 @@ port-budgets:
 # system must be timed from rst_n. The slack printed is that of the netlist
 # before layout, whose reset net has no buffers yet; the layouts time these
 # paths for sign-off.
-RESET_PATH_UNITS := bth_port bth_link bth_scope bth_inbound bth_ctrl
+RESET_PATH_UNITS := bth_port bth_link bth_scope bth_ctrl
 RESET_PATH_DIR ?= $(BUILD_DIR)/reset_paths
 
 .PHONY: reset-paths

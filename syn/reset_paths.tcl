@@ -34,8 +34,8 @@ foreach signal [lsort [array names buses]] {
     puts $report [format "%-24s not timed" $signal]
     incr untimed
   } else {
-    set path [lindex $paths 0]
-    puts $report [format "%-24s timed, worst slack %9.1f ps" $signal [get_property $path slack]]
+    set worst [lindex $paths 0]
+    puts $report [format "%-24s timed, worst slack %9.1f ps" $signal [get_property $worst slack]]
   }
 }
 puts $report "outputs not timed from rst_n: $untimed"
