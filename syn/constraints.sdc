@@ -188,6 +188,21 @@ if {[llength $reset_ports] > 0} {
     set_false_path -from $reset_ports -to $reset_untimed
   }
 
+  # The synchronizer's last flop falls only through its own clear, never at a
+  # clock edge, and its rise at a clock edge does not pass the clears behind
+  # it. So no path from its clock pin through those clears to a register is
+  # timed. Recovery and removal at the clears stay timed.
+  set synchronizer [get_cells -quiet u_reset_sync*]
+  if {[llength $synchronizer] > 0} {
+    set cleared_data {}
+    foreach pin [all_registers -data_pins] {
+      if {![string match u_reset_sync* [get_full_name $pin]]} {
+        lappend cleared_data $pin
+      }
+    }
+    set_false_path -from $synchronizer -to $cleared_data
+  }
+
   # The clears behind the synchronizer, whose own clear passes the assertion
   set clears {}
   foreach pin [all_registers -async_pins] {
