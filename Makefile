@@ -89,11 +89,13 @@ port-budgets:
 # Reset paths to the top's outputs, outside CI
 # In the netlists of the units that drive the top's outputs (as for
 # port-budgets), every valid, ready, credit and interrupt output towards the
-# system must be timed from rst_n. The slack printed is that of the netlist
+# system must be timed from rst_n, with the clears timed as the layout times
+# them (RESET_ARCS, empty for none). The slack printed is that of the netlist
 # before layout, whose reset net has no buffers yet; the layouts time these
 # paths for sign-off.
 RESET_PATH_UNITS := bth_port bth_link bth_scope bth_ctrl
 RESET_PATH_DIR ?= $(BUILD_DIR)/reset_paths
+RESET_ARCS ?= syn/reset_arcs.tcl
 
 .PHONY: reset-paths
 reset-paths:
@@ -102,7 +104,7 @@ reset-paths:
 	for unit in $(RESET_PATH_UNITS); do \
 	  netlist=$(BUDGET_NETLIST_DIR)/$$unit/$$unit/netlist.v; \
 	  [ -f $$netlist ] || $(MAKE) --no-print-directory pnr-synth PNR_UNIT=$$unit PNR_DIR=$(BUDGET_NETLIST_DIR)/$$unit || exit 1; \
-	  LIBERTY_FILES="$(SLOW_LIBS) $(MACRO_LIBS)" NETLIST=$$netlist UNIT=$$unit SDC_FILE=$(BUDGET_SDC) \
+	  LIBERTY_FILES="$(SLOW_LIBS) $(MACRO_LIBS)" NETLIST=$$netlist UNIT=$$unit SDC_FILE=$(BUDGET_SDC) RESET_ARCS=$(RESET_ARCS) \
 	    OUT_FILE=$(RESET_PATH_DIR)/$$unit.txt sta -no_init -exit syn/reset_paths.tcl > $(RESET_PATH_DIR)/$$unit.log 2>&1 || \
 	    { tail -n 5 $(RESET_PATH_DIR)/$$unit.log; exit 1; }; \
 	  echo "$$unit:"; sed 's/^/  /' $(RESET_PATH_DIR)/$$unit.txt; \

@@ -36,11 +36,13 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # The reset net is buffered only by the resize step after global placement,
 # so recovery and removal, and the paths through the clears, are left untimed
 # before it.
-export PRE_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))data_pins_only.tcl
+export PRE_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))floorplan_setup.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(dir $(DESIGN_CONFIG))data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(dir $(DESIGN_CONFIG))data_pins_only.tcl
 
 # Every stage loads the design through this hook, which runs the platform's
-# own settings and times the paths through the clears (the constraints'
-# Reset). It replaces the platform's value, which is set after this file.
+# own settings and times the paths through the clears. The floorplan stage
+# adds the reset exceptions of reset_arcs.tcl, which the constraints written
+# after it carry on. The hook replaces the platform's value, which is set
+# after this file.
 override export PLATFORM_TCL = $(dir $(DESIGN_CONFIG))stage_setup.tcl

@@ -135,12 +135,10 @@ set_load 4 [all_outputs]
 # rst_n is asserted and released synchronously to clk, and the reset
 # synchronizer passes its assertion straight to the clears of every flop. A
 # falling rst_n therefore reaches the outputs through the clears in the same
-# cycle, and those paths are timed like data: the clear and preset arcs of the
-# flops are switched on, and recovery and removal stay timed. The reset net
-# spans the whole unit, so rst_n settles earlier than data. At the top the
-# system drives it within a tenth of the period, and the synchronizer and the
-# top's wires to the units take another tenth.
-set ::sta_preset_clear_arcs_enabled 1
+# cycle, and those paths are timed like data, with recovery and removal. The
+# reset net spans the whole unit, so rst_n settles earlier than data. At the
+# top the system drives it within a tenth of the period, and the synchronizer
+# and the top's wires to the units take another tenth.
 set reset_ports [get_ports -quiet rst_n]
 if {[llength [get_cells -quiet u_reset_sync*]] > 0} {
   set reset_settle 0.1
@@ -151,66 +149,32 @@ if {[llength $reset_ports] > 0} {
   set_input_delay -max [expr {$reset_settle * $clock_period}] {*}$port_clock $reset_ports
 }
 
-# What a falling rst_n sends through the clears into the logic is taken only
-# by flops that the same reset holds in clear at the next edge, or by data
-# flops and RAM rows that nothing reads until reset-cleared valid bits are
-# set again. So the paths from rst_n to registers are not timed, and neither
-# are those to a unit's outputs towards other units, which end there too.
-
 # At the top's outputs the valids and readies are timed through the clears.
 # Messages and data are not, because they are taken only with a valid or
 # ready that is. The memory master is reset together with rst_n, so none of
-# its outputs are timed from it. The link's valids and the scope-operation
-# ready drop through a gate on rst_n itself, so only that path is timed to
-# them, and the paths through the other clears are not.
+# its outputs are timed from it. A unit's outputs towards other units end at
+# flops that the same reset holds in clear at the next edge, so they are not
+# timed from rst_n either.
 set reset_untimed_signals {
   bth_link_rd_msg bth_link_wr_msg bth_link_hcmp_msg bth_apb_prdata bth_apb_pslverr
   bth_gpu_rid bth_gpu_rdata bth_gpu_rresp bth_gpu_rlast bth_gpu_bid bth_gpu_bresp
   bth_sop_cmpl
 }
-set reset_gated_signals {bth_link_rd_valid bth_link_wr_valid bth_link_hcmp_valid bth_sop_ready}
-
 if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports -to [all_registers -data_pins]
   set reset_untimed {}
-  set reset_gated {}
   foreach port [all_outputs] {
     regsub {\[.*$} [get_full_name $port] {} signal
-    if {[lsearch -exact $reset_gated_signals $signal] >= 0} {
-      lappend reset_gated $port
-    } elseif {[lsearch -exact $reset_untimed_signals $signal] >= 0 || [string match bth_gmem_* $signal]} {
-      lappend reset_untimed $port
-    } elseif {![string match bth_* $signal]} {
+    if {[lsearch -exact $reset_untimed_signals $signal] >= 0 || [string match bth_gmem_* $signal]
+        || ![string match bth_* $signal]} {
       lappend reset_untimed $port
     }
   }
   if {[llength $reset_untimed] > 0} {
     set_false_path -from $reset_ports -to $reset_untimed
   }
-
-  # The synchronizer's last flop falls only through its own clear, never at a
-  # clock edge, and its rise at a clock edge does not pass the clears behind
-  # it. So no path from its clock pin through those clears to a register is
-  # timed. Recovery and removal at the clears stay timed.
-  set synchronizer [get_cells -quiet u_reset_sync*]
-  if {[llength $synchronizer] > 0} {
-    set cleared_data {}
-    foreach pin [all_registers -data_pins] {
-      if {![string match u_reset_sync* [get_full_name $pin]]} {
-        lappend cleared_data $pin
-      }
-    }
-    set_false_path -from $synchronizer -to $cleared_data
-  }
-
-  # The clears behind the synchronizer, whose own clear passes the assertion
-  set clears {}
-  foreach pin [all_registers -async_pins] {
-    if {![string match u_reset_sync* [get_full_name $pin]]} {
-      lappend clears $pin
-    }
-  }
-  if {[llength $reset_gated] > 0 && [llength $clears] > 0} {
-    set_false_path -from $reset_ports -through $clears -to $reset_gated
-  }
 }
+
+# The paths through the clears are switched on, and the exceptions that name
+# the registers behind them are set, by reset_arcs.tcl beside this file once
+# the design is loaded. Synthesis keeps every register that a constraint
+# names, so they are not set here.

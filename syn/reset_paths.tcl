@@ -1,5 +1,6 @@
 # Paths from rst_n to the top's valid and ready outputs in one netlist, under
 # the constraints as given: timed with their worst slack, or not timed.
+# RESET_ARCS names the script that times the clears (reset_arcs.tcl), and
 # SPEF_FILE adds the parasitics of a routed netlist.
 foreach liberty $::env(LIBERTY_FILES) {
   read_liberty $liberty
@@ -7,6 +8,9 @@ foreach liberty $::env(LIBERTY_FILES) {
 read_verilog $::env(NETLIST)
 link_design $::env(UNIT)
 read_sdc $::env(SDC_FILE)
+if {[info exists ::env(RESET_ARCS)] && $::env(RESET_ARCS) ne ""} {
+  source $::env(RESET_ARCS)
+}
 if {[info exists ::env(SPEF_FILE)]} {
   read_spef $::env(SPEF_FILE)
 }
