@@ -132,8 +132,9 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
 
 # Reset
-# rst_n is asserted and released synchronously to clk, and the reset
-# synchronizer passes its assertion straight to the clears of every flop. A
+# rst_n is asserted synchronously to clk (interface specification, Reset),
+# and the reset synchronizer passes its assertion straight to the clears of
+# every flop. A
 # falling rst_n therefore reaches the outputs through the clears in the same
 # cycle, and those paths are timed like data, with recovery and removal. The
 # reset net spans the whole unit, so rst_n settles earlier than data. At the
