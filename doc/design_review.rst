@@ -300,3 +300,43 @@ No review listed the cases below. They were found after release 1.0 and fixed in
      - medium
      - The crossbar counts a far atomic against the intake of both answer classes, fills and write answers, and a link queue opens only when every class of its request is open. The interface specification (Timeouts) states the two counts.
      - link_large_atomic_write_expiry_1 (T = 64, 16 to 48 far atomics and as many writes), and the intake check of every link test
+
+Faults found after release 1.1
+==============================
+
+No review listed the cases below. They were found after release 1.1, and each is shown by a test or a timing check that failed on the design of release 1.1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - P1
+     - A load of line 0x1400000 is answered POISON and SLVERR. The host rewrites the line, and a system-scope acquire completes. The same load is refused again with SLVERR and sends no RD, because the compare stage refuses a marked hit before it looks at the generation, and a fetch into the frame keeps the mark.
+     - high
+     - A marked line refuses loads and device-scope atomics only while it is current or dirty. A stale clean marked line is fetched, and the fetch clears the mark, which a poisoned answer sets again.
+     - top_poison_clean_refetch and top_poison_partly_dirty_refetch (both builds), slice test poison_refetch, top_random_link_errors on its registered seeds, and the messages model's poison configuration
+   * - P2
+     - Small build, SCRUB 3. Fourteen acquires wait for the scrub window and complete together. An empty release of another context, accepted one cycle after the last of them, completes 25 to 27 cycles after acceptance, behind their completions.
+     - medium
+     - Completions are posted by rank: device-scope operations and releases that found no release of their contexts outstanding, then other releases, then acquires and range invalidations, oldest first within a rank.
+     - top_empty_release_behind_acquires and top_device_op_behind_acquires (both builds), scope tests acquire_burst and empty_batch, the checker's a_empty_release_bound and a_device_scope_bound, and the proof ``scope_slots_prove``
+   * - P3
+     - Large build, 3,200 random read misses at 128 outstanding per port. An entry starves owing 7 releases, and a queue head ahead of it, which had not starved, starves later and takes the MSHR kept for it, so the entry sees more releases than its bound.
+     - medium
+     - An entry that starves starves every waiting entry ahead of it as well, so an MSHR is kept for each of them.
+     - top_read_miss_retry_bound_seed151_large, slice tests slice_retry_pressure_order_seed103 and _seed107, ``make sweep-retry``, the checker's a_starved_release_bound, and the proof ``retry_bound_bound``
+   * - P4
+     - A release of 2,048 random lines, half per socket. The scan visits groups in ascending order, so both slices feed one link's groups while the other link idles, and a last writeback that shares its 20-bit line hash with a recent write waits for that answer. The weaker link's write channel is busy 76% to 85% of cycles.
+     - medium
+     - The scan visits groups with the socket bit varying fastest, and the link's same-line check compares a 32-bit key of the line address.
+     - top_perf_release_busy_random (both builds) and ``make perf-sweep``
+   * - P5
+     - Each unit's ports were budgeted 0.2 of the period on both sides, so a path between two units was signed off against 1.6 periods, and ``rst_n`` had a false path, so outputs fed from cleared flops through the grant logic settled untimed.
+     - high
+     - Port budgets that add up to one period at every boundary, with a driving cell and a load, ``rst_n`` asserted synchronously and timed through the clears, and the link's valids and the scope-operation ready gated by the reset. bth_slice still misses setup against these budgets (README, Known issues).
+     - ``make port-budgets`` and ``make reset-paths``, which fail on the constraints and netlists of release 1.1, and the unit layouts
