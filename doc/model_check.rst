@@ -497,7 +497,7 @@ What is proved
    * - ``bth_slice_retry``, ``bth_slice_tag_arb`` and ``bth_slice_mshr``, the wait for a free MSHR
      - 4 MSHRs, a retry queue of 3 entries (4 slots), starvation after 2 releases, the tag pipeline's read, compare and commit stages modelled with free stalls and free outcomes (every load or atomic may need an MSHR or push a plain retry), the other sources of the arbiter and the fill engine's releases free (a release only of a live MSHR), the release hold free
      - A reserved retry finds a free MSHR at the compare stage. A followed retry that waits for a free MSHR, once it has seen after its starvation as many releases as it was owed then (one for each reserved retry in flight and each waiting entry ahead of it, and one for itself), has enough free MSHRs in every cycle until it is granted (one for each reserved retry in flight, each waiting entry ahead of it and itself). The queue takes every push, and the harness's order model, in which every waiting entry ahead of a starved one starves with it, agrees with the queue's count, its head and the head's starved flag.
-     - bounded, 14 steps from reset (``abc bmc3``, ``retry_bound_bound``, ``make formal``)
+     - bounded, 16 steps from reset (``abc bmc3``, ``retry_bound_bound``, ``make formal``)
    * - ``bth_scope``
      - 2 contexts, one slice and one link, command queue idle, tags cut to 3 bits, at most 3 operations in flight
      - Every completion belongs to an operation in flight, and only the current epoch of each counter and the one before hold writes. A tracked release completes once, two system-scope releases of one context complete in acceptance order, and at its completion the first one has no write of its context or of the shared lines outstanding in an epoch up to its reference. An empty release completes within 24 cycles of its acceptance. A system-scope release completes from step 15 on, so the drain rule is checked on the earliest completions only, and the order and empty-release rules cannot fail within the depth. The two jobs below prove them unbounded on the engine's parts.
@@ -615,7 +615,7 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
    * - ``tag_arb_retry``
      - 7 to 19
    * - ``retry_bound_bound``
-     - 52 (32), beside a ``make test`` run with two jobs
+     - 49 at 16 steps, at a load average near 10
    * - ``scope_release_cover``, ``scope_slots_cover``
      - 9 to 17, 32 to 56
    * - ``scope_walk_prove``, ``scope_walk_bound``, ``scope_walk_cover``
@@ -927,4 +927,4 @@ What is not proved
 - Line counts are not proved in the release module. The slots proof shows only that a release carries the lines its group reported. The scope unit testbench checks every release's lines against its own record of the passes.
 - The MSHR table and the fill engine are proved unbounded at 4 MSHRs only. At the full 128 they are proved to 20 steps from reset (``mshr_bound``, ``make formal-long``), which covers allocation, a fill and its release for the two tracked MSHRs, but not long histories. Neither ``abc pdr`` nor k-induction with the engine's invariants finished within ten minutes on the unbounded form at 128. Every entry of the table has the same logic, and 4 MSHRs leave room for the two tracked ones and two others in any state, but the free-entry encoder over 128 entries and the per-generation counts at their full width are covered only by the bounded proof and by simulation. The proofs hold given the neighbours' rules stated above. The compare-stage proof shows the pin and join rules among them, and the join proof shows that the commit stage appends only to a live MSHR of the appended line. The commit stage's other rules are not proved.
 - The join rule is proved as one property across the tag read, compare and commit stages, the tag array, the MSHR table and the fill engine, at 4 MSHRs. At 128 MSHRs only the table's own properties are proved, and only to 20 steps (``mshr_bound``). The tag RAM macros are not in the proof. The harness takes the RAM to return a row in the next cycle as it was before that cycle's write, which is the wrapper's stated behaviour. The init walk is not in the proof either, and the tag RAM starts with any contents. Reset is applied in the first cycle only, so a reset in mid-traffic is checked in simulation only. The job runs on the large build's package, in which the tag carries the slice bit. The same proof with the small build's package (``BTH_SMALL``, no slice bit) also passed when run by hand. The simulation checker ``bth_slice_join_chk`` checks the property and the invariants above at full size in the slice and top-level tests, which bind it (``a_join_own_line``, ``a_frame_holds_line``, ``a_open_alloc_frame``, ``a_append_frame_kept``, ``a_partial_keeps_tag``, ``a_two_step_alloc``, ``a_phase_alloc``, ``a_commit_write_set`` and ``a_phase_tag_written``, with ``a_append_live`` in the MSHR checker).
-- The wait of a retry for a free MSHR is proved only to 14 steps from reset, at 4 MSHRs, a queue of 3 entries and starvation after 2 releases (``retry_bound_bound``). ``abc pdr`` had not closed the unbounded form after ten minutes, and ``abc bmc3`` slows sharply past 12 steps (52 seconds for the 14). The builds have 128 MSHRs, 16 entries and starvation after 64 releases, so the proof reaches only short histories: a followed retry can starve and be owed a few releases within 14 steps, but not a long run of them. The tag pipeline is a model of its stages and outcomes, not the RTL, and the queue holds no entry that waits for the release of its MSHR, so rotation past such entries is not in the proof. The proof is in releases only. In cycles, the arbiter proof (``tag_arb_retry``) bounds a starved head's turn at 23 cycles in which the pipeline takes an operation, and the time taken by the entries ahead of it is measured in simulation only. The retry checker checks the same release bound with the slice's full sizes in every slice and top-level test. A copy of the RTL with the reservation taken out of the compare stage (``reserve_take_found`` set to the plain free flag, so that any operation may take the MSHR kept for a reserved retry) fails the bounded task at step 12, on the reserved retry that finds no free MSHR. The same task run to 18 steps passed in about six minutes at a load average near 15.
+- The wait of a retry for a free MSHR is proved only to 16 steps from reset, at 4 MSHRs, a queue of 3 entries and starvation after 2 releases (``retry_bound_bound``). ``abc pdr`` had not closed the unbounded form after ten minutes, and ``abc bmc3`` slows sharply past 12 steps (52 seconds for the 14). The builds have 128 MSHRs, 16 entries and starvation after 64 releases, so the proof reaches only short histories: a followed retry can starve and be owed a few releases within 16 steps, but not a long run of them. The tag pipeline is a model of its stages and outcomes, not the RTL, and the queue holds no entry that waits for the release of its MSHR, so rotation past such entries is not in the proof. The proof is in releases only. In cycles, the arbiter proof (``tag_arb_retry``) bounds a starved head's turn at 23 cycles in which the pipeline takes an operation, and the time taken by the entries ahead of it is measured in simulation only. The retry checker checks the same release bound with the slice's full sizes in every slice and top-level test. A copy of the RTL with the reservation taken out of the compare stage (``reserve_take_found`` set to the plain free flag, so that any operation may take the MSHR kept for a reserved retry) fails the bounded task at step 12, on the reserved retry that finds no free MSHR. The same task run to 18 steps passed in about six minutes at a load average near 15. The design of release 1.1, in which a head that starved after an entry behind it took that entry's kept MSHR, fails the task at step 15, so 14 steps did not reach it.

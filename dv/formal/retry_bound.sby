@@ -3,13 +3,14 @@
 # free stalls and outcomes: a reserved retry finds a free MSHR at the compare
 # stage, and a starved retry has its MSHRs within the releases it was owed.
 # abc pdr had not closed an unbounded proof after ten minutes, and bmc3
-# slows sharply past 12 steps, so the task checks it from reset for 14.
+# slows sharply past 12 steps, so the task checks it from reset for 16,
+# which reaches a head that starves after an entry behind it.
 [tasks]
 bound
 
 [options]
 bound: mode bmc
-bound: depth 14
+bound: depth 16
 
 [engines]
 bound: abc bmc3
