@@ -68,6 +68,19 @@ void expect_bytes(Env& env, const TxnPtr& load, const std::vector<uint8_t>& expe
   }
 }
 
+// After the host's repair, an acquire lets the next load fetch the line
+// again with the repaired bytes, and the load after it hit
+void refetch_after_acquire(Env& env, uint64_t line, const LineReads& reads, const std::vector<uint8_t>& repaired) {
+  expect_status(env, env.acquire(0), kStatusOk, "acquire after the host's repair");
+  TxnPtr refetch = load_line(env, line, reads, kRespOkay, 2, "load after the acquire");
+  expect_bytes(env, refetch, repaired, "load after the acquire");
+  TxnPtr hit = load_line(env, line, reads, kRespOkay, 2, "load after the line was fetched again");
+  expect_bytes(env, hit, repaired, "load after the line was fetched again");
+
+  clear_hooks(env);
+  full_flush(env);
+}
+
 }  // namespace
 
 // A clean line filled with poison is refused until an acquire makes it stale.
@@ -84,14 +97,7 @@ TOP_TEST(top_poison_clean_refetch, 100000) {
   env.cpu.write(line * kLineBytes, repaired);
   load_line(env, line, *reads, kRespSlverr, 1, "load of the line marked poisoned, before an acquire");
 
-  expect_status(env, env.acquire(0), kStatusOk, "acquire after the host's repair");
-  TxnPtr refetch = load_line(env, line, *reads, kRespOkay, 2, "load after the acquire");
-  expect_bytes(env, refetch, repaired, "load after the acquire");
-  TxnPtr hit = load_line(env, line, *reads, kRespOkay, 2, "load after the line was fetched again");
-  expect_bytes(env, hit, repaired, "load after the line was fetched again");
-
-  clear_hooks(env);
-  full_flush(env);
+  refetch_after_acquire(env, line, *reads, repaired);
 }
 
 // The same for a line whose first half ctx 0 dirtied before the poisoned
@@ -121,14 +127,7 @@ TOP_TEST(top_poison_partly_dirty_refetch, 100000) {
   env.cpu.write(line * kLineBytes, repaired);
   load_line(env, line, *reads, kRespSlverr, 1, "load of the clean line marked poisoned, before an acquire");
 
-  expect_status(env, env.acquire(0), kStatusOk, "acquire after the host's repair");
-  TxnPtr refetch = load_line(env, line, *reads, kRespOkay, 2, "load after the acquire");
-  expect_bytes(env, refetch, repaired, "load after the acquire");
-  TxnPtr hit = load_line(env, line, *reads, kRespOkay, 2, "load after the line was fetched again");
-  expect_bytes(env, hit, repaired, "load after the line was fetched again");
-
-  clear_hooks(env);
-  full_flush(env);
+  refetch_after_acquire(env, line, *reads, repaired);
 }
 
 }  // namespace tb
