@@ -161,7 +161,8 @@ module bth_slice_scan_issue
     for (int bit_index = 0; bit_index < GROUP_W; bit_index++) begin
       if (bit_index > int'(socket_bit)) group[bit_index] = index[bit_index];
       else if (bit_index == int'(socket_bit)) group[bit_index] = index[0];
-      else group[bit_index] = index[bit_index+1];
+      else if (bit_index + 1 < GROUP_W) group[bit_index] = index[bit_index+1];
+      else group[bit_index] = index[0];
     end
     return group;
   endfunction
