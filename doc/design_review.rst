@@ -154,9 +154,9 @@ A second review, again by a reader who had no part in the design and saw only th
      - A host request that arrives before the link has taken the LRST_ACK of its current LRST is dropped, as Link reset states.
      - top_host_reset, top_host_lrst_replay
    * - T8
-     - The LRST sequence number must survive rst_n, which conflicts with the rule that reset clears every flop, stays X when the netlist is started from X, and after a power cycle matches a stale LRST_ACK one time in 256.
+     - The LRST sequence number must survive rst_n, which conflicts with the rule that reset clears every control flop, stays X when the netlist is started from X, and after a power cycle matches a stale LRST_ACK one time in 256.
      - medium
-     - The sequence number is gone and every flop is reset. The socket must answer every LRST within 512 cycles, and the first LRST after a reset waits as long, so an acknowledgement of an LRST from before the reset arrives while the link still drops every LRST_ACK (interface specification, Link reset). A rule that a reset of the bridge reaches the socket and flushes the link was not chosen, because the bridge can be reset alone and the link has no reset signal.
+     - The sequence number is gone and every control flop is reset. The socket must answer every LRST within 512 cycles, and the first LRST after a reset waits as long, so an acknowledgement of an LRST from before the reset arrives while the link still drops every LRST_ACK (interface specification, Link reset). A rule that a reset of the bridge reaches the socket and flushes the link was not chosen, because the bridge can be reset alone and the link has no reset signal.
      - link_large_stale_reset_ack_1 and link_small_stale_reset_ack_1 for the replay, link_large_reset_edges_1 and link_small_reset_edges_1 for acknowledgements of cut handshakes at the bound (late in the next quiet period, early in it, in reset and across a second reset), top_reset_phases, top_reset_stale_acks and top_host_lrst_replay on both builds, and the gate-level run from X
    * - T9
      - The host-access slave is not reset with the bridge, and an R or B from before the reset is taken for a new transaction that reuses its ID.
