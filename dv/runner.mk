@@ -57,6 +57,13 @@ $(if $(filter-out $(words $(TESTS)),$(words $(sort $(TESTS)))),$(error a test is
 # SIM_REUSE_FROM set to an unchanged copy of the tree that holds the same
 # build, the mutant runner takes over that build's object files wherever the
 # source, every header it read and the compile options are the same.
+#
+# With SIM_DROP_OBJECTS set, the object files, the archive and the
+# precompiled headers are deleted once the binary is linked, which make ci
+# does to keep its disk use down. Make would then compile every file again,
+# so the compile is skipped while the binary is newer than every file that
+# the dependency files of its objects name. A change to any of them, the
+# harness included, compiles the whole build again.
 define sim_build_rule
 $(TEST_OUT)/$(1)/sim: FORCE
 	@mkdir -p $$(@D)
@@ -68,13 +75,19 @@ ifneq ($(SIM_REUSE_FROM),)
 	@python3 dv/mutants/run --reuse-objects $(SIM_REUSE_FROM) $$(@D) >> $$(@D)/build.log 2>&1 || { cat $$(@D)/build.log; exit 1; }
 endif
 ifneq ($(SIM_SEPARATE_COMPILE),)
-	@$(MAKE) --no-print-directory -C $$(@D) -f V$($(1).top).mk OPT_FAST=-O1 OPT_SLOW=-O0 >> $$(@D)/build.log 2>&1 || { tail -n 40 $$(@D)/build.log; exit 1; }
+	@python3 dv/mutants/run --binary-current $$(@D) >> $$(@D)/build.log 2>&1 || \
+	  $(MAKE) --no-print-directory -C $$(@D) -f V$($(1).top).mk OPT_FAST=-O1 OPT_SLOW=-O0 >> $$(@D)/build.log 2>&1 || { tail -n 40 $$(@D)/build.log; exit 1; }
+ifneq ($(SIM_DROP_OBJECTS),)
+	@python3 dv/mutants/run --drop-objects $$(@D) >> $$(@D)/build.log 2>&1 || { cat $$(@D)/build.log; exit 1; }
+endif
 endif
 endef
 
 # One run
 # A failed run still writes its result, so that the tally tells it from a
-# build that failed and left none.
+# build that failed and left none. A test run by a command builds in its own
+# folder, whose object files SIM_DROP_OBJECTS deletes after the run, as the
+# make files of those tests check only the binary against the sources.
 define test_run_rule
 $(TEST_OUT)/$(1)/result: $(if $($(1).command),FORCE,$(TEST_OUT)/$(call test_build,$(1))/sim)
 	@mkdir -p $$(@D)
@@ -85,6 +98,9 @@ $(TEST_OUT)/$(1)/result: $(if $($(1).command),FORCE,$(TEST_OUT)/$(call test_buil
 	status=$$$$?; \
 	if [ $$$$status -eq 0 ]; then echo pass; elif [ $$$$status -eq 124 ]; then echo "timeout"; \
 	else echo "exit $$$$status"; fi > $$@
+ifneq ($(SIM_DROP_OBJECTS),)
+	$(if $($(1).command),@find $$(@D) -type f \( -name '*.o' -o -name '*.a' -o -name '*.gch' \) -delete)
+endif
 endef
 
 $(foreach build,$(SIM_BUILDS),$(eval $(call sim_build_rule,$(build))))
