@@ -12,8 +12,8 @@ JOBS ?= $(shell nproc)
 # The stages of ci share one set of job slots, so that the mutant builds fill
 # the cores that the coverage run leaves idle. A failed stage lets the others
 # finish and fails the run. Each simulator build deletes its object files
-# once linked (see dv/runner.mk), and each mutant copy is deleted once its
-# row is judged, so that the run fits on a small disk.
+# once linked (see dv/runner.mk), and the mutant runner deletes each copy
+# once its outcome and log are kept, so that the run fits on a small disk.
 ci:
 	@$(MAKE) --no-print-directory -k $(TEST_JOBS) --output-sync=target SIM_DROP_OBJECTS=yes ci-stages
 
