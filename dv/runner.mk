@@ -116,7 +116,7 @@ test:
 
 # Builds named in EARLY_BUILDS are started first, because the tests that share
 # them wait on the longest compiles of the run
-test-runs: $(EARLY_BUILDS:%=$(TEST_OUT)/%/sim) $(TESTS:%=$(TEST_OUT)/%/result)
+test-runs: $(patsubst %,$(TEST_OUT)/%/sim,$(filter $(SIM_BUILDS),$(EARLY_BUILDS))) $(TESTS:%=$(TEST_OUT)/%/result)
 
 # The build of each test in TEST_NAMES, or - for a test run by a command
 test-builds:
