@@ -21,6 +21,7 @@ module formal_scope_release
     input logic                  clk,
     input logic                  rst_n,
     input logic [   NUM_CTX-1:0] ctx_queued,
+    input logic [   NUM_CTX-1:0] ctx_lead,
     input logic                  all_ready,
     input logic [  COUNTERS-1:0] range_flip_request,
     input logic [   NUM_CTX-1:0] range_flipped,
@@ -81,6 +82,7 @@ module formal_scope_release
   logic         [COUNTERS-1:0] flip;
   cmpl_status_e                drained_status[COUNTERS];
   logic [SCOPE_COUNT_W-1:0]    count         [COUNTERS] [2];
+  logic         [COUNTERS-1:0] count_idle;
   logic         [ NUM_CTX-1:0] ctx_start;
   logic                        all_start;
   logic                        done_valid;
@@ -109,6 +111,7 @@ module formal_scope_release
       .clk                         (clk),
       .rst_n                       (rst_n),
       .slots_release_ctx_queued    (ctx_queued),
+      .slots_release_ctx_lead      (ctx_lead),
       .slots_release_all_ready     (all_ready),
       .release_slots_ctx_start     (ctx_start),
       .release_slots_all_start     (all_start),
@@ -124,6 +127,7 @@ module formal_scope_release
       .slice_scope_inc_p1          (inc_p1),
       .link_scope_ack_valid_p1     (ack_valid_p1),
       .link_scope_ack_p1           (ack_p1),
+      .count_release_idle          (count_idle),
       .count_release_drain_ready   (drain_ready),
       .count_release_flip          (flip),
       .count_release_drained_status(drained_status),
@@ -187,6 +191,8 @@ module formal_scope_release
         .drained_status          (drained_status[x]),
         .count                   (count[x])
     );
+
+    assign count_idle[x] = count[x][0] == '0 && count[x][1] == '0;
   end
 
   // ---------------------------------------------------------------------------

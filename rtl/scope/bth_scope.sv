@@ -73,6 +73,7 @@ module bth_scope
 
   // Command slots
   logic            [      NUM_CTX-1:0] slots_release_ctx_queued;
+  logic            [      NUM_CTX-1:0] slots_release_ctx_lead;
   logic                                slots_release_all_ready;
   logic                                slots_acquire_pending;
   logic                                slots_range_start;
@@ -110,12 +111,10 @@ module bth_scope
   logic            [ NUM_COUNTERS-1:0] count_flip_request;
   logic            [ NUM_COUNTERS-1:0] count_epoch;
   logic            [ NUM_COUNTERS-1:0] count_drain_ready;
+  logic            [ NUM_COUNTERS-1:0] count_idle;
   logic            [ NUM_COUNTERS-1:0] count_flip;
   cmpl_status_e                        count_drained_status          [NUM_COUNTERS];
-  // The counter values are read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic            [SCOPE_COUNT_W-1:0] count_value                   [NUM_COUNTERS] [2];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Slice summaries
   always_comb begin
@@ -206,6 +205,7 @@ module bth_scope
       .ctrl_scope_cmpl_ready    (ctrl_scope_cmpl_ready),
       .slice_scope_init_done_p1 (slice_scope_init_done_p1),
       .slots_release_ctx_queued (slots_release_ctx_queued),
+      .slots_release_ctx_lead   (slots_release_ctx_lead),
       .slots_release_all_ready  (slots_release_all_ready),
       .release_slots_ctx_start  (release_slots_ctx_start),
       .release_slots_all_start  (release_slots_all_start),
@@ -234,6 +234,7 @@ module bth_scope
       .clk                         (clk),
       .rst_n                       (rst_n),
       .slots_release_ctx_queued    (slots_release_ctx_queued),
+      .slots_release_ctx_lead      (slots_release_ctx_lead),
       .slots_release_all_ready     (slots_release_all_ready),
       .release_slots_ctx_start     (release_slots_ctx_start),
       .release_slots_all_start     (release_slots_all_start),
@@ -249,6 +250,7 @@ module bth_scope
       .slice_scope_inc_p1          (slice_scope_inc_p1),
       .link_scope_ack_valid_p1     (link_scope_ack_valid_p1),
       .link_scope_ack_p1           (link_scope_ack_p1),
+      .count_release_idle          (count_idle),
       .count_release_drain_ready   (count_drain_ready),
       .count_release_flip          (count_flip),
       .count_release_drained_status(count_drained_status),
@@ -328,6 +330,13 @@ module bth_scope
         .drained_status          (count_drained_status[x]),
         .count                   (count_value[x])
     );
+  end
+
+  // Counters with no write outstanding
+  always_comb begin
+    for (int x = 0; x < NUM_COUNTERS; x++) begin
+      count_idle[x] = count_value[x][0] == '0 && count_value[x][1] == '0;
+    end
   end
 
   // Only the scrub share reaches the engine; the ports and links take the rest

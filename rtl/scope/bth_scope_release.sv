@@ -3,7 +3,9 @@
 // shared lines are clean everywhere, or else joins the next pass, and then
 // flips and drains its own counter and the shared counter before it
 // completes. A context-ALL group runs alone over every context and counter,
-// and one pass runs at a time, over every context waiting for one.
+// and one pass runs at a time, over every context waiting for one. Context
+// groups complete one per cycle, oldest start first, and a group that a
+// lead release started empty goes ahead of the rest.
 module bth_scope_release
   import bth_pkg::*;
   import bth_scope_pkg::*;
@@ -17,6 +19,7 @@ module bth_scope_release
     input  logic                               rst_n,
     // Command slots
     input  logic            [     NUM_CTX-1:0] slots_release_ctx_queued,
+    input  logic            [     NUM_CTX-1:0] slots_release_ctx_lead,
     input  logic                               slots_release_all_ready,
     output logic            [     NUM_CTX-1:0] release_slots_ctx_start,
     output logic                               release_slots_all_start,
@@ -34,6 +37,7 @@ module bth_scope_release
     input  logic                               link_scope_ack_valid_p1     [   NUM_LINKS],
     input  link_scope_ack_t                    link_scope_ack_p1           [   NUM_LINKS],
     // Counters
+    input  logic            [NUM_COUNTERS-1:0] count_release_idle,
     input  logic            [NUM_COUNTERS-1:0] count_release_drain_ready,
     input  logic            [NUM_COUNTERS-1:0] count_release_flip,
     input  cmpl_status_e                       count_release_drained_status[NUM_COUNTERS],
@@ -56,14 +60,20 @@ module bth_scope_release
   } group_phase_e;
 
   // Context groups
-  group_phase_e                      phase_q            [     NUM_CTX];
-  drain_e                            own_q              [     NUM_CTX];
-  drain_e                            shared_q           [     NUM_CTX];
-  cmpl_status_e                      status_q           [     NUM_CTX];
-  logic         [       LINES_W-1:0] lines_q            [     NUM_CTX];
-  cmpl_status_e                      sticky_q           [     NUM_CTX];
+  group_phase_e                      phase_q             [     NUM_CTX];
+  drain_e                            own_q               [     NUM_CTX];
+  drain_e                            shared_q            [     NUM_CTX];
+  cmpl_status_e                      status_q            [     NUM_CTX];
+  logic         [       LINES_W-1:0] lines_q             [     NUM_CTX];
+  cmpl_status_e                      sticky_q            [     NUM_CTX];
   logic         [       NUM_CTX-1:0] ctx_wait_pass;
+  logic         [       NUM_CTX-1:0] ctx_start;
+  logic         [       NUM_CTX-1:0] ctx_busy;
+  logic         [       NUM_CTX-1:0] ctx_prompt_q;
+  logic         [       NUM_CTX-1:0] ctx_older_q         [     NUM_CTX];
   logic         [       NUM_CTX-1:0] ctx_complete_ready;
+  logic         [       NUM_CTX-1:0] ctx_complete_prompt;
+  logic         [       NUM_CTX-1:0] ctx_complete_pick;
   logic         [       NUM_CTX-1:0] ctx_complete_grant;
   logic         [       NUM_CTX-1:0] ctx_complete;
   logic         [   CTX_INDEX_W-1:0] ctx_complete_index;
@@ -71,7 +81,7 @@ module bth_scope_release
 
   // Context-ALL group
   group_phase_e                      all_phase_q;
-  drain_e                            all_drain_q        [NUM_COUNTERS];
+  drain_e                            all_drain_q         [NUM_COUNTERS];
   cmpl_status_e                      all_status_q;
   logic         [       LINES_W-1:0] all_lines_q;
   logic                              all_start;
@@ -94,7 +104,7 @@ module bth_scope_release
   logic                              pass_end;
 
   // Event decode
-  logic         [SCOPE_AMOUNT_W-1:0] pass_inc_ctx       [     NUM_CTX];
+  logic         [SCOPE_AMOUNT_W-1:0] pass_inc_ctx        [     NUM_CTX];
   logic         [SCOPE_AMOUNT_W-1:0] pass_inc_shared;
   logic         [SCOPE_AMOUNT_W-1:0] pass_inc_total;
   cmpl_status_e                      shared_fail;
@@ -202,6 +212,8 @@ module bth_scope_release
     assign own_drained = own_q[c] == DRAIN_FLIPPED && count_release_drain_ready[c];
 
     assign release_slots_ctx_start[c] = start || join_group;
+    assign ctx_start[c] = start;
+    assign ctx_busy[c] = phase_q[c] != GROUP_IDLE;
     assign ctx_wait_pass[c] = phase_q[c] == GROUP_WAIT_PASS;
     assign ctx_complete_ready[c] = phase_q[c] == GROUP_DRAIN && own_q[c] == DRAIN_DONE &&
         shared_q[c] == DRAIN_DONE;
@@ -286,16 +298,53 @@ module bth_scope_release
     end
   end
 
-  // Context completion, one per cycle
-  bth_rr_arb #(
-      .N(NUM_CTX)
-  ) u_complete_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(ctx_complete_ready),
-      .advance(!all_complete),
-      .grant  (ctx_complete_grant)
-  );
+  // A prompt group is one that a lead release started as an empty release,
+  // with its context and the shared lines clean and no write of either
+  // counter outstanding. It goes first, so that an empty release is never
+  // held behind groups that merged releases, waited for a pass or wait for
+  // writes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_prompt_q <= '0;
+    end else if (ctx_start != '0) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_start[c]) begin
+          ctx_prompt_q[c] <= slots_release_ctx_lead[c] && slice_scope_ctx_clean_p1[c] &&
+              slice_scope_shared_clean_p1 && count_release_idle[c] &&
+              count_release_idle[SHARED_INDEX];
+        end
+      end
+    end
+  end
+
+  // Group age: a starting group is younger than every busy group, and of
+  // groups starting together the lower context is older
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_age
+    logic [NUM_CTX-1:0] below;
+
+    assign below = NUM_CTX'((64'd1 << c) - 64'd1);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ctx_older_q[c] <= '0;
+      end else if (ctx_start != '0) begin
+        ctx_older_q[c] <= ctx_start[c] ? ((ctx_busy & ~ctx_start) | (ctx_start & below))
+                                       : (ctx_older_q[c] & ~ctx_start);
+      end
+    end
+  end
+
+  // Context completion, one per cycle, oldest prompt group first, else the
+  // oldest ready group. Age is a total order over busy groups, so exactly one
+  // ready group has no older one ready.
+  assign ctx_complete_prompt = ctx_complete_ready & ctx_prompt_q;
+  assign ctx_complete_pick   = ctx_complete_prompt != '0 ? ctx_complete_prompt : ctx_complete_ready;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_complete_grant[c] = ctx_complete_pick[c] && (ctx_complete_pick & ctx_older_q[c]) == '0;
+    end
+  end
 
   assign ctx_complete = all_complete ? '0 : ctx_complete_grant;
 

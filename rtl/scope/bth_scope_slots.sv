@@ -32,6 +32,7 @@ module bth_scope_slots
     input  logic                       slice_scope_init_done_p1,
     // Release groups
     output logic         [NUM_CTX-1:0] slots_release_ctx_queued,
+    output logic         [NUM_CTX-1:0] slots_release_ctx_lead,
     output logic                       slots_release_all_ready,
     input  logic         [NUM_CTX-1:0] release_slots_ctx_start,
     input  logic                       release_slots_all_start,
@@ -70,6 +71,7 @@ module bth_scope_slots
   logic                         all_queued;
   logic                         older_outstanding;
   logic      [     NUM_CTX-1:0] ctx_queued;
+  logic      [     NUM_CTX-1:0] ctx_lead;
   logic                         all_accept_ok;
   logic                         after_all_new;
   scope_op_t                    ctrl_op;
@@ -135,6 +137,7 @@ module bth_scope_slots
     older_outstanding = 1'b0;
     slots_acquire_pending = 1'b0;
     ctx_queued = '0;
+    ctx_lead = '0;
     for (int i = 0; i < SCOPE_SLOTS; i++) begin
       slot_free[i] = slot_q[i].state == SLOT_FREE;
       if (slot_q[i].state == SLOT_BUMP) begin
@@ -149,6 +152,10 @@ module bth_scope_slots
           older_outstanding = 1'b1;
           if (slot_q[i].state == SLOT_QUEUED) begin
             ctx_queued[slot_q[i].ctx[CTX_INDEX_W-1:0]] = 1'b1;
+            // A lead REL_ACQ is left out, as in the posting ranks
+            if (slot_q[i].lead && !slot_q[i].then_acquire) begin
+              ctx_lead[slot_q[i].ctx[CTX_INDEX_W-1:0]] = 1'b1;
+            end
           end
         end
       end
@@ -156,6 +163,7 @@ module bth_scope_slots
   end
 
   assign slots_release_ctx_queued = ctx_queued;
+  assign slots_release_ctx_lead = ctx_lead;
 
   // A new context-ALL release joins a queued one only while no context
   // release has come in between, and not in the cycle the queued one starts
