@@ -42,6 +42,7 @@ module bth_scope_chk
     // Release groups
     input logic       [      NUM_CTX-1:0] release_slots_ctx_start,
     input logic                           release_slots_all_start,
+    input logic       [      NUM_CTX-1:0] release_ctx_complete,
     input logic                           release_slots_done_valid,
     input logic                           release_slots_done_all,
     input ctx_t                           release_slots_done_ctx,
@@ -649,6 +650,12 @@ module bth_scope_chk
     end
   end
 
+  // The completion bus carries one context group per cycle, so the age order
+  // must pick exactly one of the ready groups
+  a_one_group_completes :
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(release_ctx_complete))
+  else $error("context groups %b complete in one cycle", release_ctx_complete);
+
   // Every operation accepted from a source and not yet completed holds
   // exactly one slot or that source's completion register
   localparam int unsigned HELD_W = SCOPE_SLOT_W + 2;
@@ -701,22 +708,24 @@ module bth_scope_chk
   // release of its context or of context ALL is held, from either source,
   // with its context and the shared lines clean and both counters empty,
   // completes within PROMPT_BOUND cycles of its acceptance. Acquires,
-  // device-scope operations and releases of other contexts may be in flight.
-  // The watch is dropped when a write of either counter arrives or the
-  // completion port stalls, since the bound is then not owed.
+  // device-scope operations and releases or REL_ACQs of other contexts may
+  // be in flight. Every context has a watch of its own, so every such release
+  // is watched, except one accepted while the watch of its context's last
+  // release still waits for that completion to leave the port. A watch is
+  // dropped when a write of its counters arrives or the completion port
+  // stalls, since the bound is then not owed.
   localparam int unsigned PROMPT_BOUND = 24;
   localparam int unsigned PROMPT_AGE_W = 5;
 
-  logic                       empty_accept;
-  logic                       empty_armed_q;
-  logic                       empty_watch_q;
-  ctx_t                       empty_ctx_q;
-  logic [      CMD_TAG_W-1:0] empty_tag_q;
-  logic [   PROMPT_AGE_W-1:0] empty_age_q;
-  logic                       empty_quiet;
-  logic                       empty_write;
-  logic                       ctx_release_held;
-  logic                       sop_stall;
+  logic                     empty_accept;
+  logic [      NUM_CTX-1:0] empty_armed_q;
+  logic [      NUM_CTX-1:0] empty_watch_q;
+  logic [    CMD_TAG_W-1:0] empty_tag_q   [NUM_CTX];
+  logic [ PROMPT_AGE_W-1:0] empty_age_q   [NUM_CTX];
+  logic [      NUM_CTX-1:0] empty_quiet;
+  logic [      NUM_CTX-1:0] empty_write;
+  logic                     ctx_release_held;
+  logic                     sop_stall;
 
   assign sop_stall = bth_sop_cmpl_valid && !sop_bth_cmpl_ready;
 
@@ -734,57 +743,51 @@ module bth_scope_chk
       !sop_bth_op.all && 32'(sop_bth_op.ctx) < NUM_CTX && !ctx_release_held;
 
   always_comb begin
-    empty_write = 1'b0;
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      if (slice_scope_inc_valid_p1[s] && (slice_scope_inc_p1[s].acct.shared ||
-          slice_scope_inc_p1[s].acct.ctx == empty_ctx_q)) begin
-        empty_write = 1'b1;
-      end
-    end
-    empty_quiet = !empty_write && slice_scope_shared_clean_p1;
-    for (int x = 0; x < NUM_COUNTERS; x++) begin
-      if (x == SHARED_INDEX || ctx_t'(x) == empty_ctx_q) begin
-        empty_quiet = empty_quiet && count_value[x][0] == '0 && count_value[x][1] == '0;
-      end
-    end
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (ctx_t'(c) == empty_ctx_q) begin
-        empty_quiet = empty_quiet && slice_scope_ctx_clean_p1[c];
+      empty_write[c] = 1'b0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (slice_scope_inc_valid_p1[s] && (slice_scope_inc_p1[s].acct.shared ||
+            slice_scope_inc_p1[s].acct.ctx == ctx_t'(c))) begin
+          empty_write[c] = 1'b1;
+        end
       end
+      empty_quiet[c] = !empty_write[c] && slice_scope_shared_clean_p1 &&
+          slice_scope_ctx_clean_p1[c] && count_value[c][0] == '0 && count_value[c][1] == '0 &&
+          count_value[SHARED_INDEX][0] == '0 && count_value[SHARED_INDEX][1] == '0;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      empty_armed_q <= 1'b0;
-      empty_watch_q <= 1'b0;
-      empty_ctx_q <= '0;
-      empty_tag_q <= '0;
-      empty_age_q <= '0;
-    end else if (empty_accept && !empty_armed_q && !empty_watch_q) begin
-      empty_armed_q <= 1'b1;
-      empty_ctx_q <= sop_bth_op.ctx;
-      empty_tag_q <= sop_bth_op.tag;
-      empty_age_q <= PROMPT_AGE_W'(1);
-    end else begin
-      if (empty_armed_q) begin
-        empty_armed_q <= 1'b0;
-        empty_watch_q <= empty_quiet && !sop_stall;
-      end else if (empty_watch_q && (empty_write || sop_stall ||
-                                     (sop_post && bth_sop_cmpl.tag == empty_tag_q))) begin
-        empty_watch_q <= 1'b0;
-      end
-      if (empty_age_q != '1) begin
-        empty_age_q <= empty_age_q + PROMPT_AGE_W'(1);
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_empty
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        empty_armed_q[c] <= 1'b0;
+        empty_watch_q[c] <= 1'b0;
+        empty_tag_q[c] <= '0;
+        empty_age_q[c] <= '0;
+      end else if (empty_accept && sop_bth_op.ctx == ctx_t'(c) && !empty_armed_q[c] &&
+                   !empty_watch_q[c]) begin
+        empty_armed_q[c] <= 1'b1;
+        empty_tag_q[c] <= sop_bth_op.tag;
+        empty_age_q[c] <= PROMPT_AGE_W'(1);
+      end else begin
+        if (empty_armed_q[c]) begin
+          empty_armed_q[c] <= 1'b0;
+          empty_watch_q[c] <= empty_quiet[c] && !sop_stall;
+        end else if (empty_watch_q[c] && (empty_write[c] || sop_stall ||
+                                          (sop_post && bth_sop_cmpl.tag == empty_tag_q[c]))) begin
+          empty_watch_q[c] <= 1'b0;
+        end
+        if (empty_age_q[c] != '1) begin
+          empty_age_q[c] <= empty_age_q[c] + PROMPT_AGE_W'(1);
+        end
       end
     end
-  end
 
-  a_empty_release_bound :
-  assert property (@(posedge clk) disable iff (checks_off)
-      empty_watch_q |-> empty_age_q <= PROMPT_AGE_W'(PROMPT_BOUND))
-  else $error("empty release of context %0d not completed within %0d cycles", empty_ctx_q,
-              PROMPT_BOUND);
+    a_empty_release_bound :
+    assert property (@(posedge clk) disable iff (checks_off)
+        empty_watch_q[c] |-> empty_age_q[c] <= PROMPT_AGE_W'(PROMPT_BOUND))
+    else $error("empty release of context %0d not completed within %0d cycles", c, PROMPT_BOUND);
+  end
 
   // Device scope. An operation with scope device, or an INV_RANGE, accepted
   // from the port completes within PROMPT_BOUND cycles, whatever else is in
@@ -1158,12 +1161,22 @@ module bth_scope_chk
     end
   end
 
+  logic [NUM_CTX-1:0] empty_posted;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      empty_posted[c] = empty_watch_q[c] && sop_post && bth_sop_cmpl.tag == empty_tag_q[c];
+    end
+  end
+
   c_empty_release_watched :
-  cover property (@(posedge clk) disable iff (checks_off)
-      empty_watch_q && sop_post && bth_sop_cmpl.tag == empty_tag_q);
+  cover property (@(posedge clk) disable iff (checks_off) empty_posted != '0);
   c_empty_release_beside_others :
   cover property (@(posedge clk) disable iff (checks_off)
-      empty_watch_q && sop_post && bth_sop_cmpl.tag == empty_tag_q && sop_held > HELD_W'(1));
+      empty_posted != '0 && sop_held > HELD_W'(1));
+  c_empty_releases_overlap :
+  cover property (@(posedge clk) disable iff (checks_off)
+      empty_posted != '0 && !$onehot(empty_watch_q));
   c_device_scope_watched :
   cover property (@(posedge clk) disable iff (checks_off)
       device_watch_q && sop_post && bth_sop_cmpl.tag == device_tag_q);
@@ -1234,6 +1247,7 @@ bind bth_scope bth_scope_chk #(
     .slice_scope_inc_p1         (slice_scope_inc_p1),
     .release_slots_ctx_start    (release_slots_ctx_start),
     .release_slots_all_start    (release_slots_all_start),
+    .release_ctx_complete       (u_release.ctx_complete),
     .release_slots_done_valid   (release_slots_done_valid),
     .release_slots_done_all     (release_slots_done_all),
     .release_slots_done_ctx     (release_slots_done_ctx),
