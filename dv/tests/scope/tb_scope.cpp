@@ -1,4 +1,5 @@
 // Scope engine unit tests: directed cases and random runs on fixed seeds
+#include <algorithm>
 #include <cstdlib>
 #include <cstring>
 #include <map>
@@ -472,6 +473,110 @@ void test_empty_batch(Env& env, Result& result) {
   result.figures = "worst empty release " + std::to_string(worst) + " cycles (limit 24)";
 }
 
+// Empty releases of every context in shuffled orders, one per cycle. Their
+// groups meet at the same flips of the shared counter, and each must still
+// complete within the bound however the contexts are ordered. The first
+// round starts with contexts 5, 4, 7, 2, 1, 3, 0 and 6, all on the port.
+void test_empty_shuffled(Env& env, Result& result) {
+  wait_init(env);
+  env.run(900);
+  long worst = 0;
+  int worst_ctx = -1;
+  const int first_order[] = {5, 4, 7, 2, 1, 3, 0, 6};
+  for (int round = 0; round < 32; round++) {
+    std::vector<int> order;
+    if (round == 0) order.assign(std::begin(first_order), std::end(first_order));
+    std::vector<int> rest;
+    for (int ctx = 0; ctx < kCtx; ctx++) {
+      if (std::find(order.begin(), order.end(), ctx) == order.end()) rest.push_back(ctx);
+    }
+    std::shuffle(rest.begin(), rest.end(), env.rng);
+    order.insert(order.end(), rest.begin(), rest.end());
+
+    // Odd rounds send every other release through the command queue
+    std::vector<int> batch;
+    for (size_t i = 0; i < order.size(); i++) {
+      int src = (round % 2 == 1 && i % 2 == 1) ? kSrcCmd : kSrcSop;
+      batch.push_back(env.issue(src, OP_REL, order[i]));
+    }
+    for (int cmd : batch) env.wait_done(cmd, 2000);
+    for (int cmd : batch) {
+      if (latency(env, cmd) > worst) {
+        worst = latency(env, cmd);
+        worst_ctx = env.cmds[cmd].ctx;
+      }
+      expect(env, latency(env, cmd) <= kEmptyReleaseLimit,
+             "round %d: empty release of context %d took %ld cycles, limit %ld", round,
+             env.cmds[cmd].ctx, latency(env, cmd), kEmptyReleaseLimit);
+    }
+    env.run(env.uniform(0, 12));
+  }
+  result.figures = "worst empty release " + std::to_string(worst) + " cycles, context " +
+                   std::to_string(worst_ctx) + " (limit 24)";
+}
+
+// As above, with a third of the contexts sent as REL_ACQ. Only the plain
+// releases owe the bound, and they must not wait for the other contexts'
+// REL_ACQs in the completion order of the groups or of the port.
+void test_empty_among_rel_acq(Env& env, Result& result) {
+  wait_init(env);
+  long worst = 0;
+  int plain = 0;
+  for (int round = 0; round < 24; round++) {
+    std::vector<int> order(kCtx);
+    for (int ctx = 0; ctx < kCtx; ctx++) order[ctx] = ctx;
+    std::shuffle(order.begin(), order.end(), env.rng);
+    std::vector<int> batch;
+    std::vector<int> releases;
+    for (int ctx : order) {
+      bool rel_acq = env.chance(0.35);
+      int cmd = env.issue(kSrcSop, rel_acq ? OP_REL_ACQ : OP_REL, ctx);
+      batch.push_back(cmd);
+      if (!rel_acq) releases.push_back(cmd);
+    }
+    for (int cmd : batch) env.wait_done(cmd, 20000);
+    for (int cmd : releases) {
+      plain++;
+      worst = std::max(worst, latency(env, cmd));
+      expect(env, latency(env, cmd) <= kEmptyReleaseLimit,
+             "round %d: empty release of context %d took %ld cycles among REL_ACQs, limit %ld",
+             round, env.cmds[cmd].ctx, latency(env, cmd), kEmptyReleaseLimit);
+    }
+    env.run(env.uniform(0, 12));
+  }
+  result.figures = "worst empty release " + std::to_string(worst) + " cycles over " +
+                   std::to_string(plain) + " releases (limit 24)";
+}
+
+// Releases of every other context wait behind a release of context ALL and
+// start together when it completes. An empty release of the last context,
+// accepted just after the ALL completion, owes the bound and must not queue
+// behind their completions.
+void test_empty_after_all(Env& env, Result& result) {
+  env.cfg.ack_min = 60;
+  env.cfg.ack_max = 80;
+  wait_init(env);
+  long worst = 0;
+  for (int round = 0; round < 8; round++) {
+    env.add_dirty(next_addr(env, round % kSlices), 0, false);
+    env.run(2);
+    int all = env.issue(kSrcSop, OP_REL, 0, true);
+    std::vector<int> behind;
+    for (int ctx = 0; ctx < kCtx - 1; ctx++) behind.push_back(env.issue(kSrcSop, OP_REL, ctx));
+    env.run_until([&] { return env.cmds[all].first_valid >= 0; }, 2000, "the ALL completion");
+    env.run(round % 4);
+    int last = env.issue(kSrcSop, OP_REL, kCtx - 1);
+    env.wait_done(last, 2000);
+    for (int cmd : behind) env.wait_done(cmd, 2000);
+    worst = std::max(worst, latency(env, last));
+    expect(env, latency(env, last) <= kEmptyReleaseLimit,
+           "round %d: empty release after ALL took %ld cycles, limit %ld", round,
+           latency(env, last), kEmptyReleaseLimit);
+    env.run(20);
+  }
+  result.figures = "worst empty release " + std::to_string(worst) + " cycles (limit 24)";
+}
+
 // Context-ALL releases order against context releases and coalesce
 void test_all_release(Env& env, Result&) {
   env.cfg.p_flush_stall = 0.3;
@@ -811,6 +916,9 @@ int main(int argc, char** argv) {
   else if (test == "dev_scope") test_dev_scope(env, result);
   else if (test == "acquire_burst") test_acquire_burst(env, result);
   else if (test == "empty_batch") test_empty_batch(env, result);
+  else if (test == "empty_shuffled") test_empty_shuffled(env, result);
+  else if (test == "empty_among_rel_acq") test_empty_among_rel_acq(env, result);
+  else if (test == "empty_after_all") test_empty_after_all(env, result);
   else if (test == "all_release") test_all_release(env, result);
   else if (test == "lines_saturate") test_lines_saturate(env, result);
   else if (test == "rel_acq_order") test_rel_acq_order(env, result);
