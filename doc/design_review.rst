@@ -340,3 +340,8 @@ No review listed the cases below. They were found after release 1.1, and each is
      - high
      - Port budgets that add up to one period at every boundary, with a driving cell and a load, ``rst_n`` asserted synchronously and timed through the clears, and the link's valids and the scope-operation ready gated by the reset. bth_slice still misses setup against these budgets (README, Known issues).
      - ``make port-budgets`` and ``make reset-paths``, which fail on the constraints and netlists of release 1.1, and the unit layouts
+   * - P6
+     - Small build. Empty releases of contexts 5, 4, 7, 2, 1, 3, 0 and 6 are accepted on consecutive cycles. The last seven groups flip the shared counter together and are ready together, and a round-robin pick in context order completes context 4's release, accepted second, 26 cycles after acceptance. In the large build, sixteen such releases in shuffled orders took up to 27 cycles.
+     - medium
+     - Context groups complete oldest first by the cycle they started, and groups that a lead release started empty go ahead of all others.
+     - scope tests empty_shuffled, empty_among_rel_acq and empty_after_all (both builds), the checker's a_empty_release_bound with one watch per context, and the proof ``scope_release_bound``

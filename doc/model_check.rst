@@ -525,9 +525,9 @@ What is proved
 
 The order table's harness takes at most one slot a cycle, the pick or the successor only while it is offered, and a head by name only while it is offered and is not the pick, because the engine names the head whose answer arrives in that cycle. A slot is issued again no sooner than two cycles after its take, since it is released from the read or retire stage and then reserved, and an answered live slot stays answered. A successor waiting in its register counts as a listed and shown slot, as in the bound checker. The bound of 2 cycles is what the link pipeline gives. A slot is live in the model from the cycle after its issue and is linked or made a head two cycles later, when it leaves stage B. A link undone by a successor take in the same cycle makes the slot a head one cycle after it becomes the oldest, and a waiting successor that is passed over goes back to the heads in the next cycle. A held head loses its live-tail flag when the younger slot leaves stage B, two cycles after that slot is live.
 
-The two scope jobs split the engine where the command slots meet the release groups, and each harness models the other side by the rules that side keeps. The slots harness lets a group start only while a release of it is queued, and complete only after it started and never in its start cycle. The release harness lets the slots offer releases of every kind in any cycle and the range walk request flips at any time, which covers whatever the slots and the walk do. Each harness drives the other part's signals directly, so the short wiring in ``bth_scope`` between them (the input register, which the release harness copies) is checked by review only. Writes follow the counters' proof: a write is stamped with an epoch its counter showed within the settle time, and is acknowledged once.
+The two scope jobs split the engine where the command slots meet the release groups, and each harness models the other side by the rules that side keeps. The slots harness lets a group start only while a release of it is queued, and complete only after it started and never in its start cycle. The release harness lets the slots offer releases of every kind in any cycle, each marked as a lead release or not, and the range walk request flips at any time, which covers whatever the slots and the walk do. Each harness drives the other part's signals directly, so the short wiring in ``bth_scope`` between them (the input register, which the release harness copies) is checked by review only. Writes follow the counters' proof: a write is stamped with an epoch its counter showed within the settle time, and is acknowledged once.
 
-Together the two jobs give the engine's rules at two contexts. A release is accepted before its group starts or it joins the group, and the group flushes no earlier than that, so at its completion no write of its context or of the shared lines counted in an epoch up to the one current at its acceptance is outstanding, and its own pass's writes have drained too. An empty release, accepted while no release of its context or of context ALL is held, with its context and the shared lines clean and no write of either counter outstanding, is queued in the next cycle. Its group starts in that same cycle, because the group is idle, and completes at most 19 cycles later. The completion leaves 2 cycles after that, so the release completes within 22 cycles of its acceptance, inside the 24 cycles of the interface specification. The 19 cycles are the settle time twice (a flip of its counter made just before the start by another group or by the range walk must settle before the group's own flip, which settles in turn), the request and drain cycles, and a cycle each lost to the completion of the other context and of an ALL group in the completion arbiter. With a bound of 18 the proof finds that case, and the cover run reaches a completion at the bound. The bound task lets no write arrive at all, because with writes of the other counters allowed ``abc pdr`` passed once in 608 seconds and ran out of the 1,200 seconds once on the loaded machine. Writes of the other counters change only when the other groups complete, and the task already lets those groups start, and the range walk flip, in any cycle. The completion arbiter then costs the empty release at most one cycle for the other context and one for an ALL group, whenever they complete. So we expect the bound to hold with such writes too, but that case is argued, not proved. The architecture note's budget of 13 cycles, which is what an empty release takes on a quiet engine, leaves out a flip that is still settling at the start.
+Together the two jobs give the engine's rules at two contexts. A release is accepted before its group starts or it joins the group, and the group flushes no earlier than that, so at its completion no write of its context or of the shared lines counted in an epoch up to the one current at its acceptance is outstanding, and its own pass's writes have drained too. An empty release, accepted while no release of its context or of context ALL is held, with its context and the shared lines clean and no write of either counter outstanding, is queued in the next cycle. Its group starts in that same cycle, because the group is idle, and completes at most 19 cycles later. The completion leaves 2 cycles after that, so the release completes within 22 cycles of its acceptance, inside the 24 cycles of the interface specification. The 19 cycles are the settle time twice (a flip of its counter made just before the start by another group or by the range walk must settle before the group's own flip, which settles in turn), the request and drain cycles, and a cycle each lost to the completion of the other context and of an ALL group in the completion pick. With a bound of 18 the proof finds that case, and the cover run reaches a completion at the bound. The bound task lets no write arrive at all, because with writes of the other counters allowed ``abc pdr`` passed once in 608 seconds and ran out of the 1,200 seconds once on the loaded machine. Writes of the other counters change only when the other groups complete, and the task already lets those groups start, and the range walk flip, in any cycle. The completion pick then costs the empty release at most one cycle for the other context and one for an ALL group, whenever they complete. So we expect the bound to hold with such writes too, but that case is argued, not proved. The architecture note's budget of 13 cycles, which is what an empty release takes on a quiet engine, leaves out a flip that is still settling at the start.
 
 The whole-engine job (``scope``) runs the command slots, the release groups, the range walk, the acquire unit and the counters together, against one model of the outstanding writes of each counter epoch. It keeps at most three operations in flight, as the slots proof does, which roughly halves the solver's time per step. Under ``smtbmc bitwuzla`` it reaches 16 steps from reset, which took 1,239 and 870 seconds (928 and 824 of processor time) in two runs at a load average of 13 to 20, so a deeper job would not fit in about 20 minutes, and this one uses about half of the 2,400 seconds that a job of ``make formal-long`` may take. Each step past 12 costs about twice the step before (step 14 took about 5 minutes and step 15 about 9). A tracked system-scope release first completes at step 15. A copy of the harness that asserts that the first tracked release never completes, searching steps 14 to 19, failed at step 15. So did the same copy for the empty release, searching from step 12, and for a first release that completes after a flip of its context's counter since its reference, searching step 15 only, so the drain check meets a completion whose reference epoch was flipped and could still hold a write. The same copy for the second tracked release passed 16 steps (1,316 seconds), so no second release of a context completes within the depth and the order rule is not reached. The empty-release bound of 24 cycles cannot be exceeded within 16 steps either. Both rules rest on the two part proofs.
 
@@ -921,7 +921,7 @@ What is not proved
 - The link's request side (``link_aside``) is proved for one slice queue and its aside queue, at 4 aside rows (the ``ASIDE_ROWS`` parameter of ``bth_link_issue``, 32 in both builds), and for two slices at 2 rows each, so the rows sit in flops. Only the 10-step reset task (``link_aside_reset_rows``) has the register-file model in the proof. Otherwise the 32-row queue's read timing is covered by the ``bth_ram_queue`` proof in the 32x46 model, and the queue at full depth by simulation only. A first harness at 32 rows in the macro models did not close: ``abc pdr`` had proved 11 of its 19 properties after nine minutes, and ``abc bmc3`` reached 11 steps in ten minutes. At 4 rows ``abc pdr`` closed the departure properties but not the order and fence properties in twenty minutes, so those two are proved by k-induction on invariants that the harness states. The slice queue is modelled by its output register, because its order is proved on its own (``bth_ram_queue``). Two slices are proved at 2 aside rows each, unbounded, on the same harness as one slice. The write trackers are modelled by their rules with four of them: allocation only when offered free, an answer (any status) only for a live tracker, and one timeout while live, after which the tracker stays live for its late answer. Stamps of new heads and the age tick are free, so expiry may come at any time, and credits, tracker offers and the discard slots' ready are free. Reset is applied in any cycle in the reset tasks and in the first cycle only in the others. The link reset message is tied off. The aside head's progress and the bound behind it are proved under the fairness of the progress task at H = 4 and G = 1, with E = 0 at one slice and 1 at two. The bound behind the aside head is proved at one slice only, and at two slices the aside head's bound holds only while no live request of its line hash as old as it or older waits at the other slice's front (see Aside queue at two slices). The harness's stamps are free inputs, so how many such requests the other slice can hold is not bounded by the proof, and each costs the head one turn on its line. The path between the wire and the tracker release, which turns the unit's H into the home agent's H, is not in the proof, so the interface specification's answer bound is checked only in simulation, by the top-level tests and the link unit tests. The fence property covers the far atomic that follows a tracked writeback and any far atomic whose predecessor is not a marked writeback. A far atomic behind an untracked marked writeback is covered only through the choice of the tracked pair. The induction tasks rest on invariants in the harness, which are asserted too: the queue's count is its head plus its stored rows and its pointers agree, every line slot counts exactly its rows and holds their hash, live slots hold distinct hashes, a marked writeback in the rows is followed by its atomic, and the fences hold the status of their writes.
 - The FIFOs and queues are proved at 2 bits of data and the depths above. A wider word adds no behaviour, because the data is only stored and moved, but a depth that is not tried (a RAM body split over several macro rows, for example) is covered by simulation only.
 - The response crossbar is proved at two slices and two ports. An earlier harness that carried the whole response did not close, neither with ``abc pdr`` in five minutes nor by k-induction. The response is now cut to the fields that the properties read (the port, the status, the slice in the slot's low bit and a 2-bit tag above it), and ``abc pdr`` closes in about 16 seconds. The other fields are only stored and moved with these. The request and fill crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above.
-- The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close under ``abc pdr``, so ``scope`` stays a bounded proof, of 16 steps under ``smtbmc bitwuzla`` with at most three operations in flight, in ``make formal-long``. A system-scope release first completes at step 15, because its old epoch is tested only after the settle time, seven cycles after its flip. The whole-engine proof therefore sees the drain rule on the earliest completions only, and never reaches a second release of a context or the end of the empty-release bound. The release, drain, order, exactly-once and empty-release rules are proved unbounded on the engine's two parts instead (``scope_release`` and ``scope_slots``), and they hold for the whole engine only by the argument above, which joins the two proofs at the interface that each harness models. Both parts run at two contexts, one slice and one link. The builds have 8 and 16 contexts, and the completion arbiter takes ready context groups round robin, so an empty release can lose a cycle to every other context whose group is ready with it, as when empty releases of several contexts wait for one flip of the shared counter. That case is not proved. The scope unit test ``empty_batch`` accepts empty releases of every context on consecutive cycles, and the slowest took 20 cycles on both builds. The slots proof keeps the command queue idle, cuts tags to 3 bits and lets at most three operations be in flight, so it uses the three lowest slots only. Range invalidations and commands from the control unit are therefore not in the slots proof, and completions of the two sources are not ordered against each other, because they leave on ports of their own. A release still waits for an older REL_ACQ of its contexts from the other source, and that wait is checked in simulation only. That an operation completes at all is proved only for the empty release, by its bound, and for the range walk, by its own bound with no write at all. For every other operation the proofs show that it is never lost, so it completes once its group drains, its acquire gets the generation bump and the completion port takes it, and how long that takes depends on the slices and links. The rules are also checked in simulation at full size by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_post_order``, ``a_post_after_rel_acq``, ``a_operations_held``, ``a_empty_release_bound``, ``a_flip_after_drain``, ``a_no_late_increment``), where ``a_empty_release_bound`` watches a release of a clean context accepted while no release of its context or of context ALL is held, and drops it when a write of its counters arrives or the completion port stalls, and ``a_device_scope_bound`` watches a device-scope operation in the same way, and by the scope unit tests ``empty_latency`` and ``acquire_burst``. With three operations in flight the slots proof cannot put more than two older operations of the first rank beside the empty release. With more, older device-scope operations left waiting by a stalled port, or a lead release of another context done in the cycle before, can post first, one per cycle, and that wait is not proved.
+- The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close under ``abc pdr``, so ``scope`` stays a bounded proof, of 16 steps under ``smtbmc bitwuzla`` with at most three operations in flight, in ``make formal-long``. A system-scope release first completes at step 15, because its old epoch is tested only after the settle time, seven cycles after its flip. The whole-engine proof therefore sees the drain rule on the earliest completions only, and never reaches a second release of a context or the end of the empty-release bound. The release, drain, order, exactly-once and empty-release rules are proved unbounded on the engine's two parts instead (``scope_release`` and ``scope_slots``), and they hold for the whole engine only by the argument above, which joins the two proofs at the interface that each harness models. Both parts run at two contexts, one slice and one link. The builds have 8 and 16 contexts, and the completion pick takes prompt groups first and the oldest first, so an empty release can lose a cycle to every older prompt group that is ready with it, as when empty releases of several contexts wait for one flip of the shared counter. The architecture note bounds that wait through the acceptance of one operation per cycle, and that argument is not proved. The scope unit tests ``empty_batch``, ``empty_shuffled``, ``empty_among_rel_acq`` and ``empty_after_all`` accept empty releases of every context on consecutive cycles in rotated and shuffled orders, among REL_ACQs of other contexts and just after a release of all contexts, and the slowest took 20 cycles on both builds. The slots proof keeps the command queue idle, cuts tags to 3 bits and lets at most three operations be in flight, so it uses the three lowest slots only. Range invalidations and commands from the control unit are therefore not in the slots proof, and completions of the two sources are not ordered against each other, because they leave on ports of their own. A release still waits for an older REL_ACQ of its contexts from the other source, and that wait is checked in simulation only. That an operation completes at all is proved only for the empty release, by its bound, and for the range walk, by its own bound with no write at all. For every other operation the proofs show that it is never lost, so it completes once its group drains, its acquire gets the generation bump and the completion port takes it, and how long that takes depends on the slices and links. The rules are also checked in simulation at full size by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_post_order``, ``a_post_after_rel_acq``, ``a_operations_held``, ``a_empty_release_bound``, ``a_one_group_completes``, ``a_flip_after_drain``, ``a_no_late_increment``), where ``a_empty_release_bound`` watches, with one watch per context, every release of a clean context accepted from the port while no release of its context or of context ALL is held, and drops a watch when a write of its counters arrives or the completion port stalls, and ``a_device_scope_bound`` watches a device-scope operation in the same way, and by the scope unit tests ``empty_latency`` and ``acquire_burst``. With three operations in flight the slots proof cannot put more than two older operations of the first rank beside the empty release. With more, older device-scope operations left waiting by a stalled port, or a lead release of another context done in the cycle before, can post first, one per cycle, and that wait is not proved.
 - The range walk is proved on its own (``scope_walk``) at two contexts, with two slices and with the small build's one. Its slices are modelled by the rules it relies on. A slice that shows idle has counted every writeback of the operations it took, and a set operation makes the slice check every way of the set against the range it carries. The slices' own range walk (``bth_slice_tag_inv`` and the revisit queue) has no proof. The counters are free in the main task and rest on their own proof. The bound holds only with no write at all, because a write's answer has no bound at the walk, and its figure of 24 was shown to be the smallest only at two slices. Its status is proved to be the worst acknowledgement between its start and its completion, and the status of one drained write is searched to 24 steps, as described under Range walk. The lines are proved to be the walk's counted writebacks, not the lines the slices actually wrote. The scope checker carries the same rules at full size and is bound in the scope unit tests and the top-level builds (``a_walk_idle``, ``a_walk_quiet_when_idle``, ``a_walk_idle_no_op``, ``a_walk_op_range``, ``a_walk_line_order``, ``a_walk_set_order``, ``a_walk_every_line``, ``a_walk_every_set``, ``a_walk_done_after_drain``, ``a_walk_lines`` and ``a_walk_bound``, with the handshake check it already had). It checks visits through the walk's order, line operations in address order from the base and set operations in set order in each slice, which implies each line exactly once. Its bound watches only walks that start with every counter empty and see no write. The checker carries the status rule as ``a_walk_status``.
 - Completion status with failures is proved to 34 steps in its job, and the unbounded proof covers only the ok case. Exactness is proved only while the picked failure is the only one so far. With several failures the proof shows only that each owed one is reported, with its status or a worse one, and ``a_status_exact`` checks exactness in simulation. Two slices and two links are covered by the checker only. The status of INV_RANGE, which the range walk reports, is not in these proofs, and neither is which writes fail or time out, which is the link's part. In the slots proof a release belongs to the group whose completion arrives while its slot is active, and that the slots queue and start releases in the right group rests on the slots job's order and exactly-once properties.
 - Line counts are not proved in the release module. The slots proof shows only that a release carries the lines its group reported. The scope unit testbench checks every release's lines against its own record of the passes.
