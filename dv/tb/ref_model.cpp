@@ -722,7 +722,33 @@ void Model::sop_accepted(SopTxn& op) {
   }
   uint32_t contexts = 0;
   for (int ctx : snap.contexts) contexts |= uint32_t{1} << ctx;
+  if (judge_empty_releases && op.op.op == kSopRel) snap.empty = contexts_empty(contexts);
   open_releases_[op.serial] = {env_.now, contexts, op.op.op, op.op.tag, op.command};
+}
+
+// Nothing dirty and nothing in flight for the contexts, by the interface
+// specification's definition. A store counts as dirty from its acceptance
+// until a release of its context accepted after its response has completed,
+// and a line that two contexts hold undischarged stores of is shared, so it is
+// dirty for every context. Open releases of the contexts, REL_ACQ and release
+// of all contexts included, and unanswered writes of them are in flight.
+bool Model::contexts_empty(uint32_t contexts) const {
+  auto covered = [contexts](int ctx) { return ((contexts >> (ctx & 15)) & 1) != 0; };
+  for (const auto& entry : open_releases_)
+    if (entry.second.contexts & contexts) return false;
+  for (const auto& entry : open_writes_)
+    if (covered(entry.second.ctx) && entry.second.arrived > reset_time_) return false;
+  for (const auto& entry : lines_) {
+    uint32_t holders = 0;
+    for (const StorePtr& store : entry.second.stores) {
+      if (store->failed) continue;
+      if (store->done != kNever && store->done < watermark_[store->ctx & 15]) continue;
+      holders |= uint32_t{1} << (store->ctx & 15);
+    }
+    if (holders & contexts) return false;
+    if (holders & (holders - 1)) return false;
+  }
+  return true;
 }
 
 void Model::sop_completed(SopTxn& op) {

@@ -103,6 +103,9 @@ struct ReleaseSnap {
     Cycle from;
   };
   std::vector<JoinCandidate> joins;
+  // A REL whose contexts had nothing dirty and nothing in flight, judged only
+  // while the model's judge_empty_releases is set
+  bool empty = false;
 };
 
 struct Figures {
@@ -152,6 +155,9 @@ class Model {
   uint64_t timeout_max() const { return timeout_cycles_ + timeout_cycles_ / 4 + 16; }
   Figures figures;
   uint64_t debug_line = ~uint64_t{0};  // +debug_line=HEX prints every event of one line
+  // Judge at each release's acceptance whether the 24-cycle bound of an empty
+  // release applies to it (ReleaseSnap::empty)
+  bool judge_empty_releases = false;
 
   // Expected response of a request from its fields alone
   int static_response(const AxiTxn& txn) const;
@@ -187,6 +193,7 @@ class Model {
   bool line_poisoned(uint64_t line, Cycle accepted, Cycle answered) const;
   bool poison_cleared(uint64_t line, Cycle poisoned, Cycle accepted, Cycle answered) const;
   bool line_clean_at(const LineRec& rec, Cycle time, Cycle until) const;
+  bool contexts_empty(uint32_t contexts) const;
   bool status_allowed(int status, Cycle after, Cycle before) const;
   bool failure_reported_after(Cycle time) const;
   bool unsent_writes_possible(int link = -1, Cycle before = kNever) const;
