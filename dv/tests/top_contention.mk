@@ -3,3 +3,10 @@ TOP_CONTENTION_TESTS := top_hot_counter top_hot_counter_baseline top_replaced_fr
 
 $(foreach test,$(TOP_CONTENTION_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test))))
 $(foreach test,$(TOP_CONTENTION_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test))))
+# Empty releases queued among releases and REL_ACQs of other contexts, on both
+# builds. The queued form runs on seed 2, the first seed on which the small
+# build shows an empty release over the bound.
+$(eval $(call top_test,top_empty_release_burst,top_smoke,top_empty_release_burst))
+$(eval $(call top_test,top_empty_release_burst_large,top_smoke_large,top_empty_release_burst))
+$(eval $(call top_test,top_empty_release_mixed_queue,top_smoke,top_empty_release_mixed_queue,+seed=2))
+$(eval $(call top_test,top_empty_release_mixed_queue_large,top_smoke_large,top_empty_release_mixed_queue,+seed=2))
