@@ -10,3 +10,7 @@ $(eval $(call top_test,top_empty_release_burst,top_smoke,top_empty_release_burst
 $(eval $(call top_test,top_empty_release_burst_large,top_smoke_large,top_empty_release_burst))
 $(eval $(call top_test,top_empty_release_mixed_queue,top_smoke,top_empty_release_mixed_queue,+seed=2))
 $(eval $(call top_test,top_empty_release_mixed_queue_large,top_smoke_large,top_empty_release_mixed_queue,+seed=2))
+# A release of 2,048 lines beside a hot counter and read misses, on the large
+# build: streams 1 to 4, and streams 5 to 12 in the second form
+$(eval $(call top_test,top_release_beside_counter_large,top_smoke_large,top_release_beside_counter))
+$(eval $(call top_test,top_release_beside_counter_more_large,top_smoke_large,top_release_beside_counter,+seed=5 +streams=8))
