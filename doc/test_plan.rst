@@ -10,6 +10,10 @@ The reference model accepts SLVERR for a load or device-scope atomic of a line w
 
 The ``_behind_acquires`` tests aim a burst of 14 acquire completions at an empty release, or at a device-scope release, accepted in the cycle after the last of those acquires. The acquires wait for the scrub window, and the scrub lets them go together. The tests correct their timing from round to round and fail unless at least one round puts the burst within a cycle of its aim, 12 cycles after the release's acceptance or in the cycle of the device-scope release's acceptance. ``top_read_miss_retry_bound`` loads 3,200 random lines with every MSHR busy and runs on one address set in CI. ``make sweep-retry`` runs it on ``SWEEP_RETRY_SEEDS`` address sets (100 by default) and lists those that fail.
 
+``top_empty_release_burst`` queues a system-scope release of every context back to back with nothing dirty, in eight rounds after random idle gaps. On the small build the first round is accepted from cycle 1,474, after the init walk and 900 idle cycles, in the context order 5, 4, 7, 2, 1, 3, 0, 6, and the other rounds take random orders. ``top_empty_release_mixed_queue`` runs 32 rounds on seed 2. In each round two contexts store 8 to 24 lines of their own, and then two or three bursts of RELs, REL_ACQs and the odd release of all contexts are queued on the scope-operation port, each burst a random order of three quarters or more of the contexts. In both tests the reference model decides at acceptance which releases have nothing dirty and nothing in flight, and each of those must complete within 24 cycles. A release does not count as empty if its context has a store that no completed release accepted after its response has discharged, if a line holds such stores of two contexts, if a write of its context is unanswered at its home, or if an open release covers its context (a REL_ACQ or an older release of the context, or a release of all contexts).
+
+``top_release_beside_counter_large`` stores 2,048 consecutive lines (0xE00000 to 0xE007FF) for context 5 from reset and releases them. From the release's acceptance to its completion, every GPU port keeps three system-scope 64-bit ADDs of line 0x3400000 outstanding, with IDs drawn from eight, and with probability 0.3 per cycle adds a device-scope load of a new random line of 0x3600000 to 0x36FFFFF while it has fewer than 12 requests open. Every RD, WR and ATOM is answered 144 cycles after it arrives. The weaker link's write channel (WR only) must be busy at least 83% of the cycles from the release's first writeback to its last in every stream, and every old value of the counter must be one that the reference model allows. The 83% is not a figure of the requirements but the rate that this traffic is known to reach, kept as a floor so that no change makes it slower. Stream s is drawn from seed s. The test runs streams 1 to 4 and ``top_release_beside_counter_more_large`` streams 5 to 12, and ``+streams=`` sets the count.
+
 The reference model judges the status of every INV_RANGE from two sides. It allows a failing status only if a write failed that way while the command ran, and it requires at least the status of every write that was outstanding at the doorbell and failed more than 16 cycles after it. It makes the second check only while fewer than eight operations are open at the doorbell, so that the command leaves its queue at once, because the interface specification does not give the size of the release queue and the model takes it to hold at least eight. A write's expiry is taken to come no earlier than T after the write reached its home, so a test that expects a timeout keeps its link idle.
 
 The ``top_range_status_after_release`` tests send a write-through of context 1 that the home answers after about 1,350 cycles (with ERR, with POISON, or after it expired at T = 256), accept a release of context 1 while it is outstanding, and ring an INV_RANGE over its line 35 cycles later. The INV_RANGE must report the failure as well as the release. The ``_shared`` form first dirties the same bytes by a device store of context 2, so that the write-through is counted against the shared counter. ``top_shared_failure_reported_once`` builds a release X of context 1 that did not wait for a failed writeback of a shared line and completes about 1,400 cycles after its ERR, held by a slow ACK of its own, ahead of a later release Y of context 1 that drained that writeback. X must report link error and Y ok, and the release of context 2 that sent the writeback and the first release of context 3 report it once each. ``top_shared_failure_reported_once_sweep`` runs the same case in 24 rounds, with X completing from just before the ERR to about 40 cycles after it. Where X completes before the ERR, Y must report the failure. Where X completes more than 16 cycles after it, X must, and in between exactly one of the two does.
@@ -31,7 +35,7 @@ Ordering by ID                        ``top_random_large_ids``, ``top_perf_read_
 Device-scope atomics                  ``top_atomics_directed``, ``top_random_atomics``, ``top_atomics_one_location``, ``top_atomics_races``, ``top_atomics_one_bank``, ``slice_atomics``
 System-scope and far atomics          ``top_r2_sys_atomic_store``, ``top_sys_atomic_dirty_line``, ``top_atomics_pending_and_poisoned``, ``top_far_atomic_failed_writeback``, ``top_far_atomic_fence_hot``, ``top_far_atomic_fence_pair_aside``, ``top_far_atomic_fence_pair_head``
 What a load returns                   ``top_litmus_gpu_to_cpu``, ``top_litmus_cpu_to_gpu``, ``top_r1_flush_read_order``, ``top_rewrite_behind_scan``
-Releases and acquires                 ``top_scope_device_ops``, ``top_release_skips_clean_groups``, ``top_release_shared_groups``, ``top_r4_release_during_pass``, ``top_replaced_frame_flush``, ``scope_``, ``scan_``, ``slice_release``, ``slice_flush_replaced``, ``slice_acquire``, ``top_empty_release_behind_acquires``, ``top_device_op_behind_acquires``
+Releases and acquires                 ``top_scope_device_ops``, ``top_release_skips_clean_groups``, ``top_release_shared_groups``, ``top_r4_release_during_pass``, ``top_replaced_frame_flush``, ``scope_``, ``scan_``, ``slice_release``, ``slice_flush_replaced``, ``slice_acquire``, ``top_empty_release_behind_acquires``, ``top_device_op_behind_acquires``, ``top_empty_release_burst``, ``top_empty_release_mixed_queue``
 Generations and the scrub             ``top_r3_fill_generation_wrap``, ``top_generation_wrap_partial``, ``top_secondary_reads_scrub``, ``slice_gen_wrap``, ``slice_scrub_lead``
 Sticky status                         ``top_r9_sticky_status``, ``top_s4_shared_failure``, ``top_s5_empty_after_flush``, ``top_shared_failure_reported_once``, ``top_shared_failure_reported_once_sweep``
 Range invalidation                    ``top_ctrl_inv_range``, ``top_ctrl_inv_range_fields``, ``top_s1_inv_range_evicted``, ``top_range_status_after_release``, ``top_range_status_after_release_shared``, ``top_range_status_after_release_poison``, ``top_range_status_after_release_timeout``, ``slice_range_walk``, ``scope_large_range_walks``, ``scope_large_range_after_release_flip``, ``scope_large_range_skips_earlier_failure``, ``scope_large_range_counts_later_failure``
@@ -44,9 +48,9 @@ Link reset                            ``link_large_reset_1``, ``link_large_no_re
 Host-access master                    ``top_host_``, ``top_host_read_ids_all_used``
 Registers and commands                ``top_ctrl_``, ``top_regs_command_release``
 Errors and interrupt                  ``top_ctrl_errors``, ``top_ctrl_interrupt``, ``top_regs_error_capture``, ``top_ctrl_error_same_cycle_large``, ``link_large_error_order_1``
-Where requests meet                   ``top_random_hot``, ``top_atomics_races``, ``top_hot_counter``, ``top_replaced_frame_flush``, ``top_ctrl_queues_full``, ``top_set_pin_limit``, ``slice_mshr_full``, ``slice_retry_order``, ``slice_retry_pressure``, ``slice_retry_pressure_order_seed103``, ``slice_retry_pressure_order_seed107``, ``top_read_miss_retry_bound_seed151_large``
+Where requests meet                   ``top_random_hot``, ``top_atomics_races``, ``top_hot_counter``, ``top_release_beside_counter_large``, ``top_replaced_frame_flush``, ``top_ctrl_queues_full``, ``top_set_pin_limit``, ``slice_mshr_full``, ``slice_retry_order``, ``slice_retry_pressure``, ``slice_retry_pressure_order_seed103``, ``slice_retry_pressure_order_seed107``, ``top_read_miss_retry_bound_seed151_large``
 Reset under traffic                   ``top_random_reset``, ``top_reset_during_flush``, ``top_r6_reset_with_answers_pending``, ``top_ctrl_reset``, ``top_host_reset``, ``scope_large_reset_midway``
-Limits and performance                ``top_perf_hit_latency``, ``top_perf_empty_release``, ``top_perf_release_busy``, ``top_perf_read_miss``, ``top_perf_host_throughput``, ``top_hot_counter_baseline``, ``top_atomic_latency_other_lines``, ``slice_hit_perf``
+Limits and performance                ``top_perf_hit_latency``, ``top_perf_empty_release``, ``top_perf_release_busy``, ``top_perf_read_miss``, ``top_perf_host_throughput``, ``top_hot_counter_baseline``, ``top_empty_release_burst``, ``top_release_beside_counter_large``, ``top_atomic_latency_other_lines``, ``slice_hit_perf``
 RAM wrappers, FIFOs, synchronizer     ``common_units``
 ====================================  ===================================================================================================================================================================================================================================================================================
 
