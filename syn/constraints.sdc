@@ -50,6 +50,7 @@ set settle_times {
   xbar_link_lreq          0.15
   xbar_link_lreq_stamp    0.15
   xbar_link_lreq_valid    0.20
+  xbar_slice_lreq_room    0.20
   scope_slice_ctl         0.20
   inb_ready               0.25
   link_inb_hcmp_ready     0.25
@@ -61,7 +62,6 @@ set settle_times {
   port_xbar_req           0.30
   port_xbar_req_slice     0.30
   port_xbar_req_valid     0.30
-  slice_xbar_lreq         0.30
   slice_xbar_rsp_valid    0.30
   link_bth_cmp_valid      0.30
   link_ctrl_err           0.30
@@ -81,7 +81,6 @@ set settle_times {
   xbar_port_rsp           0.40
   xbar_port_rsp_valid     0.40
   xbar_slice_rsp_ready    0.40
-  xbar_slice_lreq_ready   0.45
   slice_scope_inv_ready   0.45
   link_xbar_lreq_ready    0.55
   bth_link_rd_valid       0.55

@@ -20,8 +20,9 @@ module formal_join
     input line_data_t      bank_read_data,
     input byte_mask_t      bank_read_mask,
     input line_data_t      stage_read_data,
-    input logic            commit_rsp_taken,
-    input logic            xbar_slice_lreq_ready,
+    input logic            commit_rsp_room,
+    input lreq_room_t      xbar_slice_lreq_room,
+    input cfg_t            cfg,
     input logic            atomic_issue_ready,
     // Atomic ALU
     input logic            atomic_read,
@@ -38,7 +39,7 @@ module formal_join
     input logic            fill_valid,
     input link_slice_rsp_t fill,
     input line_data_t      result_bank_read_data,
-    input logic            fill_rsp_taken
+    input logic            fill_rsp_room
 );
 
   logic started_q = 1'b0;
@@ -244,10 +245,11 @@ module formal_join
       .tag_scan_flush_done_valid(),
       .commit_rsp_valid         (),
       .commit_rsp               (),
-      .commit_rsp_taken         (commit_rsp_taken),
+      .commit_rsp_room          (commit_rsp_room),
       .slice_xbar_lreq_valid    (),
       .slice_xbar_lreq          (),
-      .xbar_slice_lreq_ready    (xbar_slice_lreq_ready),
+      .xbar_slice_lreq_room     (xbar_slice_lreq_room),
+      .cfg                      (cfg),
       .slice_scope_inc_valid    (),
       .slice_scope_inc          (),
       .atomic_issue_valid       (),
@@ -362,7 +364,7 @@ module formal_join
       .fill_tag_grant        (fill_tag_grant),
       .fill_rsp_valid        (),
       .fill_rsp              (),
-      .fill_rsp_taken        (fill_rsp_taken)
+      .fill_rsp_room         (fill_rsp_room)
   );
 
   // Neighbours. The script cuts the init walk's done flag free, and we take

@@ -42,7 +42,7 @@ module formal_mshr
     input logic            bank_grant,
     input line_data_t      bank_read_data,
     input logic            tag_grant,
-    input logic            rsp_taken,
+    input logic            rsp_room,
     input logic            prompt
 );
 
@@ -206,7 +206,7 @@ module formal_mshr
       .fill_tag_grant        (tag_grant),
       .fill_rsp_valid        (rsp_valid),
       .fill_rsp              (),
-      .fill_rsp_taken        (rsp_taken)
+      .fill_rsp_room         (rsp_room)
   );
 
   assign fill_accept = fill_valid && fill_ready;
@@ -314,7 +314,7 @@ module formal_mshr
         end
       end
       if (prompt) begin
-        assume (bank_grant == bank_want && tag_grant && rsp_taken);
+        assume (bank_grant == bank_want && tag_grant && rsp_room);
       end
     end
   end

@@ -205,13 +205,18 @@ bind bth_ram_queue bth_xbar_lreq_chk #(
 );
 
 bind bth_xbar_lreq bth_xbar_lreq_slice_chk #(
-    .NUM_SLICES(NUM_SLICES)
+    .NUM_SLICES(NUM_SLICES),
+    .NUM_LINKS (NUM_LINKS),
+    .INTAKE_W  (INTAKE_W)
 ) u_bth_xbar_lreq_slice_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
     .slice_xbar_lreq_valid(slice_xbar_lreq_valid),
     .slice_xbar_lreq      (slice_xbar_lreq),
-    .xbar_slice_lreq_ready(xbar_slice_lreq_ready)
+    .xbar_slice_lreq_room (xbar_slice_lreq_room),
+    .lreq_accept          (lreq_accept),
+    .intake_count_q       (intake_count_q),
+    .intake_open_q        (intake_open_q)
 );
 
 bind bth_xbar_fill bth_xbar_fill_chk #(

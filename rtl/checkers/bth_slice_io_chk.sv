@@ -1,5 +1,6 @@
-// Slice boundary rules: handshakes, no request before the init walk, and
-// every flush operation finished exactly once
+// Slice boundary rules: handshakes, link requests only with room, response
+// queue pushes only with room, no request before the init walk, and every
+// flush operation finished exactly once
 module bth_slice_io_chk
   import bth_pkg::*;
 (
@@ -13,11 +14,18 @@ module bth_slice_io_chk
     input logic            xbar_slice_rsp_ready,
     input logic            slice_xbar_lreq_valid,
     input slice_link_req_t slice_xbar_lreq,
-    input logic            xbar_slice_lreq_ready,
+    input lreq_room_t      xbar_slice_lreq_room,
+    input cfg_t            cfg,
     input logic            commit_valid_s3,
     input logic            commit_phase_s3,
     input logic            commit_link_s3,
     input logic            commit_through_s3,
+    input logic            commit_rsp_valid,
+    input logic            commit_rsp_room,
+    input logic            commit_rsp_full,
+    input logic            fill_rsp_valid,
+    input logic            fill_rsp_room,
+    input logic            fill_rsp_full,
     input logic            xbar_slice_fill_valid,
     input link_slice_rsp_t xbar_slice_fill,
     input logic            slice_xbar_fill_ready,
@@ -71,17 +79,37 @@ module bth_slice_io_chk
       !init_done |-> !slice_xbar_req_ready && !slice_scope_inv_ready)
   else $error("request taken before the init walk finished");
 
-  // The commit stage offers a link request only in the cycle the queue takes
-  // it, so the queue's backpressure shows as a commit stage that waits
-  logic commit_lreq_wait;
+  // The commit stage sends a link request only with the room bits of its
+  // home link and answer classes set, so the queue's backpressure shows as a
+  // commit stage that waits. The request is shown whether sent or not.
+  logic [LINK_ID_W-1:0] lreq_link;
+  logic                 lreq_room_seen;
+  logic                 commit_lreq_wait;
 
-  assign commit_lreq_wait = commit_valid_s3 && !xbar_slice_lreq_ready
+  assign lreq_link = cfg_home_link(cfg, slice_xbar_lreq.line_addr);
+  assign lreq_room_seen = xbar_slice_lreq_room.queue_room[lreq_link]
+      && (slice_xbar_lreq.kind == LREQ_WRITE || xbar_slice_lreq_room.fill_open[lreq_link])
+      && (slice_xbar_lreq.kind == LREQ_READ || xbar_slice_lreq_room.ack_open[lreq_link]);
+  assign commit_lreq_wait = commit_valid_s3 && !lreq_room_seen
       && (commit_phase_s3 || commit_link_s3 || commit_through_s3);
 
-  a_lreq_only_when_ready :
+  a_lreq_only_with_room :
+  assert property (@(posedge clk) disable iff (checks_off) slice_xbar_lreq_valid |-> lreq_room_seen)
+  else $error("link request sent without room in the slice-to-link crossbar");
+
+  a_no_x_lreq :
   assert property (@(posedge clk) disable iff (checks_off)
-      slice_xbar_lreq_valid |-> xbar_slice_lreq_ready)
-  else $error("link request offered while the slice-to-link queue was not ready");
+      slice_xbar_lreq_valid |-> !$isunknown(slice_xbar_lreq))
+  else $error("link request unknown");
+
+  // Each lane pushes into its response queue only while the queue has room
+  a_commit_rsp_with_room :
+  assert property (@(posedge clk) disable iff (checks_off) commit_rsp_valid |-> commit_rsp_room)
+  else $error("commit lane response pushed into a full response queue");
+
+  a_fill_rsp_with_room :
+  assert property (@(posedge clk) disable iff (checks_off) fill_rsp_valid |-> fill_rsp_room)
+  else $error("fill lane response pushed into a full response queue");
 
   // Handshakes
   bth_handshake_chk #(
@@ -102,16 +130,6 @@ module bth_slice_io_chk
       .valid  (slice_xbar_rsp_valid),
       .ready  (xbar_slice_rsp_ready),
       .payload(slice_xbar_rsp)
-  );
-
-  bth_handshake_chk #(
-      .WIDTH($bits(slice_link_req_t))
-  ) u_lreq_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (slice_xbar_lreq_valid),
-      .ready  (xbar_slice_lreq_ready),
-      .payload(slice_xbar_lreq)
   );
 
   bth_handshake_chk #(
@@ -228,10 +246,10 @@ module bth_slice_io_chk
       && xbar_slice_req.atom_op == ATOM_CAS && xbar_slice_req.atom_wide == 1'b1);
   c_far_atomic_sent :
   cover property (@(posedge clk) disable iff (checks_off)
-      slice_xbar_lreq_valid && xbar_slice_lreq_ready && slice_xbar_lreq.kind == LREQ_ATOMIC);
+      slice_xbar_lreq_valid && slice_xbar_lreq.kind == LREQ_ATOMIC);
   c_poisoned_writeback :
   cover property (@(posedge clk) disable iff (checks_off)
-      slice_xbar_lreq_valid && xbar_slice_lreq_ready && slice_xbar_lreq.kind == LREQ_WRITE && slice_xbar_lreq.poison);
+      slice_xbar_lreq_valid && slice_xbar_lreq.kind == LREQ_WRITE && slice_xbar_lreq.poison);
   c_fill_poison :
   cover property (@(posedge clk) disable iff (checks_off)
       xbar_slice_fill_valid && slice_xbar_fill_ready && xbar_slice_fill.status == CMPL_POISON);
@@ -255,6 +273,8 @@ module bth_slice_io_chk
       slice_xbar_rsp_valid && !xbar_slice_rsp_ready);
   c_link_request_stalled :
   cover property (@(posedge clk) disable iff (checks_off) commit_lreq_wait);
+  c_response_queue_full :
+  cover property (@(posedge clk) disable iff (checks_off) commit_rsp_full || fill_rsp_full);
   c_range_walk_by_set :
   cover property (@(posedge clk) disable iff (checks_off)
       scope_slice_inv_valid && slice_scope_inv_ready && scope_slice_inv.by_set);
@@ -272,11 +292,18 @@ bind bth_slice bth_slice_io_chk u_bth_slice_io_chk (
     .xbar_slice_rsp_ready     (xbar_slice_rsp_ready),
     .slice_xbar_lreq_valid    (slice_xbar_lreq_valid),
     .slice_xbar_lreq          (slice_xbar_lreq),
-    .xbar_slice_lreq_ready    (xbar_slice_lreq_ready),
+    .xbar_slice_lreq_room     (xbar_slice_lreq_room),
+    .cfg                      (cfg),
     .commit_valid_s3          (commit_valid_s3),
     .commit_phase_s3          (commit_phase_s3),
     .commit_link_s3           (commit_cmd_s3.writeback || commit_cmd_s3.read_request),
     .commit_through_s3        (commit_cmd_s3.write_through),
+    .commit_rsp_valid         (commit_rsp_valid),
+    .commit_rsp_room          (commit_rsp_room),
+    .commit_rsp_full          (commit_rsp_full),
+    .fill_rsp_valid           (fill_rsp_valid),
+    .fill_rsp_room            (fill_rsp_room),
+    .fill_rsp_full            (fill_rsp_full),
     .xbar_slice_fill_valid    (xbar_slice_fill_valid),
     .xbar_slice_fill          (xbar_slice_fill),
     .slice_xbar_fill_ready    (slice_xbar_fill_ready),

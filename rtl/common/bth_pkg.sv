@@ -279,6 +279,15 @@ package bth_pkg;
     logic [LINE_OFFSET_W-1:0]  atom_offset;
   } slice_link_req_t;
 
+  // Room in the slice-to-link crossbar, one bit per home link, from its
+  // flops. A request may go to its link only with the queue open and the
+  // intake of each answer class it counts in open.
+  typedef struct packed {
+    logic [BUILD_LINKS-1:0] queue_room;
+    logic [BUILD_LINKS-1:0] fill_open;
+    logic [BUILD_LINKS-1:0] ack_open;
+  } lreq_room_t;
+
   // Read data and far-atomic results back to the owning MSHR
   typedef struct packed {
     logic [SLICE_ID_W-1:0] slice;
@@ -511,6 +520,13 @@ package bth_pkg;
     if (BUILD_LINKS == 1) return '0;
     if (cfg.map_split) return line_addr[LINE_ADDR_W-1:12-LINE_OFFSET_W] >= cfg.split_page;
     return line_addr[{1'b0, cfg.ilv_bit}];
+  endfunction
+
+  function automatic logic lreq_has_room(lreq_room_t room, cfg_t cfg, slice_link_req_t lreq);
+    logic [LINK_ID_W-1:0] link;
+    link = cfg_home_link(cfg, lreq.line_addr);
+    return room.queue_room[link] && (lreq.kind == LREQ_WRITE || room.fill_open[link])
+        && (lreq.kind == LREQ_READ || room.ack_open[link]);
   endfunction
 
   // Group bit that selects the home socket, or 0 when no group bit does. The

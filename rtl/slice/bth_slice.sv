@@ -2,7 +2,7 @@
 // fill engine, the banked data and mask arrays, and the dirty bitmap scan.
 // Port requests, flushes, the scrub, range-walk checks and retries share one
 // lookup slot per cycle; fills and waiting lists use a second lane into the
-// data banks, so the two lanes answer through separate response registers.
+// data banks, so the two lanes answer through separate response queues.
 module bth_slice
   import bth_pkg::*;
   import bth_slice_pkg::*;
@@ -22,7 +22,7 @@ module bth_slice
     // Link requests and fills
     output logic            slice_xbar_lreq_valid,
     output slice_link_req_t slice_xbar_lreq,
-    input  logic            xbar_slice_lreq_ready,
+    input  lreq_room_t      xbar_slice_lreq_room,
     input  logic            xbar_slice_fill_valid,
     input  link_slice_rsp_t xbar_slice_fill,
     output logic            slice_xbar_fill_ready,
@@ -38,6 +38,8 @@ module bth_slice
     output logic            slice_scope_pass_done,
     output slice_scope_t    slice_scope_stat
 );
+
+  localparam int unsigned RSP_QUEUE_DEPTH = 2;
 
   // Pipeline control
   gen_t                                 gen;
@@ -204,10 +206,22 @@ module bth_slice
   // Responses
   logic                                 commit_rsp_valid;
   slice_port_rsp_t                      commit_rsp;
+  logic                                 commit_rsp_room;
+  logic                                 commit_head_valid;
+  slice_port_rsp_t                      commit_head;
   logic                                 commit_rsp_taken;
   logic                                 fill_rsp_valid;
   slice_port_rsp_t                      fill_rsp;
+  logic                                 fill_rsp_room;
+  logic                                 fill_head_valid;
+  slice_port_rsp_t                      fill_head;
   logic                                 fill_rsp_taken;
+  logic            [               1:0] commit_rsp_count;
+  logic                                 commit_rsp_full;
+  logic                                 commit_rsp_empty;
+  logic            [               1:0] fill_rsp_count;
+  logic                                 fill_rsp_full;
+  logic                                 fill_rsp_empty;
   logic                                 rsp_select;
   logic                                 rsp_select_q;
   logic                                 rsp_locked_q;
@@ -472,10 +486,11 @@ module bth_slice
       .tag_scan_flush_done_valid(tag_scan_flush_done_valid),
       .commit_rsp_valid         (commit_rsp_valid),
       .commit_rsp               (commit_rsp),
-      .commit_rsp_taken         (commit_rsp_taken),
+      .commit_rsp_room          (commit_rsp_room),
       .slice_xbar_lreq_valid    (slice_xbar_lreq_valid),
       .slice_xbar_lreq          (slice_xbar_lreq),
-      .xbar_slice_lreq_ready    (xbar_slice_lreq_ready),
+      .xbar_slice_lreq_room     (xbar_slice_lreq_room),
+      .cfg                      (cfg),
       .slice_scope_inc_valid    (slice_scope_inc_valid),
       .slice_scope_inc          (slice_scope_inc),
       .atomic_issue_valid       (atomic_issue_valid),
@@ -660,7 +675,7 @@ module bth_slice
       .fill_tag_grant        (fill_tag_grant),
       .fill_rsp_valid        (fill_rsp_valid),
       .fill_rsp              (fill_rsp),
-      .fill_rsp_taken        (fill_rsp_taken)
+      .fill_rsp_room         (fill_rsp_room)
   );
 
   // Dirty bitmap and scan
@@ -689,21 +704,62 @@ module bth_slice
       .scan_init_done           (scan_init_done)
   );
 
+  // Response queues. Each lane pushes only while its queue has room, which
+  // is a flop, so the crossbar's ready reaches no more than the pops. A push
+  // into an empty queue is shown in the next cycle, as from a register.
+  bth_fifo #(
+      .WIDTH($bits(slice_port_rsp_t)),
+      .DEPTH(RSP_QUEUE_DEPTH)
+  ) u_commit_rsp_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(commit_rsp_valid),
+      .push_ready(commit_rsp_room),
+      .push_data (commit_rsp),
+      .pop_valid (commit_head_valid),
+      .pop_ready (commit_rsp_taken),
+      .pop_data  (commit_head),
+      .count     (commit_rsp_count),
+      .full      (commit_rsp_full),
+      .empty     (commit_rsp_empty)
+  );
+
+  bth_fifo #(
+      .WIDTH($bits(slice_port_rsp_t)),
+      .DEPTH(RSP_QUEUE_DEPTH)
+  ) u_fill_rsp_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fill_rsp_valid),
+      .push_ready(fill_rsp_room),
+      .push_data (fill_rsp),
+      .pop_valid (fill_head_valid),
+      .pop_ready (fill_rsp_taken),
+      .pop_data  (fill_head),
+      .count     (fill_rsp_count),
+      .full      (fill_rsp_full),
+      .empty     (fill_rsp_empty)
+  );
+
+  logic unused_rsp_flags;
+  assign unused_rsp_flags = ^{commit_rsp_count, commit_rsp_full, commit_rsp_empty, fill_rsp_count, fill_rsp_full,
+                              fill_rsp_empty};
+
   // Response output: the two lanes take turns, and a choice holds until taken
   always_comb begin
     if (rsp_locked_q) begin
       rsp_select = rsp_select_q;
-    end else if (commit_rsp_valid && fill_rsp_valid) begin
+    end else if (commit_head_valid && fill_head_valid) begin
       rsp_select = rsp_turn_q;
     end else begin
-      rsp_select = fill_rsp_valid;
+      rsp_select = fill_head_valid;
     end
   end
 
-  assign slice_xbar_rsp_valid = rsp_select ? fill_rsp_valid : commit_rsp_valid;
-  assign slice_xbar_rsp = rsp_select ? fill_rsp : commit_rsp;
-  assign commit_rsp_taken = !rsp_select && commit_rsp_valid && xbar_slice_rsp_ready;
-  assign fill_rsp_taken = rsp_select && fill_rsp_valid && xbar_slice_rsp_ready;
+  assign slice_xbar_rsp_valid = rsp_select ? fill_head_valid : commit_head_valid;
+  assign slice_xbar_rsp = rsp_select ? fill_head : commit_head;
+  assign commit_rsp_taken = !rsp_select && commit_head_valid && xbar_slice_rsp_ready;
+  assign fill_rsp_taken = rsp_select && fill_head_valid && xbar_slice_rsp_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -4,7 +4,8 @@
 // request, the response and the counter increment, and tells the scan. A load
 // miss with a dirty victim takes a second step for its link read. The link
 // request goes straight into the slice-to-link queue in the cycle of its step,
-// so a step waits for room in that queue and in the response register.
+// so a step waits for that queue's room bits and for room in the response
+// queue, both of which come from flops.
 module bth_slice_data_commit
   import bth_pkg::*;
   import bth_slice_pkg::*;
@@ -70,10 +71,11 @@ module bth_slice_data_commit
     // Outputs
     output logic                                 commit_rsp_valid,
     output slice_port_rsp_t                      commit_rsp,
-    input  logic                                 commit_rsp_taken,
+    input  logic                                 commit_rsp_room,
     output logic                                 slice_xbar_lreq_valid,
     output slice_link_req_t                      slice_xbar_lreq,
-    input  logic                                 xbar_slice_lreq_ready,
+    input  lreq_room_t                           xbar_slice_lreq_room,
+    input  cfg_t                                 cfg,
     output logic                                 slice_scope_inc_valid,
     output acct_inc_t                            slice_scope_inc,
     // Atomic ALU
@@ -96,6 +98,7 @@ module bth_slice_data_commit
   logic            two_step;
   logic            need_lreq;
   logic            need_rsp;
+  logic            lreq_room;
   logic            rsp_free;
   logic            step;
   logic            data_ready;
@@ -108,8 +111,6 @@ module bth_slice_data_commit
   logic            upd_changed;
 
   slice_link_req_t lreq_value;
-  logic            rsp_valid_q;
-  slice_port_rsp_t rsp_q;
   logic            rsp_load;
   acct_inc_t       inc_value;
   logic            flush_done_q;
@@ -127,13 +128,13 @@ module bth_slice_data_commit
   assign two_step = cmd.writeback && cmd.read_request;
   assign need_lreq = commit_phase_s3 || cmd.writeback || cmd.read_request || cmd.write_through;
   assign need_rsp = !commit_phase_s3 && (cmd.respond || cmd.partial_check);
-  assign rsp_free = !rsp_valid_q || commit_rsp_taken;
+  assign rsp_free = commit_rsp_room;
   // A step needs the bank data read in the previous cycle, and gives the tag
   // port to a fill engine write
   assign data_ready = commit_phase_s3 || !cmd.data_read || commit_data_valid_s3;
   assign tag_yield = commit_tag_yield_s3 && !commit_phase_s3 && cmd.tag_write.enable;
   assign step = commit_valid_s3 && data_ready && !tag_yield
-      && !(commit_bank_busy_s3 && !commit_phase_s3 && cmd.data_write) && (!need_lreq || xbar_slice_lreq_ready)
+      && !(commit_bank_busy_s3 && !commit_phase_s3 && cmd.data_write) && (!need_lreq || lreq_room)
       && (!need_rsp || rsp_free) && (!cmd.atomic_perform || atomic_issue_ready);
   assign first_step = step && !commit_phase_s3;
   assign commit_step_s3 = step;
@@ -328,8 +329,9 @@ module bth_slice_data_commit
   end
 
   // The queue registers its input, so the request needs no register of its
-  // own here. Valid is raised only with the queue ready, which is taken from
-  // the request's address and the queue's counts, never from valid.
+  // own here. Valid is raised only with the room bits of the request's home
+  // link and answer classes set, and the crossbar then takes it.
+  assign lreq_room = lreq_has_room(xbar_slice_lreq_room, cfg, lreq_value);
   assign slice_xbar_lreq_valid = step && need_lreq;
   assign slice_xbar_lreq = lreq_value;
 
@@ -354,29 +356,16 @@ module bth_slice_data_commit
 
   assign tag_scan_flush_done_valid = flush_done_q;
 
-  // Response
+  // Response, into the commit lane's response queue
   assign rsp_load = first_step && (cmd.respond || (cmd.partial_check && covered));
+  assign commit_rsp_valid = rsp_load;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_valid_q <= 1'b0;
-    end else if (rsp_load) begin
-      rsp_valid_q <= 1'b1;
-    end else if (commit_rsp_taken) begin
-      rsp_valid_q <= 1'b0;
-    end
+  always_comb begin
+    commit_rsp = '0;
+    commit_rsp.requester = op.requester;
+    commit_rsp.status = cmd.status;
+    commit_rsp.data = cmd.respond_data ? bank_read_data : '0;
   end
-
-  always_ff @(posedge clk) begin
-    if (rsp_load) begin
-      rsp_q.requester <= op.requester;
-      rsp_q.status <= cmd.status;
-      rsp_q.data <= cmd.respond_data ? bank_read_data : '0;
-    end
-  end
-
-  assign commit_rsp_valid = rsp_valid_q;
-  assign commit_rsp = rsp_q;
 
   // Atomic ALU handoff: the old 64-bit word around the operand
   assign atomic_issue_valid = first_step && cmd.atomic_perform && !partial_retry;

@@ -63,7 +63,7 @@ module bth_slice_mshr_fill
     // Responses
     output logic                                 fill_rsp_valid,
     output slice_port_rsp_t                      fill_rsp,
-    input  logic                                 fill_rsp_taken
+    input  logic                                 fill_rsp_room
 );
 
   typedef enum logic [1:0] {
@@ -99,10 +99,6 @@ module bth_slice_mshr_fill
   rsp_status_e                          result_status_q;
   bank_t                                result_bank_q;
   bank_row_t                            result_row_q;
-
-  // Response register
-  logic                                 rsp_valid_q;
-  slice_port_rsp_t                      rsp_q;
 
   logic                                 accept;
   byte_mask_t                           keep;
@@ -213,8 +209,8 @@ module bth_slice_mshr_fill
     end
   end
 
-  // Result step and response register availability
-  assign rsp_free = !rsp_valid_q || fill_rsp_taken;
+  // Result step and response queue room
+  assign rsp_free = fill_rsp_room;
   assign result_complete = result_valid_q && rsp_free;
   assign result_free_next = !result_valid_q || result_complete;
   assign direct_rsp_ok = rsp_free && !result_valid_q;
@@ -352,7 +348,7 @@ module bth_slice_mshr_fill
   assign result_bank_write = result_complete && result_kind_q == RESULT_MERGE_WRITE;
   assign result_bank_write_data = merged_data;
 
-  // Response register loads
+  // Responses, into the fill lane's response queue
   always_comb begin
     rsp_load = 1'b0;
     rsp_load_value = '0;
@@ -451,24 +447,7 @@ module bth_slice_mshr_fill
     end
   end
 
-  // Response register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_valid_q <= 1'b0;
-    end else if (rsp_load) begin
-      rsp_valid_q <= 1'b1;
-    end else if (fill_rsp_taken) begin
-      rsp_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rsp_load) begin
-      rsp_q <= rsp_load_value;
-    end
-  end
-
-  assign fill_rsp_valid = rsp_valid_q;
-  assign fill_rsp = rsp_q;
+  assign fill_rsp_valid = rsp_load;
+  assign fill_rsp = rsp_load_value;
 
 endmodule

@@ -163,7 +163,7 @@ module bth_top
   // Slices, links and their crossbars
   logic slice_xbar_lreq_valid[NUM_SLICES];
   slice_link_req_t slice_xbar_lreq[NUM_SLICES];
-  logic xbar_slice_lreq_ready[NUM_SLICES];
+  lreq_room_t xbar_slice_lreq_room[NUM_SLICES];
   logic xbar_slice_fill_valid[NUM_SLICES];
   link_slice_rsp_t xbar_slice_fill[NUM_SLICES];
   logic slice_xbar_fill_ready[NUM_SLICES];
@@ -341,7 +341,7 @@ module bth_top
         .xbar_slice_rsp_ready (xbar_slice_rsp_ready[slice]),
         .slice_xbar_lreq_valid(slice_xbar_lreq_valid[slice]),
         .slice_xbar_lreq      (slice_xbar_lreq[slice]),
-        .xbar_slice_lreq_ready(xbar_slice_lreq_ready[slice]),
+        .xbar_slice_lreq_room (xbar_slice_lreq_room[slice]),
         .xbar_slice_fill_valid(xbar_slice_fill_valid[slice]),
         .xbar_slice_fill      (xbar_slice_fill[slice]),
         .slice_xbar_fill_ready(slice_xbar_fill_ready[slice]),
@@ -369,7 +369,7 @@ module bth_top
       .cfg                  (cfg),
       .slice_xbar_lreq_valid(slice_xbar_lreq_valid),
       .slice_xbar_lreq      (slice_xbar_lreq),
-      .xbar_slice_lreq_ready(xbar_slice_lreq_ready),
+      .xbar_slice_lreq_room (xbar_slice_lreq_room),
       .xbar_link_lreq_valid (xbar_link_lreq_valid),
       .xbar_link_lreq       (xbar_link_lreq),
       .xbar_link_lreq_stamp (xbar_link_lreq_stamp),

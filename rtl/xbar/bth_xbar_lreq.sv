@@ -1,9 +1,10 @@
 // Slice-to-link crossbar. Each slice request is routed by the address map to
 // its home link and queued in the in-order queue of its slice and link pair,
 // so that every request for one line follows one path. Each queue head is
-// offered to its link on its own, and a slice stalls when the queue of its
-// current request's link is full or that link's intake of one of its answer
-// classes is used up.
+// offered to its link on its own. A slice sends a request only while the
+// room bits of its home link, which come from flops here, show its queue and
+// the link's intake of each of its answer classes open, and every request
+// sent is taken.
 module bth_xbar_lreq
   import bth_pkg::*;
   import bth_link_pkg::stamp_t;
@@ -19,7 +20,7 @@ module bth_xbar_lreq
     // Slices
     input  logic            slice_xbar_lreq_valid[NUM_SLICES],
     input  slice_link_req_t slice_xbar_lreq      [NUM_SLICES],
-    output logic            xbar_slice_lreq_ready[NUM_SLICES],
+    output lreq_room_t      xbar_slice_lreq_room [NUM_SLICES],
 
     // Links, one queue head per slice. Each entry keeps the link's tick
     // count from its push, so that the link ages it from there.
@@ -48,8 +49,14 @@ module bth_xbar_lreq
   logic [  INTAKE_W-1:0] intake_cap;
   logic [NUM_SLICES-1:0] push_fill_class;
   logic [NUM_SLICES-1:0] push_ack_class;
-  logic                  intake_open     [NUM_LINKS] [CLASSES];
+  logic [  INTAKE_W-1:0] intake_count_q  [NUM_LINKS] [CLASSES];
+  logic                  intake_open_q   [NUM_LINKS] [CLASSES];
   logic [NUM_SLICES-1:0] queue_push_fire [NUM_LINKS];
+  logic [NUM_SLICES-1:0] lreq_accept;
+
+  if (NUM_LINKS > BUILD_LINKS) begin : g_links_check
+    $error("bth_xbar_lreq: NUM_LINKS exceeds the room bits of lreq_room_t");
+  end
 
   assign timeout_eighth = cfg.timeout[TIMEOUT_W-1:3];
   assign intake_cap = timeout_eighth < (TIMEOUT_W - 3)'(8) ? INTAKE_W'(4)
@@ -62,28 +69,32 @@ module bth_xbar_lreq
 
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_intake
     for (genvar class_index = 0; class_index < CLASSES; class_index++) begin : g_class
-      logic [  INTAKE_W-1:0] count_q;
       logic [  INTAKE_W-1:0] count_after[NUM_SLICES+1];
       logic [NUM_SLICES-1:0] class_push;
+      logic [  NUM_SLICES:0] open_after;
 
       assign class_push = queue_push_fire[link]
           & (class_index == CLASS_FILL ? push_fill_class : push_ack_class);
-      assign intake_open[link][class_index] = count_q >= INTAKE_W'(NUM_SLICES);
 
-      // The count after each possible number of pushes is formed from flops,
-      // because the pushes come late from the slices and only select it
+      // The count after each possible number of pushes, and whether the
+      // intake is open then, are formed from flops, because the pushes come
+      // late from the slices and only select them
       for (genvar pushes = 0; pushes <= NUM_SLICES; pushes++) begin : g_after
         logic [INTAKE_W-1:0] count_next;
 
-        assign count_next = count_q + INTAKE_W'(1) - INTAKE_W'(pushes);
+        assign count_next = intake_count_q[link][class_index] + INTAKE_W'(1) - INTAKE_W'(pushes);
         assign count_after[pushes] = count_next > intake_cap ? intake_cap : count_next;
+        assign open_after[pushes] = count_after[pushes] >= INTAKE_W'(NUM_SLICES);
       end
 
+      // The intake is open while every slice may push in the same cycle
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          count_q <= INTAKE_W'(NUM_SLICES);
+          intake_count_q[link][class_index] <= INTAKE_W'(NUM_SLICES);
+          intake_open_q[link][class_index]  <= 1'b1;
         end else begin
-          count_q <= count_after[$countones(class_push)];
+          intake_count_q[link][class_index] <= count_after[$countones(class_push)];
+          intake_open_q[link][class_index]  <= open_after[$countones(class_push)];
         end
       end
     end
@@ -101,10 +112,9 @@ module bth_xbar_lreq
       logic               push_valid;
       logic [ENTRY_W-1:0] head_data;
 
-      assign queue_open[link] = (!push_fill_class[slice] || intake_open[link][CLASS_FILL])
-          && (!push_ack_class[slice] || intake_open[link][CLASS_ACK]);
-      assign push_valid = slice_xbar_lreq_valid[slice] && home_link == LINK_ID_W'(link)
-          && queue_open[link];
+      assign queue_open[link] = (!push_fill_class[slice] || intake_open_q[link][CLASS_FILL])
+          && (!push_ack_class[slice] || intake_open_q[link][CLASS_ACK]);
+      assign push_valid = slice_xbar_lreq_valid[slice] && home_link == LINK_ID_W'(link);
       assign queue_push_fire[link][slice] = push_valid && queue_push_ready[link];
 
       bth_ram_queue #(
@@ -125,14 +135,25 @@ module bth_xbar_lreq
       assign xbar_link_lreq_stamp[link][slice] = head_data[ENTRY_W-1:REQ_W];
     end
 
-    // Ready of the routed queue
-    if (NUM_LINKS > 1) begin : g_route_ready
-      assign xbar_slice_lreq_ready[slice] = queue_push_ready[home_link] && queue_open[home_link];
+    // Room bits. The queue's ready is the top bit of its count and its
+    // active flag, so no request reaches them.
+    always_comb begin
+      xbar_slice_lreq_room[slice] = '0;
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        xbar_slice_lreq_room[slice].queue_room[link] = queue_push_ready[link];
+        xbar_slice_lreq_room[slice].fill_open[link]  = intake_open_q[link][CLASS_FILL];
+        xbar_slice_lreq_room[slice].ack_open[link]   = intake_open_q[link][CLASS_ACK];
+      end
+    end
+
+    // Whether the routed queue takes the request, for the checker
+    if (NUM_LINKS > 1) begin : g_route_accept
+      assign lreq_accept[slice] = queue_push_ready[home_link] && queue_open[home_link];
     end else begin : g_one_link
       logic unused_home_link;
 
       assign unused_home_link = ^home_link;
-      assign xbar_slice_lreq_ready[slice] = queue_push_ready[0] && queue_open[0];
+      assign lreq_accept[slice] = queue_push_ready[0] && queue_open[0];
     end
   end
 

@@ -125,7 +125,7 @@ module tb_link
 
   logic            slice_xbar_lreq_valid[NUM_SLICES];
   slice_link_req_t slice_xbar_lreq      [NUM_SLICES];
-  logic            xbar_slice_lreq_ready[NUM_SLICES];
+  lreq_room_t      xbar_slice_lreq_room [NUM_SLICES];
   logic            xbar_link_lreq_valid [ NUM_LINKS] [NUM_SLICES];
   slice_link_req_t xbar_link_lreq       [ NUM_LINKS] [NUM_SLICES];
   logic            link_xbar_lreq_ready [ NUM_LINKS] [NUM_SLICES];
@@ -148,9 +148,10 @@ module tb_link
           timeout: cfg_timeout
       };
 
-  // Slices
+  // Slices. Each sends, as a slice does, only with the room bits of its
+  // request's home link, and the harness sees that as a ready.
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
-    assign slice_xbar_lreq_valid[slice] = req_valid[slice];
+    assign slice_xbar_lreq_valid[slice] = req_valid[slice] && req_ready[slice];
     assign slice_xbar_lreq[slice] = '{
             kind: lreq_kind_e'(req_kind[slice]),
             line_addr: req_line[slice],
@@ -165,7 +166,7 @@ module tb_link
             atom_wide: req_atom_wide[slice],
             atom_offset: req_atom_offset[slice]
         };
-    assign req_ready[slice] = xbar_slice_lreq_ready[slice];
+    assign req_ready[slice] = lreq_has_room(xbar_slice_lreq_room[slice], cfg, slice_xbar_lreq[slice]);
 
     assign fill_valid[slice] = xbar_slice_fill_valid[slice];
     assign fill_slice[slice] = xbar_slice_fill[slice].slice;
@@ -185,7 +186,7 @@ module tb_link
       .cfg                  (cfg),
       .slice_xbar_lreq_valid(slice_xbar_lreq_valid),
       .slice_xbar_lreq      (slice_xbar_lreq),
-      .xbar_slice_lreq_ready(xbar_slice_lreq_ready),
+      .xbar_slice_lreq_room (xbar_slice_lreq_room),
       .xbar_link_lreq_valid (xbar_link_lreq_valid),
       .xbar_link_lreq       (xbar_link_lreq),
       .xbar_link_lreq_stamp (xbar_link_lreq_stamp),

@@ -51,7 +51,7 @@ Env::Env(VerilatedContext* context_in, uint64_t seed)
   top->rst_n = 1;
   top->xbar_slice_req_valid = 0;
   top->xbar_slice_rsp_ready = 0;
-  top->xbar_slice_lreq_ready = 0;
+  top->xbar_slice_lreq_room = 0;
   top->xbar_slice_fill_valid = 0;
   top->scope_slice_inv_valid = 0;
   top->scope_slice_ctl = 0;
@@ -123,7 +123,6 @@ void Env::reset_dut(int low_cycles) {
   fills_.clear();
   fill_presenting_ = false;
   rsp_held_ = false;
-  lreq_held_ = false;
   lreq_stall_left_ = 0;
   rsp_stall_left_ = 0;
 
@@ -148,7 +147,7 @@ bool Env::wait_init() {
 
 bool Env::idle() const {
   return queue_.empty() && !presenting_ && model.outstanding_count() == 0 && fills_.empty() && !fill_presenting_ &&
-         !lreq_held_ && !top->slice_xbar_lreq_valid && model.caught_up() && model.unmatched_incs() == 0 &&
+         !top->slice_xbar_lreq_valid && model.caught_up() && model.unmatched_incs() == 0 &&
          !pass_running() && !inv_busy() && bumps_wanted_ == 0 && gen_expected_ < 0 &&
          model.reads_outstanding() == 0;
 }
@@ -288,7 +287,7 @@ void Env::drive() {
     top->xbar_slice_fill_valid = 0;
     top->scope_slice_inv_valid = 0;
     top->xbar_slice_rsp_ready = 0;
-    top->xbar_slice_lreq_ready = 0;
+    top->xbar_slice_lreq_room = 0;
     top->scope_slice_ctl = 0;
     if (--reset_left_ <= 0) {
       in_reset = false;
@@ -324,7 +323,7 @@ void Env::drive() {
     lreq_ready_ = chance(knobs.lreq_ready);
   }
   top->xbar_slice_rsp_ready = rsp_ready_;
-  top->xbar_slice_lreq_ready = lreq_ready_;
+  top->xbar_slice_lreq_room = lreq_ready_ ? kLreqRoomAll : 0;
 
   // Home answers in any order once due
   if (!fill_presenting_) {
@@ -564,24 +563,21 @@ void Env::sample() {
     rsp_held_ = false;
   }
 
-  // Link requests
+  // Link requests. A request is sent only with room and taken as sent.
   bool lreq_valid = top->slice_xbar_lreq_valid;
   if (lreq_valid && !init) report.error(t, "slice_xbar_lreq_valid high before init_done");
-  if (lreq_held_ && !lreq_valid) report.error(t, "slice_xbar_lreq_valid fell before the request was taken");
+  if (lreq_valid && !lreq_ready_) report.error(t, "slice_xbar_lreq_valid without room in the crossbar");
+  if (!lreq_ready_) ++lreq_withheld;
   if (lreq_valid) {
     Packed p = from_port(top->slice_xbar_lreq);
-    if (lreq_held_ && !same_packed(p, lreq_last_)) report.error(t, "slice_xbar_lreq changed while stalled");
     Lreq lreq = Lreq::unpack(p);
-    if (traced(lreq.line) && (!lreq_held_ || lreq_ready_))
-      trace(text("line %s link %s %s mask %s mshr %d acct %s atom_op %d", hex_line(lreq.line).c_str(), kLreqNames[lreq.kind % 3],
-                 lreq_ready_ ? "taken" : "shown", hex_mask(lreq.mask).c_str(), lreq.mshr, lreq.acct.str().c_str(),
-                 lreq.atom_op));
-    if (!lreq_held_) {
-      model.lreq_shown(t, lreq);
-      if (lreq.kind == kLreqRead && lreq.slice != kSliceId)
-        report.error(t, text("read names slice %d, expected %d", lreq.slice, kSliceId));
-    }
-    if (lreq_ready_) {
+    if (traced(lreq.line))
+      trace(text("line %s link %s taken mask %s mshr %d acct %s atom_op %d", hex_line(lreq.line).c_str(), kLreqNames[lreq.kind % 3],
+                 hex_mask(lreq.mask).c_str(), lreq.mshr, lreq.acct.str().c_str(), lreq.atom_op));
+    model.lreq_shown(t, lreq);
+    if (lreq.kind == kLreqRead && lreq.slice != kSliceId)
+      report.error(t, text("read names slice %d, expected %d", lreq.slice, kSliceId));
+    {
       Bytes data = model.lreq_accepted(t, lreq);
       if (lreq.kind == kLreqWrite) write_log.push_back({t, lreq});
       lreq_log.push_back({t, lreq});
@@ -607,14 +603,7 @@ void Env::sample() {
           for (auto& byte : f.fill.data.b) byte = uint8_t(rng());
         fills_.push_back(f);
       }
-      lreq_held_ = false;
-    } else {
-      lreq_held_ = true;
-      lreq_last_ = p;
-      ++lreq_stalled;
     }
-  } else {
-    lreq_held_ = false;
   }
 
   // Fills

@@ -116,7 +116,7 @@ class Env {
   uint64_t scrub_lead_seen = 0;     // the most cycles such a pass began ahead of that report
   uint64_t longest_scrub = 0;
   uint64_t fills_stalled = 0;
-  uint64_t lreq_stalled = 0;
+  uint64_t lreq_withheld = 0;
   uint64_t rsp_stalled = 0;
   int resets = 0;
   uint64_t reset_output_faults = 0;  // cycles in reset with a valid or ready high
@@ -162,8 +162,6 @@ class Env {
   bool rsp_held_ = false;
   Packed rsp_last_;
   bool lreq_ready_ = true;
-  bool lreq_held_ = false;
-  Packed lreq_last_;
   int lreq_stall_left_ = 0;
   int rsp_stall_left_ = 0;
 

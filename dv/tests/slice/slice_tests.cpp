@@ -1838,9 +1838,9 @@ int main(int argc, char** argv) {
   figure("scrub passes completed", text("%llu", (unsigned long long)env.scrub_wraps));
   figure("scrub passes begun before the previous report, most cycles ahead",
          text("%llu, %llu", (unsigned long long)env.scrub_early_starts, (unsigned long long)env.scrub_lead_seen));
-  figure("stalls: response, link request, fill", text("%llu, %llu, %llu", (unsigned long long)env.rsp_stalled,
-                                                      (unsigned long long)env.lreq_stalled,
-                                                      (unsigned long long)env.fills_stalled));
+  figure("stalls: response, link request room withheld, fill",
+         text("%llu, %llu, %llu", (unsigned long long)env.rsp_stalled, (unsigned long long)env.lreq_withheld,
+              (unsigned long long)env.fills_stalled));
   const char* dir = std::getenv("TEST_DIR");
   FILE* out = dir ? std::fopen((std::string(dir) + "/figures.txt").c_str(), "w") : nullptr;
   for (const auto& [name, value] : figures) {

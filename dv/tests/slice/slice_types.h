@@ -15,11 +15,16 @@ namespace slice_tb {
 #ifdef SLICE_TB_SMALL
 constexpr int kNumCtx = 8;
 constexpr int kNumSlices = 1;
+constexpr int kNumLinks = 1;
 #else
 constexpr int kNumCtx = 16;
 constexpr int kNumSlices = 2;
+constexpr int kNumLinks = 2;
 #endif
 constexpr int kSliceSelW = kNumSlices > 1 ? 1 : 0;
+// Room bits of the slice-to-link crossbar: queue, fill intake and write
+// answer intake, one bit per link each
+constexpr uint32_t kLreqRoomAll = (uint32_t(1) << (3 * kNumLinks)) - 1;
 
 constexpr int kLineBytes = 64;
 constexpr int kSets = 512;

@@ -33,7 +33,7 @@ module tb_slice_smoke
     output logic [      CTX_W-1:0] lreq_acct_ctx,
     output logic                   lreq_acct_epoch,
     output logic [     MSHR_W-1:0] lreq_mshr,
-    input  logic                   lreq_ready,
+    input  logic                   lreq_room,
     // Fill
     input  logic                   fill_valid,
     input  logic [     MSHR_W-1:0] fill_mshr,
@@ -82,6 +82,7 @@ module tb_slice_smoke
   inv_op_t         inv;
   acct_inc_t       inc;
   slice_scope_t    stat;
+  lreq_room_t      lreq_room_bits;
 
   always_comb begin
     req = '0;
@@ -113,6 +114,9 @@ module tb_slice_smoke
     inv.line_addr = inv_line;
     inv.base = inv_base;
     inv.limit = inv_limit;
+
+    // One room bit for every link and answer class
+    lreq_room_bits = lreq_room ? '1 : '0;
   end
 
   bth_slice #(
@@ -128,7 +132,7 @@ module tb_slice_smoke
       .xbar_slice_rsp_ready (rsp_ready),
       .slice_xbar_lreq_valid(lreq_valid),
       .slice_xbar_lreq      (lreq),
-      .xbar_slice_lreq_ready(lreq_ready),
+      .xbar_slice_lreq_room (lreq_room_bits),
       .xbar_slice_fill_valid(fill_valid),
       .xbar_slice_fill      (fill),
       .slice_xbar_fill_ready(fill_ready),

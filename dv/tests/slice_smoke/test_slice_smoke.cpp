@@ -242,7 +242,7 @@ class Bench {
   void clear_inputs() {
     top_->req_valid = 0;
     top_->rsp_ready = 1;
-    top_->lreq_ready = 1;
+    top_->lreq_room = 1;
     top_->fill_valid = 0;
     top_->ctl_pass_start = 0;
     top_->ctl_pass_ctx = 0;
@@ -300,7 +300,7 @@ class Bench {
     }
 
     top_->rsp_ready = !chance(backpressure_);
-    top_->lreq_ready = !chance(backpressure_);
+    top_->lreq_room = !chance(backpressure_);
 
     // Fill: the due one with the lowest MSHR number, so fills come back out of order
     if (!fill_presenting_) {
@@ -358,7 +358,8 @@ class Bench {
     if (top_->rsp_valid && top_->rsp_ready) {
       check_response();
     }
-    if (top_->lreq_valid && top_->lreq_ready) {
+    if (top_->lreq_valid && !top_->lreq_room) error("link request sent without room");
+    if (top_->lreq_valid) {
       take_link_request();
     }
     if (top_->fill_valid && top_->fill_ready) {

@@ -457,7 +457,7 @@ bind bth_slice probe_trace_slice #(
     .alloc_index  (mshr_alloc_index),
     .alloc_line   (u_pipe.s2_op_q.line_addr),
     .lreq_valid   (slice_xbar_lreq_valid),
-    .lreq_ready   (xbar_slice_lreq_ready),
+    .lreq_ready   (1'b1),
     .lreq         (slice_xbar_lreq),
     .fill_valid   (xbar_slice_fill_valid),
     .fill_ready   (slice_xbar_fill_ready),
@@ -465,7 +465,7 @@ bind bth_slice probe_trace_slice #(
     .release_valid(release_valid),
     .release_index(release_index),
     .rsp_taken    (fill_rsp_taken),
-    .rsp          (fill_rsp)
+    .rsp          (fill_head)
 );
 
 module probe_trace_link #(
