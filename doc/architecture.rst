@@ -239,7 +239,7 @@ Three changes now feed the slices. The crossbar queues take a load behind their 
 
 The quiet trace's second cycle between the push and the link's take turned out to be no wait in the link. The first misses of both slices went to link 0 in the same cycle, and the traced one lost the rd channel to the other. A head that has its channel to itself is taken in the cycle after its push, so under load that step is one cycle plus the wait for the channel. The link's send register was taken out instead, and a read now leaves on the wire in the cycle its head passes the check (see Link). From the push to the wire a read takes 1 cycle in a quiet system and 2.8 under load, against 2 and 3.7 before (3 in the quiet trace, with its collision), and read trackers live 145 cycles instead of 146. The MSHRs gain less than that cycle, because the queue wait under load grew from 2.7 to 2.8 cycles and the fill's way out of the link from 3.5 to 3.8, and they live 154 to 157 cycles. The weaker link stays at 77.1% with a new ID per load, four IDs per port and one ID per port, and reaches 78.0% with random IDs, against 77.5% (``make build/top_perf_read_miss_large/result`` and its variants).
 
-The commit stage then gave up its link request register. The slice-to-link queue already registers its input, in its head register or its RAM, so the commit stage now pushes a request in the cycle of its step and waits for the queue's ready instead of a free register. The counter increment leaves in the same cycle, so no write reaches the queue ahead of its increment. The requests keep the commit stage's order, so a dirty victim's writeback still enters the queue one step ahead of its frame's fetch, a far atomic still follows the write of its line, and the keep mask is written in the step that issues the fetch. A quiet miss now reaches the queue one cycle after its allocation and holds its MSHR for 153 cycles instead of 154. Under load the push takes 1.0 cycles instead of 2.0, but the link takes the new head 2.5 to 3.1 cycles after the push instead of 2.4 to 2.7, so the MSHR life falls only from 155.9 to 155.5 cycles. That wait is for the link's read channel, which sends one read per cycle. In the quiet trace the first misses of both slices reach the queues of one link in the same cycle, and the traced miss is sent second. Under load the wait grows with the channel's use, which the read-miss target puts near 80% of cycles. The weaker link of the large build reaches 77.4% with a new ID per load (77.1% before), 77.5% with random IDs (77.5%) and 77.4% with four IDs or one ID per port (77.1%), and the small build reaches 82.8% (82.1%), with ``make build/top_perf_read_miss_large/result`` and its variants. The synthesis of the slice alone (``make pnr-synth PNR_UNIT=bth_slice``) still meets the clock by its layout estimate, with 659 flip-flops fewer per slice.
+The commit stage then gave up its link request register. The slice-to-link queue already registers its input, in its head register or its RAM, so the commit stage now pushes a request in the cycle of its step and waits for the queue's room instead of a free register. The counter increment leaves in the same cycle, so no write reaches the queue ahead of its increment. The requests keep the commit stage's order, so a dirty victim's writeback still enters the queue one step ahead of its frame's fetch, a far atomic still follows the write of its line, and the keep mask is written in the step that issues the fetch. A quiet miss now reaches the queue one cycle after its allocation and holds its MSHR for 153 cycles instead of 154. Under load the push takes 1.0 cycles instead of 2.0, but the link takes the new head 2.5 to 3.1 cycles after the push instead of 2.4 to 2.7, so the MSHR life falls only from 155.9 to 155.5 cycles. That wait is for the link's read channel, which sends one read per cycle. In the quiet trace the first misses of both slices reach the queues of one link in the same cycle, and the traced miss is sent second. Under load the wait grows with the channel's use, which the read-miss target puts near 80% of cycles. The weaker link of the large build reaches 77.4% with a new ID per load (77.1% before), 77.5% with random IDs (77.5%) and 77.4% with four IDs or one ID per port (77.1%), and the small build reaches 82.8% (82.1%), with ``make build/top_perf_read_miss_large/result`` and its variants. The synthesis of the slice alone (``make pnr-synth PNR_UNIT=bth_slice``) still meets the clock by its layout estimate, with 659 flip-flops fewer per slice.
 
 Reading the tags from the arbitration stage's pick, before the pipeline takes it, would take one more cycle off the allocation and off every hit, but not off the MSHR life, which starts at the allocation. In the slice's synthesis its plain timing report then had the commit step's path through the arbitration to the scan's frame register as the worst path, at -432 ps against -387 ps for the worst path before, and the tag read address came at the end of the range walk's revisit check. It is not in the design.
 
@@ -287,18 +287,23 @@ bth_xbar_rsp   ``slice_xbar_rsp_valid``                                         
 bth_xbar_rsp   ``port_xbar_rsp_ready``                                                          ``xbar_slice_rsp_ready``                                                         none (tied high by the port)
 bth_xbar_fill  ``link_xbar_fill``, ``link_xbar_fill_valid``                                     ``xbar_slice_fill``, ``xbar_slice_fill_valid``                                   0.35                          0.6
 bth_xbar_fill  ``link_xbar_fill``, ``link_xbar_fill_valid``, ``slice_xbar_fill_ready``          ``xbar_link_fill_ready``                                                         0.35, 0.35, 0.6               0.72
-bth_xbar_lreq  ``slice_xbar_lreq``, ``cfg``                                                     ``xbar_slice_lreq_ready``                                                        0.3, 0.12                     0.45
+bth_xbar_lreq  none (from flops)                                                                ``xbar_slice_lreq_room``                                                                                       0.2
 bth_inbound    ``link_inb_hreq``, ``link_inb_hreq_valid``                                       ``inb_link_hreq_ready``                                                          0.3                           0.5
 bth_inbound    ``link_inb_hcmp_ready``                                                          ``bth_gmem_rready``, ``bth_gmem_bready``                                         0.25                          0.5
 bth_scope      ``sop_bth_valid``, ``sop_bth_op``, ``ctrl_scope_cmd``, ``ctrl_scope_cmd_valid``  ``bth_sop_ready``, ``scope_ctrl_cmd_ready``                                      0.4, 0.4, 0.3, 0.3            0.5, 0.55
 bth_scope      ``cfg``                                                                          ``scope_slice_ctl``                                                              0.12                          0.2
-bth_slice      ``xbar_slice_rsp_ready``, ``xbar_slice_lreq_ready``                              ``slice_xbar_fill_ready``, ``slice_xbar_lreq_valid``, ``slice_scope_inc_valid``  0.4, 0.45                     0.6
+bth_slice      ``xbar_slice_lreq_room``                                                         ``slice_xbar_fill_ready``, ``slice_xbar_lreq_valid``, ``slice_scope_inc_valid``  0.2                           0.6
+bth_slice      ``xbar_slice_rsp_ready``                                                         none (pops of the response queues)                                               0.4
 bth_slice      ``scope_slice_inv``                                                              ``slice_scope_inv_ready``                                                        0.25                          0.45
-bth_slice      ``scope_slice_ctl``                                                              ``slice_scope_inc``, ``slice_xbar_lreq``                                         0.2                           0.5, 0.3
+bth_slice      ``scope_slice_ctl``                                                              ``slice_scope_inc``, ``slice_xbar_lreq``                                         0.2                           0.5
 bth_link       ``xbar_link_lreq``, ``xbar_link_lreq_stamp``, ``xbar_link_lreq_valid``           ``bth_link_rd_*``, ``bth_link_wr_*``, ``link_xbar_lreq_ready``                   0.15, 0.15, 0.2               0.55
 bth_link       ``inb_link_hcmp``, ``inb_link_hcmp_valid``                                       ``bth_link_hcmp_msg``, ``bth_link_hcmp_valid``                                   0.35                          0.5
 =============  ===============================================================================  ===============================================================================  ============================  ==============
 
-The longest chain crosses four boundaries in one cycle: the slice's request to its link (ready at 0.3) decides the request crossbar's ready (0.45), which stalls the slice's fill acceptance (0.6), which decides the fill crossbar's ready to the link (0.72), which the link's completion stage takes. Each unit on it has about 40 to 110 ps to spare by the synthesized netlists, and none can be moved without taking it from the next. ``make port-budgets`` checks that every boundary between two units adds up to a period.
+Two handshakes of the slice are cut so that no ready from a neighbour reaches its registers or bank macros in the same cycle. Toward the links, the slice-to-link crossbar gives each slice room bits (``lreq_room_t`` in ``bth_pkg``) instead of a ready. For every link they tell whether the slice's queue to that link has room and whether the link's intake of fills and of write answers is open. The queue's bit is its ready, which is its active flag and the top bit of its count, and the intake flags are flops of their own, loaded with the open state of the next count. The commit stage takes the bits of its request's home link and answer classes and steps only when they are set, and the crossbar takes every request it is sent. The bits are exactly the ready the crossbar formed before from the request's address and kind, so requests enter the queues in the same cycles as they did with the ready. The crossbar's checker asserts that every request finds room in its routed queue and intake (``a_request_taken``), and the slice's checker that it was sent with its room bits set.
+
+Toward the ports, each of the slice's two response lanes (the commit stage and the fill engine) pushes into a two-entry response queue (``bth_fifo``) in place of its response register, and it pushes only while the queue has room, which comes from the queue's count. The response crossbar's ready then only pops the queues. A response pushed into an empty queue is shown in the next cycle, as from the register before, so the hit stays at 8 cycles. A lane whose response waits at the crossbar can now push one more before it stalls, where the register took a new response only in the cycle the old one left. The queues cost about 1,050 flip-flops per slice (11,246 against 10,196 in ``make pnr-synth PNR_UNIT=bth_slice``).
+
+The longest chain now runs from the slice's fill acceptance (0.6) to the fill crossbar's ready to the link (0.72), which the link's completion stage takes. Before the room bits it started two boundaries earlier, at the slice's request (0.3), which decided the request crossbar's ready (0.45). By the synthesis estimate, the slice meets the clock with 12 ps to spare, against a miss of 115 ps before, and the slice-to-link crossbar with 44 ps, against 16 ps (``make pnr-synth PNR_UNIT=bth_slice`` and ``PNR_UNIT=bth_xbar_lreq``). ``make port-budgets`` checks that every boundary between two units adds up to a period.
 
 Reset reaches the outputs through the clears in the cycle in which ``rst_n`` falls. The paths from ``rst_n`` to the valids and readies at the top's ports are timed, those to registers and to other units are not, because the flops that take them are held in clear by then. The link's valids and the scope-operation ready are ANDed with ``rst_n``, because their logic from the cleared flops is too deep to settle in that cycle. ``make reset-paths`` lists which of these outputs the constraints time.

@@ -70,6 +70,7 @@ checker                     cover points                                        
 ``bth_slice_io_chk``        ``c_fill_poison``, ``c_fill_timeout``, ``c_fill_link_error``                        a fill of each failing status
 ``bth_slice_io_chk``        ``c_poisoned_writeback``                                                            a poisoned dirty line written back
 ``bth_slice_io_chk``        ``c_request_stalled``, ``c_response_stalled``, ``c_link_request_stalled``           backpressure at each slice boundary
+``bth_slice_io_chk``        ``c_response_queue_full``                                                           a slice response queue holding two responses
 ``bth_slice_io_chk``        ``c_range_walk_by_set``                                                             a range walk by set
 ``bth_slice_mshr_chk``      ``c_all_busy``                                                                      every MSHR of a slice live
 ``bth_slice_mshr_chk``      ``c_secondary_merge``, ``c_waiters_full``                                           a secondary miss merged into a live MSHR, and an MSHR with every waiter
