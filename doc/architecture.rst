@@ -300,9 +300,11 @@ bth_link       ``xbar_link_lreq``, ``xbar_link_lreq_stamp``, ``xbar_link_lreq_va
 bth_link       ``inb_link_hcmp``, ``inb_link_hcmp_valid``                                       ``bth_link_hcmp_msg``, ``bth_link_hcmp_valid``                                   0.35                          0.5
 =============  ===============================================================================  ===============================================================================  ============================  ==============
 
-Two handshakes of the slice are cut so that no ready from a neighbour reaches its registers or bank macros in the same cycle. Toward the links, the slice-to-link crossbar gives each slice room bits (``lreq_room_t`` in ``bth_pkg``) instead of a ready. For every link they tell whether the slice's queue to that link has room and whether the link's intake of fills and of write answers is open. The queue's bit is its ready, which is its active flag and the top bit of its count, and the intake flags are flops of their own, loaded with the open state of the next count. The commit stage takes the bits of its request's home link and answer classes and steps only when they are set, and the crossbar takes every request it is sent. The bits are exactly the ready the crossbar formed before from the request's address and kind, so requests enter the queues in the same cycles as they did with the ready. The crossbar's checker asserts that every request finds room in its routed queue and intake (``a_request_taken``), and the slice's checker that it was sent with its room bits set.
+Two handshakes of the slice are cut so that no ready from a neighbour reaches its registers or bank macros in the same cycle. Toward the links, the slice-to-link crossbar gives each slice room bits (``lreq_room_t`` in ``bth_pkg``) instead of a ready. For every link they tell whether the slice's queue to that link has room and whether the link's intake of fills and of write answers is open. The queue's bit is its ready, which is its active flag and the top bit of its count, and the intake flags are flops of their own, loaded with the open state of the next count. The commit stage takes the bits of its request's home link and answer classes and steps only when they are set, and the crossbar takes every request it is sent. The bits give exactly the ready that the crossbar formed before from the request's address and kind, so the room bits alone change no cycle of the traffic. The crossbar's checker asserts that every request finds room in its routed queue and intake (``a_request_taken``), and the slice's checker that it was sent with its room bits set.
 
 Toward the ports, each of the slice's two response lanes (the commit stage and the fill engine) pushes into a two-entry response queue (``bth_fifo``) in place of its response register, and it pushes only while the queue has room, which comes from the queue's count. The response crossbar's ready then only pops the queues. A response pushed into an empty queue is shown in the next cycle, as from the register before, so the hit stays at 8 cycles. A lane whose response waits at the crossbar can now push one more before it stalls, where the register took a new response only in the cycle the old one left. The queues cost about 1,050 flip-flops per slice (11,246 against 10,196 in ``make pnr-synth PNR_UNIT=bth_slice``).
+
+The logs of the hit latency, empty release and release write channel tests are unchanged on both builds, and so are those of the small build's read-miss tests, which have one slice. In the large build two slices can answer one port at once, and a lane that waits now commits one more response, so the cycles of the traffic change a little. The weaker link of top_perf_read_miss_large moved by -0.08 to +0.03 points over its four address sets, and the worst of them stayed at 80.03%. With random IDs it went from 80.49% to 80.65% (``make build/top_perf_read_miss_large/result`` and its variants).
 
 The longest chain now runs from the slice's fill acceptance (0.6) to the fill crossbar's ready to the link (0.72), which the link's completion stage takes. Before the room bits it started two boundaries earlier, at the slice's request (0.3), which decided the request crossbar's ready (0.45). By the synthesis estimate, the slice meets the clock with 12 ps to spare, against a miss of 115 ps before, and the slice-to-link crossbar with 44 ps, against 16 ps (``make pnr-synth PNR_UNIT=bth_slice`` and ``PNR_UNIT=bth_xbar_lreq``). ``make port-budgets`` checks that every boundary between two units adds up to a period.
 
