@@ -128,8 +128,8 @@ module formal_link_aside
 
   // Eight lines on address bits 0, 1 and 20, so that pairs such as 0 and 5
   // are different lines of one hash. Each line belongs to one slice. Slice 1
-  // sets address bits 2 and 22, which cancel in the hash, so every line of
-  // slice 1 shares its hash with a line of slice 0.
+  // sets address bits 12 and 32, which cancel in the hash and leave the key,
+  // so every line of slice 1 shares its key with a line of slice 0.
   function automatic line_addr_t line_of(int slice, logic [2:0] line);
     line_addr_t address;
     address     = '0;
@@ -137,8 +137,8 @@ module formal_link_aside
     address[1]  = line[1];
     address[20] = line[2];
     if (slice == 1) begin
-      address[2]  = 1'b1;
-      address[22] = 1'b1;
+      address[12] = 1'b1;
+      address[32] = 1'b1;
     end
     return address;
   endfunction
@@ -272,11 +272,9 @@ module formal_link_aside
   logic                              write_free;
   logic       [       TRACKER_W-1:0] write_index;
   line_key_t                         head_key             [2*SLICES];
-  line_hash_t                        head_hash            [2*SLICES];
   logic       [        TRACKERS-1:0] head_match           [2*SLICES];
   logic                              write_alloc;
   line_key_t                         write_key;
-  line_hash_t                        write_hash;
 
   assign write_free  = write_tracker_offered && tracker_live_q != '1;
   assign write_index = TRACKER_W'(write_pick);
@@ -409,13 +407,6 @@ module formal_link_aside
       .bth_link_wr_valid            (wr_valid),
       .bth_link_wr_msg              (wr_msg)
   );
-
-  // Line hashes for the order between slices, as the unit forms them
-  assign write_hash = line_hash(wr_msg.line_addr);
-
-  for (genvar row = 0; row < 2 * SLICES; row++) begin : g_head_hash
-    assign head_hash[row] = u_issue.front_hash[row];
-  end
 
   // ---------------------------------------------------------------------------
   // Aside queues
@@ -1009,7 +1000,7 @@ module formal_link_aside
     assign free_discard_all[slice] = aside_free_discard;
 
     // Blocked on its line, or a live write held for an older request of its
-    // line hash at the front of another slice
+    // line key at the front of another slice
     assign aside_stopped = u_issue.g_slice[slice].aside_blocked
         || (u_issue.aside_held[slice] && !aside_read && !aside_expired);
 
@@ -1038,7 +1029,7 @@ module formal_link_aside
     end
 
     // The same aside head passed over again each time a write of the other
-    // slice took its line hash in between
+    // slice took its line key in between
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         passes_q      <= '0;
@@ -1131,9 +1122,9 @@ module formal_link_aside
   // cycles. Each write tracker is answered at most ANSWER_BOUND + 1 cycles
   // after the cycle of its allocation, one answer a cycle. An expired aside
   // head yields its discard slot to at most EXPIRED_AHEAD expired requests
-  // of other slices. With two slices, no live request of its line hash that
+  // of other slices. With two slices, no live request of its line key that
   // is as old as it or older stands at the front of another slice while it
-  // waits unexpired, and no write of its line hash leaves another slice once
+  // waits unexpired, and no write of its line key leaves another slice once
   // it has expired. The aside head watched is that of the tracked slice.
   localparam int WAIT_W = $clog2(HEAD_WAIT + 2) + 1;
   localparam int AGE_W = $clog2(ANSWER_BOUND + 2);
@@ -1149,7 +1140,7 @@ module formal_link_aside
   logic [WAIT_W-1:0]             since_free_q;
   logic                          watched_valid;
   logic                          watched_left;
-  line_hash_t                    watched_hash;
+  line_key_t                     watched_key;
   logic                          other_fill_pick;
   logic                          other_write_pick;
   logic                          aside_pass;
@@ -1159,24 +1150,24 @@ module formal_link_aside
 
   assign watched_valid = aside_valid[tracked_q];
   assign watched_left  = aside_left[tracked_q];
-  assign watched_hash  = head_hash[SLICES+int'(tracked_q)];
+  assign watched_key   = head_key[SLICES+int'(tracked_q)];
   assign aside_blocked = aside_blocked_all[tracked_q];
   assign aside_pass    = free_send_all[tracked_q] && !watched_left;
   assign watched_expired = u_issue.aside_expired[tracked_q];
 
-  // A live request of the watched hash at the front of another slice, as old
+  // A live request of the watched key at the front of another slice, as old
   // as the watched aside head or older by its stamp
   always_comb begin
     older_front = 1'b0;
     for (int slice = 0; slice < SLICES; slice++) begin
       if (slice != int'(tracked_q)) begin
         if (aside_valid[slice] && !u_issue.aside_expired[slice]
-            && head_hash[SLICES+slice] == watched_hash
+            && head_key[SLICES+slice] == watched_key
             && u_issue.aside_elapsed[slice] >= u_issue.aside_elapsed[tracked_q]) begin
           older_front = 1'b1;
         end
         if (head_valid_q[slice] && !u_issue.head_expired[slice]
-            && head_hash[slice] == watched_hash
+            && head_key[slice] == watched_key
             && u_issue.head_elapsed[slice] >= u_issue.aside_elapsed[tracked_q]) begin
           older_front = 1'b1;
         end
@@ -1268,13 +1259,13 @@ module formal_link_aside
         assume (!older_front);
       end
       if (SLICES > 1 && watched_valid && watched_expired && write_alloc) begin
-        assume (write_hash != watched_hash);
+        assume (write_key != watched_key);
       end
 
-      // Writes of another slice that share the line hash of a live aside
+      // Writes of another slice that share the line key of a live aside
       // head wait until it has left
       if (watched_valid && !watched_expired && write_alloc && !u_issue.aside_sent[tracked_q]) begin
-        assert (write_hash != watched_hash);
+        assert (write_key != watched_key);
       end
 
       // An expired aside write never gives its slice's discard to the slice

@@ -1,9 +1,9 @@
 # The request side of link_aside with two slice queues and their aside queues
 # at two rows each, the smallest size that keeps both slices. The tracked
-# requests belong to either slice, and slice 1's lines share their hashes with
+# requests belong to either slice, and slice 1's lines share their keys with
 # slice 0's. All tasks close by k-induction on the harness's invariants. The
 # progress task adds to the one-slice fairness that no request of the aside
-# head's line hash as old as it waits at the other slice's front, and the
+# head's line key as old as it waits at the other slice's front, and the
 # tight task shows that its bound is reached.
 [tasks]
 order

@@ -110,8 +110,8 @@ module bth_link_issue_chk
   ))
   else $error("write tracker takes a wrong line key");
 
-  // Line hash order between slices. A write or far atomic on the wire leaves
-  // no older request of its line hash waiting at the head or aside head of
+  // Line key order between slices. A write or far atomic on the wire leaves
+  // no older request of its line key waiting at the head or aside head of
   // another slice. Older is an older stamp, or the same stamp and an earlier
   // arrival at that head, or the same cycle and a lower slice. Arrivals are
   // kept here by cycle count.
@@ -177,12 +177,12 @@ module bth_link_issue_chk
     end
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       if (slice != sent_slice) begin
-        if (aside_live[slice] && line_hash(aside_request[slice].line_addr) == line_hash(issue_track_write_entry.line_addr)
+        if (aside_live[slice] && line_key(aside_request[slice].line_addr) == line_key(issue_track_write_entry.line_addr)
             && waits_longer(stamp_q - aside_stamp[slice], aside_arrival[slice], slice,
             sent_elapsed, sent_arrival, sent_slice)) begin
           write_passes_older = 1'b1;
         end
-        if (head_live[slice] && line_hash(xbar_link_lreq[slice].line_addr) == line_hash(issue_track_write_entry.line_addr)
+        if (head_live[slice] && line_key(xbar_link_lreq[slice].line_addr) == line_key(issue_track_write_entry.line_addr)
             && waits_longer(stamp_q - xbar_link_lreq_stamp[slice], head_arrival[slice], slice,
             sent_elapsed, sent_arrival, sent_slice)) begin
           write_passes_older = 1'b1;
@@ -191,9 +191,9 @@ module bth_link_issue_chk
     end
   end
 
-  a_write_hash_order :
+  a_write_key_order :
   assert property (@(posedge clk) disable iff (checks_off) write_go |-> !write_passes_older)
-  else $error("write to line %h passes an older request of its line hash in another slice",
+  else $error("write to line %h passes an older request of its line key in another slice",
               issue_track_write_entry.line_addr);
 
   // One discard per class, from different slices

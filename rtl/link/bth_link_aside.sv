@@ -43,13 +43,12 @@ module bth_link_aside
     input  logic            issue_aside_discarded,
 
     // Write trackers
-    output line_hash_t                 aside_issue_hash,
-    input  logic       [ TRACKERS-1:0] issue_aside_match,
-    input  logic                       issue_aside_head_sent,
-    input  logic                       issue_aside_head_discarded,
-    input  logic       [TRACKER_W-1:0] issue_aside_write_index,
-    input  logic       [ TRACKERS-1:0] issue_aside_write_release,
-    input  logic       [ TRACKERS-1:0] issue_aside_write_failed
+    input logic [ TRACKERS-1:0] issue_aside_match,
+    input logic                 issue_aside_head_sent,
+    input logic                 issue_aside_head_discarded,
+    input logic [TRACKER_W-1:0] issue_aside_write_index,
+    input logic [ TRACKERS-1:0] issue_aside_write_release,
+    input logic [ TRACKERS-1:0] issue_aside_write_failed
 );
 
   localparam int ENTRY_W = $clog2(ROWS + 1);
@@ -201,7 +200,6 @@ module bth_link_aside
   assign aside_issue_valid = aside_valid;
   assign aside_issue_request = aside_row.request;
   assign aside_issue_stamp = aside_row.stamp;
-  assign aside_issue_hash = line_hash(aside_row.request.line_addr);
   assign aside_issue_blocked = issue_aside_match != '0;
 
   // The aside head is aged from its stamp in its first cycle, as a slice

@@ -80,9 +80,6 @@ module bth_link_issue
   slice_link_req_t                  aside_request         [NUM_SLICES];
   stamp_t                           aside_stamp           [NUM_SLICES];
 
-  // Line hashes of the slice heads and then the aside heads
-  line_hash_t                       front_hash            [2*NUM_SLICES];
-
   logic            [NUM_SLICES-1:0] aside_live;
   logic            [NUM_SLICES-1:0] head_live;
   logic            [NUM_SLICES-1:0] aside_held;
@@ -211,7 +208,6 @@ module bth_link_issue
     assign head = xbar_link_lreq[slice];
     assign head_valid[slice] = xbar_link_lreq_valid[slice];
     assign head_hash = line_hash(head.line_addr);
-    assign front_hash[slice] = head_hash;
     assign issue_track_head_key[slice] = line_key(head.line_addr);
 
     // A request is aged from its entry into the slice queue. In its first
@@ -280,7 +276,6 @@ module bth_link_issue
         .issue_aside_discarded     (aside_discarded[slice]),
         .issue_aside_head_sent     (head_sent[slice]),
         .issue_aside_head_discarded(head_discarded[slice]),
-        .aside_issue_hash          (front_hash[NUM_SLICES+slice]),
         .issue_aside_match         (track_issue_head_match[NUM_SLICES+slice]),
         .issue_aside_write_index   (track_issue_write_index),
         .issue_aside_write_release (track_issue_write_release),
@@ -308,7 +303,7 @@ module bth_link_issue
     assign head_live[slice] = head_valid[slice] && !head_expired[slice];
 
     // Channel candidates, the older aside request first. A write or far
-    // atomic also waits for older requests of its line hash at the front of
+    // atomic also waits for older requests of its line key at the front of
     // another slice.
     assign read_from_aside[slice] = aside_send_ok[slice] && aside_head.kind == LREQ_READ;
     assign write_from_aside[slice] = aside_send_ok[slice] && aside_head.kind != LREQ_READ
@@ -350,16 +345,21 @@ module bth_link_issue
   end
 
   // ---------------------------------------------------------------------------
-  // Line hash order between slices
+  // Line key order between slices
   // ---------------------------------------------------------------------------
-  // A write sent by one slice holds every request of its line hash for a
+  // A write sent by one slice holds every request of its line key for a
   // round trip, so without this rule the round robin could let a stream of
-  // another slice's writes pass an aside head of the same hash indefinitely.
+  // another slice's writes pass an aside head of the same key indefinitely.
   // A write-channel candidate therefore waits while another slice has an
-  // older live request of its hash at its aside head or slice head. The
-  // order is total, so two candidates never wait for each other. Only
-  // hashes, stamps and the arrival flops are compared, not the tracker
-  // match.
+  // older live request of its key at its aside head or slice head. The
+  // order is total, so two candidates never wait for each other. Only keys,
+  // stamps and the arrival flops are compared, not the tracker match.
+  //
+  // The order takes the tracker's key and not the shorter line hash. A
+  // candidate held here stays at its slice head, so a hash compare would stop
+  // the slice queue behind another line for as long as the other slice has
+  // older requests of the hash aside, a chain of far atomics to a hot line
+  // for instance.
   //
   // Stamps only count ticks of T/16, and at a large T many requests share
   // one, so equal stamps are ordered by which request reached its slice's
@@ -416,25 +416,25 @@ module bth_link_issue
       for (int other = 0; other < NUM_SLICES; other++) begin
         if (other != slice) begin
           if (aside_live[other]
-              && front_hash[NUM_SLICES+other] == front_hash[NUM_SLICES+slice]
+              && issue_track_head_key[NUM_SLICES+other] == issue_track_head_key[NUM_SLICES+slice]
               && older_front(aside_elapsed[other], aside_elapsed[slice],
               aside_before_aside[other][slice])) begin
             aside_held[slice] = 1'b1;
           end
           if (head_live[other]
-              && front_hash[other] == front_hash[NUM_SLICES+slice]
+              && issue_track_head_key[other] == issue_track_head_key[NUM_SLICES+slice]
               && older_front(head_elapsed[other], aside_elapsed[slice],
               head_before_aside[other][slice])) begin
             aside_held[slice] = 1'b1;
           end
           if (aside_live[other]
-              && front_hash[NUM_SLICES+other] == front_hash[slice]
+              && issue_track_head_key[NUM_SLICES+other] == issue_track_head_key[slice]
               && older_front(aside_elapsed[other], head_elapsed[slice],
               aside_before_head[other][slice])) begin
             head_held[slice] = 1'b1;
           end
           if (head_live[other]
-              && front_hash[other] == front_hash[slice]
+              && issue_track_head_key[other] == issue_track_head_key[slice]
               && older_front(head_elapsed[other], head_elapsed[slice],
               head_before_head[other][slice])) begin
             head_held[slice] = 1'b1;

@@ -1047,6 +1047,34 @@ void Bench::build_script() {
       for (int index = 0; index < 60; ++index) {
         add(at + 6 + 12 * index, slice, kWrite, own + 0x1000 + uint64_t(index) * 2, kMsgAck, s_.latency);
       }
+    } else if (name == "key_twin_writes") {
+      if (kSlices < 2) {
+        fail("script %s needs two slices", name.c_str());
+        return;
+      }
+      // One slice keeps a chain of 2 to 6 far atomics of one line aside, each
+      // waiting a round trip for the one before. The other slice then pushes
+      // a write of a line with the same hash but another key, and eight
+      // writes of fresh lines behind it. None of them has anything to wait
+      // for, so each must leave within a few cycles, also while the older
+      // atomics of its hash wait at the other slice's aside head.
+      const int64_t at = start + round * 1200;
+      const int slice = round % 2;
+      const uint64_t own = line_for_slice(line, slice);
+      const int chain = 2 + (round / 2) % 5;
+      for (int index = 0; index < chain; ++index) {
+        add(at + index, slice, kAtomic, own, kMsgData, s_.latency);
+      }
+      // Bits 0 and 20 cancel in the hash, and bit 20 is a key bit
+      const uint64_t twin = own ^ 1 ^ (1ull << 20);
+      if (line_hash(twin) != line_hash(own) || line_slice(twin) != 1 - slice) {
+        fail("script: line %011" PRIx64 " is not a twin of %011" PRIx64 " on the other slice", twin, own);
+      }
+      add(at + chain + 4, 1 - slice, kWrite, twin, kMsgAck, s_.latency).prompt = true;
+      for (int index = 0; index < 8; ++index) {
+        add(at + chain + 5 + index, 1 - slice, kWrite, own + 0x1000 + uint64_t(index) * 2, kMsgAck, s_.latency).prompt =
+            true;
+      }
     } else if (name == "atomic_write_expiry") {
       if (kSlices < 2) {
         fail("script %s needs two slices", name.c_str());
@@ -2819,7 +2847,7 @@ bool make_scenario(const std::string& name, Scenario& s) {
       || name == "aside_write_expiry_other" || name == "aside_write_expiry_other_slow"
       || name == "aside_write_expiry_head" || name == "aside_write_expiry_both"
       || name == "aside_bound_writes" || name == "aside_bound_behind" || name == "aside_other_writes"
-      || name == "atomic_write_expiry") {
+      || name == "key_twin_writes" || name == "atomic_write_expiry") {
     // Directed cases of the aside queue, every line on link 0
     s.script = name;
     s.one_link = true;
