@@ -124,6 +124,8 @@ The order of the groups matters to the links. When the interleave bit of the add
 
 A writeback waits at the link only for an outstanding write of a line with the same 32-bit key (see Link), and two lines share a key only when their addresses lie at least 256 GiB apart, so in practice a release never waits there. The 20-bit line hash would not do. Two lines of a release whose addresses differ by k << 20 xor k for a small k share a hash and a group, so the second would wait a round trip for the first. Other lines pass it in the middle of a pass, but among the last writebacks nothing is left to send, and the write channels would idle for up to 127 cycles.
 
+The order between slices at the link compares the same key, for a reason that shows beside a hot line. A writeback that is held for an older request of another slice stays at the head of its slice and link queue, and the queue fills behind it. The slice then stalls, because its next writeback cannot enter that queue, and only the other slice feeds both links. With a hash compare, a writeback whose line shared the hash of a counter that every port increments with system-scope atomics was held while the other slice kept a chain of those atomics aside, one round trip each. The whole pass then ran on one slice, and the weaker link was busy 39.3% of the release in top_hot_counter_large, against 73.8% now (``make build/top_hot_counter_large/result``). The link test key_twin_writes builds the case with 2 to 6 far atomics aside in one slice and a write of a line with the same hash but another key in the other, which must leave within 8 cycles.
+
 At a 144-cycle acknowledgement a link sends at most about 1,024 writes in 1,150 cycles (89%), because each write holds one of the 128 write trackers for its round trip. With the order above and the line key, a release of a quarter of the frames at random lines (``make build/top_perf_release_busy_random_large/result``, whose ``+placements=`` and ``+seed=`` arguments and ``make perf-sweep`` run more placements) keeps the weaker link busy 85.2% to 89.0% of cycles over 160 placements on the large build, and 89.0% in each of 96 placements on the small build. Four of the large build's placements stay under 86%, and the median is 88.4%. The write stream of the worst placement (85.2%) shows where the rest goes. Each link sends a write in every cycle until its 128 trackers are taken, then waits 16 to 20 cycles for the first acknowledgement, which is the 89% above. In its last 100 or so writes only one slice was left to feed both links, because that slice held 160 more of the lines than the other, and the links then waited up to 33 cycles. Over all 160 placements the difference between the slices' numbers of lines goes with the figure only weakly.
 
 A frame can also take a new line after its row was read, when a store miss or a fetch takes it as a victim. Its flush must then leave it alone, because the new line was stored after the scan read the group and belongs to a later release. The tag pipeline reports every replacement to the scan one cycle after the commit stage writes the new tag, which is also the first cycle whose row read sees the new dirty state. The scan drops the frame from the rows it read before that (the row just read, the two queued rows and the row being drained). A flush operation that has already left them is marked as replaced in the flush buffer or in the tag read and compare stages, and the compare stage also marks a flush of the frame that a replacement in the commit stage is about to write. A marked flush writes nothing. The old line leaves as an eviction, charged to its owner, so the release still waits for it, but it is not one of the pass's masked writes and does not count in its lines. This costs about 15 flops per slice and no search of the rows. The slice test flush_replaced builds the case with the new line of a pass context, of another context, and in a pass of all contexts, and with a load miss that takes the victim before a store hits the new line.
@@ -147,7 +149,7 @@ Rank never reorders releases of one context. A release posts only after every ol
 Link
 ====
 
-Each link has 128 read and 128 write trackers with tag-only tables in 1R1W macros and free bitmaps in flops. Requests from a slice reach the link through one in-order queue per slice and link pair, and the same-line check runs at the head of each queue against a 32-bit key of the line per write tracker, which is the 20-bit line hash with line bits 31 to 20 above it. Lines that share a key share the hash, so the aside queue and the order between slices, which work on the hash, keep every request behind an older one of its key. Lines whose addresses differ only in bits 31 to 0 (256 GiB of host memory) never share a key, so a request waits for a write of another line only when the two lie at least that far apart. The keys fill 4,096 flops per link, 1,536 more than the hashes did, and 4,096 bits is the most an array may keep in flops. The key compare is 12 bits wider than the hash compare, and the 12 bits need no XOR on the head. Synthesis of the link alone (``make pnr-synth PNR_UNIT=bth_link``, large build) gives 8,794 flip-flops and meets the clock by its layout estimate with 3 ps to spare, against 7,258 flip-flops and 5 ps with trackers of 20-bit hashes. A head that must wait stands aside, as described below, so that other lines can pass. A request that passes the check goes onto the rd or wr channel in that same cycle, with its tracker and credit, and there is no send register. A read that finds its channel free therefore leaves on the wire in the cycle after its push. The channels are driven through the head check and the round-robin grant from flops only, and the path has the whole cycle less the port's output budget.
+Each link has 128 read and 128 write trackers with tag-only tables in 1R1W macros and free bitmaps in flops. Requests from a slice reach the link through one in-order queue per slice and link pair, and the same-line check runs at the head of each queue against a 32-bit key of the line per write tracker, which is the 20-bit line hash with line bits 31 to 20 above it. Lines that share a key share the hash, so the aside queue, which works on the hash, keeps every request behind an older one of its key. Lines whose addresses differ only in bits 31 to 0 (256 GiB of host memory) never share a key, so a request waits for a write of another line only when the two lie at least that far apart. The keys fill 4,096 flops per link, 1,536 more than the hashes did, and 4,096 bits is the most an array may keep in flops. The key compare is 12 bits wider than the hash compare, and the 12 bits need no XOR on the head. Synthesis of the link alone (``make pnr-synth PNR_UNIT=bth_link``, large build) gives 8,794 flip-flops and meets the clock by its layout estimate with 3 ps to spare, against 7,258 flip-flops and 5 ps with trackers of 20-bit hashes. A head that must wait stands aside, as described below, so that other lines can pass. A request that passes the check goes onto the rd or wr channel in that same cycle, with its tracker and credit, and there is no send register. A read that finds its channel free therefore leaves on the wire in the cycle after its push. The channels are driven through the head check and the round-robin grant from flops only, and the path has the whole cycle less the port's output budget.
 
 Requests that wait
 ------------------
@@ -171,7 +173,7 @@ A head that must wait joins the slot of its hash if the line table has one, and 
 
 The aside head is compared with every write tracker's key in each cycle, so it waits for the writes its own predecessors sent from the aside queue as well as for those it found on entry. The tracker unit is built with one compare row per slice head and one per aside head. The aside head is sent in the cycle after the answer that frees its last matching tracker, as the slot was.
 
-Two slices share no line, so a write of one slice holds a request of the other at the trackers only when their lines share a key. They do share line hashes, and the link keeps the requests of one hash in age order between the slices, so a write or far atomic of one slice stays off the wr channel while another slice has an older request of the same hash at its aside head or slice head, unexpired. The answer bound of the interface specification is stated with this rule, and the link test aside_other_writes checks it with 2 to 9 writes of one hash from the other slice. The age comes from the stamps. A stamp counts ticks of T/16, which is 512 cycles at the default T, so many requests share one. Equal stamps are therefore ordered by which request reached its slice head or aside head first, and by slice within one cycle. A flop per ordered pair of heads of different slices holds that order, eight on the large build, and a flop per aside head marks it as seen before. The order is total, so two requests never wait for each other. Among requests of one tick, a request that reached its head later can still be passed by those already waiting at the other slice's two heads, at most two per step of its own aside queue. Reads are not held, because a read on the wire holds nothing back. The compares take only the hashes and stamps of the heads and the pair flops, all from flops and queue outputs, and they feed the channel request beside the tracker match. The issue checker asserts the rule for strictly older stamps (``a_write_hash_order``).
+Two slices share no line, so a write of one slice holds a request of the other at the trackers only when their lines share a key. The link keeps the requests of one key in age order between the slices, so a write or far atomic of one slice stays off the wr channel while another slice has an older request of the same key at its aside head or slice head, unexpired. A request held this way stays at its head and does not stand aside, which is why the order takes the key and not the hash (see Release). The answer bound of the interface specification holds with this rule, and the link test aside_other_writes checks it with 2 to 9 writes of one hash from the other slice. The age comes from the stamps. A stamp counts ticks of T/16, which is 512 cycles at the default T, so many requests share one. Equal stamps are therefore ordered by which request reached its slice head or aside head first, and by slice within one cycle. A flop per ordered pair of heads of different slices holds that order, eight on the large build, and a flop per aside head marks it as seen before. The order is total, so two requests never wait for each other. Among requests of one tick, a request that reached its head later can still be passed by those already waiting at the other slice's two heads, at most two per step of its own aside queue. Reads are not held, because a read on the wire holds nothing back. The compares take only the keys and stamps of the heads and the pair flops, all from flops and queue outputs, and they feed the channel request beside the tracker match. The issue checker asserts the rule for strictly older stamps (``a_write_key_order``).
 
 The far-atomic fence follows the position of the atomic. A system-scope atomic's writeback and its far atomic are pushed back to back into their slice's queue and are of one line, so when the write leaves (sent or discarded) the atomic is the next request to leave the place the write left from. We keep three kinds of fence, each holding the write's tracker and whether the write failed.
 

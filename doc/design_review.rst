@@ -293,7 +293,7 @@ No review listed the cases below. They were found after release 1.0 and fixed in
    * - A10
      - Two slices on one link. A far atomic of slice 0 stands aside behind a write of its line, and slice 1 pushes writes of other lines with the same line hash. Each time the hash frees, the round robin grants slice 1's next write, because slice 0's own head sent on the write channel in the meantime, and the atomic waits another round trip. The specification's j did not count those writes, and the atomic was answered up to 250 cycles past the answer bound.
      - high
-     - A write or far atomic is not sent while another slice has an older unexpired request of its line hash at its aside head or slice head. Age comes from the stamps, and equal stamps are ordered by arrival at the heads (a flop per pair of heads of different slices), then by slice, so the order is total and no two requests wait for each other. Reads are not held. The interface specification (Waiting requests and other lines) now counts in j the older writes and far atomics of the hash that wait in the other slice. The issue checker asserts the order (``a_write_hash_order``).
+     - A write or far atomic is not sent while another slice has an older unexpired request of its line key at its aside head or slice head. Age comes from the stamps, and equal stamps are ordered by arrival at the heads (a flop per pair of heads of different slices), then by slice, so the order is total and no two requests wait for each other. Reads are not held. The interface specification (Waiting requests and other lines) now counts in j the older writes and far atomics of the hash that wait in the other slice. The issue checker asserts the order (``a_write_key_order``).
      - link_large_aside_other_writes_1 (32 rounds, 2 to 9 writes of the other slice, each slice in turn the waiting one), and the proof ``link_aside_two_progress`` (model-checking note, Aside queue at two slices)
    * - A11
      - Two slices on one link at T = 64. Slice 0 pushes a far atomic and slice 1 a write in every cycle for 32 cycles, and all of them expire on the wire together. The intake limit passed both classes at one per cycle each, but far atomics time out on write trackers, whose engine answers writes and far atomics together at one per cycle. The last timeout answers left 97 and 98 cycles after entry, past 1.25 T + 16.

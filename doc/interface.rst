@@ -303,7 +303,7 @@ Per slice and link, at most 32 requests of at most 4 line hashes stand aside. A 
 
 A system-scope atomic to a dirty line sends its writeback ahead of its far atomic (see Where requests meet). The far atomic is refused, never sent and answered SLVERR, exactly when that writeback is answered with anything but ACK, times out, or expires before it is sent, wherever either of them waits. The refusal belongs to that one far atomic. A later far atomic of the same line, or of another line with the same hash, is sent as usual.
 
-The bound below can be checked at the ports. H is the largest number of cycles the home agent takes from a request's arrival to the departure of its answer. A system-scope load, or a system-scope atomic, is answered on R within 32 + j (H + 16) + n cycles of its start, which is its AR or AW handshake. Here j counts the request itself and the writes and far atomics of its line hash on its link that are outstanding at the start or wait ahead of it in its slice and link's queue or aside, its own writeback included. It also counts those of its line hash that wait at the start in the other slice's queue or aside for the same link and entered that queue before the request, or at most T/16 cycles after it. The link keeps a write or far atomic off the wire while the other slice has an older request of its line hash waiting, so each of these can go first. n counts the messages sent on the rd and wr channels of that link from the start to its own message. For a line hash with nothing outstanding and nothing waiting, j is 1 and the bound is H + 48 + n (192 + n at H = 144). The bound holds while its slice has a free MSHR and takes no fill other than its own, no release or acquire pass runs, the link has credits and trackers free, no other response is waiting for R on its port and R is ready, and the aside of its slice and link has room as stated above. When requests of other line hashes stand aside ahead of it, its start is instead the cycle in which the last of them leaves the aside, if that is later than its handshake, and j and n are counted from there.
+The bound below can be checked at the ports. H is the largest number of cycles the home agent takes from a request's arrival to the departure of its answer. A system-scope load, or a system-scope atomic, is answered on R within 32 + j (H + 16) + n cycles of its start, which is its AR or AW handshake. Here j counts the request itself and the writes and far atomics of its line hash on its link that are outstanding at the start or wait ahead of it in its slice and link's queue or aside, its own writeback included. It also counts those of its line hash that wait at the start in the other slice's queue or aside for the same link and entered that queue before the request, or at most T/16 cycles after it. The link keeps a write or far atomic off the wire while the other slice has an older request of its line key waiting, so those of them with its key can go first. n counts the messages sent on the rd and wr channels of that link from the start to its own message. For a line hash with nothing outstanding and nothing waiting, j is 1 and the bound is H + 48 + n (192 + n at H = 144). The bound holds while its slice has a free MSHR and takes no fill other than its own, no release or acquire pass runs, the link has credits and trackers free, no other response is waiting for R on its port and R is ready, and the aside of its slice and link has room as stated above. When requests of other line hashes stand aside ahead of it, its start is instead the cycle in which the last of them leaves the aside, if that is later than its handshake, and j and n are counted from there.
 
 Timeouts
 --------

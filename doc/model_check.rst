@@ -444,11 +444,11 @@ What is proved
      - unbounded, k-induction (``smtbmc yices``, depth 3, ``link_aside_behind``, ``make formal-long``)
    * - ``bth_link_issue``, two slices
      - two slice queues, 2 aside rows each in flops, 4 line slots each, 4 modelled write trackers, slice 1's lines sharing their hashes with slice 0's, the tracked requests in either slice
-     - The departure, order and fence properties of the one-slice row, for the requests of either slice. Nothing is sent while a write of its line key is outstanding, from either slice, and the trackers take the key of the write on the wire. A discard slot takes no request while another slice offers an older one of its class. A slice whose expired write stands aside while its expired read or far atomic is at the slice head offers only the write, so the fill slot never takes that read, and the write slot leaves out the slice that the fill slot took. A free aside head is passed over at most once by the round robin between two cycles in which it is blocked on its line or held for an older request of its line hash in the other slice, and leaves in the next free cycle, and a free expired aside head leaves at once.
+     - The departure, order and fence properties of the one-slice row, for the requests of either slice. Nothing is sent while a write of its line key is outstanding, from either slice, and the trackers take the key of the write on the wire. A discard slot takes no request while another slice offers an older one of its class. A slice whose expired write stands aside while its expired read or far atomic is at the slice head offers only the write, so the fill slot never takes that read, and the write slot leaves out the slice that the fill slot took. A free aside head is passed over at most once by the round robin between two cycles in which it is blocked on its line or held for an older request of its line key in the other slice, and leaves in the next free cycle, and a free expired aside head leaves at once.
      - unbounded, k-induction (``smtbmc yices``, depth 3): ``link_aside_two_order`` (departures and order), ``link_aside_two_fences`` and ``link_aside_two_rounds``, in ``make formal-long``, with a cover run (``link_aside_two_cover``)
    * - ``bth_link_issue``, two slices, progress
      - as the row above
-     - Under the fairness of the progress task, with its E counting expired requests of the other slice that take the aside head's discard slot first, and with no live request of the aside head's line hash at the other slice's aside head or slice head that is as old as it or older while it waits unexpired, the aside head is sent or discarded within H + 3 + (E + 2) G + E cycles, which is 11 cycles at H = 4, G = 1 and E = 1. While it waits unexpired, no write of its line hash leaves the other slice.
+     - Under the fairness of the progress task, with its E counting expired requests of the other slice that take the aside head's discard slot first, and with no live request of the aside head's line key at the other slice's aside head or slice head that is as old as it or older while it waits unexpired, the aside head is sent or discarded within H + 3 + (E + 2) G + E cycles, which is 11 cycles at H = 4, G = 1 and E = 1. While it waits unexpired, no write of its line key leaves the other slice.
      - unbounded, k-induction (``smtbmc yices``, depth 3, ``link_aside_two_progress``, ``make formal-long``). With a bound of 10 the tight task fails at step 15 as expected (``link_aside_two_progress_tight``, bounded, 16 steps)
    * - ``bth_port_order``
      - 128 slots and 256 IDs, with issues to slots 0 to 3 and IDs 0 and 1
@@ -816,7 +816,7 @@ The reset task (``link_aside_reset``) lets ``rst_n`` fall in any cycle after the
 Aside queue at two slices
 -------------------------
 
-Every line belongs to one slice, so two slices share no line and their requests have no same-line order. The write trackers compare 32-bit line keys (the line hash with line bits 31 to 20), under which no two of the harness's lines collide, so a write of one slice never holds a request of the other there. The slices meet on the age order of the line hash, on the two channels and on the discard slots. One harness (``formal_link_aside.sv``) builds the link with one slice queue or two. With two it checks the rules between the slices as well as every one-slice property for the requests of either slice. The solver picks the tracked slice in the reset cycle, and only that slice's requests carry the marks. Slice 1's lines set address bits 2 and 22, which cancel in the hash, so each of them collides with a line of slice 0. The two-slice tasks run at 2 aside rows per slice, so that a row can wait behind each aside head.
+Every line belongs to one slice, so two slices share no line and their requests have no same-line order. The write trackers compare 32-bit line keys (the line hash with line bits 31 to 20). Slice 1's lines set address bits 12 and 32, which cancel in the hash and leave line bits 31 to 20 alone, so each of them shares its key with a line of slice 0, and a write of one slice holds a request of the other at the trackers as it would one of its own line. The slices meet there, on the age order of the line key, on the two channels and on the discard slots. One harness (``formal_link_aside.sv``) builds the link with one slice queue or two. With two it checks the rules between the slices as well as every one-slice property for the requests of either slice. The solver picks the tracked slice in the reset cycle, and only that slice's requests carry the marks. The two-slice tasks run at 2 aside rows per slice, so that a row can wait behind each aside head.
 
 An earlier two-slice harness did not close. ``abc pdr`` had not finished after 30 minutes, and k-induction failed on unreachable states. It lacked the queue, line-table and mark invariants that the one-slice harness states, which now hold for each slice, and the expiry map of the stamps. The round robin needs three more, which the harness asserts as well. A passed-over aside head is still at the head of its queue, and unless it has expired since, the arbiter of its channel gives its slice the priority. Bit 0 of each arbiter's priority mask is clear. An aside head's held age is never past the expired value, and its line slot is live. With these, every two-slice task closes at depth 3 in about a minute, and the jobs replace the bounded proof of 20 steps.
 
@@ -824,13 +824,13 @@ The trackers' key is checked against the write on the wire, in every task of bot
 
 The discard order across slices is stated for the slices that offer a request of the slot's class. A slice whose expired write stands aside while its expired read is at the slice head offers the write only, so the fill slot may take a younger read of the other slice in that cycle. The harness checks that the fill slot never takes such a slice.
 
-A write or far atomic waits while the other slice has an older live request of its line hash at its aside head or slice head (older by stamp, or of the same stamp and at its head first). The round-robin properties treat such a hold like a block on the line, so the count of passes over a free aside head starts again after it.
+A write or far atomic waits while the other slice has an older live request of its line key at its aside head or slice head (older by stamp, or of the same stamp and at its head first). The round-robin properties treat such a hold like a block on the line, so the count of passes over a free aside head starts again after it.
 
 The cover run (``link_aside_two_cover``) reaches an aside head of slice 0 held by a write of its line key while slice 1 sends a write, a free aside head passed over by the round robin and taken on its next free cycle, and the two discard slots taking requests of different slices in one cycle. With the marks in slice 1 it reaches a request leaving the aside queue behind an older one of its hash and a far atomic sent behind its acknowledged writeback. It also reaches the fill slot taking a younger read of slice 1 while the older read of slice 0 waits behind its expired aside write, and a write of slice 1, free to send, held for the live aside head of slice 0 (both at step 4).
 
-On the link before release 1.1, the other slice's writes of the aside head's hash could pass it one round trip after another, and the cover run reached one aside head passed over three times in this way, at step 8. The link now keeps the line hash in age order between the slices. The progress task (``link_aside_two_progress``) no longer assumes that the other slice sends no such write. It proves it, for as long as the aside head waits unexpired. What it assumes instead is that no live request of the head's hash that is as old as it or older stands at the other slice's front in that time. The harness takes stamps as free inputs, so without this the other slice could show any number of older requests of the hash, and the head must wait for each of them, which is the order the link now keeps. Once the head has expired it needs only its discard slot, and the harness keeps the earlier assumption (no write of its hash from the other slice) for that time only. E still counts expired requests of the other slice that take the discard slot first, and the round robin may still pass the head over once (by a write of another line hash), so the bound stays H + 3 + (E + 2) G + E, 11 cycles. The induction adds to the progress invariants a count of these passes, at most one, and the rule that a passed-over head keeps the arbiter's priority. The tight task (``link_aside_two_progress_tight``) runs without the progress invariants and with a bound of 10 cycles in place of 11. It finds the late head at step 15, so the bound of 11 is reached. With the new assumption taken out, the bounded search fails at step 4 on the property that no write of the head's hash leaves the other slice. By the link's rule, that write is at least as old as the head.
+On the link before release 1.1, the other slice's writes of the aside head's hash could pass it one round trip after another, and the cover run reached one aside head passed over three times in this way, at step 8. The link now keeps the line key in age order between the slices. The progress task (``link_aside_two_progress``) no longer assumes that the other slice sends no such write. It proves it, for as long as the aside head waits unexpired. What it assumes instead is that no live request of the head's key that is as old as it or older stands at the other slice's front in that time. The harness takes stamps as free inputs, so without this the other slice could show any number of older requests of the key, and the head must wait for each of them, which is the order the link now keeps. Once the head has expired it needs only its discard slot, and the harness keeps the earlier assumption (no write of its key from the other slice) for that time only. E still counts expired requests of the other slice that take the discard slot first, and the round robin may still pass the head over once (by a write of another line key), so the bound stays H + 3 + (E + 2) G + E, 11 cycles. The induction adds to the progress invariants a count of these passes, at most one, and the rule that a passed-over head keeps the arbiter's priority. The tight task (``link_aside_two_progress_tight``) runs without the progress invariants and with a bound of 10 cycles in place of 11. It finds the late head at step 15, so the bound of 11 is reached. With the new assumption taken out, the bounded search fails at step 4 on the property that no write of the head's key leaves the other slice. By the link's rule, that write is at least as old as the head.
 
-The cover of an aside head passed over three times is still reached (step 8). By the link's rule, every such pass now comes from a write of the other slice that is at least as old as the head, which the harness lets in because its stamps are free. We did not read that trace. The issue checker asserts the order between slices in simulation (``a_write_hash_order``).
+The cover of an aside head passed over three times is still reached (step 8). By the link's rule, every such pass now comes from a write of the other slice that is at least as old as the head, which the harness lets in because its stamps are free. We did not read that trace. The issue checker asserts the order between slices in simulation (``a_write_key_order``).
 
 
 Both link changes of release 1.1 reached these proofs. On the timeout change alone, ``link_aside_two_rounds`` and ``link_aside_two_progress`` failed their induction step (the base case passed) on the fill-order property, which then compared every fill candidate of the other slice, while the fill slot now rightly passes over the older read of a slice whose expired write stands aside. It was not an unreachable state, because the cover run reaches that case at step 4. The one-slice tight search passed because the bound had become 7. On the order between slices, ``link_aside_two_rounds`` failed its induction on the invariant that a passed-over aside head keeps the arbiter's priority, and ``link_aside_two_progress_tight`` reached that same invariant in a real trace at step 6, so it passed as an expected failure for the wrong reason. A write held for another slice's older request behaves like a blocked one, and its slice head may send meanwhile. ``link_aside_two_progress`` failed its induction on the count of cycles waited with the line free. We did not read that trace. By the rules, the old assumption could keep an older write of the other slice from leaving while the link held the aside head behind it, and the new assumption removes that case. The harness now states the rules above, and the jobs were run again on the design of this tree (times in the table above).
