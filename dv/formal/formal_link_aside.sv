@@ -1091,7 +1091,7 @@ module formal_link_aside
     always_comb begin
       if (checks_on && ROUNDS) begin
         cover (aside_valid[0] && u_issue.g_slice[0].aside_blocked && wr_valid
-            && wr_msg.line_addr[2]);
+            && wr_msg.line_addr[12]);
         cover (fill_discarded && write_discarded && discard.slice != write_discard.slice);
         cover (fill_discarded && u_issue.discard_fill_pick[1] && write_aside_first[0]
             && u_issue.fill_elapsed[0] > u_issue.fill_elapsed[1]);
