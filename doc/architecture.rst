@@ -124,7 +124,7 @@ The order of the groups matters to the links. When the interleave bit of the add
 
 A writeback waits at the link only for an outstanding write of a line with the same 32-bit key (see Link), and two lines share a key only when their addresses lie at least 256 GiB apart, so in practice a release never waits there. The 20-bit line hash would not do. Two lines of a release whose addresses differ by k << 20 xor k for a small k share a hash and a group, so the second would wait a round trip for the first. Other lines pass it in the middle of a pass, but among the last writebacks nothing is left to send, and the write channels would idle for up to 127 cycles.
 
-The order between slices at the link compares the same key, for a reason that shows beside a hot line. A writeback that is held for an older request of another slice stays at the head of its slice and link queue, and the queue fills behind it. The slice then stalls, because its next writeback cannot enter that queue, and only the other slice feeds both links. With a hash compare, a writeback whose line shared the hash of a counter that every port increments with system-scope atomics was held while the other slice kept a chain of those atomics aside, one round trip each. The whole pass then ran on one slice, and the weaker link was busy 39.3% of the release in top_hot_counter_large, against 73.8% now (``make build/top_hot_counter_large/result``). The link test key_twin_writes builds the case with 2 to 6 far atomics aside in one slice and a write of a line with the same hash but another key in the other, which must leave within 8 cycles.
+The order between slices at the link compares the same key, for a reason that shows beside a hot line. A writeback that is held for an older request of another slice stays at the head of its slice and link queue, and the queue fills behind it. The slice then stalls, because its next writeback cannot enter that queue, and only the other slice feeds both links. With a hash compare, a writeback whose line shared the hash of a counter that every port increments with system-scope atomics was held while the other slice kept a chain of those atomics aside, one round trip each. The rest of the pass then ran on the other slice alone, and the weaker link was busy 39.3% of the release in top_hot_counter_large, against 73.8% now (``make build/top_hot_counter_large/result``). The link test key_twin_writes builds the case with 2 to 6 far atomics aside in one slice and a write of a line with the same hash but another key in the other, which must leave within 8 cycles.
 
 At a 144-cycle acknowledgement a link sends at most about 1,024 writes in 1,150 cycles (89%), because each write holds one of the 128 write trackers for its round trip. With the order above and the line key, a release of a quarter of the frames at random lines (``make build/top_perf_release_busy_random_large/result``, whose ``+placements=`` and ``+seed=`` arguments and ``make perf-sweep`` run more placements) keeps the weaker link busy 85.2% to 89.0% of cycles over 160 placements on the large build, and 89.0% in each of 96 placements on the small build. Four of the large build's placements stay under 86%, and the median is 88.4%. The write stream of the worst placement (85.2%) shows where the rest goes. Each link sends a write in every cycle until its 128 trackers are taken, then waits 16 to 20 cycles for the first acknowledgement, which is the 89% above. In its last 100 or so writes only one slice was left to feed both links, because that slice held 160 more of the lines than the other, and the links then waited up to 33 cycles. Over all 160 placements the difference between the slices' numbers of lines goes with the figure only weakly.
 
