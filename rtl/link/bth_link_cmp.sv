@@ -2,7 +2,8 @@
 // data into a free row of the completion buffer and reads its tracker's table
 // row, and in the next cycle it looks up its tracker and is answered: write
 // answers go to the scope engine at once, fills queue in arrival order for the
-// crossbar and go straight to the output registers when the queues are empty.
+// crossbar, and a read's fill that finds the queues and output registers empty
+// is offered to the crossbar in its answer cycle.
 // Timeout answers of trackers and of unsent requests take the cycles that
 // completions of their class leave free. Error reports leave one per cycle,
 // and one that meets another waits a cycle; a third in that cycle is merged.
@@ -155,6 +156,9 @@ module bth_link_cmp
   logic                               stage_read;
   logic            [     ENTRY_W-1:0] stage_read_entry;
   logic            [      LINE_W-1:0] buffer_read_data;
+  line_data_t                         lookup_data_q;
+  logic                               offer_direct;
+  logic                               offer_taken;
 
   // Timeout and discard answers
   logic                               discard_fire;
@@ -231,6 +235,9 @@ module bth_link_cmp
       lookup_tag_q        <= link_bth_cmp_msg.tag;
       lookup_has_data_q   <= entry_alloc;
       lookup_entry_q      <= entry_free_index;
+    end
+    if (entry_alloc) begin
+      lookup_data_q <= link_bth_cmp_msg.data;
     end
   end
 
@@ -390,7 +397,7 @@ module bth_link_cmp
     end
   end
 
-  assign incoming_valid = side_pop || fill_pop || fill_direct;
+  assign incoming_valid = side_pop || fill_pop || (fill_direct && !offer_taken);
 
   assign stage_accept = stage_valid_q && xbar_link_fill_ready;
   assign stage_load = !stage_valid_q || xbar_link_fill_ready;
@@ -430,13 +437,32 @@ module bth_link_cmp
   assign stage_read = stage_load ? offer_next_read : stage_q.has_data;
   assign stage_read_entry = stage_load ? offer_next_entry : stage_q.entry;
 
-  assign link_xbar_fill_valid = stage_valid_q;
-  assign link_xbar_fill = '{
+  // Offer in the answer cycle. A read's fill that finds the stage empty as
+  // well is offered to the crossbar at once, with its data from the arrival
+  // register, and goes into the stage only if the crossbar leaves it. The
+  // offer is decided from flops alone: far atomics, whose kind comes from the
+  // write table, always go through the stage.
+  assign offer_direct = fill_direct && !stage_valid_q && !lookup_tag_q[LINK_TAG_W-1];
+  assign offer_taken = offer_direct && xbar_link_fill_ready;
+
+  assign link_xbar_fill_valid = stage_valid_q || offer_direct;
+  always_comb begin
+    if (offer_direct) begin
+      link_xbar_fill = '{
+          slice: fill_push_desc.slice,
+          mshr: fill_push_desc.mshr,
+          status: fill_push_desc.status,
+          data: lookup_has_data_q ? lookup_data_q : '0
+      };
+    end else begin
+      link_xbar_fill = '{
           slice: stage_q.slice,
           mshr: stage_q.mshr,
           status: stage_q.status,
           data: stage_q.has_data ? buffer_read_data : '0
       };
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Buffer rows and credits
@@ -449,6 +475,7 @@ module bth_link_cmp
         if (entry_alloc && entry_free_index == ENTRY_W'(entry)) begin
           entry_free_q[entry] <= 1'b0;
         end else if ((answer_frees_entry && lookup_entry_q == ENTRY_W'(entry))
+            || (offer_taken && lookup_has_data_q && lookup_entry_q == ENTRY_W'(entry))
             || (stage_accept && stage_q.has_data && stage_q.entry == ENTRY_W'(entry))) begin
           entry_free_q[entry] <= 1'b1;
         end
@@ -467,7 +494,7 @@ module bth_link_cmp
     if (!rst_n) begin
       fill_left_q <= 1'b0;
     end else begin
-      fill_left_q <= stage_accept && stage_from_buffer_q;
+      fill_left_q <= (stage_accept && stage_from_buffer_q) || offer_taken;
     end
   end
 
