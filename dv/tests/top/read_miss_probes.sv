@@ -719,3 +719,90 @@ bind bth_slice probe_alloc u_probe_alloc (
     .s2_retry     (u_pipe.cmd_s2.retry),
     .s2_wait_mshr (u_pipe.cmd_s2.retry_wait_mshr)
 );
+
+// Read channel of a link: cycles it sends, and cycles a slice head or aside
+// head waits although a read could leave, by cause
+module probe_issue #(
+    parameter int S = 2
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [S-1:0] head_valid,
+    input logic [S-1:0] read_request,
+    input logic         read_go,
+    input logic         credit,
+    input logic         tracker
+);
+  logic [5:0][31:0] value;
+  assign value[0] = read_go;
+  assign value[1] = read_request != '0 && !credit;
+  assign value[2] = read_request != '0 && credit && !tracker;
+  assign value[3] = $countones(read_request);
+  assign value[4] = $countones(head_valid);
+  assign value[5] = read_go && $countones(read_request) > 1;
+  probe_window #(6) u_window (
+      .clk,
+      .rst_n,
+      .value,
+      .label("read channel: sent, no credit, no tracker, requests, heads, sent with two")
+  );
+endmodule
+
+bind bth_link_issue probe_issue #(
+    .S(NUM_SLICES)
+) u_probe_issue (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .head_valid  (head_valid),
+    .read_request(read_request),
+    .read_go     (read_go),
+    .credit      (read_credit_available),
+    .tracker     (track_issue_read_free)
+);
+
+// Fill crossbar: cycles a slice holds its fill back, fills parked, fills
+// offered to each slice
+module probe_xbar_fill #(
+    parameter int S = 2,
+    parameter int L = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic slice_valid[S],
+    input logic slice_ready[S],
+    input logic park_valid [L],
+    input logic link_valid [L],
+    input logic link_ready [L]
+);
+  logic [S+3-1:0][31:0] value;
+  always_comb begin
+    for (int slice = 0; slice < S; slice++) value[slice] = slice_valid[slice] && !slice_ready[slice];
+    value[S] = 0;
+    value[S+1] = 0;
+    value[S+2] = 0;
+    for (int link = 0; link < L; link++) begin
+      value[S] += park_valid[link];
+      value[S+1] += link_valid[link];
+      value[S+2] += link_valid[link] && !link_ready[link];
+    end
+  end
+  probe_window #(S + 3) u_window (
+      .clk,
+      .rst_n,
+      .value,
+      .label("fill crossbar: slice holds, parked, link offers, link waits")
+  );
+endmodule
+
+bind bth_xbar_fill probe_xbar_fill #(
+    .S(NUM_SLICES),
+    .L(NUM_LINKS)
+) u_probe_xbar_fill (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .slice_valid(xbar_slice_fill_valid),
+    .slice_ready(slice_xbar_fill_ready),
+    .park_valid (park_valid_q),
+    .link_valid (link_xbar_fill_valid),
+    .link_ready (xbar_link_fill_ready)
+);
