@@ -255,6 +255,10 @@ The bound on a retry's wait for a free MSHR (Tag pipeline) costs throughput wher
 
 The weaker link's rate depends on the address set, because the two links share each slice's MSHRs in proportion to their lines. A set that sends 48.7% of its lines to one link holds that link about five points under the other. Over 80 address sets (the simulator of ``make build/top_perf_read_miss_large/result`` run with ``+test=top_perf_read_miss +seed=1`` to ``+seed=80``) the weaker link reaches 78.2% to 82.3% with a median of 80.1%, and it is under 80% in 33 of them. Once a run is under way the MSHRs of each slice are about 127 of 128 busy, so 80% on every set needs about 2.5% more misses per cycle than the median set reaches, which is an MSHR life about 4 cycles shorter. The read trackers of the busier link run up to 125 of 128 busy over a window of 1,000 cycles, and a read then waits for a tracker in up to 8% of the cycles. Two changes were measured on the same 80 sets and are not in the design, because each gains far less than the spread between sets. Letting a read take the tracker that a completion's lookup frees in the same cycle raised the weaker link by 0.13 points on average (higher in 46 sets, lower in 20). A second head register in ``bth_ram_queue``, which takes a push that would otherwise go through the RAM and its two-cycle refill, raised the first 40 sets by 0.16 points. It costs a register as wide as the queue in each slice-to-link queue, aside queue and host-request buffer (about 660 flip-flops in each of the first two). Together they gave 0.20 points, 78.2% to 82.4% with a median of 80.4%.
 
+A read's fill now leaves the link in its answer cycle. The link also writes a completion's data into a register as it arrives, and a fill of a read tracker whose answer finds the fill queue, the timeout-answer queue, the skid and the output stage empty is offered to the fill crossbar in that cycle, with its data from the register. Only a fill that the crossbar does not take goes into the stage, whose buffer row is read in the same cycle as before, so the crossbar sees the same fill again in the next cycle. The offer is decided from flops (the lookup's flags and the class bit of the tag), and the slice and MSHR fields come from the read table's output, as the data came from the buffer's. A far atomic's kind comes from the write table, so its fills still go through the stage. A fill taken at once frees its buffer row in that cycle, and its credit is counted in the next, as for a fill that leaves the stage. In the probes build a fill now leaves the link 1.4 cycles after its completion arrives under load, against 2.3 to 2.5, and the fill engine takes it 0.9 cycles later, as before. Over address sets 1 to 40 (``make perf-sweep PERF_SWEEP_NAMES=read_miss_large``) the weaker link's worst set goes from 78.8% to 79.1%, its median from 80.4% to 80.7%, and the sets under 80% from 14 to 6, so the large build still misses the target on some sets. The small build's worst of sets 1 to 24 goes from 84.8% to 85.3% (``make perf-sweep PERF_SWEEP_NAMES=read_miss PERF_SWEEP_SETS=24``). The register costs 512 flip-flops per link. Synthesis of the link alone gives 9,305 against 8,794 (``make pnr-synth PNR_UNIT=bth_link``), over the unit's budget of 9,000 and within the 90,000 of the whole build, and its layout estimate meets the clock with 8 ps to spare against 25 ps before, with 55 ps to spare on the fill outputs.
+
+The rest of the way back is queueing. The probes also count the read channel of each link and the fill crossbar. Under load a link sends a read in 0.80 to 0.85 of the cycles, never waits for a credit and waits for a tracker in at most 7% of them, so the 3.5 cycles from a read's push to its send are spent behind other reads on the shared channel. Each slice takes one fill per cycle and gets about 0.8 per cycle from the two links, so a fill waits about a cycle for its slice wherever it is held. A second park register per link in the fill crossbar kept the links from being turned away but moved that wait into the crossbar. Over sets 1 to 24 it gave a median of 80.7% and a worst of 79.2%, against 80.7% and 79.1% without it, so it is not in the design.
+
 Budgets
 =======
 
