@@ -1,10 +1,10 @@
 // Tag pipeline of one slice: tag read (S1), compare (S2) and commit (S3),
-// one operation per cycle. A compare-stage operation moves on only when the
-// commit stage frees up and its data bank is free in that cycle; otherwise
-// it holds with its tag view in flops. The bank of an operation is known from
-// its set alone, so bank conflicts with the commit stage and the fill engine
-// are settled without waiting for the compare. The module also owns the
-// generation, the tag write port and the init walk.
+// one operation per cycle. A compare-stage operation moves on when the commit
+// stage frees up, and reads its data bank on the way if the bank is free in
+// that cycle; otherwise the commit stage reads it. The bank of an operation
+// is known from its set alone, so bank conflicts with the commit stage and
+// the fill engine are settled without waiting for the compare. The module
+// also owns the generation, the tag write port and the init walk.
 module bth_slice_tag_pipe
   import bth_pkg::*;
   import bth_slice_pkg::*;
@@ -114,6 +114,7 @@ module bth_slice_tag_pipe
   logic                   s2_want_bank;
   logic                   s2_bank_ok;
   logic                   s2_advance;
+  logic                   s2_read;
   logic                   s1_advance;
   logic                   s3_free_next;
   logic                   s3_write;
@@ -249,7 +250,7 @@ module bth_slice_tag_pipe
     if (!rst_n) begin
       s3_data_valid_q <= 1'b0;
     end else begin
-      s3_data_valid_q <= (s2_advance && cmd_s2.data_read) || s3_reread_go;
+      s3_data_valid_q <= s2_read || s3_reread_go;
     end
   end
 
@@ -261,8 +262,12 @@ module bth_slice_tag_pipe
       || (atomic_read && atomic_read_bank == s3_bank)
       || (atomic_write && atomic_write_bank == s3_bank);
 
-  // Advance
-  assign s2_advance = s2_valid_q && s3_free_next && !s2_hold && s2_bank_ok;
+  // Advance. A compare stage that loses its bank still moves on, because
+  // most lookups that find no MSHR free need no data, and the commit stage
+  // reads the bank for the others. A held compare stage would cost a slot in
+  // which a load could have taken an MSHR released meanwhile.
+  assign s2_advance = s2_valid_q && s3_free_next && !s2_hold;
+  assign s2_read = s2_advance && cmd_s2.data_read && s2_bank_ok;
   assign s1_advance = s1_valid_q && (!s2_valid_q || s2_advance);
   assign pipe_arb_ready = init_done_q && (!s1_valid_q || s1_advance);
 
@@ -485,7 +490,7 @@ module bth_slice_tag_pipe
   assign mshr_alloc_framed = cmd_s2.mshr_framed;
 
   // Bank accesses of the pipeline
-  assign bank_lookup_read = s2_advance && cmd_s2.data_read;
+  assign bank_lookup_read = s2_read;
   assign bank_lookup_bank = s2_bank;
   assign bank_lookup_row = frame_row(s2_set, cmd_s2.way);
   assign bank_commit_read = s3_reread_go;
