@@ -70,7 +70,7 @@ A tag holds the address tag, valid, full-valid, a 4-bit generation, the owner co
 
 A fill answered with POISON sets the tag's poison bit, and the line stays marked until it leaves the cache or is fetched again. A load or device atomic that finds a marked line current or dirty is answered SLVERR, while a system-scope load or atomic refuses only a dirty one. Once an acquire has made a clean marked line stale, the compare stage fetches it like any other stale line, and the tag write of that fetch clears the bit with the generation. So the host can repair the line, and after an acquire the next load returns the new bytes. A poisoned answer to the fetch sets the bit again. A partly dirty marked line refuses until a release has written its dirty bytes back (that write carries the poison bit), and the next acquire then makes it stale, so it is fetched as well. The slice test poison_refetch runs these cases.
 
-Tags sit in 1R1W macros, so the pipeline can read one set and write another in the same cycle. Data and dirty masks sit in single-port macros, banked by way, so a partial write is a read-modify-write in the data path. A bank conflict stalls only the younger operation.
+Tags sit in 1R1W macros, so the pipeline can read one set and write another in the same cycle. Data and dirty masks sit in single-port macros, banked by way, so a partial write is a read-modify-write in the data path. A bank conflict never holds the compare stage. An operation that finds its bank taken moves on without its read, and the commit stage reads the bank for it, so only an operation that needs the data waits.
 
 Each slice also keeps a leaf bitmap (a dirty bit per frame) and an owner plane (owner and shared bit per frame) in the same row layout, both 1R1W macros with a bit write mask, so an update never needs a read. For every context, a 64-bit summary in flops marks the groups where that context stored since its last pass began. Counts of dirty frames per context and of shared dirty frames let a release with nothing dirty skip the scan.
 
@@ -227,7 +227,7 @@ MSHR release                                    1      1.1
 
 The second limit was the feed of the two slices together with the MSHR life. Per slice and cycle, the arbitration stage granted 0.77 to 0.79 port loads and 0.06 to 0.09 retries, the compare stage waited 0.04 to 0.05 cycles for a bank that a fill engine write held, and about 0.1 cycles were idle. The MSHRs were full in 6% to 10% of the cycles, and 4 to 9 of them were free on average, because a freed MSHR waited 7.5 cycles on average for its next miss. We first put this down to a full slice starving the other one, but the slot counts further down show that this explains only a small part of the idle cycles. Each cycle of MSHR life is worth about half a point on the weaker link: with the fill bypass described below, answering after 141 cycles instead of 144 raised it from 77.1% to 78.5% in the probes build.
 
-Four changes were measured. The bypass of the fill crossbar's slice register is in the design and is described below. When it first went in, top_random_link_errors_seed2 failed on a release of all contexts whose link-error status no failed write since the previous release seemed to explain. The bypass had only moved the timing, so that this release was accepted while an earlier release of all contexts still queued behind a context's pass, and it joined that release. Joined releases carry the status of their group, which here was a failed write of a shared line, answered some 370 cycles before the first of them was accepted and still owed to the contexts that had not released since. The fault was in the reference model, which looked for the failure only from the acceptance of the release that the second one joined. A release accepted while the previous release of its kind is still open now has its status judged from where that release's window opens, and top_t19_merged_all_releases_earlier_failure builds the case on purpose. The other three are not in the design. Letting the compare stage go on without its bank read when a fill takes the bank for another set removed the bank waits but turned the freed slots into retries, for 0.3 points more. A 64-entry retry queue and granting the crossbar queues of blocked ports first gained nothing.
+Four changes were measured. The bypass of the fill crossbar's slice register is in the design and is described below. When it first went in, top_random_link_errors_seed2 failed on a release of all contexts whose link-error status no failed write since the previous release seemed to explain. The bypass had only moved the timing, so that this release was accepted while an earlier release of all contexts still queued behind a context's pass, and it joined that release. Joined releases carry the status of their group, which here was a failed write of a shared line, answered some 370 cycles before the first of them was accepted and still owed to the contexts that had not released since. The fault was in the reference model, which looked for the failure only from the acceptance of the release that the second one joined. A release accepted while the previous release of its kind is still open now has its status judged from where that release's window opens, and top_t19_merged_all_releases_earlier_failure builds the case on purpose. The other three were left out. Letting the compare stage go on without its bank read when a fill takes the bank for another set removed the bank waits but turned the freed slots into retries, for 0.3 points more (it went in later, as described at the end of this section). A 64-entry retry queue and granting the crossbar queues of blocked ports first gained nothing.
 
 The figures of this section come from probes that print occupancy and life per 1,000 cycles and the step timeline, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``. Those before a change come from the same probes on the design before it.
 
@@ -254,6 +254,10 @@ The compare stage may now allocate the MSHR that the fill engine releases in the
 The bound on a retry's wait for a free MSHR (Tag pipeline) costs throughput wherever retries starve early, because an MSHR kept for a retry reaches it through the arbitration and read stages, two cycles after its release, where a port load in the compare stage would have taken it at once. On the weaker link of the large build with a new ID per load, a reservation for every retry that waits for a free MSHR, with the head parked, gave 75.8% (78.8% on the small build). Starvation after 8 releases gave 78.5% (80.8%), after 32 releases 79.7%, and after 64 releases 80.4%. With the release hold described above kept beside starvation after 64 releases, the large build gave 79.5% with a new ID per load, with four IDs and with one ID per port, and 80.4% with random IDs. The hold is therefore gone. A retry head that waits for a free MSHR now asks for the pipeline when an MSHR frees in the same cycle, and the MSHR is then reserved for it, which does the hold's work for the oldest lines of an ID. The design starves a retry after 64 releases, together with the waiting entries ahead of it, and the weaker link of the large build reaches 80.5% with a new ID per load, with random IDs, with four IDs and with one ID per port, and the small build 85.0% in all four (``make build/top_perf_read_miss_large/result`` and its variants). Over the address sets of ``+seed=1`` to ``+seed=40`` its median is 80.1% and its minimum 78.4%, as when only the entry that had seen 64 releases starved. Keeping a free MSHR for every waiting entry while any entry was starved held the bound as well, but lowered that median to 79.9%. In top_perf_read_miss_large five retries starved in one slice and none in the other.
 
 The weaker link's rate depends on the address set, because the two links share each slice's MSHRs in proportion to their lines. A set that sends 48.7% of its lines to one link holds that link about five points under the other. Over 80 address sets (the simulator of ``make build/top_perf_read_miss_large/result`` run with ``+test=top_perf_read_miss +seed=1`` to ``+seed=80``) the weaker link reaches 78.2% to 82.3% with a median of 80.1%, and it is under 80% in 33 of them. Once a run is under way the MSHRs of each slice are about 127 of 128 busy, so 80% on every set needs about 2.5% more misses per cycle than the median set reaches, which is an MSHR life about 4 cycles shorter. The read trackers of the busier link run up to 125 of 128 busy over a window of 1,000 cycles, and a read then waits for a tracker in up to 8% of the cycles. Two changes were measured on the same 80 sets and are not in the design, because each gains far less than the spread between sets. Letting a read take the tracker that a completion's lookup frees in the same cycle raised the weaker link by 0.13 points on average (higher in 46 sets, lower in 20). A second head register in ``bth_ram_queue``, which takes a push that would otherwise go through the RAM and its two-cycle refill, raised the first 40 sets by 0.16 points. It costs a register as wide as the queue in each slice-to-link queue, aside queue and host-request buffer (about 660 flip-flops in each of the first two). Together they gave 0.20 points, 78.2% to 82.4% with a median of 80.4%.
+
+The compare stage no longer waits for its data bank. It moves on as soon as the commit stage frees up, reads the bank on the way when the bank is free, and otherwise leaves the read to the commit stage, which reads its bank again while it holds anyway. Under random read misses nearly every lookup misses onto a clean victim and needs no data, so each bank wait had been a cycle in which no load reached the compare stage to take an MSHR released then. The bank alternation with the fill engine is unchanged, and a commit-stage read still gives way to the fill engine. In the probes build, in windows of 1,000 cycles with 122 or more of a slice's MSHRs busy, the arbitration stage now stalls in 0.1% of the cycles instead of 5.6%. Most of the freed slots went to loads that found the slice full, as in the first trial above: a slice now grants 0.14 retries per cycle against 0.09, and the free MSHRs per slice fell only from 2.4 to 2.3. Over the address sets of ``+seed=1`` to ``+seed=80`` (``make perf-sweep PERF_SWEEP_NAMES=read_miss_large PERF_SWEEP_SETS=80``) the weaker link of the large build now reaches 77.8% to 82.5% with a median of 80.5% and a mean of 80.6%, against 77.8% to 82.2%, a median of 80.3% and a mean of 80.2% before, and 19 sets stay under 80% against 28. The worst set (72) did not gain. The small build and the other ID patterns moved by 0.2 points or less (``make build/top_perf_read_miss_large/result`` and its variants).
+
+Three changes at the front of the slice were measured on the same 80 sets and are not in the design. A waiting head that had not starved left an MSHR to each unreserved load in the tag read and compare stages before it asked for the pipeline, so that its reservation would not send those loads round the retry queue. The mean fell to 80.0%. A retry that yields to port requests one or seven times in a row, instead of three, gave means of 80.3% each. A slice's MSHRs are therefore still idle for about 2.8 cycles per turn under load (2.3 free at 0.82 allocations per cycle), and we read most of that as the time a freed MSHR waits for a load in the compare stage that may take it, because the loads that reach the compare stage with an MSHR open to them barely outpace the releases.
 
 Budgets
 =======
