@@ -70,7 +70,7 @@ A tag holds the address tag, valid, full-valid, a 4-bit generation, the owner co
 
 A fill answered with POISON sets the tag's poison bit, and the line stays marked until it leaves the cache or is fetched again. A load or device atomic that finds a marked line current or dirty is answered SLVERR, while a system-scope load or atomic refuses only a dirty one. Once an acquire has made a clean marked line stale, the compare stage fetches it like any other stale line, and the tag write of that fetch clears the bit with the generation. So the host can repair the line, and after an acquire the next load returns the new bytes. A poisoned answer to the fetch sets the bit again. A partly dirty marked line refuses until a release has written its dirty bytes back (that write carries the poison bit), and the next acquire then makes it stale, so it is fetched as well. The slice test poison_refetch runs these cases.
 
-Tags sit in 1R1W macros, so the pipeline can read one set and write another in the same cycle. Data and dirty masks sit in single-port macros, banked by way, so a partial write is a read-modify-write in the data path. A bank conflict stalls only the younger operation.
+Tags sit in 1R1W macros, so the pipeline can read one set and write another in the same cycle. Data and dirty masks sit in single-port macros, banked by way, so a partial write is a read-modify-write in the data path. A bank conflict never holds the compare stage. An operation that finds its bank taken moves on without its read, and the commit stage reads the bank for it, so only an operation that needs the data waits.
 
 Each slice also keeps a leaf bitmap (a dirty bit per frame) and an owner plane (owner and shared bit per frame) in the same row layout, both 1R1W macros with a bit write mask, so an update never needs a read. For every context, a 64-bit summary in flops marks the groups where that context stored since its last pass began. Counts of dirty frames per context and of shared dirty frames let a release with nothing dirty skip the scan.
 
@@ -235,7 +235,7 @@ MSHR release                                    1      1.1
 
 The second limit was the feed of the two slices together with the MSHR life. Per slice and cycle, the arbitration stage granted 0.77 to 0.79 port loads and 0.06 to 0.09 retries, the compare stage waited 0.04 to 0.05 cycles for a bank that a fill engine write held, and about 0.1 cycles were idle. The MSHRs were full in 6% to 10% of the cycles, and 4 to 9 of them were free on average, because a freed MSHR waited 7.5 cycles on average for its next miss. We first put this down to a full slice starving the other one, but the slot counts further down show that this explains only a small part of the idle cycles. Each cycle of MSHR life is worth about half a point on the weaker link: with the fill bypass described below, answering after 141 cycles instead of 144 raised it from 77.1% to 78.5% in the probes build.
 
-Four changes were measured. The bypass of the fill crossbar's slice register is in the design and is described below. When it first went in, top_random_link_errors_seed2 failed on a release of all contexts whose link-error status no failed write since the previous release seemed to explain. The bypass had only moved the timing, so that this release was accepted while an earlier release of all contexts still queued behind a context's pass, and it joined that release. Joined releases carry the status of their group, which here was a failed write of a shared line, answered some 370 cycles before the first of them was accepted and still owed to the contexts that had not released since. The fault was in the reference model, which looked for the failure only from the acceptance of the release that the second one joined. A release accepted while the previous release of its kind is still open now has its status judged from where that release's window opens, and top_t19_merged_all_releases_earlier_failure builds the case on purpose. The other three are not in the design. Letting the compare stage go on without its bank read when a fill takes the bank for another set removed the bank waits but turned the freed slots into retries, for 0.3 points more. A 64-entry retry queue and granting the crossbar queues of blocked ports first gained nothing.
+Four changes were measured. The bypass of the fill crossbar's slice register is in the design and is described below. When it first went in, top_random_link_errors_seed2 failed on a release of all contexts whose link-error status no failed write since the previous release seemed to explain. The bypass had only moved the timing, so that this release was accepted while an earlier release of all contexts still queued behind a context's pass, and it joined that release. Joined releases carry the status of their group, which here was a failed write of a shared line, answered some 370 cycles before the first of them was accepted and still owed to the contexts that had not released since. The fault was in the reference model, which looked for the failure only from the acceptance of the release that the second one joined. A release accepted while the previous release of its kind is still open now has its status judged from where that release's window opens, and top_t19_merged_all_releases_earlier_failure builds the case on purpose. The other three were left out. Letting the compare stage go on without its bank read when a fill takes the bank for another set removed the bank waits but turned the freed slots into retries, for 0.3 points more (it went in later, as described at the end of this section). A 64-entry retry queue and granting the crossbar queues of blocked ports first gained nothing.
 
 The figures of this section come from probes that print occupancy and life per 1,000 cycles and the step timeline, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``. Those before a change come from the same probes on the design before it.
 
@@ -266,6 +266,10 @@ The weaker link's rate depends on the address set, because the two links share e
 A read's fill now leaves the link in its answer cycle. The link also writes a completion's data into a register as it arrives, and a fill of a read tracker whose answer finds the fill queue, the timeout-answer queue, the skid and the output stage empty is offered to the fill crossbar in that cycle, with its data from the register. Only a fill that the crossbar does not take goes into the stage, whose buffer row is read in the same cycle as before, so the crossbar sees the same fill again in the next cycle. The offer is decided from flops (the lookup's flags and the class bit of the tag), and the slice and MSHR fields come from the read table's output, as the data came from the buffer's. A far atomic's kind comes from the write table, so its fills still go through the stage. A fill taken at once frees its buffer row in that cycle, and its credit is counted in the next, as for a fill that leaves the stage. In the probes build a fill now leaves the link 1.4 cycles after its completion arrives under load, against 2.3 to 2.5, and the fill engine takes it 0.9 cycles later, as before. Over address sets 1 to 40 (``make perf-sweep PERF_SWEEP_NAMES=read_miss_large``) the weaker link's worst set goes from 78.8% to 79.1%, its median from 80.4% to 80.7%, and the sets under 80% from 14 to 6, so the large build still misses the target on some sets. The small build's worst of sets 1 to 24 goes from 84.8% to 85.3% (``make perf-sweep PERF_SWEEP_NAMES=read_miss PERF_SWEEP_SETS=24``). The register costs 512 flip-flops per link. Synthesis of the link alone gives 9,305 against 8,794 (``make pnr-synth PNR_UNIT=bth_link``), over the unit's budget of 9,000 and within the 90,000 of the whole build, and its layout estimate meets the clock with 8 ps to spare against 25 ps before, with 55 ps to spare on the fill outputs.
 
 The rest of the way back is queueing. The probes also count the read channel of each link and the fill crossbar. Under load a link sends a read in 0.80 to 0.85 of the cycles, never waits for a credit and waits for a tracker in at most 7% of them, so the 3.5 cycles from a read's push to its send are spent behind other reads on the shared channel. Each slice takes one fill per cycle and gets about 0.8 per cycle from the two links, so a fill waits about a cycle for its slice wherever it is held. A second park register per link in the fill crossbar kept the links from being turned away but moved that wait into the crossbar. Over sets 1 to 24 it gave a median of 80.7% and a worst of 79.2%, against 80.7% and 79.1% without it, so it is not in the design.
+
+The compare stage no longer waits for its data bank. It moves on as soon as the commit stage frees up, reads the bank on the way when the bank is free, and otherwise leaves the read to the commit stage, which reads its bank again while it holds anyway. Under random read misses nearly every lookup misses onto a clean victim and needs no data, so each bank wait had been a cycle in which no load reached the compare stage to take an MSHR released then. The bank alternation with the fill engine is unchanged, and a commit-stage read still gives way to the fill engine. In the probes build, in windows of 1,000 cycles with 122 or more of a slice's MSHRs busy, the arbitration stage now stalls in 0.1% of the cycles instead of 5.6%. Most of the freed slots went to loads that found the slice full, as in the first trial above: a slice now grants 0.14 retries per cycle against 0.09, and the free MSHRs per slice fell only from 2.4 to 2.3. Over the address sets of ``+seed=1`` to ``+seed=80`` (``make perf-sweep PERF_SWEEP_NAMES=read_miss_large PERF_SWEEP_SETS=80``) the weaker link of the large build now reaches 77.8% to 82.5% with a median of 80.5% and a mean of 80.6%, against 77.8% to 82.2%, a median of 80.3% and a mean of 80.2% before, and 19 sets stay under 80% against 28. The worst set (72) did not gain. The small build and the other ID patterns moved by 0.2 points or less (``make build/top_perf_read_miss_large/result`` and its variants).
+
+Four more changes were measured on the same 80 sets and are not in the design. Letting the fill engine always go first on a bank that the compare stage also wants, instead of alternating, spares the fill and its MSHR a cycle in every second contention, and the compare stage rarely needs that read. It raised the large build's mean to 80.8% and its worst set to 78.4%, but the small build then gave exactly 84.6% on each of sets 1 to 40 (``make perf-sweep PERF_SWEEP_NAMES=read_miss PERF_SWEEP_SETS=40``), against 84.9% to 85.3% with the alternation, for a cause not yet traced. The other three leave the bank alternation in place. A waiting head that had not starved left an MSHR to each unreserved load in the tag read and compare stages before it asked for the pipeline, so that its reservation would not send those loads round the retry queue. The mean fell to 80.0%. A retry that yields to port requests one or seven times in a row, instead of three, gave means of 80.3% each. A slice's MSHRs are still idle for about 2.8 cycles per turn under load (2.3 free at 0.82 allocations per cycle), and we read most of that as the time a freed MSHR waits for a load in the compare stage that may take it, because the loads that reach the compare stage with an MSHR open to them barely outpace the releases.
 
 Budgets
 =======
