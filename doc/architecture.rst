@@ -269,7 +269,7 @@ The rest of the way back is queueing. The probes also count the read channel of 
 
 The compare stage no longer waits for its data bank. It moves on as soon as the commit stage frees up, reads the bank on the way when the bank is free, and otherwise leaves the read to the commit stage, which reads its bank again while it holds anyway. Under random read misses nearly every lookup misses onto a clean victim and needs no data, so each bank wait had been a cycle in which no load reached the compare stage to take an MSHR released then. The bank alternation with the fill engine is unchanged, and a commit-stage read still gives way to the fill engine. In the probes build, in windows of 1,000 cycles with 122 or more of a slice's MSHRs busy, the arbitration stage now stalls in 0.1% of the cycles instead of 5.6%. Most of the freed slots went to loads that found the slice full, as in the first trial above: a slice now grants 0.14 retries per cycle against 0.09, and the free MSHRs per slice fell only from 2.4 to 2.3. Over the address sets of ``+seed=1`` to ``+seed=80`` (``make perf-sweep PERF_SWEEP_NAMES=read_miss_large PERF_SWEEP_SETS=80``) the weaker link of the large build now reaches 77.8% to 82.5% with a median of 80.5% and a mean of 80.6%, against 77.8% to 82.2%, a median of 80.3% and a mean of 80.2% before, and 19 sets stay under 80% against 28. The worst set (72) did not gain. The small build and the other ID patterns moved by 0.2 points or less (``make build/top_perf_read_miss_large/result`` and its variants).
 
-Four more changes were measured on the same 80 sets and are not in the design. Letting the fill engine always go first on a bank that the compare stage also wants, instead of alternating, spares the fill and its MSHR a cycle in every second contention, and the compare stage rarely needs that read. It raised the large build's mean to 80.8% and its worst set to 78.4%, but the small build then gave exactly 84.6% on each of sets 1 to 40 (``make perf-sweep PERF_SWEEP_NAMES=read_miss PERF_SWEEP_SETS=40``), against 84.9% to 85.3% with the alternation, for a cause not yet traced. The other three leave the bank alternation in place. A waiting head that had not starved left an MSHR to each unreserved load in the tag read and compare stages before it asked for the pipeline, so that its reservation would not send those loads round the retry queue. The mean fell to 80.0%. A retry that yields to port requests one or seven times in a row, instead of three, gave means of 80.3% each. A slice's MSHRs are still idle for about 2.8 cycles per turn under load (2.3 free at 0.82 allocations per cycle), and we read most of that as the time a freed MSHR waits for a load in the compare stage that may take it, because the loads that reach the compare stage with an MSHR open to them barely outpace the releases.
+Four more changes were measured on the same 80 sets and are not in the design. Letting the fill engine always go first on a bank that the compare stage also wants, instead of alternating, spares the fill and its MSHR a cycle in every second contention, and the compare stage rarely needs that read. It raised the large build's mean to 80.8% and its worst set to 78.4%, but the small build then gave exactly 84.6% on each of sets 1 to 40 (``make perf-sweep PERF_SWEEP_NAMES=read_miss PERF_SWEEP_SETS=40``), against 84.9% to 85.3% with the alternation, for a cause not yet traced. The other three leave the bank alternation in place. A waiting head that had not starved left an MSHR to each unreserved load in the tag read and compare stages before it asked for the pipeline, so that its reservation would not send those loads round the retry queue. The mean fell to 80.0%. A retry that yields to port requests one or seven times in a row, instead of three, gave means of 80.3% each. A slice's MSHRs are still idle for about 2.8 cycles per turn under load (2.3 free at 0.82 allocations per cycle), and we read most of that as the time a freed MSHR waits for a load in the compare stage that may take it, because the loads that reach the compare stage with an MSHR open to them barely outpace the releases. With the fill offered in its answer cycle and the compare stage that no longer waits for its bank together, over the address sets of ``+seed=1`` to ``+seed=80`` (``make perf-sweep PERF_SWEEP_SETS=80``) the weaker link of the large build reaches 78.4% to 82.9% with a median of 80.9%, and 12 sets stay under 80%, 3 of them among sets 1 to 40. The small build reaches 85.4% or more on every set.
 
 Budgets
 =======

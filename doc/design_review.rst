@@ -344,4 +344,10 @@ No review listed the cases below. They were found after release 1.1, and each is
      - Small build. Empty releases of contexts 5, 4, 7, 2, 1, 3, 0 and 6 are accepted on consecutive cycles. The last seven groups flip the shared counter together and are ready together, and a round-robin pick in context order completes context 4's release, accepted second, 26 cycles after acceptance. In the large build, sixteen such releases in shuffled orders took up to 27 cycles.
      - medium
      - Context groups complete oldest first by the cycle they started, and groups that a lead release started empty go ahead of all others.
-     - scope tests empty_shuffled, empty_among_rel_acq and empty_after_all (both builds), the checker's a_empty_release_bound with one watch per context, and the proof ``scope_release_bound``
+     - scope tests empty_shuffled, empty_among_rel_acq and empty_after_all (both builds), the checker's a_empty_release_bound with one watch per context, the top-level tests top_empty_release_burst and top_empty_release_mixed_queue (both builds), and the proof ``scope_release_bound``
+   * - P7
+     - Large build. A release of 2,048 consecutive lines runs beside a counter that every port increments with system-scope atomics. One release line of slice 1 shares its 20-bit line hash, but not its line, with the counter's line in slice 0, whose far atomics stand aside one round trip each. The link's order between slices holds the writeback at its slice head behind those atomics, the slice-to-link queue fills and slice 1 stops, so the weaker link's write channel is busy about 40% of the release instead of about 85%.
+     - medium
+     - The order between slices compares the 32-bit line key, as the write trackers do, so only writes of lines that share a key wait for each other across slices.
+     - link test key_twin_writes, top-level tests top_release_beside_counter_large and _more_large, the checker's a_write_key_order and the proofs of ``link_aside_two``
+
