@@ -189,6 +189,11 @@ uint32_t line_hash(uint64_t line) {
   return uint32_t((line ^ (line >> 20) ^ ((line >> 40) & 3)) & 0xfffff);
 }
 
+// Same-line key of the link, line bits 31 to 20 above the hash
+uint32_t line_key(uint64_t line) {
+  return uint32_t(((line >> 20) & 0xfff) << 20) | line_hash(line);
+}
+
 // Forces bit 0 so that a line belongs to the given slice
 uint64_t line_for_slice(uint64_t line, int slice) {
   line &= field_mask(kLineAddrBits);
@@ -560,6 +565,7 @@ class Bench {
   void check_answer_bounds();
   void count_requests_ahead_of_writes();
   void count_atomic_write_expiry();
+  void check_key_order_reads();
   bool read_credit_held() const;
   bool quiet() const;
   void report();
@@ -1019,10 +1025,11 @@ void Bench::build_script() {
       }
       // One slice holds a far atomic, or a write with a load behind it,
       // aside behind a write of its line. The other slice then pushes 2 to 9
-      // writes of lines that share that line hash, which stand aside there,
-      // while the first slice's own head sends a write of a fresh line every
-      // 12 cycles. None of the other slice's writes counts in j, since all
-      // are younger. Each slice takes both parts in turn.
+      // writes of lines that share that line key, which must wait there
+      // until the checked request has left, while the first slice's own head
+      // sends a write of a fresh line every 12 cycles. None of the other
+      // slice's writes counts in j, since all are younger. Each slice takes
+      // both parts in turn.
       const int64_t at = start + round * 1200;
       const int slice = (round / 2) % 2;
       const uint64_t own = line_for_slice(line, slice);
@@ -1036,11 +1043,13 @@ void Bench::build_script() {
         add(at + 1, slice, kAtomic, own, kMsgData, s_.latency).answer_bound = true;
       }
       for (int index = 0; index < others; ++index) {
-        // Bits k and k + 20 cancel in the hash, and bits 0 and 20 flip the slice
-        const int bit = index == 0 ? 0 : 3 + index;
-        const uint64_t twin = own ^ 1 ^ (1ull << 20) ^ (index ? (1ull << bit) ^ (1ull << (bit + 20)) : 0);
-        if (line_hash(twin) != line_hash(own) || line_slice(twin) != 1 - slice) {
-          fail("script: line %011" PRIx64 " is not a twin of %011" PRIx64 " on the other slice", twin, own);
+        // Bits 0 and 40 cancel in the hash and flip the slice, and bits k
+        // and k + 20 cancel for k from 12 to 19, all outside the key's
+        // upper bits 31 to 20
+        const int bit = 11 + index;
+        const uint64_t twin = own ^ 1 ^ (1ull << 40) ^ (index ? (1ull << bit) ^ (1ull << (bit + 20)) : 0);
+        if (line_key(twin) != line_key(own) || twin == own || line_slice(twin) != 1 - slice) {
+          fail("script: line %011" PRIx64 " does not share the key of %011" PRIx64 " on the other slice", twin, own);
         }
         add(at + 4 + index, 1 - slice, kWrite, twin, kMsgAck, s_.latency);
       }
@@ -1075,6 +1084,45 @@ void Bench::build_script() {
         add(at + chain + 5 + index, 1 - slice, kWrite, own + 0x1000 + uint64_t(index) * 2, kMsgAck, s_.latency).prompt =
             true;
       }
+    } else if (name == "key_order_reads") {
+      if (kSlices < 2) {
+        fail("script %s needs two slices", name.c_str());
+        return;
+      }
+      // The bridge holds one read credit, which a read of a fresh line takes
+      // and the home keeps for 300 cycles, so a read of a key L waits at the
+      // front of one slice. In the first two forms it waits at its slice
+      // head. In the others it stands aside behind a write of L, which is
+      // answered after about 40 cycles. A write or far atomic of the key in
+      // the other slice arrives later and must not be sent before the read.
+      // It reaches its slice head free to go in the first and third forms,
+      // and in the others it stands aside behind a write of a line with the
+      // same hash and another key, and is free to go once that write is
+      // answered.
+      const int64_t at = start + round * 600;
+      const int form = round % 4;
+      const int slice = (round / 4) % 2;
+      const Kind kind = (round / 8) % 2 ? kAtomic : kWrite;
+      const int gap = 3 + 29 * ((round / 16) % 2) + (form >= 2 ? 60 : 0);
+      const uint64_t own = line_for_slice(line, slice);
+      // Bits 0 and 40 cancel in the hash and flip the slice, and bits 2 and
+      // 22 cancel in the hash but change the key
+      const uint64_t twin = own ^ 1 ^ (1ull << 40);
+      const uint64_t cousin = own ^ 4 ^ (1ull << 22);
+      if (line_key(twin) != line_key(own) || line_slice(twin) != 1 - slice || line_hash(cousin) != line_hash(own)
+          || line_key(cousin) == line_key(own) || line_slice(cousin) != slice) {
+        fail("script: lines %011" PRIx64 " and %011" PRIx64 " are not the twin and cousin of %011" PRIx64, twin, cousin,
+             own);
+      }
+      s_.read_credit_holds.push_back({at - 1, at + 300});
+      add(at, 1 - slice, kRead, line_for_slice(line + 0x1000, 1 - slice), kMsgData, s_.latency);
+      if (form >= 2) add(at + 1, 1 - slice, kWrite, twin, kMsgAck, s_.latency);
+      add(at + 2, 1 - slice, kRead, twin, kMsgData, s_.latency);
+      if (form % 2) {
+        add(at + 2, slice, kWrite, cousin, kMsgAck, 100);
+        add(at + 3, slice, kWrite, cousin, kMsgAck, s_.latency);
+      }
+      add(at + 2 + gap, slice, kind, own, kind == kWrite ? kMsgAck : kMsgData, s_.latency);
     } else if (name == "atomic_write_expiry") {
       if (kSlices < 2) {
         fail("script %s needs two slices", name.c_str());
@@ -2045,6 +2093,41 @@ void Bench::count_atomic_write_expiry() {
   if (best < 12) fail("far atomics and writes did not expire on the wire together, so the case was not built");
 }
 
+// In key_order_reads: every write or far atomic must be sent after each
+// older read of its line key from the other slice, which the held read
+// credits keep at that slice's head. A pair where the write went first
+// broke the age order between slices.
+void Bench::check_key_order_reads() {
+  uint64_t pairs = 0;
+  int64_t least_wait = INT64_MAX;
+  for (const auto& stored : store_) {
+    const Request* write = stored.get();
+    if (write->kind == kRead || write->entry_cycle < 0) continue;
+    for (const auto& other_stored : store_) {
+      const Request* read = other_stored.get();
+      if (read->kind != kRead || read->slice == write->slice || read->link != write->link) continue;
+      if (read->entry_cycle < 0 || read->entry_cycle >= write->entry_cycle) continue;
+      if (line_key(read->line) != line_key(write->line)) continue;
+      pairs++;
+      if (read->send_cycle < 0 || write->send_cycle < 0) {
+        fail("request %" PRIu64 " or the older read %" PRIu64 " of its key was never sent", write->id, read->id);
+        continue;
+      }
+      least_wait = std::min(least_wait, write->send_cycle - write->entry_cycle);
+      if (write->send_cycle <= read->send_cycle) {
+        fail("%s %" PRIu64 " (slice %d, line %011" PRIx64 ") sent in cycle %" PRId64 ", ahead of the older read %" PRIu64
+             " (slice %d, line %011" PRIx64 ") of its key, sent in cycle %" PRId64,
+             write->kind == kWrite ? "write" : "far atomic", write->id, write->slice, write->line, write->send_cycle,
+             read->id, read->slice, read->line, read->send_cycle);
+      }
+    }
+  }
+  std::printf("key order: %" PRIu64 " writes and far atomics behind an older read of their key in the other slice,"
+              " the quickest sent %" PRId64 " cycles after entry\n",
+              pairs, pairs ? least_wait : int64_t(0));
+  if (pairs < uint64_t(s_.rounds)) fail("only %" PRIu64 " of %d rounds built the case", pairs, s_.rounds);
+}
+
 // Answer bound of a system-scope load or atomic, 32 + j (H + 16) + n cycles,
 // taken here from the request's entry into its slice-to-link queue to its
 // fill. The port adds cycles on both sides, so a request over the bound here
@@ -2103,7 +2186,7 @@ void Bench::check_answer_bounds() {
     }
     most_aside = std::max(most_aside, aside);
     // Younger writes of its line hash from another slice that had entered
-    // before it left, and those of them sent ahead of it
+    // before it left, and those of them with its key sent ahead of it
     int64_t rivals = 0;
     int64_t passed = 0;
     for (const auto& other_stored : store_) {
@@ -2112,13 +2195,14 @@ void Bench::check_answer_bounds() {
       if (other->entry_cycle <= request->entry_cycle || other->entry_cycle > request->send_cycle) continue;
       if (line_hash(other->line) != hash) continue;
       rivals++;
-      passed += other->send_cycle >= 0 && other->send_cycle < request->send_cycle;
+      passed += other->send_cycle >= 0 && other->send_cycle < request->send_cycle
+          && line_key(other->line) == line_key(request->line);
     }
     fewest_rivals = std::min(fewest_rivals, rivals);
     most_passed = std::max(most_passed, passed);
     std::printf("answer bound: request %" PRIu64 " (%s, slice %d) aside %" PRId64 " j %" PRId64 " n %" PRId64
                 " start +%" PRId64 " latency %" PRId64 " bound %" PRId64 " margin %" PRId64
-                ", other-slice writes of its hash %" PRId64 " waiting, %" PRId64 " sent ahead\n",
+                ", other-slice writes of its hash %" PRId64 " waiting, %" PRId64 " of its key sent ahead\n",
                 request->id, request->kind == kRead ? "load" : "far atomic", request->slice, aside, j, n,
                 start - request->entry_cycle, latency, bound, bound - latency, rivals, passed);
     if (latency > bound) {
@@ -2138,9 +2222,10 @@ void Bench::check_answer_bounds() {
     }
     if (s_.script == "aside_other_writes") {
       std::printf("answer bound: at least %" PRId64 " younger writes of the other slice waited on each request's"
-                  " hash, at most %" PRId64 " were sent ahead of one\n",
+                  " hash, at most %" PRId64 " of its key were sent ahead of one\n",
                   fewest_rivals, most_passed);
       if (fewest_rivals < 2) fail("a checked request met fewer than two other-slice writes of its hash");
+      if (most_passed > 0) fail("a younger other-slice write of a checked request's key was sent ahead of it");
     }
   }
 }
@@ -2624,6 +2709,7 @@ int Bench::run() {
   check_answer_bounds();
   if (s_.script.rfind("aside_write_expiry", 0) == 0) count_requests_ahead_of_writes();
   if (s_.script == "atomic_write_expiry") count_atomic_write_expiry();
+  if (s_.script == "key_order_reads") check_key_order_reads();
   std::printf("intake: at most %" PRId64 " requests of one answer class ahead of one per cycle, limit %" PRId64 "\n",
               intake_most_ahead_, int64_t(cfg_.timeout) / 8 - 4);
   report();
@@ -2847,7 +2933,7 @@ bool make_scenario(const std::string& name, Scenario& s) {
       || name == "aside_write_expiry_other" || name == "aside_write_expiry_other_slow"
       || name == "aside_write_expiry_head" || name == "aside_write_expiry_both"
       || name == "aside_bound_writes" || name == "aside_bound_behind" || name == "aside_other_writes"
-      || name == "key_twin_writes" || name == "atomic_write_expiry") {
+      || name == "key_twin_writes" || name == "key_order_reads" || name == "atomic_write_expiry") {
     // Directed cases of the aside queue, every line on link 0
     s.script = name;
     s.one_link = true;
@@ -2887,6 +2973,11 @@ bool make_scenario(const std::string& name, Scenario& s) {
     }
     if (name == "aside_other_writes") {
       s.timeout = 8192;
+      s.latency = 40;
+      s.rounds = 32;
+    }
+    if (name == "key_order_reads") {
+      s.rd_grant = 1;
       s.latency = 40;
       s.rounds = 32;
     }

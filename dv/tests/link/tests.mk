@@ -8,7 +8,7 @@ LINK_LARGE := random:1 random:2 random:3 timeout:1 timeout:2 mass_expiry:1 reset
   one_link_expiry:1 one_link_expiry_mixed:1 answer_at_timeout:1 answer_at_timeout:2 repeat_answers:1 error_order:1 \
   aside_ack_sweep:1 aside_fence_race:1 aside_fence_tick:1 aside_fence_pair:1 aside_fence_once:1 aside_full:1 aside_reset:1 aside_expiry:1 aside_chains:1 \
   aside_write_expiry:1 aside_write_expiry_writes:1 aside_write_expiry_other:1 aside_write_expiry_other_slow:1 aside_write_expiry_head:1 aside_write_expiry_both:1 \
-  aside_bound_writes:1 aside_bound_behind:1 aside_other_writes:1 key_twin_writes:1 atomic_write_expiry:1
+  aside_bound_writes:1 aside_bound_behind:1 aside_other_writes:1 key_twin_writes:1 key_order_reads:1 atomic_write_expiry:1
 LINK_SMALL := random:1 random:2 timeout:1 reset:1 stale_reset_ack:1 reset_edges:1 same_line:1 late_rewrite:1 write_stream:1 repeat_answers:1 error_order:1 \
   aside_ack_sweep:1 aside_fence_race:1 aside_fence_tick:1 aside_fence_pair:1 aside_fence_once:1 aside_full:1 aside_reset:1 aside_expiry:1 aside_chains:1 \
   aside_write_expiry:1 aside_write_expiry_writes:1 aside_bound_writes:1 aside_bound_behind:1
