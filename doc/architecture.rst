@@ -179,7 +179,7 @@ A head that must wait joins the slot of its hash if the line table has one, and 
 
 The aside head is compared with every write tracker's key in each cycle, so it waits for the writes its own predecessors sent from the aside queue as well as for those it found on entry. The tracker unit is built with one compare row per slice head and one per aside head. The aside head is sent in the cycle after the answer that frees its last matching tracker, as the slot was.
 
-Two slices share no line, so a write of one slice holds a request of the other at the trackers only when their lines share a key. The link keeps the requests of one key in age order between the slices, so a write or far atomic of one slice stays off the wr channel while another slice has an older request of the same key at its aside head or slice head, unexpired. A request held this way stays at its head and does not stand aside, which is why the order takes the key and not the hash (see Release). The answer bound of the interface specification holds with this rule, and the link test aside_other_writes checks it with 2 to 9 writes of one hash from the other slice. The age comes from the stamps. A stamp counts ticks of T/16, which is 512 cycles at the default T, so many requests share one. Equal stamps are therefore ordered by which request reached its slice head or aside head first, and by slice within one cycle. A flop per ordered pair of heads of different slices holds that order, eight on the large build, and a flop per aside head marks it as seen before. The order is total, so two requests never wait for each other. Among requests of one tick, a request that reached its head later can still be passed by those already waiting at the other slice's two heads, at most two per step of its own aside queue. Reads are not held, because a read on the wire holds nothing back. The compares take only the keys and stamps of the heads and the pair flops, all from flops and queue outputs, and they feed the channel request beside the tracker match. The issue checker asserts the rule for strictly older stamps (``a_write_key_order``).
+Two slices share no line, so a write of one slice holds a request of the other at the trackers only when their lines share a key. The link keeps the requests of one key in age order between the slices, so a write or far atomic of one slice stays off the wr channel while another slice has an older request of the same key at its aside head or slice head, unexpired. A request held this way stays at its head and does not stand aside, which is why the order takes the key and not the hash (see Release). The answer bound of the interface specification holds with this rule, and the link test aside_other_writes checks it with 2 to 9 younger writes of the same key from the other slice, none of which may be sent first. The link test key_order_reads holds a read of a key at the slice head or aside head of one slice for want of a read credit and checks that a younger write or far atomic of that key in the other slice, at its slice head or aside head, waits for it. The age comes from the stamps. A stamp counts ticks of T/16, which is 512 cycles at the default T, so many requests share one. Equal stamps are therefore ordered by which request reached its slice head or aside head first, and by slice within one cycle. A flop per ordered pair of heads of different slices holds that order, eight on the large build, and a flop per aside head marks it as seen before. The order is total, so two requests never wait for each other. Among requests of one tick, a request that reached its head later can still be passed by those already waiting at the other slice's two heads, at most two per step of its own aside queue. Reads are not held, because a read on the wire holds nothing back. The compares take only the keys and stamps of the heads and the pair flops, all from flops and queue outputs, and they feed the channel request beside the tracker match. The issue checker asserts the rule for strictly older stamps (``a_write_key_order``).
 
 The far-atomic fence follows the position of the atomic. A system-scope atomic's writeback and its far atomic are pushed back to back into their slice's queue and are of one line, so when the write leaves (sent or discarded) the atomic is the next request to leave the place the write left from. We keep three kinds of fence, each holding the write's tracker and whether the write failed.
 

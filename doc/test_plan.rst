@@ -18,6 +18,8 @@ The reference model judges the status of every INV_RANGE from two sides. It allo
 
 The ``top_range_status_after_release`` tests send a write-through of context 1 that the home answers after about 1,350 cycles (with ERR, with POISON, or after it expired at T = 256), accept a release of context 1 while it is outstanding, and ring an INV_RANGE over its line 35 cycles later. The INV_RANGE must report the failure as well as the release. The ``_shared`` form first dirties the same bytes by a device store of context 2, so that the write-through is counted against the shared counter. ``top_shared_failure_reported_once`` builds a release X of context 1 that did not wait for a failed writeback of a shared line and completes about 1,400 cycles after its ERR, held by a slow ACK of its own, ahead of a later release Y of context 1 that drained that writeback. X must report link error and Y ok, and the release of context 2 that sent the writeback and the first release of context 3 report it once each. ``top_shared_failure_reported_once_sweep`` runs the same case in 24 rounds, with X completing from just before the ERR to about 40 cycles after it. Where X completes before the ERR, Y must report the failure. Where X completes more than 16 cycles after it, X must, and in between exactly one of the two does.
 
+Three link tests check the age order that the link keeps between slices for requests of one line key. Lines of the two slices share a key only when their line addresses differ above bit 31, so the tests pair a line L of one slice with L xor 1 xor 2^40 in the other, which has the same key. In ``link_large_aside_other_writes_1`` a far atomic, or a load behind a write, waits aside behind a write of L, and the other slice then pushes 2 to 9 younger writes of lines with its key. None of them may be sent ahead of the checked request, whose answer must also meet the bound of the interface specification with j counting older requests only. In ``link_large_key_order_reads_1`` the bridge has one read credit, which the home keeps for 300 cycles, so a read of the key waits at the front of one slice, at its slice head or aside behind a write of its line. A write or far atomic of the key in the other slice arrives later and must not be sent before the read. It reaches its slice head free to go, or it stands aside behind a write of a line with the same hash and another key and is free to go once that write is answered. The four forms reach the four compares of the order (slice head or aside head against slice head or aside head) in 8 rounds each. ``link_large_key_twin_writes_1`` covers lines that share only the hash. Their writes must leave within 8 cycles while far atomics of the other line wait aside in the other slice.
+
 Features and tests
 ==================
 
@@ -41,7 +43,7 @@ Sticky status                         ``top_r9_sticky_status``, ``top_s4_shared_
 Range invalidation                    ``top_ctrl_inv_range``, ``top_ctrl_inv_range_fields``, ``top_s1_inv_range_evicted``, ``top_range_status_after_release``, ``top_range_status_after_release_shared``, ``top_range_status_after_release_poison``, ``top_range_status_after_release_timeout``, ``slice_range_walk``, ``scope_large_range_walks``, ``scope_large_range_after_release_flip``, ``scope_large_range_skips_earlier_failure``, ``scope_large_range_counts_later_failure``
 Link messages, credits and trackers   ``link_``, ``top_random_backpressure``
 Same-line rule                        ``link_large_same_line_1``, ``top_link_write_after_read``, ``top_s3_lost_ack_same_line``
-Waiting requests and other lines      ``top_atomic_latency_chains``, ``top_atomic_latency_other_lines``, ``top_atomic_latency_writes_ahead``, ``top_atomic_latency_full_aside``, ``top_atomic_latency_same_hash``, ``top_atomic_latency_four_hashes``, ``top_atomic_latency_busy_link``, ``top_atomic_latency_long_home``, ``link_large_aside_bound_writes_1``, ``link_large_aside_bound_behind_1``, ``link_small_aside_bound_writes_1``, ``link_small_aside_bound_behind_1``, ``link_large_aside_other_writes_1``
+Waiting requests and other lines      ``top_atomic_latency_chains``, ``top_atomic_latency_other_lines``, ``top_atomic_latency_writes_ahead``, ``top_atomic_latency_full_aside``, ``top_atomic_latency_same_hash``, ``top_atomic_latency_four_hashes``, ``top_atomic_latency_busy_link``, ``top_atomic_latency_long_home``, ``link_large_aside_bound_writes_1``, ``link_large_aside_bound_behind_1``, ``link_small_aside_bound_writes_1``, ``link_small_aside_bound_behind_1``, ``link_large_aside_other_writes_1``, ``link_large_key_order_reads_1``, ``link_large_key_twin_writes_1``
 Timeouts                              ``link_large_timeout_1``, ``link_large_mass_expiry_1``, ``top_random_lost_answers``, ``top_ctrl_timeout_change``, ``top_r5_late_write_answer``, ``link_large_aside_write_expiry_1``, ``link_large_aside_write_expiry_writes_1``, ``link_large_aside_write_expiry_other_1``, ``link_large_aside_write_expiry_other_slow_1``, ``link_large_aside_write_expiry_head_1``, ``link_large_aside_write_expiry_both_1``, ``link_small_aside_write_expiry_1``, ``link_small_aside_write_expiry_writes_1``, ``link_large_atomic_write_expiry_1``
 Error and poison answers              ``top_random_link_errors``, ``top_poison_during_flush``, ``slice_fill_errors``, ``slice_poison_refetch``, ``top_spurious_completions``, ``top_poison_clean_refetch``, ``top_poison_partly_dirty_refetch``
 Link reset                            ``link_large_reset_1``, ``link_large_no_reset_ack_1``, ``link_large_stale_reset_ack_1``, ``link_large_reset_edges_1``, ``top_regs_drop_count``, ``top_host_lrst_replay``, ``top_reset_stale_acks``
