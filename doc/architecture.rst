@@ -322,6 +322,6 @@ Toward the ports, each of the slice's two response lanes (the commit stage and t
 
 The logs of the hit latency, empty release and release write channel tests are unchanged on both builds, and so are those of the small build's read-miss tests, which have one slice. In the large build two slices can answer one port at once, and a lane that waits now commits one more response, so the cycles of the traffic change a little. The weaker link of top_perf_read_miss_large moved by -0.08 to +0.03 points over its four address sets, and the worst of them stayed at 80.03%. With random IDs it went from 80.49% to 80.65% (``make build/top_perf_read_miss_large/result`` and its variants).
 
-The longest chain now runs from the slice's fill acceptance (0.6) to the fill crossbar's ready to the link (0.72), which the link's completion stage takes. Before the room bits it started two boundaries earlier, at the slice's request (0.3), which decided the request crossbar's ready (0.45). By the synthesis estimate, the slice meets the clock with 12 ps to spare, against a miss of 115 ps before, and the slice-to-link crossbar with 44 ps, against 16 ps (``make pnr-synth PNR_UNIT=bth_slice`` and ``PNR_UNIT=bth_xbar_lreq``). ``make port-budgets`` checks that every boundary between two units adds up to a period.
+The longest chain now runs from the slice's fill acceptance (0.6) to the fill crossbar's ready to the link (0.72), which the link's completion stage takes. Before the room bits it started two boundaries earlier, at the slice's request (0.3), which decided the request crossbar's ready (0.45). By the synthesis estimate, the slice meets the clock with 12 ps to spare, against a miss of 115 ps before, and the slice-to-link crossbar with 44 ps, against 16 ps (``make pnr-synth PNR_UNIT=bth_slice`` and ``PNR_UNIT=bth_xbar_lreq``). The slice's layout meets setup against the budgets with 0.85 ps to spare at the slow corner, on a path from ``xbar_slice_req`` into a data bank macro (``make pnr PNR_UNIT=bth_slice``), so there is no margin left on the slice. ``make port-budgets`` checks that every boundary between two units adds up to a period.
 
 Reset reaches the outputs through the clears in the cycle in which ``rst_n`` falls. The paths from ``rst_n`` to the valids and readies at the top's ports are timed, those to registers and to other units are not, because the flops that take them are held in clear by then. The link's valids and the scope-operation ready are ANDed with ``rst_n``, because their logic from the cleared flops is too deep to settle in that cycle. ``make reset-paths`` lists which of these outputs the constraints time.

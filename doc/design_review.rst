@@ -338,7 +338,7 @@ No review listed the cases below. They were found after release 1.1, and each is
    * - P5
      - Each unit's ports were budgeted 0.2 of the period on both sides, so a path between two units was signed off against 1.6 periods, and ``rst_n`` had a false path, so outputs fed from cleared flops through the grant logic settled untimed.
      - high
-     - Port budgets that add up to one period at every boundary, with a driving cell and a load, ``rst_n`` asserted synchronously and timed through the clears, and the link's valids and the scope-operation ready gated by the reset. bth_slice still misses setup against these budgets (README, Known issues).
+     - Port budgets that add up to one period at every boundary, with a driving cell and a load, ``rst_n`` asserted synchronously and timed through the clears, and the link's valids and the scope-operation ready gated by the reset. The slice takes room bits in place of the slice-to-link crossbar's ready and keeps its responses in two-entry queues, so that its layout meets setup against these budgets.
      - ``make port-budgets`` and ``make reset-paths``, which fail on the constraints and netlists of release 1.1, and the unit layouts
    * - P6
      - Small build. Empty releases of contexts 5, 4, 7, 2, 1, 3, 0 and 6 are accepted on consecutive cycles. The last seven groups flip the shared counter together and are ready together, and a round-robin pick in context order completes context 4's release, accepted second, 26 cycles after acceptance. In the large build, sixteen such releases in shuffled orders took up to 27 cycles.
