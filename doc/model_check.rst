@@ -918,7 +918,7 @@ What is not proved
 
 - The order table's slot and ID counts are package constants, so it cannot be built small. Its harness issues to four slots and two IDs, but the table's three RAMs keep their full depth with arbitrary contents, and ``abc pdr`` did not finish. The proof is therefore bounded at ten steps, because a run at eleven steps (the job with its depth raised, run by hand) took 143 seconds on the loaded machine, and ``abc bmc3`` needed over eight minutes for nine steps. A slot lost after a late case would break the 2-cycle bound only after the tenth step, so the harness also checks directly that an oldest slot which is not listed is on its way to a list. A cover run of the same harness (``port_order_cover``) shows what fits in the ten steps: a successor taken at once (step 6) and after waiting in its register (step 7), a waiting successor sent back to the heads (step 8), a link undone by a successor take in the same cycle (step 7), and a taken slot issued again behind a live slot of its ID (step 6). Longer histories, such as a list of three slots or a slot reused twice, may not fit and are left to simulation. After reset the table writes its 256 tail rows empty before the port takes a transfer, which is far past ten steps, so the script cuts the walk's done flag free and the harness takes the walk as done from the first cycle out of reset. The tail RAM then starts with any contents, a harder start than the empty rows. The walk has a proof of its own (``port_walk``), which shows that the walk leaves every other register at its reset value and every tail row empty, so the two proofs together cover the table from reset. The walk proof frees the RAMs' read data, because it reads none of their contents, and takes 30 seconds where the RAM models made it twice as long. The bound checker runs the same properties at full size in the port's unit tests and in every top-level test, except the no-loss check, which reads the link pipeline and is proved only. The checker also allows any slot taken in the previous cycle to remain a live tail, while the proof allows it only for a taken successor.
 - The link trackers are proved at their full count, because the count is a package constant, and only for allocation and release. Their ages, timeout engines and tables are not proved, and neither is the age order of the timeout answers. One departure from that order is known by reasoning and is still open. At two slices, when slice 0 has an expired write aside and an expired read at its slice head, a younger expired read of slice 1 can take the fill slot ahead of that read, because slice 0 offers only its write (the two-slice cover run reaches this at step 4). How far this stretches the order of timeout answers was not measured. The link checker asserts the timeout answer bound of 1.25 T + 16 cycles for every timeout answer in every link and top-level test.
-- The link's request side (``link_aside``) is proved for one slice queue and its aside queue, at 4 aside rows (the ``ASIDE_ROWS`` parameter of ``bth_link_issue``, 32 in both builds), and for two slices at 2 rows each, so the rows sit in flops. Only the 10-step reset task (``link_aside_reset_rows``) has the register-file model in the proof. Otherwise the 32-row queue's read timing is covered by the ``bth_ram_queue`` proof in the 32x46 model, and the queue at full depth by simulation only. A first harness at 32 rows in the macro models did not close: ``abc pdr`` had proved 11 of its 19 properties after nine minutes, and ``abc bmc3`` reached 11 steps in ten minutes. At 4 rows ``abc pdr`` closed the departure properties but not the order and fence properties in twenty minutes, so those two are proved by k-induction on invariants that the harness states. The slice queue is modelled by its output register, because its order is proved on its own (``bth_ram_queue``). Two slices are proved at 2 aside rows each, unbounded, on the same harness as one slice. The write trackers are modelled by their rules with four of them: allocation only when offered free, an answer (any status) only for a live tracker, and one timeout while live, after which the tracker stays live for its late answer. Stamps of new heads and the age tick are free, so expiry may come at any time, and credits, tracker offers and the discard slots' ready are free. Reset is applied in any cycle in the reset tasks and in the first cycle only in the others. The link reset message is tied off. The aside head's progress and the bound behind it are proved under the fairness of the progress task at H = 4 and G = 1, with E = 0 at one slice and 1 at two. The bound behind the aside head is proved at one slice only, and at two slices the aside head's bound holds only while no live request of its line hash as old as it or older waits at the other slice's front (see Aside queue at two slices). The harness's stamps are free inputs, so how many such requests the other slice can hold is not bounded by the proof, and each costs the head one turn on its line. The path between the wire and the tracker release, which turns the unit's H into the home agent's H, is not in the proof, so the interface specification's answer bound is checked only in simulation, by the top-level tests and the link unit tests. The fence property covers the far atomic that follows a tracked writeback and any far atomic whose predecessor is not a marked writeback. A far atomic behind an untracked marked writeback is covered only through the choice of the tracked pair. The induction tasks rest on invariants in the harness, which are asserted too: the queue's count is its head plus its stored rows and its pointers agree, every line slot counts exactly its rows and holds their hash, live slots hold distinct hashes, a marked writeback in the rows is followed by its atomic, and the fences hold the status of their writes.
+- The link's request side (``link_aside``) is proved for one slice queue and its aside queue, at 4 aside rows (the ``ASIDE_ROWS`` parameter of ``bth_link_issue``, 32 in both builds), and for two slices at 2 rows each, so the rows sit in flops. Only the 10-step reset task (``link_aside_reset_rows``) has the register-file model in the proof. Otherwise the 32-row queue's read timing is covered by the ``bth_ram_queue`` proof in the 32x46 model, and the queue at full depth by simulation only. A first harness at 32 rows in the macro models did not close: ``abc pdr`` had proved 11 of its 19 properties after nine minutes, and ``abc bmc3`` reached 11 steps in ten minutes. At 4 rows ``abc pdr`` closed the departure properties but not the order and fence properties in twenty minutes, so those two are proved by k-induction on invariants that the harness states. The slice queue is modelled by its output register, because its order is proved on its own (``bth_ram_queue``). Two slices are proved at 2 aside rows each, unbounded, on the same harness as one slice. The write trackers are modelled by their rules with four of them: allocation only when offered free, an answer (any status) only for a live tracker, and one timeout while live, after which the tracker stays live for its late answer. Stamps of new heads and the age tick are free, so expiry may come at any time, and credits, tracker offers and the discard slots' ready are free. Reset is applied in any cycle in the reset tasks and in the first cycle only in the others. The link reset message is tied off. The aside head's progress and the bound behind it are proved under the fairness of the progress task at H = 4 and G = 1, with E = 0 at one slice and 1 at two. The bound behind the aside head is proved at one slice only, and at two slices the aside head's bound holds only while no live request of its line key as old as it or older waits at the other slice's front (see Aside queue at two slices). The harness's stamps are free inputs, so how many such requests the other slice can hold is not bounded by the proof, and each costs the head one turn on its line. The path between the wire and the tracker release, which turns the unit's H into the home agent's H, is not in the proof, so the interface specification's answer bound is checked only in simulation, by the top-level tests and the link unit tests. The fence property covers the far atomic that follows a tracked writeback and any far atomic whose predecessor is not a marked writeback. A far atomic behind an untracked marked writeback is covered only through the choice of the tracked pair. The induction tasks rest on invariants in the harness, which are asserted too: the queue's count is its head plus its stored rows and its pointers agree, every line slot counts exactly its rows and holds their hash, live slots hold distinct hashes, a marked writeback in the rows is followed by its atomic, and the fences hold the status of their writes.
 - The FIFOs and queues are proved at 2 bits of data and the depths above. A wider word adds no behaviour, because the data is only stored and moved, but a depth that is not tried (a RAM body split over several macro rows, for example) is covered by simulation only.
 - The response crossbar is proved at two slices and two ports. An earlier harness that carried the whole response did not close, neither with ``abc pdr`` in five minutes nor by k-induction. The response is now cut to the fields that the properties read (the port, the status, the slice in the slot's low bit and a 2-bit tag above it), and ``abc pdr`` closes in about 16 seconds. The other fields are only stored and moved with these. The request and fill crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above.
 - The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close under ``abc pdr``, so ``scope`` stays a bounded proof, of 16 steps under ``smtbmc bitwuzla`` with at most three operations in flight, in ``make formal-long``. A system-scope release first completes at step 15, because its old epoch is tested only after the settle time, seven cycles after its flip. The whole-engine proof therefore sees the drain rule on the earliest completions only, and never reaches a second release of a context or the end of the empty-release bound. The release, drain, order, exactly-once and empty-release rules are proved unbounded on the engine's two parts instead (``scope_release`` and ``scope_slots``), and they hold for the whole engine only by the argument above, which joins the two proofs at the interface that each harness models. Both parts run at two contexts, one slice and one link. The builds have 8 and 16 contexts, and the completion pick takes prompt groups first and the oldest first, so an empty release can lose a cycle to every older prompt group that is ready with it, as when empty releases of several contexts wait for one flip of the shared counter. The architecture note bounds that wait through the acceptance of one operation per cycle, and that argument is not proved. The scope unit tests ``empty_batch``, ``empty_shuffled``, ``empty_among_rel_acq`` and ``empty_after_all`` accept empty releases of every context on consecutive cycles in rotated and shuffled orders, among REL_ACQs of other contexts and just after a release of all contexts, and the slowest took 20 cycles on both builds. The slots proof keeps the command queue idle, cuts tags to 3 bits and lets at most three operations be in flight, so it uses the three lowest slots only. Range invalidations and commands from the control unit are therefore not in the slots proof, and completions of the two sources are not ordered against each other, because they leave on ports of their own. A release still waits for an older REL_ACQ of its contexts from the other source, and that wait is checked in simulation only. That an operation completes at all is proved only for the empty release, by its bound, and for the range walk, by its own bound with no write at all. For every other operation the proofs show that it is never lost, so it completes once its group drains, its acquire gets the generation bump and the completion port takes it, and how long that takes depends on the slices and links. The rules are also checked in simulation at full size by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_post_order``, ``a_post_after_rel_acq``, ``a_operations_held``, ``a_empty_release_bound``, ``a_one_group_completes``, ``a_flip_after_drain``, ``a_no_late_increment``), where ``a_empty_release_bound`` watches, with one watch per context, every release of a clean context accepted from the port while no release of its context or of context ALL is held, and drops a watch when a write of its counters arrives or the completion port stalls, and ``a_device_scope_bound`` watches a device-scope operation in the same way, and by the scope unit tests ``empty_latency`` and ``acquire_burst``. With three operations in flight the slots proof cannot put more than two older operations of the first rank beside the empty release. With more, older device-scope operations left waiting by a stalled port, or a lead release of another context done in the cycle before, can post first, one per cycle, and that wait is not proved.
