@@ -32,6 +32,13 @@ class Random {
   bool permille(int count) { return static_cast<int>(below(1000)) < count; }
   uint8_t byte() { return static_cast<uint8_t>(engine_()); }
 
+  // Fisher-Yates from the back, one below() per step
+  template <typename T>
+  void shuffle(std::vector<T>& items) {
+    for (size_t index = items.size(); index > 1; --index)
+      std::swap(items[index - 1], items[static_cast<size_t>(below(index))]);
+  }
+
  private:
   std::mt19937_64 engine_;
 };

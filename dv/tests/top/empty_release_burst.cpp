@@ -72,8 +72,7 @@ TOP_TEST(top_empty_release_burst, 100000) {
       order = {5, 4, 7, 2, 1, 3, 0, 6};
     } else {
       for (int ctx = 0; ctx < kContexts; ++ctx) order.push_back(ctx);
-      for (size_t index = order.size() - 1; index > 0; --index)
-        std::swap(order[index], order[static_cast<size_t>(env.rng.below(index + 1))]);
+      env.rng.shuffle(order);
     }
     std::vector<SopPtr> ops;
     for (int ctx : order) ops.push_back(env.release(ctx));
@@ -126,8 +125,7 @@ void mixed_round(Env& env, int round, EmptyTally& tally) {
   for (int part = 0; part < parts; ++part) {
     std::vector<int> contexts;
     for (int ctx = 0; ctx < kContexts; ++ctx) contexts.push_back(ctx);
-    for (size_t index = contexts.size() - 1; index > 0; --index)
-      std::swap(contexts[index], contexts[static_cast<size_t>(env.rng.below(index + 1))]);
+    env.rng.shuffle(contexts);
     contexts.resize(static_cast<size_t>(env.rng.range(kContexts * 3 / 4, kContexts)));
     for (int ctx : contexts) {
       const int kind = env.rng.range(0, 99);

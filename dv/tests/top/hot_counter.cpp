@@ -34,8 +34,7 @@ uint64_t home_counter(Env& env, uint64_t line = kCounterLine) {
 std::vector<uint64_t> fresh_block(Env& env, int count) {
   std::vector<uint64_t> lines;
   for (int index = 0; index < count; ++index) lines.push_back(0x4000000 + static_cast<uint64_t>(index));
-  for (size_t index = lines.size() - 1; index > 0; --index)
-    std::swap(lines[index], lines[static_cast<size_t>(env.rng.below(index + 1))]);
+  env.rng.shuffle(lines);
   return lines;
 }
 
