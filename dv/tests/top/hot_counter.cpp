@@ -261,19 +261,12 @@ TOP_TEST(top_release_beside_counter, kStreamCycles) {
   const uint64_t first = env.plusarg("+seed=", 1);
   const uint64_t count = std::max<uint64_t>(env.plusarg("+streams=", 4), 1);
   env.cycle_limit = std::max(env.cycle_limit, count * kStreamCycles);
-  double worst = 100.0;
-  uint64_t worst_seed = first;
-  for (uint64_t seed = first; seed < first + count; ++seed) {
-    const double busy = release_beside_stream(env, seed);
-    if (busy < worst) {
-      worst = busy;
-      worst_seed = seed;
-    }
-  }
-  env.note("worst of %" PRIu64 " streams: stream %" PRIu64, count, worst_seed);
+  const WorstRun worst =
+      worst_over_seeds(first, count, [&env](uint64_t seed) { return release_beside_stream(env, seed); });
+  env.note("worst of %" PRIu64 " streams: stream %" PRIu64, count, worst.seed);
   std::string figure = "release write channel busy beside a hot counter and read misses";
   if (count > 1) figure += ", worst of " + std::to_string(count) + " streams";
-  env.figure(figure.c_str(), worst, "% of cycles", ">= 83%", worst >= 83.0);
+  env.figure(figure.c_str(), worst.figure, "% of cycles", ">= 83%", worst.figure >= 83.0);
   full_flush(env);
 }
 

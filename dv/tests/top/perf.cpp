@@ -197,6 +197,15 @@ double release_placement(Env& env, uint64_t seed) {
 
 }  // namespace
 
+WorstRun worst_over_seeds(uint64_t first, uint64_t count, const std::function<double(uint64_t)>& run) {
+  WorstRun worst{100.0, first};
+  for (uint64_t seed = first; seed < first + count; ++seed) {
+    const double figure = run(seed);
+    if (figure < worst.figure) worst = {figure, seed};
+  }
+  return worst;
+}
+
 // Random placements of the quarter, placement s from seed s. +seed= gives the
 // first and +placements= the count.
 TOP_TEST(top_perf_release_busy_random, kPlacementCycles) {
@@ -205,20 +214,12 @@ TOP_TEST(top_perf_release_busy_random, kPlacementCycles) {
   env.cycle_limit = std::max(env.cycle_limit, count * kPlacementCycles);
   env.note("pattern: %d random lines of 0x4000000 to 0x4FFFFFF, at most %d per set, half per socket, stored by ctx 6",
            kSlices * kFramesPerSlice / 4, kPlacementWays);
-  double worst = 100.0;
-  uint64_t worst_seed = first;
-  for (uint64_t seed = first; seed < first + count; ++seed) {
-    const double busy = release_placement(env, seed);
-    if (busy < worst) {
-      worst = busy;
-      worst_seed = seed;
-    }
-  }
+  const WorstRun worst = worst_over_seeds(first, count, [&env](uint64_t seed) { return release_placement(env, seed); });
   env.note("worst of %llu placements: placement %llu", static_cast<unsigned long long>(count),
-           static_cast<unsigned long long>(worst_seed));
+           static_cast<unsigned long long>(worst.seed));
   std::string figure = "release write channel busy, random lines";
   if (count > 1) figure += ", worst of " + std::to_string(count) + " placements";
-  env.figure(figure.c_str(), worst, "% of cycles", ">= 85%", worst >= 85.0);
+  env.figure(figure.c_str(), worst.figure, "% of cycles", ">= 85%", worst.figure >= 85.0);
   full_flush(env);
 }
 

@@ -1,6 +1,8 @@
 // Measurement steps shared by the performance tests
 #pragma once
 
+#include <cstdint>
+#include <functional>
 #include <vector>
 
 #include "helpers.h"
@@ -15,6 +17,14 @@ int own_quarter(Env& env, int ctx, int other_contexts);
 // The WR channels since the last clear_activity: the busy share of the
 // weaker link from its first WR to its last, with far atomics left out
 double release_write_busy(Env& env);
+
+// The lowest figure of `run` over seeds first to first + count - 1, and the
+// first seed that gave it
+struct WorstRun {
+  double figure;
+  uint64_t seed;
+};
+WorstRun worst_over_seeds(uint64_t first, uint64_t count, const std::function<double(uint64_t)>& run);
 
 enum class ReadIds { kNew, kRandom, kFour, kOne };
 
