@@ -14,3 +14,11 @@ $(eval $(call top_test,top_empty_release_mixed_queue_large,top_smoke_large,top_e
 # build: streams 1 to 4, and streams 5 to 12 in the second form
 $(eval $(call top_test,top_release_beside_counter_large,top_smoke_large,top_release_beside_counter))
 $(eval $(call top_test,top_release_beside_counter_more_large,top_smoke_large,top_release_beside_counter,+seed=5 +streams=8))
+# Empty releases accepted while releases of other contexts wait for system-scope
+# stores in flight, once and over store-to-release gaps and distances. Both go
+# on past a failed assertion of the design, so that the testbench still judges
+# and reports every empty release.
+$(eval $(call top_test,top_empty_release_after_stores,top_smoke,top_empty_release_after_stores,+continue_after_assertion))
+$(eval $(call top_test,top_empty_release_after_stores_large,top_smoke_large,top_empty_release_after_stores,+continue_after_assertion))
+$(eval $(call top_test,top_empty_release_after_stores_sweep,top_smoke,top_empty_release_after_stores_sweep,+continue_after_assertion))
+$(eval $(call top_test,top_empty_release_after_stores_sweep_large,top_smoke_large,top_empty_release_after_stores_sweep,+continue_after_assertion))

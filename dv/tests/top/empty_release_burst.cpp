@@ -160,4 +160,140 @@ TOP_TEST(top_empty_release_mixed_queue, 400000) {
   full_flush(env);
 }
 
+namespace {
+
+// Contexts of the store scene: the context of the opening release, the
+// contexts that store one line each and then release it, and the contexts
+// released empty while those writes are still unanswered
+struct StoreScene {
+  int opening;
+  std::vector<int> storing;
+  std::vector<int> empty;
+};
+
+StoreScene store_scene() {
+  if (kContexts == 8) return {3, {7, 1, 5, 2, 6}, {0, 4}};
+  return {9, {7, 10, 4, 0, 14, 12}, {1, 5, 8, 11, 6, 2, 13, 15, 3}};
+}
+
+constexpr uint64_t kSceneLines = 0x5A00000;
+constexpr Cycle kSceneIdle = 200;
+// Distances of the sweep, around the answers to the stores' writes
+constexpr Cycle kSweepFirst = 120;
+constexpr Cycle kSweepLast = 156;
+
+// One scene from the current cycle (step 0). The opening release is queued
+// in step 0, and storing context i queues its one-line system-scope store in
+// step i and its release in step i + gap. The empty releases are queued one
+// per step from step `distance`, about when the stores' writes are answered.
+// Returns the worst latency of a release that the reference model judged
+// empty.
+Cycle store_scene_run(Env& env, int gap, Cycle distance, uint64_t first_line, EmptyTally& tally) {
+  const StoreScene scene = store_scene();
+  const Cycle start = env.now;
+  std::vector<SopPtr> ops;
+  std::vector<SopPtr> storing_ops;
+  std::vector<SopPtr> empty_ops;
+  std::vector<TxnPtr> stores;
+  const Cycle last = distance + static_cast<Cycle>(scene.empty.size());
+  for (Cycle step = 0; step < last; ++step) {
+    if (step == 0) ops.push_back(env.release(scene.opening));
+    for (size_t index = 0; index < scene.storing.size(); ++index) {
+      const int ctx = scene.storing[index];
+      if (step == index)
+        stores.push_back(env.store(static_cast<int>(index % kPorts), (first_line + index) * kLineBytes,
+                                   pattern(kLineBytes, ctx), ctx, kScopeSystem, static_cast<int>(index)));
+      if (step == index + static_cast<Cycle>(gap)) {
+        storing_ops.push_back(env.release(ctx));
+        ops.push_back(storing_ops.back());
+      }
+    }
+    if (step >= distance) {
+      empty_ops.push_back(env.release(scene.empty[static_cast<size_t>(step - distance)]));
+      ops.push_back(empty_ops.back());
+    }
+    env.run(1);
+  }
+  if (!wait_ops(env, ops, 5000)) return 0;
+  env.wait_all(stores, 5000);
+
+  // The scene as accepted, relative to the opening release
+  const Cycle base = ops.front()->accepted;
+  std::string text;
+  char item[64];
+  for (size_t index = 0; index < stores.size(); ++index) {
+    expect_okay(env, stores[index], "a system-scope store of the scene");
+    const SopPtr& op = storing_ops[index];
+    std::snprintf(item, sizeof item, " %d:aw+%" PRIu64 ",b+%" PRIu64 ",rel+%" PRIu64 "+%" PRIu64, op->op.ctx,
+                  stores[index]->accepted - base, stores[index]->done_time - base, op->accepted - base,
+                  op_latency(op));
+    text += item;
+    if (op->accepted < stores[index]->accepted + 2)
+      env.error("release of ctx %d accepted at %" PRIu64 ", not after its store's AW at %" PRIu64, op->op.ctx,
+                op->accepted, stores[index]->accepted);
+    if (op->snap.empty) env.error("release of ctx %d was judged empty with its store in flight", op->op.ctx);
+  }
+  Cycle worst = 0;
+  text += " empty:";
+  for (const SopPtr& op : empty_ops) {
+    std::snprintf(item, sizeof item, " %d@+%" PRIu64 "+%" PRIu64, op->op.ctx, op->accepted - base, op_latency(op));
+    text += item;
+    if (!op->snap.empty) env.error("release of ctx %d: the reference model found something dirty or in flight", op->op.ctx);
+    worst = std::max(worst, op_latency(op));
+  }
+  if (!ops.front()->snap.empty) env.error("the opening release of ctx %d was not judged empty", scene.opening);
+  for (const SopPtr& op : ops) {
+    expect_status(env, op, kStatusOk, "a release of the scene");
+    if (op->snap.empty && op->cmpl.lines != 0)
+      env.error("empty release of ctx %d reported %d lines", op->op.ctx, op->cmpl.lines);
+  }
+  env.note("gap %d, distance %" PRIu64 ", from %" PRIu64 ", opening +%" PRIu64 ",%s", gap, distance, start,
+           op_latency(ops.front()), text.c_str());
+  judge(env, ops, tally);
+  return worst;
+}
+
+}  // namespace
+
+// After a release of one clean context, a few contexts each store one line at
+// system scope and release it a few cycles later, while their writes are in
+// flight. Empty releases of the other contexts are accepted shortly before
+// the home answers those writes. The opening release is accepted 200 cycles
+// after the links come up, the gap from each store to its release is 5 cycles
+// and the first empty release comes 138 cycles (131 on the large build) after
+// the opening one, about 14 cycles before the first answer. +gap= and
+// +distance= pick another setting.
+TOP_TEST(top_empty_release_after_stores, 100000) {
+  env.start();
+  env.model.judge_empty_releases = true;
+  env.run(kSceneIdle);
+  EmptyTally tally;
+  const int gap = static_cast<int>(env.plusarg("+gap=", 5));
+  const Cycle distance = env.plusarg("+distance=", kContexts == 8 ? 138 : 131);
+  store_scene_run(env, gap, distance, kSceneLines, tally);
+  report(env, tally, "empty release beside releases of stores in flight");
+  full_flush(env);
+}
+
+// The same scene over store-to-release gaps of 4 to 8 cycles and a range of
+// distances to the empty releases, each scene after the last one drained
+TOP_TEST(top_empty_release_after_stores_sweep, 400000) {
+  env.start();
+  env.model.judge_empty_releases = true;
+  EmptyTally tally;
+  uint64_t first_line = kSceneLines;
+  for (int gap = 4; gap <= 8; ++gap) {
+    Cycle worst = 0;
+    for (Cycle distance = kSweepFirst; distance <= kSweepLast; ++distance) {
+      env.wait_idle(20000);
+      env.run(kSceneIdle);
+      worst = std::max(worst, store_scene_run(env, gap, distance, first_line, tally));
+      first_line += 0x100;
+    }
+    env.note("gap %d: worst empty release %" PRIu64 " cycles", gap, worst);
+  }
+  report(env, tally, "empty release beside releases of stores in flight, swept");
+  full_flush(env);
+}
+
 }  // namespace tb
