@@ -77,24 +77,36 @@ Each slice also keeps a leaf bitmap (a dirty bit per frame) and an owner plane (
 Tag pipeline
 ============
 
-A lookup takes four cycles from arbitration to data: arbitrate, read tags, compare and form the data address, read data. Sources are port requests, flush operations from the scan, scrub slots, range-walk operations and replays. The scan has priority while a pass runs, and the ports keep a bounded share. Fills and waiting-list replays use the data array only, never a lookup slot, so lookups waiting for an MSHR can't block the fills that free them.
+A lookup takes four cycles from arbitration to data: arbitrate, read tags, compare and form the data address, read data. Sources are port requests, flush operations from the scan, scrub slots, range-walk operations and retries. The scan has priority while a pass runs, and the ports keep a bounded share. Fills and waiting-list replays use the data array only, never a lookup slot, so lookups waiting for an MSHR can't block the fills that free them.
 
 A miss, or a read whose bytes are not all valid, allocates an MSHR and writes the frame into the tag at once, full-valid and stamped with the current generation, so a miss costs one tag write. A flop CAM of the set and way of every live MSHR lets a lookup see a pending frame in the same cycle. A pending frame is never a victim and nothing invalidates it. The fill is merged under the MSHR's keep mask, which starts as the line's dirty mask and gathers every byte stored while the fetch is outstanding, so a fill never overwrites a newer store.
 
-A lookup that must wait for an MSHR goes to the retry queue and replays from there. A retry at the head that still has to wait (for any free MSHR, or for the release of the MSHR it ran into) moves to the back of the queue in a cycle when the commit stage cannot push, so it never holds up a retry whose MSHR is already free. A retry that waits for any free MSHR lets a port request go first, at most three times in a row, as described under Read misses. A starved retry, described below, is the exception to both rules. The slice test retry_order shows it: loads whose fill returns after 100 cycles finish while retries of a line held for 3,000 cycles are still waiting ahead of them.
+Retry queue
+-----------
 
-A retry that waits for any free MSHR could wait without bound, because port loads and retries granted before it can take every MSHR that frees. We bound the wait with starvation and a reservation. Every entry that waits for a free MSHR counts the MSHR releases it sees in the queue, and after 64 of them (``RETRY_STARVE_FREES``) it is starved. Entries starve in queue order: when an entry starves, every entry ahead of it that waits for a free MSHR starves with it, because those reach the head first and would otherwise take the MSHRs kept for it. A starved entry at the head never moves to the back and never yields to a port request. The MSHR table keeps one free MSHR for each starved entry in the queue and for each reserved retry in the read and compare stages, and an operation that is not a reserved retry takes an MSHR only while more are free than are kept, counting an MSHR released in the same cycle. Every retry that the arbiter grants from the waits for a free MSHR is reserved. A starved head is granted only when an MSHR is free beyond the reserved retries in flight, and any other head that waits for an MSHR only when one is free beyond those and the starved entries, so a reserved retry always finds a free MSHR at the compare stage, and the starved entries take the kept MSHRs in queue order.
-
-The bound, in releases, is as follows. When an entry starves, let W be the number of reserved retries in flight plus the entries ahead of it that wait for a free MSHR, which have all starved by then (W is at most 15, because the queue and the loads in flight hold at most 16). The entry needs W + 1 free MSHRs, one for each of those and its own. That need never grows, because a head granted ahead of it only moves from the queue to the reserved retries, every later entry that waits for an MSHR stands behind it, and the need falls as the reserved retries take their MSHRs. While no more MSHRs are free than are kept, no other operation can take one, so each release brings it one closer. Once W + 1 more releases have passed, enough MSHRs are free for it in every cycle until it is granted. For example, an entry that starves with two waiting entries ahead of it and one reserved retry in the compare stage is covered at the latest four releases later. An entry therefore has its MSHR kept at most 64 + 16 = 80 releases after it began to wait. In cycles, the bound is proved only for the head: a starved head with its MSHR kept is granted within 23 cycles in which the pipeline takes an operation (the arbiter proof), and it takes the MSHR two stage advances later. Before it reaches the head, the starved entries ahead of it leave in their own turns, and that part is measured, not proved. The retry checker checks the release bound in every slice and top-level test (``a_starved_release_bound``, ``a_release_bound`` and ``a_reserved_finds_mshr``) and prints the largest figures at the end of a run. The slice tests retry_pressure_order_seed103 and retry_pressure_order_seed107 put waiting entries that have seen fewer than 64 releases ahead of an entry that starves.
-
-The queue (``bth_slice_retry``) keeps its entries in a RAM FIFO of 17 rows, one more than the 16 entries that the admission rule lets the pipeline hold, so the head can move to the back even when all 16 entries wait. The slice test retry_full fills the queue with waiting atomics and system-scope operations and releases their fetches from the back of the queue, and every operation must finish within 300 cycles of its release.
+A lookup that must wait for an MSHR goes to the retry queue (``bth_slice_retry``) and replays from there. It waits either for any free MSHR or for the release of the MSHR it ran into. A port load or atomic enters the pipeline only while the queue has room for it beyond the loads and atomics already in flight, so the commit stage never waits for the queue, and the queue and the loads in flight hold at most 16 entries together. The queue keeps its entries in a RAM FIFO of 17 rows. A head that still has to wait moves to the back of the queue in a cycle when the commit stage does not push, so it never holds up a retry whose MSHR is already free, and the spare row lets it move even when all 16 entries wait. For example, in the slice test retry_order, loads whose fill returns after 100 cycles finish while retries of a line held for 3,000 cycles are still waiting ahead of them. The slice test retry_full fills the queue with waiting atomics and system-scope operations and releases their fetches from the back of the queue, and every operation must finish within 300 cycles of its release.
 
 A waiting entry learns of its release by broadcast. Beside the FIFO, a ring of 17 small flop entries holds, for each entry, the MSHR it waits for, whether that MSHR has been released, and whether its fill failed. Every release from the fill engine is compared against the whole ring, so an entry sees the end of its own fill even when other misses take the same MSHR again before the entry reaches the head. An entry that is pushed after its MSHR was already released takes the outcome from the MSHR table, which keeps in one flop per MSHR whether the last fill failed. That is exact, because no allocation can take the MSHR between the compare stage that saw it live and the push.
+
+A retry that waits for a free MSHR yields to port requests a few times in a row, and a retry head may take an MSHR released in the cycle it asks, as described under Read misses.
+
+Starvation
+----------
+
+A retry that waits for a free MSHR could still wait without bound, because port loads and retries granted before it can take every MSHR that frees. We bound the wait with starvation and a reservation. Every entry that waits for a free MSHR counts the MSHR releases it sees in the queue, and after 64 of them (``RETRY_STARVE_FREES``) it is starved. Entries starve in queue order: when an entry starves, every entry ahead of it that waits for a free MSHR starves with it, because those reach the head first and would otherwise take the MSHRs kept for it. A starved entry at the head never moves to the back and never yields to a port request.
+
+The MSHR table keeps one free MSHR for each starved entry in the queue and for each reserved retry in the read and compare stages. An operation that is not a reserved retry takes an MSHR only while more are free than are kept, counting an MSHR released in the same cycle. Every retry that the arbiter grants from the waits for a free MSHR is reserved. A starved head is granted only when an MSHR is free beyond the reserved retries in flight, and any other head that waits for an MSHR only when one is free beyond those and the starved entries. So a reserved retry always finds a free MSHR at the compare stage, and the starved entries take the kept MSHRs in queue order.
+
+The bound, in releases, is as follows. When an entry starves, let W be the number of reserved retries in flight plus the entries ahead of it that wait for a free MSHR, which have all starved by then (W is at most 15, because the queue and the loads in flight hold at most 16). The entry needs W + 1 free MSHRs, one for each of those and its own. That need never grows, because a head granted ahead of it only moves from the queue to the reserved retries, every later entry that waits for an MSHR stands behind it, and the need falls as the reserved retries take their MSHRs. While no more MSHRs are free than are kept, no other operation can take one, so each release brings it one closer. Once W + 1 more releases have passed, enough MSHRs are free for it in every cycle until it is granted. For example, an entry that starves with two waiting entries ahead of it and one reserved retry in the compare stage is covered at the latest four releases later. An entry therefore has its MSHR kept at most 64 + 16 = 80 releases after it began to wait.
+
+In cycles, the bound is proved only for the head. A starved head with its MSHR kept is granted within 23 cycles in which the pipeline takes an operation (the arbiter proof), and it takes the MSHR two stage advances later. Before it reaches the head, the starved entries ahead of it leave in their own turns, and that part is measured, not proved. The retry checker checks the release bound in every slice and top-level test (``a_starved_release_bound``, ``a_release_bound`` and ``a_reserved_finds_mshr``) and prints the largest figures at the end of a run. The slice tests retry_pressure_order_seed103 and retry_pressure_order_seed107 put waiting entries that have seen fewer than 64 releases ahead of an entry that starves.
+
+Starvation costs read-miss throughput, because an MSHR kept for a retry reaches it through the arbitration and read stages, two cycles after its release, where a port load in the compare stage would have taken it at once. A retry therefore starves only after 64 releases, since starving sooner costs more of the read-miss rate.
 
 Ordering inside the pipeline
 ----------------------------
 
-A store, a fill and a flush can meet on one frame within a few cycles, and which stage reads or writes each table decides whether bytes survive. The protocol models settled these rules, and the RTL follows them.
+A store, a fill and a flush can meet on one frame within a few cycles, and which stage reads or writes each table decides whether bytes survive. The RTL follows the rules below, which the protocol models check.
 
 - Keep bits are set in compare, before the store's data write. A fill answers its load from the cache only for the bytes that were dirty when the fetch was issued, and merges home data under every byte that is not kept.
 - A store writes its leaf bit, owner-plane entry, summary bit and byte mask in its data-write cycle, and the B follows. A flush clears the leaf bit and the mask in one cycle.
@@ -109,32 +121,50 @@ Atomics
 
 A device-scope atomic looks up like a store. On a current, full-valid frame, or a dirty frame whose operand bytes turn out to be dirty, the commit stage reads the old line, returns it as the response, sets the dirty state and marks the summary as a store does, and hands the old 64-bit word to the atomic ALU (``bth_slice_atomic``). The next cycle, the ALU stage computes the new value and reads the frame again, and the cycle after, the write stage merges the value into that line and writes data and dirty mask. We keep the 64-bit add and compares out of the commit stage, which has little slack, and we carry only the old word through the ALU, not the line. Every lookup of the same set waits in compare while an atomic of that set is in the commit, ALU or write stage, so a load, store, atomic, flush or victim writeback behind it sees the result. Atomics to other sets flow at one lookup per cycle. The ALU stage gives way only to the fill engine's result step and to the write of the atomic ahead of it, and every other user of the bank gives way to the ALU and write stages, so a read is always followed by its write.
 
-An atomic on a miss, a stale line or a line whose operand bytes are not valid fetches like a load, with an MSHR that has no waiter, and goes to the retry queue to wait for that MSHR's release. Its operands travel in the operation and the retry entry, so it never holds a staging slot. The replay then finds the line full-valid and current. An atomic never joins a waiting list, because the fill engine has no ALU. Its retry entry records whether the fill it waited for failed (a link error, poison or timeout), as described for the retry queue above. The replay answers SLVERR exactly when that fill failed. Otherwise it looks up again, and fetches again if the line has gone in the meantime. This holds also when the atomic waited for another operation's fetch of the line. The slice test atomic_refetch runs an atomic while its MSHR is taken again by 4, 8, 12 and 16 other misses, the last of them failing, and atomics whose own fetch fails.
+An atomic on a miss, a stale line or a line whose operand bytes are not valid fetches like a load, with an MSHR that has no waiter, and goes to the retry queue to wait for that MSHR's release. Its operands travel in the operation and the retry entry, so it never holds a staging slot. The replay then finds the line full-valid and current. An atomic never joins a waiting list, because the fill engine has no ALU. Its retry entry records whether the fill it waited for failed (a link error, poison or timeout), as described under Retry queue. The replay answers SLVERR exactly when that fill failed. Otherwise it looks up again, and fetches again if the line has gone in the meantime. This holds also when the atomic waited for another operation's fetch of the line. The slice test atomic_refetch runs an atomic while its MSHR is taken again by 4, 8, 12 and 16 other misses, the last of them failing, and atomics whose own fetch fails.
 
 A system-scope atomic is one lookup. It writes back the line's dirty bytes, charged to their owner or to the shared counter like an eviction, invalidates the frame, allocates a system MSHR and then sends the far atomic. The writeback carries the atomic's op, which tells the link to watch that write. If the write is answered with anything but ACK, times out or expires unsent, the link discards the far atomic and answers it as a timeout, so the home socket never applies an atomic to a line whose dirty bytes were lost. The DATA answer returns through the fill engine as the response.
 
 Release
 =======
 
-A release pass starts in every slice together. In its first cycle each slice loads a 64-bit pass vector, which is the snapshot of the release: the OR of the summaries of the pass's contexts and the shared-row vector. The shared-row vector marks the groups that may hold a dirty shared frame, and every pass takes it because every release writes back shared lines. A release of all contexts (``pass_all``) loads the dirty-row vector instead, the groups that may hold any dirty frame. In the same cycle the summaries of the pass's contexts are cleared, keeping only a mark that arrives in that cycle, so the live summaries start again from the stores that follow. One vector per slice is all the snapshot costs. A copy of each context's summary would take another 1,024 flops in the large build, and the scan only ever needs their OR.
+Passes and the snapshot
+-----------------------
+
+A release pass starts in every slice together. In its first cycle each slice loads a 64-bit pass vector, which is the snapshot of the release: the OR of the summaries of the pass's contexts and the shared-row vector. The shared-row vector marks the groups that may hold a dirty shared frame, and every pass takes it because every release writes back shared lines. A release of all contexts (``pass_all``) loads the dirty-row vector instead, the groups that may hold any dirty frame. In the same cycle the summaries of the pass's contexts are cleared, keeping only a mark that arrives in that cycle, so the live summaries start again from the stores that follow. One vector per slice is all the snapshot costs, because the scan only ever needs the OR of the summaries, where a copy of each would take another 1,024 flops in the large build.
+
+We take the snapshot when the pass starts, not when the release is accepted. A store marks its summary in the cycle it dirties the frame, before its response leaves the slice, so every store whose response returned before acceptance is in the snapshot, even when the release waited behind another pass. Stores that land between acceptance and pass start are written back early, which the interface allows. A store during the pass marks the live summary. If its group is still ahead of the scan, the row read sees the frame and this pass writes it as well. If the scan has passed the group (a line rewritten behind the scan pointer), the frame waits for the next release of its context, whose snapshot holds the bit.
 
 The scan then picks the next group left in the pass vector with a find-first, so a clean group costs no cycle, reads the leaf and owner rows, keeps the frames that are dirty and owned by a context of the pass or shared, and feeds one flush operation per cycle into the tag pipeline while it prefetches the next group. The operations pass through a two-entry buffer, and the scan moves on whenever the buffer had room at the start of the cycle, so the tag pipeline's ready, which is known late in the cycle, drives only the buffer. The buffer costs one cycle per pass. The flush checks the tag again, because the line may have changed since the row was read, then reads data and mask, clears the dirty state and sends one masked write. In the same cycle it sends a counter increment to the scope engine.
 
-The order of the groups matters to the links. When the interleave bit of the address map is a group bit (line bits 4 to 9 in the two-slice build), every frame of a group has the same home, and in ascending order the groups change socket only every few groups. At the reset interleave (line bit 6, group bit 2) both slices would then spend about 4 groups feeding one link while the other link's write channel idled. The pass vector is therefore loaded in visiting order, with the socket bit of the group as the lowest bit of the position, and the scan visits groups 0, 4, 1, 5, 2, 6, 3, 7, 8, 12 and so on, changing link at every group. Each slice and link pair has a 32-deep queue, which covers a group's writebacks while the slice feeds the other link. The socket bit is taken from the address map when the pass starts, and in split mode, on a one-link build or with the interleave outside the group bits the order is ascending. The find-first stays one 64-bit search per cycle, and the order costs a 6-way select per bit of the vector at pass start and one on the picked index.
-
-A writeback waits at the link only for an outstanding write of a line with the same 32-bit key (see Link), and two lines share a key only when their addresses lie at least 256 GiB apart, so in practice a release never waits there. The 20-bit line hash would not do. Two lines of a release whose addresses differ by k << 20 xor k for a small k share a hash and a group, so the second would wait a round trip for the first. Other lines pass it in the middle of a pass, but among the last writebacks nothing is left to send, and the write channels would idle for up to 127 cycles.
-
-The order between slices at the link compares the same key, for a reason that shows beside a hot line. A writeback that is held for an older request of another slice stays at the head of its slice and link queue, and the queue fills behind it. The slice then stalls, because its next writeback cannot enter that queue, and only the other slice feeds both links. With a hash compare, a writeback whose line shared the hash of a counter that every port increments with system-scope atomics was held while the other slice kept a chain of those atomics aside, one round trip each. The rest of the pass then ran on the other slice alone, and the weaker link was busy 39.3% of the release in top_hot_counter_large, against 73.8% now (``make build/top_hot_counter_large/result``). The link test key_twin_writes builds the case with 2 to 6 far atomics aside in one slice and a write of a line with the same hash but another key in the other, which must leave within 8 cycles.
-
-At a 144-cycle acknowledgement a link sends at most about 1,024 writes in 1,150 cycles (89%), because each write holds one of the 128 write trackers for its round trip. With the order above and the line key, a release of a quarter of the frames at random lines (``make build/top_perf_release_busy_random_large/result``, whose ``+placements=`` and ``+seed=`` arguments and ``make perf-sweep`` run more placements) keeps the weaker link busy 85.2% to 89.0% of cycles over 160 placements on the large build, and 89.0% in each of 96 placements on the small build. Four of the large build's placements stay under 86%, and the median is 88.4%. The write stream of the worst placement (85.2%) shows where the rest goes. Each link sends a write in every cycle until its 128 trackers are taken, then waits 16 to 20 cycles for the first acknowledgement, which is the 89% above. In its last 100 or so writes only one slice was left to feed both links, because that slice held 160 more of the lines than the other, and the links then waited up to 33 cycles. Over all 160 placements the difference between the slices' numbers of lines goes with the figure only weakly.
-
 A frame can also take a new line after its row was read, when a store miss or a fetch takes it as a victim. Its flush must then leave it alone, because the new line was stored after the scan read the group and belongs to a later release. The tag pipeline reports every replacement to the scan one cycle after the commit stage writes the new tag, which is also the first cycle whose row read sees the new dirty state. The scan drops the frame from the rows it read before that (the row just read, the two queued rows and the row being drained). A flush operation that has already left them is marked as replaced in the flush buffer or in the tag read and compare stages, and the compare stage also marks a flush of the frame that a replacement in the commit stage is about to write. A marked flush writes nothing. The old line leaves as an eviction, charged to its owner, so the release still waits for it, but it is not one of the pass's masked writes and does not count in its lines. This costs about 15 flops per slice and no search of the rows. The slice test flush_replaced builds the case with the new line of a pass context, of another context, and in a pass of all contexts, and with a load miss that takes the victim before a store hits the new line.
-
-We take the snapshot when the pass starts, not when the release is accepted. A store marks its summary in the cycle it dirties the frame, before its response leaves the slice, so every store whose response returned before acceptance is in the snapshot, even when the release waited behind another pass. Stores that land between acceptance and pass start are written back early, which the interface allows. A store during the pass marks the live summary. If its group is still ahead of the scan, the row read sees the frame and this pass writes it as well. If the scan has passed the group (a line rewritten behind the scan pointer), the frame waits for the next release of its context, whose snapshot holds the bit.
 
 The dirty-row and shared-row vectors are set by every update that dirties a frame, or dirties it shared. A read clears the shared-row bit of its group, and clears the dirty-row bit when every dirty frame of the row belongs to the pass, because the flushes of that pass leave the row with nothing the bit stands for. An update in the cycle of the read is missing from the read data, so it keeps its bit. Summary and row bits can outlive their frames (a line written back by an eviction, for example), so a pass can read a row and find nothing. Such a read costs a cycle only when no flush is waiting behind it.
 
 The scan checker asserts the first model-checked invariant in every cycle: every dirty frame is in the leaf bitmap, its group is in the summary of its owner, and a shared frame's group is in the shared-row and dirty-row vectors. While a pass runs, a frame of one of its contexts may be missing from the live summary only in a snapshot group that the scan has not read yet, or in a read group while its flush operation is on its way.
+
+Group order and the links
+-------------------------
+
+The order of the groups matters to the links. When the interleave bit of the address map is a group bit (line bits 4 to 9 in the two-slice build), every frame of a group has the same home, and in ascending order the groups would change socket only every few groups. At the reset interleave (line bit 6, group bit 2) both slices would then spend about 4 groups feeding one link while the other link's write channel idled. The pass vector is therefore loaded in visiting order, with the socket bit of the group as the lowest bit of the position, and the scan visits groups 0, 4, 1, 5, 2, 6, 3, 7, 8, 12 and so on, changing link at every group. Each slice and link pair has a 32-deep queue, which covers a group's writebacks while the slice feeds the other link. The socket bit is taken from the address map when the pass starts, and in split mode, on a one-link build or with the interleave outside the group bits the order is ascending. The find-first stays one 64-bit search per cycle, and the order costs a 6-way select per bit of the vector at pass start and one on the picked index.
+
+A writeback waits at the link only for an outstanding write of a line with the same 32-bit key (see Link). Two lines share a key only when their addresses lie at least 256 GiB apart, so in practice a release never waits there. The 20-bit line hash would not do, because two lines of one group can share it (addresses that differ by k << 20 xor k for a small k), and near the end of a pass the second would leave the write channels idle for a round trip.
+
+The order between slices at the link compares the same key. A writeback that is held for an older request of another slice stays at the head of its slice and link queue, and the queue fills behind it, so the slice stalls and only the other slice feeds both links. With a hash compare, a writeback whose line shares the hash of a hot counter would be held in this way behind each far atomic of the counter. The link test key_twin_writes builds the case with 2 to 6 far atomics aside in one slice and a write of a line with the same hash but another key in the other, which must leave within 8 cycles. Beside such a counter, the weaker link is busy 73.8% of the release in top_hot_counter_large (``make build/top_hot_counter_large/result``).
+
+At a 144-cycle acknowledgement a link sends at most about 1,024 writes in 1,150 cycles (89%), because each write holds one of the 128 write trackers for its round trip. A release of a quarter of the frames at random lines keeps the weaker link's write channel busy as follows (``make build/top_perf_release_busy_random_large/result``, whose ``+placements=`` and ``+seed=`` arguments and ``make perf-sweep`` run more placements).
+
+=====  ==========  ===============================================================
+build  placements  weaker link busy
+=====  ==========  ===============================================================
+large  160         85.2% to 89.0%, median 88.4%, four placements under 86%
+small  96          89.0% in each
+=====  ==========  ===============================================================
+
+In the worst placement (85.2%) each link sends a write in every cycle until its 128 trackers are taken, then waits 16 to 20 cycles for the first acknowledgement, which is the 89% above. In its last 100 or so writes only one slice is left to feed both links, because that slice holds 160 more of the lines than the other, and the links then wait up to 33 cycles. Over all 160 placements the difference between the slices' numbers of lines goes with the figure only weakly.
+
+Counters and completion
+-----------------------
 
 Each context and the shared-line counter have two counters, one per epoch. A write carries its counter and epoch, and its acknowledgement decrements the same counter. When the pass is done in every slice, the engine flips the epochs of the pass's contexts and of the shared counter, waits a few cycles for increments already on their way, and completes the release when the old epoch's counters are zero. So a release waits for exactly the writes that could carry its bytes, including earlier writebacks and write-throughs, and never for writes issued after its pass.
 
@@ -144,9 +174,12 @@ For example, in the small build, empty releases of contexts 5, 4, 7, 2, 1, 3, 0 
 
 The bound holds for the same reason with any mix. An empty release accepted in cycle A starts its group in A+1. The group is ready between A+11 and A+18, the latest when a flip of the shared counter (or of its own, by a range walk) made in A+1 must settle before its own flip, which settles in turn. The slots accept one operation per cycle over both sources, so when the prompt groups ahead of it are empty releases too, each accepted before A and ready no earlier than 11 cycles after its acceptance, the group completes by A+18. The completion then leaves 2 cycles later, or at most 5 when older device-scope operations and lead releases of other contexts wait for the port, because at most 15 operations older than it hold slots and the port posts one of them in every cycle in which one waits. An older prompt group whose context takes a write between its start and its flip can be ready later and go ahead of it, which we do not bound. The scope unit tests empty_batch, empty_shuffled, empty_among_rel_acq and empty_after_all accept empty releases of every context on consecutive cycles in rotated and shuffled orders, among REL_ACQs of other contexts, through both sources, and just after a release of all contexts that held releases of every other context, and the slowest took 20 cycles on both builds.
 
-A range invalidation flips and drains every counter in the same way once its walk is done and the slices are idle, but it takes its status from the acknowledgements themselves. Every acknowledgement of any counter that reaches the engine from the cycle the walk starts until it completes counts, whether or not the walk waits for that write. An epoch's own status would not do for two reasons. A release can flip the counter first, so the write the walk waits for sits in the epoch the release ended, and the walk's own flip then reopens that epoch with a clean status. And an epoch keeps a failure answered long before the walk started until it reopens, so the walk would report it too.
+A range invalidation flips and drains every counter in the same way once its walk is done and the slices are idle, but it takes its status from the acknowledgements themselves. Every acknowledgement of any counter that reaches the engine from the cycle the walk starts until it completes counts, whether or not the walk waits for that write. An epoch's own status would not do, because a release can flip the counter first and leave the write the walk waits for in the epoch the release ended, and because an epoch keeps a failure answered long before the walk started until it reopens.
 
-An acquire bumps the generation in every slice in the same cycle. A background scrub walks the sets and clears full-valid on every way of an old generation, so that a generation value can be reused safely. An acquire that would reuse a generation the scrub has not yet retired waits, and the scrub then takes priority over the ports. A scrub pass reports the generation that was current when it took its first set, and it reports its wrap at most 4 cycles after its last set (3 in the slice testbench's slice_scrub_lead), so the next pass may take its first set before the previous pass has reported.
+An acquire bumps the generation in every slice in the same cycle. A background scrub walks the sets and clears full-valid on every way of an old generation, so that a generation value can be reused safely. An acquire that would reuse a generation the scrub has not yet retired waits, and the scrub then takes priority over the ports, so that wait is bounded by the scrub pass. An acquire that waits for a fill of the generation it would reuse is bounded only by the link timeout. A scrub pass reports the generation that was current when it took its first set, and it reports its wrap at most 4 cycles after its last set (3 in the slice test scrub_lead), so the next pass may take its first set before the previous pass has reported.
+
+Posting completions
+-------------------
 
 Every scope operation holds one of 16 command slots from its acceptance until its completion is posted. Each source, the scope-operation port and the command queue, posts one completion per cycle through an output register, and the single grant per cycle is what frees the slots one at a time. The grant goes to the highest rank that has a completion ready, and to the oldest within it. The first rank holds device-scope operations, INV_RANGE sent to the port, and lead releases, which are plain releases that found no release of their contexts held (from either source, and no release of all contexts) when they were accepted. The second rank holds every other release, REL_ACQ included, and the third holds acquires and range walks. A lead REL_ACQ ranks second because REL_ACQs of several contexts can finish together on one generation bump.
 
@@ -155,7 +188,7 @@ Rank never reorders releases of one context. A release posts only after every ol
 Link
 ====
 
-Each link has 128 read and 128 write trackers with tag-only tables in 1R1W macros and free bitmaps in flops. Requests from a slice reach the link through one in-order queue per slice and link pair, and the same-line check runs at the head of each queue against a 32-bit key of the line per write tracker, which is the 20-bit line hash with line bits 31 to 20 above it. Lines that share a key share the hash, so the aside queue, which works on the hash, keeps every request behind an older one of its key. Lines whose addresses differ only in bits 31 to 0 (256 GiB of host memory) never share a key, so a request waits for a write of another line only when the two lie at least that far apart. The keys fill 4,096 flops per link, 1,536 more than the hashes did, and 4,096 bits is the most an array may keep in flops. The key compare is 12 bits wider than the hash compare, and the 12 bits need no XOR on the head. Synthesis of the link alone (``make pnr-synth PNR_UNIT=bth_link``, large build) gives 8,794 flip-flops and meets the clock by its layout estimate with 3 ps to spare, against 7,258 flip-flops and 5 ps with trackers of 20-bit hashes. A head that must wait stands aside, as described below, so that other lines can pass. A request that passes the check goes onto the rd or wr channel in that same cycle, with its tracker and credit, and there is no send register. A read that finds its channel free therefore leaves on the wire in the cycle after its push. The channels are driven through the head check and the round-robin grant from flops only, and the path has the whole cycle less the port's output budget.
+Each link has 128 read and 128 write trackers with tag-only tables in 1R1W macros and free bitmaps in flops. Requests from a slice reach the link through one in-order queue per slice and link pair, and the same-line check runs at the head of each queue against a 32-bit key of the line per write tracker, which is the 20-bit line hash with line bits 31 to 20 above it. Lines that share a key share the hash, so the aside queue, which works on the hash, keeps every request behind an older one of its key. Lines whose addresses differ only in bits 31 to 0 (256 GiB of host memory) never share a key, so a request waits for a write of another line only when the two lie at least that far apart. The keys fill 4,096 flops per link, which is the most an array may keep in flops. The key compare is 12 bits wider than a hash compare, and the 12 bits need no XOR on the head. A head that must wait stands aside, as described below, so that other lines can pass. A request that passes the check goes onto the rd or wr channel in that same cycle, with its tracker and credit, and there is no send register. A read that finds its channel free therefore leaves on the wire in the cycle after its push. The channels are driven through the head check and the round-robin grant from flops only, and the path has the whole cycle less the port's output budget.
 
 Requests that wait
 ------------------
@@ -173,11 +206,11 @@ far-atomic fences  one at the slice head, one at the aside head and one per line
 aside check        the aside head's key against the 128 write tracker keys, in compare rows of the tracker unit             logic only
 =================  =======================================================================================================  ============================
 
-Against the one-request aside slot they replace (794 flip-flops with its 128-bit blocker set, and a 29-bit fence), a pair gains 30 flip-flops and 15 macros of 6.08 x 16.80 um (1,532 um2, or 3,145 um2 with the placement halo). The large build has four pairs and gains 120 flip-flops and 60 macros, the small build one pair, 30 flip-flops and 15 macros. The counts above are from the widths. Synthesis agreed (``make synth``, before the RAM wrapper stopped using ``fakeregfile_128x64``): 67,221 flip-flops and 455 macros on the large build, 120 and 60 more than before, and 32,561 flip-flops and 200 macros on the small one, 36 and 15 more. The rows fill 15 macro columns (690 bits) whatever their width between 645 and 690 bits, and 32 is the smallest macro depth, so a shallower queue would cost the same. The one new logic cost is a second row of 128 tracker compares per pair.
+A pair's 15 macros measure 6.08 x 16.80 um each (1,532 um2 in all, or 3,145 um2 with the placement halo). The large build has four pairs and 60 such macros, the small build one pair and 15. The counts above are from the widths. The rows fill 15 macro columns (690 bits) whatever their width between 645 and 690 bits, and 32 is the smallest macro depth, so a shallower queue would cost the same.
 
-A head that must wait joins the slot of its hash if the line table has one, and otherwise takes a free slot. It stays at the head when the aside queue is full, when all four slots hold other hashes, or when it would take a new slot while another slot counts two or more entries, and then holds the queue behind it as before. The last rule keeps short chains from queuing behind long ones. For example, with far atomics L2a2, L1a2 and L2a3 aside (the second and third of line L2 and the second of L1), the second atomic of L3 would leave only after L2a3, two round trips away, although its own line frees after one. It waits at the head instead and is sent from there when its line frees, and the third atomic of L3 then finds single entries aside and stands aside. A request that waits at the head this way holds the requests behind it until its own line frees or the chain ahead drains to one entry, whichever comes first. A slot counts its entries. The count goes up when a request stands aside and down when the aside head leaves, by the slot number stored in the row, and the slot frees at zero. The table and the count are read from flops, so a slot that frees can be taken from the next cycle. A head whose hash has a slot stands aside even when no tracker holds it back and even when it has expired, because an older request of its line is still aside. Such an expired head is discarded in its turn from the aside head. Requests stand aside in queue order, so their stamps rise from the aside head back, and the aside head is the oldest unsent request of its slice and link. It goes first within its slice, both to the channels and to the discard slots, and the discard order by stamp is kept.
+A head that must wait joins the slot of its hash if the line table has one, and otherwise takes a free slot. It stays at the head when the aside queue is full, when all four slots hold other hashes, or when it would take a new slot while another slot counts two or more entries, and then holds the queue behind it. The last rule keeps short chains from queuing behind long ones. For example, with far atomics L2a2, L1a2 and L2a3 aside (the second and third of line L2 and the second of L1), the second atomic of L3 would leave only after L2a3, two round trips away, although its own line frees after one. It waits at the head instead and is sent from there when its line frees, and the third atomic of L3 then finds single entries aside and stands aside. A request that waits at the head this way holds the requests behind it until its own line frees or the chain ahead drains to one entry, whichever comes first. A slot counts its entries. The count goes up when a request stands aside and down when the aside head leaves, by the slot number stored in the row, and the slot frees at zero. The table and the count are read from flops, so a slot that frees can be taken from the next cycle. A head whose hash has a slot stands aside even when no tracker holds it back and even when it has expired, because an older request of its line is still aside. Such an expired head is discarded in its turn from the aside head. Requests stand aside in queue order, so their stamps rise from the aside head back, and the aside head is the oldest unsent request of its slice and link. It goes first within its slice, both to the channels and to the discard slots, and the discard order by stamp is kept.
 
-The aside head is compared with every write tracker's key in each cycle, so it waits for the writes its own predecessors sent from the aside queue as well as for those it found on entry. The tracker unit is built with one compare row per slice head and one per aside head. The aside head is sent in the cycle after the answer that frees its last matching tracker, as the slot was.
+The aside head is compared with every write tracker's key in each cycle, so it waits for the writes its own predecessors sent from the aside queue as well as for those it found on entry. The tracker unit is built with one compare row per slice head and one per aside head, so each pair has a second row of 128 tracker compares. The aside head is sent in the cycle after the answer that frees its last matching tracker.
 
 Two slices share no line, so a write of one slice holds a request of the other at the trackers only when their lines share a key. The link keeps the requests of one key in age order between the slices, so a write or far atomic of one slice stays off the wr channel while another slice has an older request of the same key at its aside head or slice head, unexpired. A request held this way stays at its head and does not stand aside, which is why the order takes the key and not the hash (see Release). The answer bound of the interface specification holds with this rule, and the link test aside_other_writes checks it with 2 to 9 younger writes of the same key from the other slice, none of which may be sent first. The link test key_order_reads holds a read of a key at the slice head or aside head of one slice for want of a read credit and checks that a younger write or far atomic of that key in the other slice, at its slice head or aside head, waits for it. The age comes from the stamps. A stamp counts ticks of T/16, which is 512 cycles at the default T, so many requests share one. Equal stamps are therefore ordered by which request reached its slice head or aside head first, and by slice within one cycle. A flop per ordered pair of heads of different slices holds that order, eight on the large build, and a flop per aside head marks it as seen before. The order is total, so two requests never wait for each other. Among requests of one tick, a request that reached its head later can still be passed by those already waiting at the other slice's two heads, at most two per step of its own aside queue. Reads are not held, because a read on the wire holds nothing back. The compares take only the keys and stamps of the heads and the pair flops, all from flops and queue outputs, and they feed the channel request beside the tracker match. The issue checker asserts the rule for strictly older stamps (``a_write_key_order``).
 
@@ -189,20 +222,31 @@ The far-atomic fence follows the position of the atomic. A system-scope atomic's
 
 Each fence watches its tracker. An ACK ends it, and any other answer or a timeout marks it failed, as does a write discarded unsent. A far atomic with a failed fence is discarded instead of sent, and the request that a fence applies to ends it whichever way it leaves. So a fence never outlives its atomic, a later atomic of the line cannot take it over, and a reused tracker cannot mark it.
 
-The pipeline keeps every macro read behind a register. The head check reads only flops (the head register, the tracker keys and the line table). A head that stands aside is written into the aside rows in the cycle of its check, with the write data from the head register and the enable from the check, which does not depend on the channel grant. A request that stands aside into an empty queue goes to the aside head register and is checked in the next cycle. One behind others waits in the rows, whose output holds the oldest stored row and is loaded into the aside head register in the cycle the aside head leaves, so the aside head sends or discards one request per cycle. A row written in the cycle before the aside head leaves is not yet on the RAM output, because the RAM returns old contents for a row read and written in one cycle. ``bth_ram_queue`` counts such a row as stored only from the next cycle, so the aside head stays empty for one cycle and then loads it. The aside pop reaches the RAM's read address through the head check and the channel grant, where it only selects between two addresses, the same path as the slice queue's pop. It is one of the worst paths of the plain timing report of ``make synth`` on the large build (-331 ps, with the report's worst at -378 ps), and the estimate of the layout meets the clock with 118 ps to spare on the large build and 20 ps on the small one.
+The pipeline keeps every macro read behind a register. The head check reads only flops (the head register, the tracker keys and the line table). A head that stands aside is written into the aside rows in the cycle of its check, with the write data from the head register and the enable from the check, which does not depend on the channel grant. A request that stands aside into an empty queue goes to the aside head register and is checked in the next cycle. One behind others waits in the rows, whose output holds the oldest stored row and is loaded into the aside head register in the cycle the aside head leaves, so the aside head sends or discards one request per cycle. A row written in the cycle before the aside head leaves is not yet on the RAM output, because the RAM returns old contents for a row read and written in one cycle. ``bth_ram_queue`` counts such a row as stored only from the next cycle, so the aside head stays empty for one cycle and then loads it. The aside pop reaches the RAM's read address through the head check and the channel grant, where it only selects between two addresses, the same path as the slice queue's pop.
 
-Nothing else changes. The aside rows hold only requests the slice has already pushed, so the intake limit counts pushes into the slice queues as before, and a request aside keeps the stamp of its push. Credits and trackers are taken when a request is sent, from the head or the aside head alike, and a request aside holds neither. Reset empties the aside queue, the line table and the fences. Until the link runs no write tracker is live, so nothing stands aside before the handshake ends, and the rows are never read before they are written.
+The aside rows hold only requests the slice has already pushed, so the intake limit counts pushes into the slice queues, and a request aside keeps the stamp of its push. Credits and trackers are taken when a request is sent, from the head or the aside head alike, and a request aside holds neither. Reset empties the aside queue, the line table and the fences. Until the link runs no write tracker is live, so nothing stands aside before the handshake ends, and the rows are never read before they are written.
 
-Host requests wait in a 32-entry buffer per link. The inbound unit takes a request from a link only while its skid register for that kind is empty, and the request goes on to the AW/W stage or the read intake in the same cycle if that stage is free or leaving, or waits in the skid. So the ready toward the link comes from flops, and no AXI ready or answer of the host-access master reaches the link's buffer, while a master that never stalls still takes one read and one write per cycle (``make build/top_perf_host_throughput_large/result`` measures 1.0 of each). A read that waited in its skid is compared with the write ring only when it reaches the intake, so it may also wait for a write that arrived after it, which the interface specification allows. The skids cost 670 flip-flops, 3,591 in the unit against 2,921 before (``make pnr-synth PNR_UNIT=bth_inbound PNR_BUILD=small``).
+Host requests
+-------------
+
+Host requests wait in a 32-entry buffer per link. The inbound unit takes a request from a link only while its skid register for that kind is empty, and the request goes on to the AW/W stage or the read intake in the same cycle if that stage is free or leaving, or waits in the skid. So the ready toward the link comes from flops, and no AXI ready or answer of the host-access master reaches the link's buffer, while a master that never stalls still takes one read and one write per cycle (``make build/top_perf_host_throughput_large/result`` measures 1.0 of each). A read that waited in its skid is compared with the write ring only when it reaches the intake, so it may also wait for a write that arrived after it, which the interface specification allows. The skids cost 670 flip-flops, and the unit has 3,591 (``make pnr-synth PNR_UNIT=bth_inbound PNR_BUILD=small``).
+
+Timeouts
+--------
 
 Every request is aged from its push into its slice-to-link queue, so a request stuck behind a lost answer, or queued behind write trackers held by late answers, still times out. Ages count ticks of a sixteenth of T. The link keeps a 6-bit tick count, each queue entry stores the count from its push, and the link takes a new head's age from the difference and holds it in a register from then on. The difference cannot wrap through its 64 ticks in practice, because an entry is younger than the head in front of it, and an expired head leaves through its discard slot within a few cycles. A far atomic behind a writeback that waited far past T in its queue is therefore discarded with its writeback, as the interface specification requires.
 
-Expired requests leave on two paths per link: fills (reads and far atomics) and write answers, one of each per cycle. Each path answers its requests in the order they entered, to within one tick. An expired tracker keeps counting ticks up to an age of 21, and its timeout engine takes the oldest age present, in any order within that age. The engine's search is the same first-one search as before, over the trackers of that age only. The discard slot of each class takes the oldest unsent expired request of either slice by stamp, and a slice whose expired write stands aside while an expired read waits at its slice head gives its one departure of the cycle to the write, which entered first. An engine's answer reaches its path one cycle after the engine goes, so an unsent request can find the path taken. When that request is at least as old as the engine's age group, the engine sits out the cycle and the request takes the path in the next. When both engines want the fill path, the older group goes first, and equal groups take turns. A completion that reads its tracker's row holds that class's engine for the cycle, and a late answer to a tracker already answered holds nothing.
+Expired requests leave on two paths per link: fills (reads and far atomics) and write answers, one of each per cycle. Each path answers its requests in the order they entered, to within one tick. An expired tracker keeps counting ticks up to an age of 21, and its timeout engine takes the oldest age present, in any order within that age, by a first-one search over the trackers of that age. The discard slot of each class takes the oldest unsent expired request of either slice by stamp, and a slice whose expired write stands aside while an expired read waits at its slice head gives its one departure of the cycle to the write, which entered first. An engine's answer reaches its path one cycle after the engine goes, so an unsent request can find the path taken. When that request is at least as old as the engine's age group, the engine sits out the cycle and the request takes the path in the next. When both engines want the fill path, the older group goes first, and equal groups take turns. A completion that reads its tracker's row holds that class's engine for the cycle, and a late answer to a tracker already answered holds nothing.
 
-In age order, a request that has expired waits only for requests of its class that entered no later than one tick after it. A path answers one request per cycle while any waits, and the intake limit lets at most T/8 - 4 more requests of a class in than there were cycles. An answer therefore leaves at most T + T/16 + 2 cycles for the expiry, T/16 for the tick and T/8 - 4 for the intake after the request's entry, plus a few cycles of pipeline, which is inside 1.25 T + 16. Three things can add a cycle here and there. A write completion under lookup makes an engine give way even when it answers a far atomic and leaves the write path free. Trackers older than 21 ticks share one group. Far atomics take their timeouts from the write trackers, whose engine serves both paths one answer per cycle, so a mass expiry of far atomics and writes together drains at one per cycle, not two. The intake limit lets both classes in at one per cycle each, so this case is not covered by the argument above, and it does break the bound. The link test atomic_write_expiry sends 16 to 48 far atomics from one slice and as many writes from the other, one of each per cycle at T = 64, and the link checker finds write tracker timeouts answered past 96 cycles. The link checker asserts the bound for every timeout answer, taking each request to have entered in the last cycle of its tick, and the link tests aside_write_expiry_other, _head, _both and _other_slow put unsent writes beside 40 or 120 younger timeouts of the other slice. With two slices feeding one link, requests can enter at two per cycle, more than one path drains, so the crossbar lets the requests of each class into a link's queues at most T/8 - 4 ahead of one per cycle. At the default timeout the limit is far above anything the trackers and queues can hold, and it never binds. At T = 64 it is 4 requests, and the link tests one_link_expiry and one_link_expiry_mixed feed one link from both slices there.
+The crossbar limits how fast each class enters a link's queues, because with two slices requests can enter at two per cycle while a path answers one. It lets the requests of each class in at most T/8 - 4 ahead of one per cycle. A far atomic counts in both classes, because it times out on a write tracker, whose engine serves both paths one answer per cycle, and is answered with a fill. In age order, a request that has expired then waits only for requests of its class that entered no later than one tick after it, and a path answers one request per cycle while any waits. An answer therefore leaves at most T + T/16 + 2 cycles for the expiry, T/16 for the tick and T/8 - 4 for the intake after the request's entry, plus a few cycles of pipeline, which is inside 1.25 T + 16. Two things can add a cycle here and there. A write completion under lookup makes an engine give way even when it answers a far atomic and leaves the write path free, and trackers older than 21 ticks share one group. At the default timeout the intake limit is far above anything the trackers and queues can hold, and it never binds. At T = 64 it is 4 requests.
+
+The link checker asserts the bound for every timeout answer, taking each request to have entered in the last cycle of its tick. The link tests one_link_expiry and one_link_expiry_mixed feed one link from both slices at T = 64. The link test atomic_write_expiry sends 16 to 48 far atomics from one slice and as many writes from the other, one of each per cycle at T = 64, and aside_write_expiry_other, _head, _both and _other_slow put unsent writes beside 40 or 120 younger timeouts of the other slice.
 
 Read misses
 ===========
+
+Port side
+---------
 
 A port keeps every line it has issued in a response slot until the line's response has left on R or B, so a port has as many lines outstanding as its 128-slot buffer holds, whatever IDs they carry. The slots of one ID form a list in issue order, linked through a RAM, and a RAM indexed by ID holds the last slot issued per ID. A new slot is linked behind that slot two cycles after issue, once the owner of the slot has been read back and the slot is still a live tail. Otherwise the new slot starts a list of its own. Only list heads may be taken by the R engine and the B walker. The same table serves reads and writes. After reset each table writes its 256-row tail RAM empty, one row per cycle, and the port holds its AR, AW and W readies low until both walks are done, so no tail row is read before its first write. The walk ends inside the slices' 512-cycle tag clear.
 
@@ -210,66 +254,73 @@ A head that is answered is offered in one of two ways. The order table picks one
 
 The AR and AW queues of a port decode each burst and check its page against the host window as the burst enters. The AR queue goes one step further and keeps in each entry the line visit that the entry presents next, with its byte mask, its slice and the R record. The first visit is worked out as the burst enters and each later one from the head in the cycle the head's line leaves, so a read line request leaves the port from flops, one line per cycle, and the hit still takes its one cycle of port decode and hash. The AW side hashes its gathered line into the line buffer. The window may change only while no GPU request is outstanding, which makes the early check safe.
 
-Beyond the ports, the read-miss rate is set by MSHR life: 128 MSHRs per slice at 80% of a line per cycle per link leave at most 160 cycles per miss. In the two-link build the fills of both links meet at each slice, and each slice answers four ports. With one register per slice in the fill crossbar and one per port in the response crossbar, a fill that lost its slice to the other link's fill held its link's completion buffer, and a response that lost its port held the slice's fill engine, which takes one fill at a time. Before the change the completion buffers of the large build ran 10 to 14 rows full of 16, against 4 in the small build. Buffered completions hold their credits, so read trackers lived 155 to 174 cycles against 146, and MSHRs 183 to 190 cycles against 156.
+Miss path
+---------
 
-Each crossbar now parks a fill or response that loses in a register of its link or slice and sends it first next time, so the link or slice can hand over its next one. The fill crossbar gained one register per link, and the response crossbar keeps two registers per slice in place of one per port. The large build now shows 3 to 4 completion rows in use, 146-cycle tracker life and 157-cycle MSHR life, as the small build does.
+Beyond the ports, the read-miss rate is set by MSHR life. 128 MSHRs per slice at 80% of a line per cycle per link leave at most 160 cycles per miss. Each slice serves both links, so the weaker link gets only its share of the misses (2,984 of the 6,000 misses of address set 1 in the run below), and 80% on that link needs about 162% of a line per cycle in total, which is 0.81 allocations per cycle in each slice. The home agent takes 144 of those cycles, so the path below keeps the bridge's own cycles few and lets no busy unit hold up traffic for another.
 
-The request crossbar then held the large build back. The MSHRs of a slice are full now and then, and a port whose next line went to that slice waited at the crossbar with its lines for the other slice behind it, so the other slice was fed by fewer ports. The MSHRs ran 119 to 121 of 128 full on average, against 126 in the small build. Every port now has a queue toward each slice, and a line for a busy slice waits there while the port goes on with the other slice. A queue holds one request of any kind and, behind it, one load. A load carries no data or atomic fields (the port sends them as zeros), so the second entry keeps only the load's scope, context, line address, mask and requester, and the full request is rebuilt when it moves up. A port is taken whenever its queue toward the addressed slice had room for the request at the start of the cycle, so slice ready never reaches port ready. A store or atomic needs an empty queue. A line into an empty queue can still win the slice's arbitration in the cycle it arrives, which keeps the hit at 8 cycles. Queues reorder lines of one port to different slices, and this is allowed because lines of one address always meet in one slice and the port's response slots restore ID order. Each queue stays in flops because it is written and read independently in the same cycle. The first entries cost 5,176 flip-flops in the large build (eight of 647 bits) and 1,294 in the small one, and the load entries about 1,000 more in the large build. This takes the crossbars of the large build well over their budget of 6,000 flip-flops, within the 90,000 of the whole build (``make synth``).
+Request crossbar. Every port has a queue toward each slice, and a line for a busy slice waits there while the port goes on with the other slice. A queue holds one request of any kind and, behind it, one load. A load carries no data or atomic fields (the port sends them as zeros), so the second entry keeps only the load's scope, context, line address, mask and requester, and the full request is rebuilt when it moves up. The load entry is there because a second full entry would cost twice the flip-flops. A port is taken whenever its queue toward the addressed slice had room for the request at the start of the cycle, so slice ready never reaches port ready. A store or atomic needs an empty queue. A line into an empty queue can still win the slice's arbitration in the cycle it arrives, which keeps the hit at 8 cycles. Queues reorder lines of one port to different slices, and this is allowed because lines of one address always meet in one slice and the port's response slots restore ID order. Each queue stays in flops because it is written and read independently in the same cycle. The first entries cost 5,176 flip-flops in the large build (eight of 647 bits) and 1,294 in the small one, and the load entries about 1,000 more in the large build. The synthesis of the unit alone gives 7,452 flip-flops (``make pnr-synth PNR_UNIT=bth_xbar_req``), which takes the crossbars of the large build well over their budget of 6,000, within the 90,000 of the whole build.
 
-With one-entry queues, the MSHRs of the large build ran 122 to 125 full at a 158-cycle life, and the weaker link reached 76.3% with a new ID per load. A second full entry per queue gave 77.3% for twice the flip-flops, so it was not kept, and the load entry described above came later. Each slice serves both links, so the weaker link gets its share of the total (2,966 of the 6,000 misses in the measured run), and 80% on that link needs about 162% of a line per cycle in total, which is 0.81 allocations per cycle in each slice.
+Slice. The arbitration stage has two skid entries (about 270 flip-flops per slice), so the crossbar can hand over the next request while a retry or a bank wait holds the first. A retry that waits for a free MSHR yields to a port request, which takes the freed MSHR just as well if it misses. After three yields in a row (``RETRY_PATIENCE``) the retry goes first, so port hits cannot hold it back for long, and a starved retry never yields (see Tag pipeline). Retries for a release and the other retries keep their round-robin turn. A retry head that waits for a free MSHR asks for the pipeline also when an MSHR frees in the same cycle, and that MSHR is then reserved for it. The compare stage may allocate the MSHR that the fill engine releases in that cycle. The table applies the allocation after the release and the filled mark of the cycle, because the fill's last data write is ordered by that cycle's bank grant and the new owner writes the MSHR's payload only in its commit step. An entry that waits for that release was pushed from the compare stage's view of the cycle before, so it still hears the release. The compare stage never waits for its data bank (see Cache state), because under random read misses nearly every lookup misses onto a clean victim and needs no data. The compare stage and the fill engine take turns on a bank that both want, and a read in the commit stage gives way to the fill engine.
 
-We trace misses step by step. The table gives the cycles from the step before, for the first miss of a run, when the bridge is still nearly empty, and as the average over all 6,000 misses of a run under full load, over seven address sets of top_perf_read_miss on the large build. An MSHR lives from the cycle after its allocation to the cycle after its release, so the quiet miss holds its MSHR for 149 cycles, 144 of them in the home agent and 5 our own: the commit step (1), the slice-to-link queue's head register, from which the read is checked and sent in one cycle (1), the completion's table read and its lookup and answer (2), and the fill engine's issue step (1). Under load an MSHR lives 152 to 154 cycles. The largest part of the difference is the wait for the link's rd channel, which sends one read per cycle for both slices.
+The commit stage pushes a link request into the slice-to-link queue in the cycle of its step and waits for the queue's room, because the queue already registers its input in its head register or its RAM. The counter increment leaves in the same cycle, so no write reaches the queue ahead of its increment. The requests keep the commit stage's order, so a dirty victim's writeback enters the queue one step ahead of its frame's fetch, a far atomic follows the write of its line, and the keep mask is written in the step that issues the fetch.
 
-==============================================  =====  ===========
-step                                            quiet  under load
-==============================================  =====  ===========
-request crossbar to arbitration grant (last)    0      2.6 to 3.8
-MSHR allocation (tag read, compare)             2      2.1
-push into the slice-to-link queue               1      1.0
-link takes the queue head and sends the read    1      2.7 to 4.4
-answer received (home agent)                    144    144.0
-fill leaves the link                            2      2.3 to 2.5
-fill taken by the fill engine                   0      0.8 to 0.9
-MSHR release                                    1      1.1
-==============================================  =====  ===========
+Link. A read is checked and sent in the cycle its queue head comes up (see Link). The link reads the tracker table in a completion's arrival cycle and answers it in the next. The tag on the wire selects the tracker's free and answered flags, and a completion to a live tracker that has not been answered reads its table row at once. The flags go to the lookup in flops, and in the next cycle the lookup frees the tracker and answers from the row. A late answer to a tracker that the timeout engine has answered reads nothing, and it is dropped and frees the tracker in that cycle. The engine of the completion's class gives up the table in the arrival cycle, and an engine whose pick in the next cycle is the tracker under lookup waits a cycle, because the lookup answers that tracker. The pick is compared with the tag rather than masked out of the engine's search, which keeps the decoded tag's fan-out off the search and off the path of failed writes to the request side. Between the two cycles only the lookup of an earlier completion with the same tag can change the tracker, by freeing it, and the second completion is then taken as one to a free tracker (link_large_repeat_answers_1 sends such repeats). On its way to the table's read address the tag passes only the select of the two flags and a few gates.
 
-The second limit was the feed of the two slices together with the MSHR life. Per slice and cycle, the arbitration stage granted 0.77 to 0.79 port loads and 0.06 to 0.09 retries, the compare stage waited 0.04 to 0.05 cycles for a bank that a fill engine write held, and about 0.1 cycles were idle. The MSHRs were full in 6% to 10% of the cycles, and 4 to 9 of them were free on average, because a freed MSHR waited 7.5 cycles on average for its next miss. We first put this down to a full slice starving the other one, but the slot counts further down show that this explains only a small part of the idle cycles. Each cycle of MSHR life is worth about half a point on the weaker link: with the fill bypass described below, answering after 141 cycles instead of 144 raised it from 77.1% to 78.5% in the probes build.
+The link also writes a completion's data into a register as it arrives. A fill of a read tracker whose answer finds the fill queue, the timeout-answer queue, the skid and the output stage empty is offered to the fill crossbar in its answer cycle, with its data from that register. Only a fill that the crossbar does not take goes into the output stage, whose buffer row is read in the same cycle, so the crossbar sees the same fill again in the next cycle. The offer is decided from flops (the lookup's flags and the class bit of the tag), and the slice and MSHR fields come from the read table's output. A far atomic's kind comes from the write table, so its fills go through the output stage. A skid register sits behind the output stage, and a fill from the queues or the output stage is taken whenever the skid was empty at the start of the cycle. The crossbar's ready, which arrives late from the slices, only moves the stage and the skid, picks the buffer row to read and frees the row of a fill that leaves, and the credit of that fill is counted in the next cycle, so the fill queue's rows, counts and pointers never see it. A fill taken at once frees its buffer row in that cycle. The data register costs 512 flip-flops per link. Synthesis of the link alone gives 9,305 flip-flops, over the unit's budget of 9,000 and within the 90,000 of the whole build, and its layout estimate meets the clock with 8 ps to spare, and with 55 ps on the fill outputs (``make pnr-synth PNR_UNIT=bth_link``).
 
-Four changes were measured. The bypass of the fill crossbar's slice register is in the design and is described below. When it first went in, top_random_link_errors_seed2 failed on a release of all contexts whose link-error status no failed write since the previous release seemed to explain. The bypass had only moved the timing, so that this release was accepted while an earlier release of all contexts still queued behind a context's pass, and it joined that release. Joined releases carry the status of their group, which here was a failed write of a shared line, answered some 370 cycles before the first of them was accepted and still owed to the contexts that had not released since. The fault was in the reference model, which looked for the failure only from the acceptance of the release that the second one joined. A release accepted while the previous release of its kind is still open now has its status judged from where that release's window opens, and top_t19_merged_all_releases_earlier_failure builds the case on purpose. The other three were left out. Letting the compare stage go on without its bank read when a fill takes the bank for another set removed the bank waits but turned the freed slots into retries, for 0.3 points more (it went in later, as described at the end of this section). A 64-entry retry queue and granting the crossbar queues of blocked ports first gained nothing.
+Fill and response crossbars. The fill crossbar hands a fill straight to a slice whose output register is empty and which is ready, so a fill waits in the register only when its slice did not take it. The slice's ready only enables the register and its valid flop, and that flop selects what the slice sees, so ready never reaches the fill's path into the slice. A link whose fill loses its slice to the other link parks it in a register of its own and goes on with its next fill, and a parked fill goes before new fills to its slice. The response crossbar has an output register and a park register per slice. A response that its port does not take moves to the park, so the slice can hand over its next response to another port, and a parked response goes before newer ones to its port. Without the parks a fill that lost its slice would hold its link's completion buffer, whose completions hold their credits, and a response that lost its port would hold the slice's fill engine, which takes one fill at a time.
 
-The figures of this section come from probes that print occupancy and life per 1,000 cycles and the step timeline, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``. Those before a change come from the same probes on the design before it.
+Measured figures
+----------------
 
-Two bypasses then took two cycles off every fill. A completion is looked up one cycle after it arrives and answered the cycle after that. A fill whose answer finds the link's fill queue and timeout-answer queue empty and the output stage free or leaving is now loaded into the stage in its answer cycle, and its buffer row is read in that cycle. The fill crossbar then hands a fill straight to a slice whose output register is empty and which is ready, so a fill waits in the register only when its slice did not take it, and the fill engine gets the fill 0.8 cycles after it leaves the link instead of 1.7. The slice's ready only enables the register and its valid flop, and that flop selects what the slice sees, so ready never reaches the fill's path into the slice. With both bypasses the large build reaches 77.2% with a new ID per load and 77.9% with random IDs, and the small build 82.8% and 83.2% (``make build/top_perf_read_miss_large/result`` and its variants). The crossbar's bypass is worth 0.1 and 0.4 points of that on the large build, which reaches 77.1% and 77.5% without it. The lookup stage was the next cycle to take.
+The figures below come from probes that print occupancy and life per 1,000 cycles and the step timeline, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``, over address sets 1 to 4 of the large build with a new ID per load. An MSHR lives from the cycle after its allocation to the cycle after its release. Because an MSHR can be busy across two owners without a free cycle, the probes give its mean life as the occupancy over the allocations.
 
-To see where a freed MSHR waits, the probes count what the compare stage does in every cycle in which its slice has a free MSHR. With the link bypass, the compare stage allocated in 0.77 to 0.79 of the cycles, waited for a bank in 0.03 to 0.05 and was empty in 0.07 to 0.12, because the arbitration had found neither a port request nor a retry two cycles before. In only about one in seven of the cycles in which the arbitration idled with a free MSHR was the other slice full, and in about one in ten all four ports were waiting at the crossbar. Retries that found no free MSHR once more took under 0.02 slots per cycle, and no retry waited at the head after its release. The empty slots came from the crossbar and the arbitration. A one-entry queue holds a port whenever its next line goes to a slice that has not yet taken the one before, and the single skid entry closed the slice to the crossbar for a cycle whenever a retry or a bank wait kept the port request from its grant.
+The table gives the cycles from the step before, for the first miss of the run, when the bridge is still nearly empty, and as the average over all 24,000 misses of the run under full load. The quiet miss holds its MSHR for 148 cycles, 144 of them in the home agent and 4 our own: the commit step's push, the link's take of the queue head, the fill leaving the link and the MSHR release. Under load an MSHR lives about 152 cycles.
 
-Three changes now feed the slices. The crossbar queues take a load behind their first entry, as described above. The arbitration has a second skid entry, so the crossbar can hand over the next request while the first one waits. A retry that waits for a free MSHR yields to a port request, which takes the freed MSHR just as well if it misses, and it goes first once it has been passed over three times in a row, so port hits cannot hold it back for long. Retries for a release and the other retries keep their round-robin turn. Together the changes take the weaker link from 77.1% to 79.1% with a new ID per load and from 77.5% to 78.9% with random IDs, and the small build from 82.1% to 82.6% and from 82.6% to 82.5% (``make build/top_perf_read_miss_large/result`` and its variants). Alone, the yielding retry gave 77.4%, with the second skid entry 77.8%, and the load entries with the yielding retry but one skid entry 77.7%. In the probes build the MSHRs of the large build now run 124 to 127 of 128 busy and are full in 7% to 15% of the cycles, a freed MSHR waits 3.4 cycles for its next miss, and the MSHR life stays at 156 to 157 cycles. Lines now wait longer in front of the MSHRs, 6.3 cycles from the crossbar to the slice and 4.9 from there to their last grant, because more of them are held ready for the next freed MSHR. The tag pipeline is nearly always busy. Per slice and cycle it grants 0.79 to 0.81 port loads and 0.07 to 0.13 retries and waits 0.04 to 0.05 cycles for a bank. The retries are loads that met a full slice, and each costs a second pass, so the bank waits and these second passes are the next slots to win. At this occupancy, 80% on the weaker link needs an MSHR life of about 154 cycles under load, two cycles less than now. The load entries add about 1,000 flip-flops to the request crossbar (7,452 against 6,476 in the synthesis of the unit alone, ``make pnr-synth PNR_UNIT=bth_xbar_req``), and the second skid entry about 270 to each slice.
+================================================  =====  ==========
+step                                              quiet  under load
+================================================  =====  ==========
+port to crossbar (after the AR handshake)         1      3.8
+crossbar to slice                                 1      6.2
+arbitration grant (last)                          0      4.5
+MSHR allocation (tag read, compare)               2      2.0
+push into the slice-to-link queue                 1      1.0
+link takes the queue head                         1      3.7
+read sent                                         0      0.0
+answer received (home agent)                      144    144.0
+fill leaves the link                              1      1.6
+fill taken by the slice                           0      0.9
+MSHR release                                      1      1.1
+================================================  =====  ==========
 
-The quiet trace's second cycle between the push and the link's take turned out to be no wait in the link. The first misses of both slices went to link 0 in the same cycle, and the traced one lost the rd channel to the other. A head that has its channel to itself is taken in the cycle after its push, so under load that step is one cycle plus the wait for the channel. The link's send register was taken out instead, and a read now leaves on the wire in the cycle its head passes the check (see Link). From the push to the wire a read takes 1 cycle in a quiet system and 2.8 under load, against 2 and 3.7 before (3 in the quiet trace, with its collision), and read trackers live 145 cycles instead of 146. The MSHRs gain less than that cycle, because the queue wait under load grew from 2.7 to 2.8 cycles and the fill's way out of the link from 3.5 to 3.8, and they live 154 to 157 cycles. The weaker link stays at 77.1% with a new ID per load, four IDs per port and one ID per port, and reaches 78.0% with random IDs, against 77.5% (``make build/top_perf_read_miss_large/result`` and its variants).
+In the 12 windows of 1,000 cycles in which a slice had 122 or more of its MSHRs busy, the probes show the following, per slice or per link and cycle.
 
-The commit stage then gave up its link request register. The slice-to-link queue already registers its input, in its head register or its RAM, so the commit stage now pushes a request in the cycle of its step and waits for the queue's room instead of a free register. The counter increment leaves in the same cycle, so no write reaches the queue ahead of its increment. The requests keep the commit stage's order, so a dirty victim's writeback still enters the queue one step ahead of its frame's fetch, a far atomic still follows the write of its line, and the keep mask is written in the step that issues the fetch. A quiet miss now reaches the queue one cycle after its allocation and holds its MSHR for 153 cycles instead of 154. Under load the push takes 1.0 cycles instead of 2.0, but the link takes the new head 2.5 to 3.1 cycles after the push instead of 2.4 to 2.7, so the MSHR life falls only from 155.9 to 155.5 cycles. That wait is for the link's read channel, which sends one read per cycle. In the quiet trace the first misses of both slices reach the queues of one link in the same cycle, and the traced miss is sent second. Under load the wait grows with the channel's use, which the read-miss target puts near 80% of cycles. The weaker link of the large build reaches 77.4% with a new ID per load (77.1% before), 77.5% with random IDs (77.5%) and 77.4% with four IDs or one ID per port (77.1%), and the small build reaches 82.8% (82.1%), with ``make build/top_perf_read_miss_large/result`` and its variants. The synthesis of the slice alone (``make pnr-synth PNR_UNIT=bth_slice``) still meets the clock by its layout estimate, with 659 flip-flops fewer per slice.
+=================================================  ===============
+figure                                             under load
+=================================================  ===============
+MSHRs busy, of 128 (window averages)               118 to 127
+MSHR allocations per cycle                         0.81 and 0.83
+port loads granted per cycle                       0.81 and 0.82
+retries granted per cycle                          0.11 and 0.14
+cycles in which the arbitration stage stalled      0.001
+reads sent per cycle on each link                  0.82
+cycles a read waits for a credit                   0
+cycles a read waits for a tracker                  at most 0.07
+read trackers busy, of 128 (window averages)       113 to 125
+=================================================  ===============
 
-Reading the tags from the arbitration stage's pick, before the pipeline takes it, would take one more cycle off the allocation and off every hit, but not off the MSHR life, which starts at the allocation. In the slice's synthesis its plain timing report then had the commit step's path through the arbitration to the scan's frame register as the worst path, at -432 ps against -387 ps for the worst path before, and the tag read address came at the end of the range walk's revisit check. It is not in the design.
+Most of the bridge's own cycles under load are queueing. Both slices share each link's read channel, which sends one read per cycle, so a read waits a few cycles from its push for the channel. Each slice takes one fill per cycle and gets about 0.8 per cycle from the two links, so a fill waits about a cycle for its slice wherever it is held. In address set 1 a released MSHR waited 3.3 cycles on average for its next allocation. The retry checker of the same run counted 41 and 39 starved retries in the two slices.
 
-The link now reads the tracker table in a completion's arrival cycle and answers it in the next. The tag on the wire selects the tracker's free and answered flags, and a completion to a live tracker that has not been answered reads its table row at once. The flags go to the lookup in flops, and in the next cycle the lookup frees the tracker and answers from the row, so the lookup and answer stages are one. A late answer to a tracker that the timeout engine has answered reads nothing, and it is dropped and frees the tracker in that cycle, as before. The engine of the completion's class gives up the table in the arrival cycle, and an engine whose pick in the next cycle is the tracker under lookup waits a cycle, because the lookup answers that tracker. The pick is compared with the tag rather than masked out of the engine's search, which keeps the decoded tag's fan-out off the search and off the path of failed writes to the request side. Between the two cycles only the lookup of an earlier completion with the same tag can change the tracker, by freeing it, and the second completion is then taken as one to a free tracker (link_large_repeat_answers_1 sends such repeats). On its way to the table's read address the tag passes only the select of the two flags and a few gates.
+The weaker link's rate depends on the address set, because the two links share each slice's MSHRs in proportion to their lines. A set that sends 48.7% of its lines to one link holds that link about five points under the other. The large build misses the target on some sets.
 
-The fill output was changed in the same step, because the fill crossbar's ready arrives late from the slices and reached the fill queues, the bypass and the credit counter. A skid register now sits behind the output stage, and a fill from the queues or the bypass is taken whenever the skid was empty at the start of the cycle. The ready only moves the stage and the skid, picks the buffer row to read and frees the row of a fill that leaves, and the credit of that fill is counted in the next cycle. The fill queue's rows, counts and pointers no longer see it.
-
-With both changes a fill leaves the link 2 cycles after its completion arrives when the link is quiet, and 2.6 cycles on average under load, against 3 and 3.5 before. The large build now reaches 77.5% with a new ID per load, 77.6% with random IDs and 77.5% with four IDs and with one ID per port, and the small build 82.8% with a new ID per load (``make build/top_perf_read_miss_large/result`` and its variants). The gain is less than the cycle is worth, because with more misses in flight the wait for the link to take a new queue head grew by about half a cycle (2.6 to 3.2 cycles against 2.4 to 2.7 in the probes), so the MSHR life under load stayed at 155 to 158 cycles.
-
-The compare stage may now allocate the MSHR that the fill engine releases in the same cycle, where it would otherwise send a load to the retry queue for want of a free MSHR. The fill's last data write is ordered by the bank grant of that cycle, and the new owner writes the MSHR's payload only in its commit step, so the table applies the allocation after the release and the filled mark of that cycle. An entry that waits for the release was pushed from the compare stage's view of the cycle before, so it still hears the release. With every release open to the compare stage, the weaker link of the large build reached 81.1% with a new ID per load, 80.9% with four IDs per port and 81.7% with random IDs, but 76.5% with one ID per port. Port loads then took nearly every release, and a retry that waits for a free MSHR asks for the tag pipeline only when the table shows one free, so the oldest lines of an ID waited longest and held the port's later ones. Leaving the released MSHR free whenever the head of the retry queue waits for a free MSHR gave 79.9% with a new ID per load, with four IDs and with one ID per port, and 80.7% with random IDs. The design now leaves a release free only once such a head has waited four cycles since the last retry for a free MSHR went in, and the weaker link reaches 80.1% with a new ID per load and with four IDs per port, 80.0% with one ID per port and 80.6% with random IDs, against 79.7% and 80.3% before, and the small build 85.0% with a new ID per load (``make build/top_perf_read_miss_large/result`` and its variants). The release decides between allocation and retry late in the compare stage's cycle, and the slice's synthesis has not been run on this change. Because an MSHR can now be busy across two owners without a free cycle, the probes give its mean life as the occupancy over the allocations.
-
-The bound on a retry's wait for a free MSHR (Tag pipeline) costs throughput wherever retries starve early, because an MSHR kept for a retry reaches it through the arbitration and read stages, two cycles after its release, where a port load in the compare stage would have taken it at once. On the weaker link of the large build with a new ID per load, a reservation for every retry that waits for a free MSHR, with the head parked, gave 75.8% (78.8% on the small build). Starvation after 8 releases gave 78.5% (80.8%), after 32 releases 79.7%, and after 64 releases 80.4%. With the release hold described above kept beside starvation after 64 releases, the large build gave 79.5% with a new ID per load, with four IDs and with one ID per port, and 80.4% with random IDs. The hold is therefore gone. A retry head that waits for a free MSHR now asks for the pipeline when an MSHR frees in the same cycle, and the MSHR is then reserved for it, which does the hold's work for the oldest lines of an ID. The design starves a retry after 64 releases, together with the waiting entries ahead of it, and the weaker link of the large build reaches 80.5% with a new ID per load, with random IDs, with four IDs and with one ID per port, and the small build 85.0% in all four (``make build/top_perf_read_miss_large/result`` and its variants). Over the address sets of ``+seed=1`` to ``+seed=40`` its median is 80.1% and its minimum 78.4%, as when only the entry that had seen 64 releases starved. Keeping a free MSHR for every waiting entry while any entry was starved held the bound as well, but lowered that median to 79.9%. In top_perf_read_miss_large five retries starved in one slice and none in the other.
-
-The weaker link's rate depends on the address set, because the two links share each slice's MSHRs in proportion to their lines. A set that sends 48.7% of its lines to one link holds that link about five points under the other. Over 80 address sets (the simulator of ``make build/top_perf_read_miss_large/result`` run with ``+test=top_perf_read_miss +seed=1`` to ``+seed=80``) the weaker link reaches 78.2% to 82.3% with a median of 80.1%, and it is under 80% in 33 of them. Once a run is under way the MSHRs of each slice are about 127 of 128 busy, so 80% on every set needs about 2.5% more misses per cycle than the median set reaches, which is an MSHR life about 4 cycles shorter. The read trackers of the busier link run up to 125 of 128 busy over a window of 1,000 cycles, and a read then waits for a tracker in up to 8% of the cycles. Two changes were measured on the same 80 sets and are not in the design, because each gains far less than the spread between sets. Letting a read take the tracker that a completion's lookup frees in the same cycle raised the weaker link by 0.13 points on average (higher in 46 sets, lower in 20). A second head register in ``bth_ram_queue``, which takes a push that would otherwise go through the RAM and its two-cycle refill, raised the first 40 sets by 0.16 points. It costs a register as wide as the queue in each slice-to-link queue, aside queue and host-request buffer (about 660 flip-flops in each of the first two). Together they gave 0.20 points, 78.2% to 82.4% with a median of 80.4%.
-
-A read's fill now leaves the link in its answer cycle. The link also writes a completion's data into a register as it arrives, and a fill of a read tracker whose answer finds the fill queue, the timeout-answer queue, the skid and the output stage empty is offered to the fill crossbar in that cycle, with its data from the register. Only a fill that the crossbar does not take goes into the stage, whose buffer row is read in the same cycle as before, so the crossbar sees the same fill again in the next cycle. The offer is decided from flops (the lookup's flags and the class bit of the tag), and the slice and MSHR fields come from the read table's output, as the data came from the buffer's. A far atomic's kind comes from the write table, so its fills still go through the stage. A fill taken at once frees its buffer row in that cycle, and its credit is counted in the next, as for a fill that leaves the stage. In the probes build a fill now leaves the link 1.4 cycles after its completion arrives under load, against 2.3 to 2.5, and the fill engine takes it 0.9 cycles later, as before. Over address sets 1 to 40 (``make perf-sweep PERF_SWEEP_NAMES=read_miss_large``) the weaker link's worst set goes from 78.8% to 79.1%, its median from 80.4% to 80.7%, and the sets under 80% from 14 to 6, so the large build still misses the target on some sets. The small build's worst of sets 1 to 24 goes from 84.8% to 85.3% (``make perf-sweep PERF_SWEEP_NAMES=read_miss PERF_SWEEP_SETS=24``). The register costs 512 flip-flops per link. Synthesis of the link alone gives 9,305 against 8,794 (``make pnr-synth PNR_UNIT=bth_link``), over the unit's budget of 9,000 and within the 90,000 of the whole build, and its layout estimate meets the clock with 8 ps to spare against 25 ps before, with 55 ps to spare on the fill outputs.
-
-The rest of the way back is queueing. The probes also count the read channel of each link and the fill crossbar. Under load a link sends a read in 0.80 to 0.85 of the cycles, never waits for a credit and waits for a tracker in at most 7% of them, so the 3.5 cycles from a read's push to its send are spent behind other reads on the shared channel. Each slice takes one fill per cycle and gets about 0.8 per cycle from the two links, so a fill waits about a cycle for its slice wherever it is held. A second park register per link in the fill crossbar kept the links from being turned away but moved that wait into the crossbar. Over sets 1 to 24 it gave a median of 80.7% and a worst of 79.2%, against 80.7% and 79.1% without it, so it is not in the design.
-
-The compare stage no longer waits for its data bank. It moves on as soon as the commit stage frees up, reads the bank on the way when the bank is free, and otherwise leaves the read to the commit stage, which reads its bank again while it holds anyway. Under random read misses nearly every lookup misses onto a clean victim and needs no data, so each bank wait had been a cycle in which no load reached the compare stage to take an MSHR released then. The bank alternation with the fill engine is unchanged, and a commit-stage read still gives way to the fill engine. In the probes build, in windows of 1,000 cycles with 122 or more of a slice's MSHRs busy, the arbitration stage now stalls in 0.1% of the cycles instead of 5.6%. Most of the freed slots went to loads that found the slice full, as in the first trial above: a slice now grants 0.14 retries per cycle against 0.09, and the free MSHRs per slice fell only from 2.4 to 2.3. Over the address sets of ``+seed=1`` to ``+seed=80`` (``make perf-sweep PERF_SWEEP_NAMES=read_miss_large PERF_SWEEP_SETS=80``) the weaker link of the large build now reaches 77.8% to 82.5% with a median of 80.5% and a mean of 80.6%, against 77.8% to 82.2%, a median of 80.3% and a mean of 80.2% before, and 19 sets stay under 80% against 28. The worst set (72) did not gain. The small build and the other ID patterns moved by 0.2 points or less (``make build/top_perf_read_miss_large/result`` and its variants).
-
-Four more changes were measured on the same 80 sets and are not in the design. Letting the fill engine always go first on a bank that the compare stage also wants, instead of alternating, spares the fill and its MSHR a cycle in every second contention, and the compare stage rarely needs that read. It raised the large build's mean to 80.8% and its worst set to 78.4%, but the small build then gave exactly 84.6% on each of sets 1 to 40 (``make perf-sweep PERF_SWEEP_NAMES=read_miss PERF_SWEEP_SETS=40``), against 84.9% to 85.3% with the alternation, for a cause not yet traced. The other three leave the bank alternation in place. A waiting head that had not starved left an MSHR to each unreserved load in the tag read and compare stages before it asked for the pipeline, so that its reservation would not send those loads round the retry queue. The mean fell to 80.0%. A retry that yields to port requests one or seven times in a row, instead of three, gave means of 80.3% each. A slice's MSHRs are still idle for about 2.8 cycles per turn under load (2.3 free at 0.82 allocations per cycle), and we read most of that as the time a freed MSHR waits for a load in the compare stage that may take it, because the loads that reach the compare stage with an MSHR open to them barely outpace the releases. With the fill offered in its answer cycle and the compare stage that no longer waits for its bank together, over the address sets of ``+seed=1`` to ``+seed=80`` (``make perf-sweep PERF_SWEEP_SETS=80``) the weaker link of the large build reaches 78.4% to 82.9% with a median of 80.9%, and 12 sets stay under 80%, 3 of them among sets 1 to 40. The small build reaches 85.4% or more on every set.
+=====  ==============  =====================================================================  ===========================================
+build  address sets    weaker link                                                            measured by
+=====  ==============  =====================================================================  ===========================================
+large  1 to 80         78.4% to 82.9%, median 80.9%, 12 sets under 80% (3 of sets 1 to 40)    ``make perf-sweep PERF_SWEEP_SETS=80``
+small  1 to 80         85.4% or more on every set                                             ``make perf-sweep PERF_SWEEP_SETS=80``
+large  1 to 4          80.6% on the worst set (set 2)                                         the probes build above
+=====  ==============  =====================================================================  ===========================================
 
 Budgets
 =======
@@ -316,12 +367,10 @@ bth_link       ``xbar_link_lreq``, ``xbar_link_lreq_stamp``, ``xbar_link_lreq_va
 bth_link       ``inb_link_hcmp``, ``inb_link_hcmp_valid``                                       ``bth_link_hcmp_msg``, ``bth_link_hcmp_valid``                                   0.35                          0.5
 =============  ===============================================================================  ===============================================================================  ============================  ==============
 
-Two handshakes of the slice are cut so that no ready from a neighbour reaches its registers or bank macros in the same cycle. Toward the links, the slice-to-link crossbar gives each slice room bits (``lreq_room_t`` in ``bth_pkg``) instead of a ready. For every link they tell whether the slice's queue to that link has room and whether the link's intake of fills and of write answers is open. The queue's bit is its ready, which is its active flag and the top bit of its count, and the intake flags are flops of their own, loaded with the open state of the next count. The commit stage takes the bits of its request's home link and answer classes and steps only when they are set, and the crossbar takes every request it is sent. The bits give exactly the ready that the crossbar formed before from the request's address and kind, so the room bits alone change no cycle of the traffic. The crossbar's checker asserts that every request finds room in its routed queue and intake (``a_request_taken``), and the slice's checker that it was sent with its room bits set.
+Two handshakes of the slice are cut so that no ready from a neighbour reaches its registers or bank macros in the same cycle. Toward the links, the slice-to-link crossbar gives each slice room bits (``lreq_room_t`` in ``bth_pkg``) instead of a ready. For every link they tell whether the slice's queue to that link has room and whether the link's intake of fills and of write answers is open. The queue's bit is its ready, which is its active flag and the top bit of its count, and the intake flags are flops of their own, loaded with the open state of the next count. The commit stage takes the bits of its request's home link and answer classes and steps only when they are set, and the crossbar takes every request it is sent. The crossbar's checker asserts that every request finds room in its routed queue and intake (``a_request_taken``), and the slice's checker that it was sent with its room bits set.
 
-Toward the ports, each of the slice's two response lanes (the commit stage and the fill engine) pushes into a two-entry response queue (``bth_fifo``) in place of its response register, and it pushes only while the queue has room, which comes from the queue's count. The response crossbar's ready then only pops the queues. A response pushed into an empty queue is shown in the next cycle, as from the register before, so the hit stays at 8 cycles. A lane whose response waits at the crossbar can now push one more before it stalls, where the register took a new response only in the cycle the old one left. The queues cost about 1,050 flip-flops per slice (11,246 against 10,196 in ``make pnr-synth PNR_UNIT=bth_slice``).
+Toward the ports, each of the slice's two response lanes (the commit stage and the fill engine) pushes into a two-entry response queue (``bth_fifo``), and it pushes only while the queue has room, which comes from the queue's count. The response crossbar's ready then only pops the queues. A response pushed into an empty queue is shown in the next cycle, so the hit stays at 8 cycles. A lane whose response waits at the crossbar can push one more before it stalls. The queues cost about 1,050 flip-flops per slice, of the slice's 11,246 (``make pnr-synth PNR_UNIT=bth_slice``).
 
-The logs of the hit latency, empty release and release write channel tests are unchanged on both builds, and so are those of the small build's read-miss tests, which have one slice. In the large build two slices can answer one port at once, and a lane that waits now commits one more response, so the cycles of the traffic change a little. The weaker link of top_perf_read_miss_large moved by -0.08 to +0.03 points over its four address sets, and the worst of them stayed at 80.03%. With random IDs it went from 80.49% to 80.65% (``make build/top_perf_read_miss_large/result`` and its variants).
-
-The longest chain now runs from the slice's fill acceptance (0.6) to the fill crossbar's ready to the link (0.72), which the link's completion stage takes. Before the room bits it started two boundaries earlier, at the slice's request (0.3), which decided the request crossbar's ready (0.45). By the synthesis estimate, the slice meets the clock with 12 ps to spare, against a miss of 115 ps before, and the slice-to-link crossbar with 44 ps, against 16 ps (``make pnr-synth PNR_UNIT=bth_slice`` and ``PNR_UNIT=bth_xbar_lreq``). The slice's layout meets setup against the budgets with 0.85 ps to spare at the slow corner, on a path from ``xbar_slice_req`` into a data bank macro (``make pnr PNR_UNIT=bth_slice``), so there is no margin left on the slice. ``make port-budgets`` checks that every boundary between two units adds up to a period.
+The longest chain between units runs from the slice's fill acceptance (0.6) to the fill crossbar's ready to the link (0.72), which the link's completion stage takes. By the synthesis estimate, the slice meets the clock with 12 ps to spare and the slice-to-link crossbar with 44 ps (``make pnr-synth PNR_UNIT=bth_slice`` and ``PNR_UNIT=bth_xbar_lreq``). The slice's layout meets setup against the budgets with 0.85 ps to spare at the slow corner, on a path from ``xbar_slice_req`` into a data bank macro (``make pnr PNR_UNIT=bth_slice``), so there is no margin left on the slice. ``make port-budgets`` checks that every boundary between two units adds up to a period.
 
 Reset reaches the outputs through the clears in the cycle in which ``rst_n`` falls. The paths from ``rst_n`` to the valids and readies at the top's ports are timed, those to registers and to other units are not, because the flops that take them are held in clear by then. The link's valids and the scope-operation ready are ANDed with ``rst_n``, because their logic from the cleared flops is too deep to settle in that cycle. ``make reset-paths`` lists which of these outputs the constraints time.

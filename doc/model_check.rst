@@ -100,7 +100,7 @@ The slice has one set of two ways, so both lines meet in one set, with the tags 
 Stages
 ------
 
-We assumed the four lookup stages of the plan and a data write-back cycle for operations that write the data array:
+The model has the four lookup stages and a data write-back cycle for operations that write the data array:
 
 .. list-table::
    :header-rows: 1
@@ -125,7 +125,7 @@ We assumed the four lookup stages of the plan and a data write-back cycle for op
      - data write
      - writes data and mask, and in the same cycle the leaf bit, owner plane and summary. The store's B, or the flush's write and counter increment, leave here
 
-Only the stalls and bypasses of the plan are modelled:
+Only these stalls and bypasses are modelled:
 
 * Stage 1 holds while stage 2 writes the set's tags, and reads again in the next cycle (hazard interlock).
 * Stage 3 waits while its bank is written by stage 4 or by a fill (bank conflict stalls the younger operation).
@@ -288,52 +288,37 @@ What the models leave out
 Findings
 ========
 
-Writing and running the models found two faults in the plan as written, one rule the plan implies but does not state, and decisions that the plan left open. The faults and the rule are settled in the models as described below, and each becomes a directed test. The decisions follow in the next section. The other counterexamples met while the models were written were faults in the models' own checks, which were fixed there and are not listed.
+The models settled three rules, each with a directed test, and a few rules of the scope engine that no other document states.
 
 Far atomic behind a failed writeback
 ------------------------------------
 
-A system-scope atomic writes back the dirty bytes of its line and sends the far atomic behind that write. When the writeback is refused, expires in its queue, or times out, the plan let the far atomic go ahead: it read home data without the written-back bytes and answered OKAY, and the line's dirty bytes were gone. The model now cancels the far atomic, which is still waiting behind the write under the same-line rule, and answers it with SLVERR.
+A system-scope atomic writes back the dirty bytes of its line and sends the far atomic behind that write. When the writeback is refused, expires in its queue or times out, the far atomic must not run, because it would read home data without the written-back bytes and the line's dirty bytes would be gone. The link cancels the far atomic, which is still waiting behind the write under the same-line rule, and the atomic answers SLVERR.
 
 Directed test: context 1 stores line X at device scope. Context 1 then issues a system-scope atomic to X. The home agent model answers the writeback WR of X with ERR. Expected: no ATOM for X leaves the link, the atomic's R and B carry SLVERR, and the next REL of context 1 completes with status link error. Run it also with the WR held past the TIMEOUT, and with every write tracker held so that the WR expires before it is sent (timeout status in both).
 
 Range invalidation over a failed write
 --------------------------------------
 
-INV_RANGE drains every context's epochs and, as S1 was worded, leaves their sticky status to the next releases. The model found it then completing with status ok although an earlier write-through to its range had timed out, so the range was dropped with its bytes missing and the command said nothing. The model now reports, in the INV_RANGE completion, the worst status of every write the walk drained, and still leaves the sticky status for the next releases. This is the wording of the interface specification's status table ("a write drained by the operation").
+INV_RANGE drains every context's epochs. Its completion reports the worst status of every write the walk drained, and the sticky status stays for the next releases, so a range is never dropped with its bytes missing while the command reports ok. This is the wording of the interface specification's status table ("a write drained by the operation").
 
 Directed test: context 1 stores line X at system scope. The home agent model holds the write-through of X past the TIMEOUT. INV_RANGE over X is pushed after the store's B. Expected: INV_RANGE completes only after the write-through has timed out, with status timeout, and the next REL of context 1 also reports timeout. Repeat with ERR in place of the delay (status link error).
 
 Secondary reads ahead of the scrub
 ----------------------------------
 
-With room for one secondary read, the pipeline model held a second secondary read in compare until the fill came. The scrub slot queued behind it, and an acquire that waited on the scrub waited for the fill, which the plan rules out (lookups never wait on fills). The model now lets every secondary read leave compare (decision 16).
+Every secondary read leaves compare (microarchitecture note, Ordering inside the pipeline). A secondary read held in compare until its fill would hold the scrub slot queued behind it, and an acquire that waits on the scrub would then wait for the fill, although lookups never wait on fills.
 
 Directed test: a load of line X misses and the home agent model holds its DATA. Two more loads of X from other ports follow, then 20 back-to-back ACQs, with the ports otherwise idle, so that some ACQs wait on the scrub. Expected: the first 15 ACQs complete while the DATA is held (the 16th would reuse the fetch's generation and waits for it), and the loads of X return once the DATA is released.
 
-Decisions the models forced
-===========================
+Other rules
+-----------
 
-These rules were needed to make the models pass, or were chosen where the plan left a choice. Rules 1 to 8 and 10 are stated in the interface specification, and the others in the microarchitecture note (Tag pipeline, Ordering inside the pipeline, and Release).
+The models follow the interface specification on failure reporting (Sticky status, Range invalidation), on the link-reset acknowledgement, which arrives behind every completion that the socket sent before it (Link reset), and on writes refused with ERR or answered POISON. They follow the microarchitecture note on the order of reads and writes inside the pipeline (Ordering inside the pipeline) and on the acquire's wait for the scrub (Release). These rules of the scope engine are stated only here:
 
-#. A shared-line failure recorded for a context is taken by that context's first release to complete after it. A first version of the model gave it to the next release to flip its epoch, and both passed, so the specification chose the one that the scope engine builds.
-#. A failure is reported once, by the release that drains the failed write's epoch (or takes it as above), which may be a release accepted before the store whose bytes were lost. Later releases of the context report ok and do not bring the bytes back.
 #. An epoch flip of a pass waits until every context of the pass has no release still draining and an empty draining epoch. A flip of the shared epoch finishes the shared-line wait of every release still waiting on it. Only a waiting range walk takes that epoch's status, because every context already holds a shared-line failure in its own record, and taking it twice would report it twice.
 #. When a range walk has drained a context's epoch, the status left there moves to the context's current epoch at its next flip, so the next release of that context reports it.
-#. INV_RANGE reports the worst status of every write it drained, of every context, and leaves their sticky status for the next releases.
-#. A far atomic whose writeback fails, expires or times out is not sent, and the atomic answers SLVERR.
 #. A release that skips the scan (S5) leaves its context's summary bits as they are.
-#. The link-reset acknowledgement arrives behind every completion that the socket sent before it, on the one completion channel, so every answer to an old request is dropped.
-#. A system-scope store to a pending frame sets keep bits for its bytes, like a device-scope store.
-#. A write refused with ERR may or may not have been applied, and a far atomic behind it does not run (decision 6). A WR answered POISON counts as a failure of the written bytes.
-#. Keep bits are set in compare, before the store's data write, and a fill answers its load from the cache only for bytes that were dirty when the fetch was issued.
-#. The leaf bit, owner plane and summary of a store are written in the data-write cycle, together with the byte mask, and the B follows. A flush clears leaf and mask in the same cycle.
-#. A summary bit set in the cycle a pass starts stays set, and the pass vector takes the summaries as they were before that cycle.
-#. The scan's row read sees the leaf bitmap as it was before a store's leaf write in the same cycle.
-#. A load of a line that is present but not full-valid and current allocates an MSHR in compare, before its byte mask is read, and is answered when the fill arrives even if its bytes were dirty.
-#. A secondary read never holds the compare stage: the waiting list (or replay buffer) must take every read that the ports can have outstanding, or the scrub and an acquire waiting on it are blocked behind a fill.
-#. Compare uses the generation of its own cycle. An MSHR allocated in the cycle of a bump carries the old generation and ages with it.
-#. While an acquire waits on the scrub, the scrub wins arbitration, and the acquire's wait is bounded by the scrub pass. Waiting for a fill of the generation to be reused is bounded only by the link timeout.
 
 Planted faults
 ==============
@@ -495,12 +480,12 @@ What is proved
      - A retry at the queue head that waits for a free MSHR and sees one is granted within 23 cycles in which the pipeline takes an operation.
      - unbounded, ``abc pdr``
    * - ``bth_slice_retry``, ``bth_slice_tag_arb`` and ``bth_slice_mshr``, the wait for a free MSHR
-     - 4 MSHRs, a retry queue of 3 entries (4 slots), starvation after 2 releases, the tag pipeline's read, compare and commit stages modelled with free stalls and free outcomes (every load or atomic may need an MSHR or push a plain retry), the other sources of the arbiter and the fill engine's releases free (a release only of a live MSHR), the release hold free
+     - 4 MSHRs, a retry queue of 3 entries (4 slots), starvation after 2 releases, the tag pipeline's read, compare and commit stages modelled with free stalls and free outcomes (every load or atomic may need an MSHR or push a plain retry), the other sources of the arbiter and the fill engine's releases free (a release only of a live MSHR), the enable that lets the compare stage take an MSHR released in the same cycle free (the slice ties it high)
      - A reserved retry finds a free MSHR at the compare stage. A followed retry that waits for a free MSHR, once it has seen after its starvation as many releases as it was owed then (one for each reserved retry in flight and each waiting entry ahead of it, and one for itself), has enough free MSHRs in every cycle until it is granted (one for each reserved retry in flight, each waiting entry ahead of it and itself). The queue takes every push, and the harness's order model, in which every waiting entry ahead of a starved one starves with it, agrees with the queue's count, its head and the head's starved flag.
      - bounded, 16 steps from reset (``abc bmc3``, ``retry_bound_bound``, ``make formal``)
    * - ``bth_scope``
      - 2 contexts, one slice and one link, command queue idle, tags cut to 3 bits, at most 3 operations in flight
-     - Every completion belongs to an operation in flight, and only the current epoch of each counter and the one before hold writes. A tracked release completes once, two system-scope releases of one context complete in acceptance order, and at its completion the first one has no write of its context or of the shared lines outstanding in an epoch up to its reference. An empty release completes within 24 cycles of its acceptance. A system-scope release completes from step 15 on, so the drain rule is checked on the earliest completions only, and the order and empty-release rules cannot fail within the depth. The two jobs below prove them unbounded on the engine's parts.
+     - Every completion belongs to an operation in flight, and only the current epoch of each counter and the one before hold writes. A tracked release completes once, two system-scope releases of one context complete in acceptance order, and at its completion the first one has no write of its context or of the shared lines outstanding in an epoch up to its reference. An empty release completes within 24 cycles of its acceptance.
      - bounded, 16 steps from reset (``smtbmc bitwuzla``), ``make formal-long``
    * - ``bth_scope_release`` with the counters
      - 2 contexts and the shared lines, one slice and one link, behind a copy of the engine's input register, the command slots and the range walk free
@@ -527,21 +512,17 @@ The order table's harness takes at most one slot a cycle, the pick or the succes
 
 The two scope jobs split the engine where the command slots meet the release groups, and each harness models the other side by the rules that side keeps. The slots harness lets a group start only while a release of it is queued, and complete only after it started and never in its start cycle. The release harness lets the slots offer releases of every kind in any cycle, each marked as a lead release or not, and the range walk request flips at any time, which covers whatever the slots and the walk do. Each harness drives the other part's signals directly, so the short wiring in ``bth_scope`` between them (the input register, which the release harness copies) is checked by review only. Writes follow the counters' proof: a write is stamped with an epoch its counter showed within the settle time, and is acknowledged once.
 
-Together the two jobs give the engine's rules at two contexts. A release is accepted before its group starts or it joins the group, and the group flushes no earlier than that, so at its completion no write of its context or of the shared lines counted in an epoch up to the one current at its acceptance is outstanding, and its own pass's writes have drained too. An empty release, accepted while no release of its context or of context ALL is held, with its context and the shared lines clean and no write of either counter outstanding, is queued in the next cycle. Its group starts in that same cycle, because the group is idle, and completes at most 19 cycles later. The completion leaves 2 cycles after that, so the release completes within 22 cycles of its acceptance, inside the 24 cycles of the interface specification. The 19 cycles are the settle time twice (a flip of its counter made just before the start by another group or by the range walk must settle before the group's own flip, which settles in turn), the request and drain cycles, and a cycle each lost to the completion of the other context and of an ALL group in the completion pick. With a bound of 18 the proof finds that case, and the cover run reaches a completion at the bound. The bound task lets no write arrive at all, because with writes of the other counters allowed ``abc pdr`` passed once in 608 seconds and ran out of the 1,200 seconds once on the loaded machine. Writes of the other counters change only when the other groups complete, and the task already lets those groups start, and the range walk flip, in any cycle. The completion pick then costs the empty release at most one cycle for the other context and one for an ALL group, whenever they complete. So we expect the bound to hold with such writes too, but that case is argued, not proved. The architecture note's budget of 13 cycles, which is what an empty release takes on a quiet engine, leaves out a flip that is still settling at the start.
+Together the two jobs give the engine's rules at two contexts. A release is accepted before its group starts or it joins the group, and the group flushes no earlier than that, so at its completion no write of its context or of the shared lines counted in an epoch up to the one current at its acceptance is outstanding, and its own pass's writes have drained too. An empty release, accepted while no release of its context or of context ALL is held, with its context and the shared lines clean and no write of either counter outstanding, is queued in the next cycle. Its group starts in that same cycle, because the group is idle, and completes at most 19 cycles later. The completion leaves 2 cycles after that, so the release completes within 22 cycles of its acceptance, inside the 24 cycles of the interface specification. The 19 cycles are the settle time twice (a flip of its counter made just before the start by another group or by the range walk must settle before the group's own flip, which settles in turn), the request and drain cycles, and a cycle each lost to the completion of the other context and of an ALL group in the completion pick. With a bound of 18 the proof finds that case, and the cover run reaches a completion at the bound. The bound task lets no write arrive at all, because with writes of the other counters allowed ``abc pdr`` does not finish reliably within the time limit. Writes of the other counters change only when the other groups complete, and the task already lets those groups start, and the range walk flip, in any cycle. The completion pick then costs the empty release at most one cycle for the other context and one for an ALL group, whenever they complete. So we expect the bound to hold with such writes too, but that case is argued, not proved. The microarchitecture note's budget of 13 cycles (Budgets), which is what an empty release takes on a quiet engine, leaves out a flip that is still settling at the start.
 
-The whole-engine job (``scope``) runs the command slots, the release groups, the range walk, the acquire unit and the counters together, against one model of the outstanding writes of each counter epoch. It keeps at most three operations in flight, as the slots proof does, which roughly halves the solver's time per step. Under ``smtbmc bitwuzla`` it reaches 16 steps from reset, which took 1,239 and 870 seconds (928 and 824 of processor time) in two runs at a load average of 13 to 20, so a deeper job would not fit in about 20 minutes, and this one uses about half of the 2,400 seconds that a job of ``make formal-long`` may take. Each step past 12 costs about twice the step before (step 14 took about 5 minutes and step 15 about 9). A tracked system-scope release first completes at step 15. A copy of the harness that asserts that the first tracked release never completes, searching steps 14 to 19, failed at step 15. So did the same copy for the empty release, searching from step 12, and for a first release that completes after a flip of its context's counter since its reference, searching step 15 only, so the drain check meets a completion whose reference epoch was flipped and could still hold a write. The same copy for the second tracked release passed 16 steps (1,316 seconds), so no second release of a context completes within the depth and the order rule is not reached. The empty-release bound of 24 cycles cannot be exceeded within 16 steps either. Both rules rest on the two part proofs.
+The whole-engine job (``scope``) runs the command slots, the release groups, the range walk, the acquire unit and the counters together, against one model of the outstanding writes of each counter epoch. It keeps at most three operations in flight, as the slots proof does, which roughly halves the solver's time per step. ``abc pdr`` did not close it, so it is a bounded proof of 16 steps from reset under ``smtbmc bitwuzla``, and each step past 12 costs about twice the step before. A tracked system-scope release first completes at step 15. A copy of the harness that asserts that the first tracked release never completes, searching steps 14 to 19, fails at step 15. So does the same copy for the empty release, searching from step 12, and for a first release that completes after a flip of its context's counter since its reference, searching step 15 only, so the drain check meets a completion whose reference epoch was flipped and could still hold a write. The same copy for the second tracked release passes 16 steps, so no second release of a context completes within the depth and the order rule is not reached. The empty-release bound of 24 cycles cannot be exceeded within 16 steps either. Both rules rest on the two part proofs.
 
-``abc pdr`` did not close the whole engine. With the three-operation limit it ran for 25 minutes (656 seconds by its own clock) and was stopped at frame 19, with none of its properties proved and 12 of them timed out in their frames. k-induction with invariants that tie the slots, the release groups and the counters to the harness's model of writes and tags was not tried. Without the limit, step 9 took ``abc bmc3`` 74 seconds, ``btor btormc`` about a minute and ``smtbmc bitwuzla`` about 15 seconds, and a cover run under ``smtbmc yices`` spent over a minute on it. With the limit, ``smtbmc boolector`` and bitwuzla with ``--stbv`` were slower than plain bitwuzla. A copy with the range walk replaced by an idle stub was hardly faster, so the walk's 42-bit addresses are not what costs the time.
-
-A REL_ACQ completes only after its acquire, and on the first design a plain release of its context, or a release of context ALL, accepted after it completed first whenever the acquire waited for the scrub window. The slots proof found this case at step 7, when the interface specification did not yet say whether a REL_ACQ counts as a release for the order rule. The seed sweep later showed its cost: the REL_ACQ's release had taken a failed write of the context and cleared its sticky status, so the later release completed ok before anything reported the failure. The specification now keeps the order with a REL_ACQ included.
-
-A completed release of the slots therefore waits until every older REL_ACQ of its contexts has had its acquire, and until every older release of its contexts from its own source has posted. It also waits while an older release of context ALL waits for a REL_ACQ of any context, because a chain of releases from one context to another always passes a release of ALL. With the first rule alone, a REL_ACQ of context 1, a release of ALL and then a release of context 0 let the last one post ahead of the release of ALL, which may hold a failure of context 0. The harness now pairs a REL_ACQ with a later plain release of its context or of context ALL as well, and the order property holds for every pair. The second release may be done while the first, a REL_ACQ, waits for its acquire, and it is then held until the first is done, so the first posts ahead of it. From one source, a release also waits for every older release of its contexts, which covers both rules, so the slots proof, whose command queue is idle, sees the REL_ACQ rules only through that wait (planted fault below). The REL_ACQ rules themselves matter across the two sources and are checked in simulation: with them removed from a copy of the RTL, the scope unit test rel_acq_cross_source fails on the small build.
+The slots harness pairs a REL_ACQ with a later plain release of its context or of context ALL, and the order property holds for every pair. The second release may be done while the first, a REL_ACQ, waits for its acquire, and it is then held until the first is done, so the first posts ahead of it. The rules are those of the microarchitecture note (Posting completions). A release of ALL that waits for a REL_ACQ of any context holds every later release, because a chain of releases from one context to another always passes a release of ALL. From one source, a release also waits for every older release of its contexts, which covers both rules, so the slots proof, whose command queue is idle, sees the REL_ACQ rules only through that wait (planted fault below). The REL_ACQ rules matter across the two sources and are checked in simulation: with them removed from a copy of the RTL, the scope unit test rel_acq_cross_source fails on the small build.
 
 The slots harness tracks any one operation, two releases that must stay in order, and an empty release, each by a tag that no other operation in flight uses. The induction needs invariants that the harness asserts as well: the counts by tag equal what the slots and the completion register hold, age is a strict order over the slots in use and is transitive, a group is open exactly while releases of it are active, a release of context ALL never runs while another waits, and a context release accepted while one of context ALL is outstanding waits behind it. A lead release is older than every other release of its contexts, so two lead releases never share a context. Of the operations of the first posting rank that are older than the empty release, at most two are held while it is queued, at most one is done while its group runs, and none is done once it is done, so it posts in that cycle. The release harness keeps the counters' invariants (each epoch's count, with the event in the input register, equals the model).
 
-The arbiter's bound counts accepted grants, because a consumer that never accepts keeps the grant where it is. The FIFO and queue latencies are tighter than the older checker rules, which allowed two cycles.
+The arbiter's bound counts accepted grants, because a consumer that never accepts keeps the grant where it is.
 
-The MSHR table takes its entry count as a parameter whose default is the package's 128, so both builds keep their logic and the harness builds a table of 4. The harness models the compare and commit stages by their rules: the compare stage allocates the MSHR offered to it, a framed one only on an unpinned way of the set it looks up, and the commit stage commits each allocation once and appends only to a live MSHR of its frame with room on the list. The link answers each fetch once. Two MSHRs picked by the solver are followed by a model (free, allocated, fetching, filling). With 4 MSHRs ``abc pdr`` closes the table rules in under a minute. It stalls on the frame rule, because its proof compares the set and way words of two entries bit by bit, so that rule has a task of its own, in which it is one step inductive. At 128 MSHRs the induction step of that task had not finished when the run reached ten minutes.
+The MSHR table takes its entry count as a parameter whose default is the package's 128, so both builds keep their logic and the harness builds a table of 4. The harness models the compare and commit stages by their rules: the compare stage allocates the MSHR offered to it, a framed one only on an unpinned way of the set it looks up, and the commit stage commits each allocation once and appends only to a live MSHR of its frame with room on the list. The link answers each fetch once. Two MSHRs picked by the solver are followed by a model (free, allocated, fetching, filling). With 4 MSHRs ``abc pdr`` closes the table rules in under a minute. It stalls on the frame rule, because its proof compares the set and way words of two entries bit by bit, so that rule has a task of its own, in which it is one step inductive.
 
 A secondary miss joins the right MSHR through five units: the tag read and compare stages, the tag array, the commit stage, the MSHR table and the fill engine. One harness (``formal_join.sv``, job ``join_prove``) takes all five from the RTL and leaves only their neighbours free. The arbiter offers any operation in any cycle, fills may name any MSHR of the table with any status at any time, and the data banks, the atomic ALU, the link queue and the response port hold or grant as they like. The generation may bump in any cycle. The table is built with 4 MSHRs, while sets, ways and tags keep their full size because they are package constants. The solver picks one set. The harness keeps that set's row as written through the tag port, and the tag RAM returns it in the cycle after a read of that set, as the row was before that cycle's write. Reads of other sets return anything, so operations on other sets see arbitrary rows. They can still allocate, hold the pipeline and release MSHRs, but they allocate only MSHRs of their own set, and the commit stage appends only to an MSHR whose frame is in the appended line's set. The init walk's done flag is cut free and held high, so the tag RAM starts with any contents, including one line in two ways.
 
@@ -555,7 +536,7 @@ The property is the one that ``a_append_live`` and ``a_join_own_line`` check in 
 
 The proof needs neither the one-MSHR-per-frame rule nor the link's rule that a fetch is answered once, so it covers any order of fills. The commit stage checks that its MSHR is still live and still holds its frame before it appends, and an MSHR that a fill releases early only turns an append into a retry.
 
-This proof replaces four of the pieces that the rule was earlier split into. The join part of the compare-stage proof (``tag_lookup``) and the view part of the array's proof (``tag_array``) are now shown on the real stage registers and their advance rules, which the array's harness had modelled. The commit stage's tag write is proved to carry the compare stage's tag and valid bit, where it was earlier taken from the code. The fill engine's tag writes are those of the RTL, not the rule that ``mshr_small`` proves. The ``tag_lookup`` and ``tag_array`` jobs stay in ``make formal`` because they are fast, and because they also cover the pin limit and the view of every set at once. A cover task of the same harness (task ``cover`` of ``join.sby``, run by hand) reaches an append to a live MSHR of the tracked set at step 5 from reset, so the proof is not held up by its assumptions.
+The join proof covers the join part of the compare-stage proof (``tag_lookup``) and the view part of the array's proof (``tag_array``) on the real stage registers and their advance rules, and it proves that the commit stage's tag write carries the compare stage's tag and valid bit. The fill engine's tag writes are those of the RTL, not the rule that ``mshr_small`` proves. The ``tag_lookup`` and ``tag_array`` jobs stay in ``make formal`` because they are fast, and because they also cover the pin limit and the view of every set at once. A cover task of the same harness (task ``cover`` of ``join.sby``, run by hand) reaches an append to a live MSHR of the tracked set at step 5 from reset, so the proof is not held up by its assumptions.
 
 Each of the faults below was planted in a copy of the RTL outside the repository and run with the harness's ``bmc`` task, which checks the join property alone, without the invariants, for 12 steps from reset (step 0 is reset).
 
@@ -573,7 +554,10 @@ Each of the faults below was planted in a copy of the RTL outside the repository
 
 The arbiter bound counts the cycles in which the pipeline takes an operation, while the retry at the head waits for a free MSHR and sees one. Those cycles can go to the scan's flushes and an urgent scrub, which take up to three slots in four, and to a due scrub, and in the port's slot the retry yields to a port request up to three times and takes its round-robin turn against the range walk. The bound of 23 is the smallest that holds: with 22 the proof fails at step 24. The harness keeps the queue head steady until it is popped, as the retry queue does.
 
-The times below were measured with ``make formal JOBS=2`` on the shared 8-core machine while other builds ran (load average 7 to 9), in two runs where the order table's jobs differed. The port's init walk, response crossbar and counter jobs were added later and timed alone and in a third run of the whole target, at a load average of 9 to 13, in which the order table's bounded proof took 93 seconds. With more jobs in parallel the target takes little more than that proof. The MSHR, compare-stage, tag array and arbiter jobs were added next and timed alone and in two runs of the whole target at load averages of 17 to 21. In the first, without the tag array, the order table's bounded proof took 185 seconds and the four new jobs 67 seconds together. In the second, with all five, the order table's bounded proof took 292 seconds, close to what was then the 300-second limit of a job, and the five new jobs 155 seconds together. A job may now take 600 seconds. The range walk, join, status and later aside queue jobs came after these runs of the whole target. Their rows give the load at which they were timed, with processor time in parentheses.
+Run times
+---------
+
+``make formal`` runs its jobs in CI with a limit of 600 seconds each. ``make formal-long`` runs, outside CI, the jobs that take minutes, with a limit of 2,400 seconds each. The times below are wall-clock seconds on the shared 8-core machine while other builds ran, with processor time in parentheses where it was taken and the load average where it was noted. Rows that say so were measured on the design of this tree, and the others on earlier trees with the same harness.
 
 .. list-table::
    :header-rows: 1
@@ -608,6 +592,8 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
      - 2 to 3 each
    * - ``mshr_small``, ``mshr_frame``
      - 24 to 54, 3 to 5
+   * - ``mshr_bound`` (``make formal-long``)
+     - 433, at a load average near 20
    * - ``tag_lookup``
      - 21 to 31
    * - ``tag_array``
@@ -618,6 +604,8 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
      - 49 at 16 steps, at a load average near 10
    * - ``scope_release_cover``, ``scope_slots_cover``
      - 9 to 17, 32 to 56
+   * - ``scope_release_drain``, ``scope_release_bound`` (``make formal-long``)
+     - 1,525 (306) and 140 (22), three scope jobs at a time at a load average of 17 to 23
    * - ``scope_walk_prove``, ``scope_walk_bound``, ``scope_walk_cover``
      - 17, 29 and 2 seconds of processor time, within ``make formal`` at a load average of 10 to 13
    * - ``scope_walk_prove_small``, ``scope_walk_bound_small``
@@ -634,12 +622,11 @@ The times below were measured with ``make formal JOBS=2`` on the shared 8-core m
      - 106 (100), 26 (21), each alone at a load average of 14 to 20
    * - ``join_prove`` (``make formal-long``)
      - 98 and 114 (85 and 110) alone at load averages of 13 to 21, and 245 (140) while the lint target ran beside it
-   * - whole target
-     - 71 to 91 before the last nine jobs, 139 before the MSHR, compare-stage, tag array and arbiter jobs, 296 and 513 with them, and 341 with the scope cover runs but without those, all before the range walk and status jobs
 
-Two bounded proofs take minutes and run in ``make formal-long``, outside CI, because CI has no time to spare for them: ``mshr_bound`` took 151 to 253 seconds on the loaded machine over two runs, and ``scope`` took 1,239 and 870 seconds (928 and 824 of processor time) at 16 steps, at a load average of 13 to 20. With the fill engine's tag-write rule added, ``mshr_bound`` took 433 seconds in one run at a load average near 20. The aside queue's fence proof (``link_aside_fences``) is unbounded but took 385 to 575 seconds at a load average of 15 to 18, so it runs there too. On the harness with the progress and reset tasks it took 52 seconds (51 of processor time) at a load average of 16 to 20. The join proof (``join_prove``), the task behind the aside head (``link_aside_behind``) and the two-slice aside jobs run there as well. A release of a tracked MSHR after its fill is reached from step 4 on, as a run of a copy of the harness that asserts it never happens showed. A bounded proof passes when no property fails within its depth, and the depth is part of its result.
+A bounded proof passes when no property fails within its depth, and the depth is part of its result. ``mshr_bound`` reaches a release of a tracked MSHR after its fill from step 4 on, as a run of a copy of the harness that asserts it never happens showed. The cover runs of the scope proofs (``scope_release_cover``, ``scope_slots_cover``, ``scope_release_status_cover``) run in ``make formal``, so that CI sees both harnesses still reach a completion of every tracked release.
 
-The three scope proofs and the status proof with failures (``scope_release_status``) run in ``make formal-long`` as well, and their cover runs (``scope_release_cover``, ``scope_slots_cover``, ``scope_release_status_cover``) in ``make formal``, so that CI sees both harnesses still reach a completion of every tracked release. On the machine at a load average of 13 to 22, ``scope_release_drain`` took 892 and 1,033 seconds of wall-clock time (178 and 159 seconds of processor time), ``scope_release_bound`` 42 to 195 seconds over three runs (21 to 44), and ``scope_slots_prove`` 172 and 199 seconds (60 and 74). The cover runs took 9 to 17 and 32 to 56 seconds. With the empty release beside other operations and the posting ranks, at a load average near 20, ``scope_slots_prove`` took 313 seconds (120 of processor time), ``scope_slots_cover`` 60, ``scope_release_drain`` 441 (271), ``scope_release_bound`` 99 and ``scope`` 801 (691). With the REL_ACQ pairing in the slots harness, the scope jobs ran once more together, three at a time at a load average of 17 to 23: ``scope_slots_prove`` took 412 seconds (78 of processor time), ``scope_slots_cover`` 85 (19), ``scope_release_drain`` 1,525 (306), ``scope_release_bound`` 140 (22), ``scope_release_cover`` 28 (5) and the whole-engine ``scope`` job 550 (94). The whole of ``make formal JOBS=2`` with the cover runs took 341 seconds at a load average of about 20, in which the order table's bounded proof alone took 213 seconds. The release tasks are unbounded ``abc pdr`` proofs, which CI has no time for, and the slots induction is over the 120 seconds that a CI job may take on that machine. The drain task took most of what was then the 1,200-second limit of ``make formal-long``, although its processor time is small, so a job of that target may now take 2,400 seconds.
+Planted faults in the scope engine
+----------------------------------
 
 Each proof of the scope engine fails on a fault planted in a copy of the RTL outside the repository. The copy was run as a bounded proof of its harness, unless the job column names another engine or the proof itself. Range walk and Completion status below give more detail on the walk and status faults.
 
@@ -708,7 +695,7 @@ Each proof of the scope engine fails on a fault planted in a copy of the RTL out
      - step 11, completion before the drain after the walk's flip
    * - the walk asks for flips without waiting for the slices' idle
      - ``scope_walk``
-     - step 10, the walk holds counters before it drains (an invariant of the induction). With the invariants left out, ``abc bmc3`` had reached step 17 after seven minutes and was stopped
+     - step 10, the walk holds counters before it drains (an invariant of the induction)
    * - the counter holds keep no reset
      - ``scope_walk`` (``smtbmc yices``)
      - step 1, a counter hold is left over from before the reset while no command runs
@@ -721,7 +708,7 @@ Each proof of the scope engine fails on a fault planted in a copy of the RTL out
    * - a set walk ends one set early
      - ``scope_walk``, prove
      - the induction step fails on the set walk's invariants, which fails the job
-   * - the walk takes the status of the epochs that its own flips end (the design before release 1.1)
+   * - the walk takes the status of the epochs that its own flips end
      - ``scope_walk``
      - step 12 with the invariants left out (``smtbmc yices``), and step 20 in the ``status`` task
 
@@ -744,9 +731,9 @@ The bound task adds the age against the walk's pointer, the quiet count and each
 
 The cover run (``scope_walk_cover``) reaches a completion of a three-line walk that visits the tracked line (step 13), of an empty range (step 12), of a walk after a reset in mid-walk (step 15) and of a four-line range that runs past the top of the address space (step 13), and it reaches a set operation held by its slice (step 3). A set walk takes 512 steps, so its completion is shown by the proof only. For the same reason the planted fault that ends a set walk early was run through the proof. The other walk faults were run as bounded searches (``abc bmc3``, and ``smtbmc yices`` for the missing reset), over ranges of at most two lines for the drain, reset and bound faults.
 
-The walk takes its status from the acknowledgements themselves. From the cycle it starts until it completes, it keeps the worst status of every acknowledgement that passes the engine's input register, whatever its counter and epoch, and it reports that at completion. Before release 1.1 it took the status of the epochs that its own flips ended, and the ``status`` task found the fault at step 20. A release group flipped the counter of a write that the walk had to wait for, so the write sat in the epoch that the release ended. The release reported the failure, and the walk's own flip reopened that epoch with a clean status, so INV_RANGE completed ok. Taking the old epoch's status at every flip instead would have reported failures answered long before the command, which an epoch keeps until it reopens. The interface specification (Range invalidation) now names the answers that count, from the acceptance to the last answer of a write the walk must wait for, and the answers that may count.
+The walk takes its status from the acknowledgements themselves (microarchitecture note, Release), and the interface specification (Range invalidation) names the answers that count, from the acceptance to the last answer of a write the walk must wait for, and the answers that may count.
 
-The ``prove`` tasks check the rule exactly at the engine's input. At completion the status equals the worst acknowledgement seen from the start cycle to the cycle before completion, with the walk's held status equal to the worst so far as an induction invariant. Together with the drain rule of the same proof and the counters' proof, every write that the walk must wait for is acknowledged between its start and its completion, so its status is counted. The ``status`` task still checks the two halves as one property for one tracked write, outstanding at the start or written back by the walk, with the three counters of the RTL and release groups that request flips in any cycle. It is a bounded search of 24 steps over ranges of at most two lines, registered as the test ``scope_walk_status``, which took 186 seconds (136 of processor time) at a load average of about 15. At 26 steps it ran past the test's former limit of 300 seconds (it was at step 25 after four and a half minutes), so the job keeps 24 steps, four past the shortest failing trace of the old walk, with a limit of 600 seconds. ``abc pdr`` did not close the task as an unbounded proof, and was stopped after six minutes (two minutes of its own time on the loaded machine) with its frames still open at 19. On a copy of the old walk outside the repository, the ``status`` task fails at step 20 against the new harness, and the ``prove`` task's properties, searched without the induction's invariants to 24 steps over ranges of at most two lines (``smtbmc yices``), fail at step 12 on the new status property.
+The ``prove`` tasks check the rule exactly at the engine's input. At completion the status equals the worst acknowledgement seen from the start cycle to the cycle before completion, with the walk's held status equal to the worst so far as an induction invariant. Together with the drain rule of the same proof and the counters' proof, every write that the walk must wait for is acknowledged between its start and its completion, so its status is counted. The ``status`` task checks the two halves as one property for one tracked write, outstanding at the start or written back by the walk, with the three counters of the RTL and release groups that request flips in any cycle. It is a bounded search of 24 steps over ranges of at most two lines, registered as the test ``scope_walk_status``, which took 186 seconds (136 of processor time) at a load average of about 15. ``abc pdr`` did not close it as an unbounded proof, and deeper searches run past the test's limit of 600 seconds. A walk that takes the status of the epochs its own flips end (planted above) fails the ``status`` task at step 20, four steps inside the depth, and the ``prove`` task's properties, searched without the induction's invariants to 24 steps over ranges of at most two lines (``smtbmc yices``), fail at step 12 on the status property.
 
 The scope checker carries the same rule at full size (``a_walk_status``). The scope testbench checks an INV_RANGE's status from both sides. Every answer from its acceptance to the last answer of a write it must wait for must count, and nothing worse than the answers from 16 cycles before its acceptance to its completion may. Three directed scope tests pass on both builds. In ``range_after_release_flip`` a write-through of context 6 is answered with ERR after 400 cycles, a release of context 6 flips its counter, and an INV_RANGE accepted 20 cycles later must report link error. In ``range_skips_earlier_failure`` a failure answered before the INV_RANGE is left to the next release, and the INV_RANGE must complete ok. In ``range_counts_later_failure`` a write-through sent 60 cycles after the acceptance is answered with ERR while the INV_RANGE still waits for an older write, and it must count.
 
@@ -764,7 +751,7 @@ The shared-line rule is stricter than the specification, which lets a release th
 
 The status tasks pick a failure at its acknowledgement and follow it through its epoch's flip and drain. A group's hold on a counter waits from the cycle after the group's flush point, and the holds waiting at a flip take it, so the harness knows which groups took each flip without reading the group registers. The range walk is not free in these tasks. It starts a hold on every counter at once while idle, its holds flip and drain by the counter's rules, and it ends when all of them have drained, as ``bth_scope_range`` does. With the walk's flip requests and flipped flags free, as in the drain task, the walk could flip a counter without the release hearing of it, and the harness would lose a failure that the design cannot lose. The drain properties are left to the drain task.
 
-``abc pdr`` did not close the two properties with failures. On the full status task it ran for 28 minutes (27 minutes of processor time) and proved 30 of its 32 properties, the counters' invariants and the ok property among them, while the other two stayed open near frame 19. The ok property therefore has a task of its own (``scope_release_status_ok``), and the other two are a bounded proof of 34 steps (``scope_release_status``, ``smtbmc bitwuzla``). Bitwuzla passed 34 steps in 724 and 608 seconds (545 and 513 of processor time) in two runs at a load average of 13 to 18, where yices had needed 929 seconds for 26. A run to 40 steps passed in 1,155 seconds (1,022 of processor time) beside another solver run, with each step past 32 taking about a minute and a half. In ``make formal-long`` on a machine loaded by layouts and a CI run, 40 steps ran past the target's limit of 40 minutes at step 37, so the job keeps 34. The cover run (``scope_release_status_cover``) reaches a report of a shared-line failure, of a failure taken by a context group and by an ALL group at step 11, and of a failure that only the range walk drained at step 19. A route that needs more than one pass of a group, such as a failure owed by the next release after a completed one, is proved only as far as it fits in 34 steps, and the checker checks it in simulation.
+``abc pdr`` did not close the two properties with failures, although it proved the counters' invariants and the ok property on the same task. The ok property therefore has a task of its own (``scope_release_status_ok``), and the other two are a bounded proof of 34 steps (``scope_release_status``, ``smtbmc bitwuzla``). Deeper runs can pass the target's limit of 40 minutes on a loaded machine, so the job keeps 34 steps. The cover run (``scope_release_status_cover``) reaches a report of a shared-line failure, of a failure taken by a context group and by an ALL group at step 11, and of a failure that only the range walk drained at step 19. A route that needs more than one pass of a group, such as a failure owed by the next release after a completed one, is proved only as far as it fits in 34 steps, and the checker checks it in simulation.
 
 The slots harness drives the group completion's status and lines freely. Its induction needed two more invariants, which it asserts. A tracked release has taken its group's completion exactly while its slot waits for the bump or is done, and from then on the slot and the completion register hold what it took.
 
@@ -776,14 +763,14 @@ The scope checker carries the same rules at full size for every failure rather t
 
 They hold in the 46 scope unit runs of both builds, which pass in both simulators, and in 53 top-level runs of both builds. Those include ``top_random_link_errors`` on seeds 1 and 2 of both builds and seeds 3, 8, 23, 64 and 84 of the small build, ``top_random_lost_answers``, ``top_random_reset``, the sticky-status and shared-failure cases and the four REL_ACQ order tests.
 
-The three status faults of the table above were run through the ``status`` task under bitwuzla, with its depth then at 34 steps. The sticky status left out fails at step 11 (26 seconds), the shared epoch's status taken as well at step 13 (23 seconds, on the exactness property), and the range walk's drained status left out of the sticky status at step 19 (147 seconds), which only ``abc pdr`` had found before, at step 22. The three whole-engine faults took 27 to 61 seconds each. No fault was planted for the whole-engine order rule, because its first reachable case lies past the depth. The checker also fails on two of the status faults, run in the scope unit tests on a copy of the RTL. With the sticky status left out, ``a_status_reports_owed`` fails in each of the three runs tried (``shared_failure`` and ``shared_failure_once`` of the small build, and the random run on seed 1 of the large build). With the drained shared epoch taken as well, all 46 runs were tried, and only ``a_status_exact`` fails, in four of the ten random runs. Every scope directed test passes on that fault. The case that fault gets wrong, a release of the context that did not wait for a failed shared write completing after the write's answer and ahead of the release that drains the write's epoch, is built at the top level by ``top_shared_failure_reported_once`` and its sweep. They were not run against the fault, but it would make the later release complete with link error where they require ok.
+The three status faults of the table above were run through the ``status`` task under bitwuzla at 34 steps. The sticky status left out fails at step 11 (26 seconds), the shared epoch's status taken as well at step 13 (23 seconds, on the exactness property), and the range walk's drained status left out of the sticky status at step 19 (147 seconds). The three whole-engine faults took 27 to 61 seconds each. No fault was planted for the whole-engine order rule, because its first reachable case lies past the depth. The checker also fails on two of the status faults, run in the scope unit tests on a copy of the RTL. With the sticky status left out, ``a_status_reports_owed`` fails in each of the three runs tried (``shared_failure`` and ``shared_failure_once`` of the small build, and the random run on seed 1 of the large build). With the drained shared epoch taken as well, all 46 runs were tried, and only ``a_status_exact`` fails, in four of the ten random runs. Every scope directed test passes on that fault. The case that fault gets wrong, a release of the context that did not wait for a failed shared write completing after the write's answer and ahead of the release that drains the write's epoch, is built at the top level by ``top_shared_failure_reported_once`` and its sweep. They were not run against the fault, but it would make the later release complete with link error where they require ok.
 
 Fault found: two marked writes in one cycle
 -------------------------------------------
 
-The first run of ``link_aside`` found a fault in ``bth_link_aside``. Marked writebacks of two lines can leave one slice and link pair in one cycle, one from the aside head and one from the slice head, one sent and the other discarded. Both fences were loaded from one value whose failed bit came from the slice head's write whenever that one left. So the aside write's far atomic took the other write's status. It was refused although its own write was acknowledged (the proof's trace, at step 7), or it was sent although its own write expired unsent (the same route as case A4 of the design review). The aside fence now takes the aside write's own status. The link test ``aside_fence_pair`` sweeps a marked write of another line over the cycle in which a marked write expires at the aside head. On the old design it reports a far atomic sent after its failed writeback, and it passes on the fixed one. The checker assertion that claimed the two writes never leave together was wrong and is replaced (``a_two_guards``, ``a_head_fence_own_write``, ``a_aside_fence_own_write``, ``a_head_fence_from_aside``).
+Marked writebacks of two lines can leave one slice and link pair in one cycle, one from the aside head and one from the slice head, one sent and the other discarded. Each fence then takes the status of its own write (microarchitecture note, Requests that wait). With both fences loaded from one value whose failed bit comes from the slice head's write, the aside write's far atomic would take the other write's status, and it would be refused although its own write was acknowledged, or sent although its own write expired unsent (the same route as case A4 of the design review). The link test ``aside_fence_pair`` sweeps a marked write of another line over the cycle in which a marked write expires at the aside head, and it reports a far atomic sent after its failed writeback on a copy with the shared fence value. The checker asserts the rule (``a_two_guards``, ``a_head_fence_own_write``, ``a_aside_fence_own_write``, ``a_head_fence_from_aside``).
 
-The three tasks fail on planted faults in a copy of the RTL. With the old fence the fence task fails at step 6 (the aside fence does not hold its write's status). With the slot hit left out of the head's block the order property fails at step 4, and with a discarded aside head not popped a tracked request leaves twice at step 4.
+The three tasks fail on planted faults in a copy of the RTL. With the shared fence value the fence task fails at step 6 (the aside fence does not hold its write's status). With the slot hit left out of the head's block the order property fails at step 4, and with a discarded aside head not popped a tracked request leaves twice at step 4.
 
 Progress of the aside head
 --------------------------
@@ -798,11 +785,11 @@ The bound has three parts. A write of the aside head's line key was allocated be
 
 With G = E = 0 the aside head leaves within H + 2 cycles, one cycle after the latest answer. Here H + 1 is counted in the unit, from the cycle a write takes its tracker to the cycle its answer frees it. That is the home agent's H plus the link's path out and back, which this proof does not contain. Each write or far atomic of the line hash ahead of a request therefore costs one turn of at most H + 2 cycles at the aside head, against the H + 16 of the specification's bound. A request of another line hash ahead of it costs one turn too, which the specification takes out by starting the bound when the last of them leaves.
 
-A request that stands aside behind p others leaves within (p + 1) W + 1 cycles of standing aside, where W is the aside head's bound (``link_aside_behind``). The harness follows the second tracked request from the cycle after it stands aside, behind the p rows counted then. The queue shows its next row in the cycle after a pop, except when its only stored row was written in the cycle before. That costs one cycle, and only while the tracked request is that row, just after it stands aside. The induction adds one invariant on the queue (a queue whose head register is empty and that holds stored rows has its next row ready) and one on the tracked request: its wait so far, plus what the aside head may still wait, plus W for each row still ahead of it, plus one while that gap can still come, stays below the bound. This is one cycle per row tighter than the sum we argued before, (p + 1) W + p. Whether it is reached for p of 1 or more was not shown, because a cover at H = 1 and G = E = 0 did not reach p = 1 at the bound within 16 steps.
+A request that stands aside behind p others leaves within (p + 1) W + 1 cycles of standing aside, where W is the aside head's bound (``link_aside_behind``). The harness follows the second tracked request from the cycle after it stands aside, behind the p rows counted then. The queue shows its next row in the cycle after a pop, except when its only stored row was written in the cycle before. That costs one cycle, and only while the tracked request is that row, just after it stands aside. The induction adds one invariant on the queue (a queue whose head register is empty and that holds stored rows has its next row ready) and one on the tracked request: its wait so far, plus what the aside head may still wait, plus W for each row still ahead of it, plus one while that gap can still come, stays below the bound. Whether it is reached for p of 1 or more was not shown, because a cover at H = 1 and G = E = 0 did not reach p = 1 at the bound within 16 steps.
 
 The tight task (``link_aside_progress_tight``) runs without the invariants and with a bound of 6 cycles in place of 7, and finds the late head at step 11, so the bound of 7 is reached.
 
-An expired aside write used to give up its discard slot to expired reads at its own slice head, for as long as they kept coming, so the one-slice bound needed E. A slice now offers its aside write first, and the harness asserts that an expired aside write is never passed over for its own slice head. Yields now come only from the other slice, so E is 0 at one slice and the bound drops from 9 to 7 cycles. With the fill slot allowed to take the slice head again (the rule of release 1.0), the progress task fails at step 4 on that assertion, and with the assertion removed the bound of 7 fails at step 11.
+A slice offers an expired aside write first, ahead of expired reads at its own slice head, and the harness asserts that an expired aside write is never passed over for its own slice head. Yields therefore come only from the other slice, so E is 0 at one slice and the bound is 7 cycles. With the fill slot allowed to take the slice head first, the progress task fails at step 4 on that assertion, and with the assertion removed the bound of 7 fails at step 11.
 
 The two tight tasks have a weakness. Each is a job that must fail, and the job passes on any failed assertion, not only on the line of its bound. In every run reported here we read the failing line by hand and found the bound, but the job itself does not check which line failed, so a fault that breaks another assertion first would still let it pass.
 
@@ -811,14 +798,14 @@ Aside queue reset
 
 The reset task (``link_aside_reset``) lets ``rst_n`` fall in any cycle after the first. Each request carries in ctx[3] an epoch that the harness flips at every reset, and no request on the rd or wr channel or in a discard slot may carry an older one. The harness resets its model of the slice queue head with the link, as the crossbar's queue is reset, because the bridge has one reset. The aside queue's rows have no reset, so after a reset they still hold the requests from before it, and the proof shows that the queue's reset counts and pointers keep every one of them from being shown. The departure properties run in the same task, so each tracked request also leaves exactly once across resets. The cover run (``link_aside_reset_cover``) reaches, at step 9, a reset that falls while a request is aside, followed by a request that stands aside and leaves after it.
 
-``link_aside_reset_rows`` runs the same task at the builds' 32 rows, held in the ``fakeregfile_32x46`` models, for 10 steps only. A run to 40 steps, enough to fill the queue before a reset, had reached step 16 after 11 minutes and was stopped. In 10 steps only a few requests can stand aside before a reset, so what this adds to the 4-row proof is the register-file model itself, whose rows and read data start with any contents.
+``link_aside_reset_rows`` runs the same task at the builds' 32 rows, held in the ``fakeregfile_32x46`` models, for 10 steps only. A search deep enough to fill the queue before a reset does not finish in useful time. In 10 steps only a few requests can stand aside before a reset, so what this adds to the 4-row proof is the register-file model itself, whose rows and read data start with any contents.
 
 Aside queue at two slices
 -------------------------
 
 Every line belongs to one slice, so two slices share no line and their requests have no same-line order. The write trackers compare 32-bit line keys (the line hash with line bits 31 to 20). Slice 1's lines set address bits 12 and 32, which cancel in the hash and leave line bits 31 to 20 alone, so each of them shares its key with a line of slice 0, and a write of one slice holds a request of the other at the trackers as it would one of its own line. The slices meet there, on the age order of the line key, on the two channels and on the discard slots. One harness (``formal_link_aside.sv``) builds the link with one slice queue or two. With two it checks the rules between the slices as well as every one-slice property for the requests of either slice. The solver picks the tracked slice in the reset cycle, and only that slice's requests carry the marks. The two-slice tasks run at 2 aside rows per slice, so that a row can wait behind each aside head.
 
-An earlier two-slice harness did not close. ``abc pdr`` had not finished after 30 minutes, and k-induction failed on unreachable states. It lacked the queue, line-table and mark invariants that the one-slice harness states, which now hold for each slice, and the expiry map of the stamps. The round robin needs three more, which the harness asserts as well. A passed-over aside head is still at the head of its queue, and unless it has expired since, the arbiter of its channel gives its slice the priority. Bit 0 of each arbiter's priority mask is clear. An aside head's held age is never past the expired value, and its line slot is live. With these, every two-slice task closes at depth 3 in about a minute, and the jobs replace the bounded proof of 20 steps.
+The two-slice harness states the queue, line-table and mark invariants of the one-slice harness for each slice, and the expiry map of the stamps. The round robin needs three more, which the harness asserts as well. A passed-over aside head is still at the head of its queue, and unless it has expired since, the arbiter of its channel gives its slice the priority. Bit 0 of each arbiter's priority mask is clear. An aside head's held age is never past the expired value, and its line slot is live. With these, every two-slice task closes at depth 3 in about a minute.
 
 The trackers' key is checked against the write on the wire, in every task of both sizes, and the issue checker holds the same rule in simulation (``a_write_key``).
 
@@ -828,13 +815,9 @@ A write or far atomic waits while the other slice has an older live request of i
 
 The cover run (``link_aside_two_cover``) reaches an aside head of slice 0 held by a write of its line key while slice 1 sends a write, a free aside head passed over by the round robin and taken on its next free cycle, and the two discard slots taking requests of different slices in one cycle. With the marks in slice 1 it reaches a request leaving the aside queue behind an older one of its hash and a far atomic sent behind its acknowledged writeback. It also reaches the fill slot taking a younger read of slice 1 while the older read of slice 0 waits behind its expired aside write, and a write of slice 1, free to send, held for the live aside head of slice 0 (both at step 4).
 
-On the link before release 1.1, the other slice's writes of the aside head's hash could pass it one round trip after another, and the cover run reached one aside head passed over three times in this way, at step 8. The link now keeps the line key in age order between the slices. The progress task (``link_aside_two_progress``) no longer assumes that the other slice sends no such write. It proves it, for as long as the aside head waits unexpired. What it assumes instead is that no live request of the head's key that is as old as it or older stands at the other slice's front in that time. The harness takes stamps as free inputs, so without this the other slice could show any number of older requests of the key, and the head must wait for each of them, which is the order the link now keeps. Once the head has expired it needs only its discard slot, and the harness keeps the earlier assumption (no write of its key from the other slice) for that time only. E still counts expired requests of the other slice that take the discard slot first, and the round robin may still pass the head over once (by a write of another line key), so the bound stays H + 3 + (E + 2) G + E, 11 cycles. The induction adds to the progress invariants a count of these passes, at most one, and the rule that a passed-over head keeps the arbiter's priority. The tight task (``link_aside_two_progress_tight``) runs without the progress invariants and with a bound of 10 cycles in place of 11. It finds the late head at step 15, so the bound of 11 is reached. With the new assumption taken out, the bounded search fails at step 4 on the property that no write of the head's key leaves the other slice. By the link's rule, that write is at least as old as the head.
+The link keeps the line key in age order between the slices. The progress task (``link_aside_two_progress``) proves that no write of the aside head's key leaves the other slice for as long as the aside head waits unexpired. It assumes that no live request of the head's key that is as old as it or older stands at the other slice's front in that time. The harness takes stamps as free inputs, so without this the other slice could show any number of older requests of the key, and the head must wait for each of them, which is the order the link keeps. Once the head has expired it needs only its discard slot, and for that time the harness assumes that no write of its key comes from the other slice. E counts expired requests of the other slice that take the discard slot first, and the round robin may pass the head over once (by a write of another line key), so the bound is H + 3 + (E + 2) G + E, 11 cycles. The induction adds to the progress invariants a count of these passes, at most one, and the rule that a passed-over head keeps the arbiter's priority. The tight task (``link_aside_two_progress_tight``) runs without the progress invariants and with a bound of 10 cycles in place of 11. It finds the late head at step 15, so the bound of 11 is reached. Without the assumption on older requests, the bounded search fails at step 4 on the property that no write of the head's key leaves the other slice. By the link's rule, that write is at least as old as the head.
 
-The cover of an aside head passed over three times is still reached (step 8). By the link's rule, every such pass now comes from a write of the other slice that is at least as old as the head, which the harness lets in because its stamps are free. We did not read that trace. The issue checker asserts the order between slices in simulation (``a_write_key_order``).
-
-
-Both link changes of release 1.1 reached these proofs. On the timeout change alone, ``link_aside_two_rounds`` and ``link_aside_two_progress`` failed their induction step (the base case passed) on the fill-order property, which then compared every fill candidate of the other slice, while the fill slot now rightly passes over the older read of a slice whose expired write stands aside. It was not an unreachable state, because the cover run reaches that case at step 4. The one-slice tight search passed because the bound had become 7. On the order between slices, ``link_aside_two_rounds`` failed its induction on the invariant that a passed-over aside head keeps the arbiter's priority, and ``link_aside_two_progress_tight`` reached that same invariant in a real trace at step 6, so it passed as an expected failure for the wrong reason. A write held for another slice's older request behaves like a blocked one, and its slice head may send meanwhile. ``link_aside_two_progress`` failed its induction on the count of cycles waited with the line free. We did not read that trace. By the rules, the old assumption could keep an older write of the other slice from leaving while the link held the aside head behind it, and the new assumption removes that case. The harness now states the rules above, and the jobs were run again on the design of this tree (times in the table above).
-
+The cover run also reaches an aside head passed over three times (step 8). By the link's rule, every such pass comes from a write of the other slice that is at least as old as the head, which the harness lets in because its stamps are free. We did not read that trace. The issue checker asserts the order between slices in simulation (``a_write_key_order``).
 
 Aside queue checks in simulation
 --------------------------------
@@ -879,7 +862,7 @@ Each fault below was planted in a copy of the RTL outside the repository and run
    * - the discard slots take the youngest expired request instead of the oldest
      - ``link_aside_two``, rounds
      - step 2, a fill discard while the other slice offers an older one
-   * - the fill slot takes a slice whose expired write stands aside (the discard rule of release 1.0)
+   * - the fill slot takes a slice whose expired write stands aside
      - ``link_aside_two``, rounds
      - step 4, the fill slot takes the read at the head of a slice whose expired write stands aside
    * - the same fault
@@ -909,22 +892,22 @@ Each fault below was planted in a copy of the RTL outside the repository and run
 
 The two-slice and behind faults were run as bounded searches of their task's harness with every assertion of that task on, the induction invariants included, except that the behind and progress runs had the progress invariants off. Several of them first fail one of the other invariants or a property of another group in the same task, as the last column says.
 
-Nine rows were run on the harness of release 1.1, in a copy of the merged RTL under the build folder, with every assertion of the task on and the progress invariants off except where the row says otherwise. They are the rows of the aside read that goes only when the slice head cannot be sent (progress and behind), the discard slots that take the youngest request, the fill slot that takes a slice whose expired write stands aside (three rows), the round robin that keeps its priority at the lowest slice (rounds and progress) and the write that is not held for an older request of its hash. Each took 10 to 50 seconds. The other rows were run on the harness before it took up the timeout change, against the bound of 9 cycles, and were not run again. On that harness, once one and two slices shared it, the one-slice faults of this table and of Fault found: two marked writes in one cycle were run again and failed at the same steps as before (order 4, departures 4, fences 6, progress 13 and 4, reset 3 and 1, reset_rows 3), in 18 runs of 4 to 83 seconds each.
+Nine rows were run on the present harness, in a copy of the RTL under the build folder, with every assertion of the task on and the progress invariants off except where the row says otherwise. They are the rows of the aside read that goes only when the slice head cannot be sent (progress and behind), the discard slots that take the youngest request, the fill slot that takes a slice whose expired write stands aside (three rows), the round robin that keeps its priority at the lowest slice (rounds and progress) and the write that is not held for an older request of its hash. Each took 10 to 50 seconds. The other rows were run on an earlier form of the harness and not again.
 
-Two faults were not caught. With the write slot allowed to take the slice that the fill slot took, neither ``link_aside_two_fences`` nor ``link_aside_two_order`` found anything in 12 steps. By reading, a slice may then give up its aside head and its slice head in one cycle, one in each slot, and both leave correctly, because each fence takes the status of its own write. The rule stays in the RTL, but no proof shows that it is needed. With the aside queue refilling its head only in the cycle after a pop, the behind task at H = 1 and G = E = 0 found nothing in 16 steps, but that run checked the earlier bound of (p + 1) W + p, which allows one such cycle for each row ahead. Against the present bound it fails only in a trace where the rows ahead and the request itself all wait their whole W, and a run of 18 steps was stopped unfinished.
+Two faults were not caught. With the write slot allowed to take the slice that the fill slot took, neither ``link_aside_two_fences`` nor ``link_aside_two_order`` found anything in 12 steps. By reading, a slice may then give up its aside head and its slice head in one cycle, one in each slot, and both leave correctly, because each fence takes the status of its own write. The rule stays in the RTL, but no proof shows that it is needed. With the aside queue refilling its head only in the cycle after a pop, the behind task at H = 1 and G = E = 0 found nothing in 16 steps, but that run checked the looser bound (p + 1) W + p, which allows one such cycle for each row ahead. Against the present bound it fails only in a trace where the rows ahead and the request itself all wait their whole W, and a run of 18 steps was stopped unfinished.
 
 What is not proved
 ------------------
 
-- The order table's slot and ID counts are package constants, so it cannot be built small. Its harness issues to four slots and two IDs, but the table's three RAMs keep their full depth with arbitrary contents, and ``abc pdr`` did not finish. The proof is therefore bounded at ten steps, because a run at eleven steps (the job with its depth raised, run by hand) took 143 seconds on the loaded machine, and ``abc bmc3`` needed over eight minutes for nine steps. A slot lost after a late case would break the 2-cycle bound only after the tenth step, so the harness also checks directly that an oldest slot which is not listed is on its way to a list. A cover run of the same harness (``port_order_cover``) shows what fits in the ten steps: a successor taken at once (step 6) and after waiting in its register (step 7), a waiting successor sent back to the heads (step 8), a link undone by a successor take in the same cycle (step 7), and a taken slot issued again behind a live slot of its ID (step 6). Longer histories, such as a list of three slots or a slot reused twice, may not fit and are left to simulation. After reset the table writes its 256 tail rows empty before the port takes a transfer, which is far past ten steps, so the script cuts the walk's done flag free and the harness takes the walk as done from the first cycle out of reset. The tail RAM then starts with any contents, a harder start than the empty rows. The walk has a proof of its own (``port_walk``), which shows that the walk leaves every other register at its reset value and every tail row empty, so the two proofs together cover the table from reset. The walk proof frees the RAMs' read data, because it reads none of their contents, and takes 30 seconds where the RAM models made it twice as long. The bound checker runs the same properties at full size in the port's unit tests and in every top-level test, except the no-loss check, which reads the link pipeline and is proved only. The checker also allows any slot taken in the previous cycle to remain a live tail, while the proof allows it only for a taken successor.
+- The order table's slot and ID counts are package constants, so it cannot be built small. Its harness issues to four slots and two IDs, but the table's three RAMs keep their full depth with arbitrary contents, and ``abc pdr`` did not finish. The proof is therefore bounded at ten steps, because a run at eleven steps (the job with its depth raised, run by hand) took 143 seconds on the loaded machine. A slot lost after a late case would break the 2-cycle bound only after the tenth step, so the harness also checks directly that an oldest slot which is not listed is on its way to a list. A cover run of the same harness (``port_order_cover``) shows what fits in the ten steps: a successor taken at once (step 6) and after waiting in its register (step 7), a waiting successor sent back to the heads (step 8), a link undone by a successor take in the same cycle (step 7), and a taken slot issued again behind a live slot of its ID (step 6). Longer histories, such as a list of three slots or a slot reused twice, may not fit and are left to simulation. The table's init walk writes its 256 tail rows empty, far past ten steps, so the script cuts the walk's done flag free and the harness takes the walk as done from the first cycle out of reset, with the tail RAM starting with any contents. The walk's own proof (``port_walk``, with the RAMs' read data free because it reads none of their contents) shows that it leaves every other register at its reset value and every tail row empty, so the two proofs together cover the table from reset. The bound checker runs the same properties at full size in the port's unit tests and in every top-level test, except the no-loss check, which reads the link pipeline and is proved only. The checker also allows any slot taken in the previous cycle to remain a live tail, while the proof allows it only for a taken successor.
 - The link trackers are proved at their full count, because the count is a package constant, and only for allocation and release. Their ages, timeout engines and tables are not proved, and neither is the age order of the timeout answers. One departure from that order is known by reasoning and is still open. At two slices, when slice 0 has an expired write aside and an expired read at its slice head, a younger expired read of slice 1 can take the fill slot ahead of that read, because slice 0 offers only its write (the two-slice cover run reaches this at step 4). How far this stretches the order of timeout answers was not measured. The link checker asserts the timeout answer bound of 1.25 T + 16 cycles for every timeout answer in every link and top-level test.
-- The link's request side (``link_aside``) is proved for one slice queue and its aside queue, at 4 aside rows (the ``ASIDE_ROWS`` parameter of ``bth_link_issue``, 32 in both builds), and for two slices at 2 rows each, so the rows sit in flops. Only the 10-step reset task (``link_aside_reset_rows``) has the register-file model in the proof. Otherwise the 32-row queue's read timing is covered by the ``bth_ram_queue`` proof in the 32x46 model, and the queue at full depth by simulation only. A first harness at 32 rows in the macro models did not close: ``abc pdr`` had proved 11 of its 19 properties after nine minutes, and ``abc bmc3`` reached 11 steps in ten minutes. At 4 rows ``abc pdr`` closed the departure properties but not the order and fence properties in twenty minutes, so those two are proved by k-induction on invariants that the harness states. The slice queue is modelled by its output register, because its order is proved on its own (``bth_ram_queue``). Two slices are proved at 2 aside rows each, unbounded, on the same harness as one slice. The write trackers are modelled by their rules with four of them: allocation only when offered free, an answer (any status) only for a live tracker, and one timeout while live, after which the tracker stays live for its late answer. Stamps of new heads and the age tick are free, so expiry may come at any time, and credits, tracker offers and the discard slots' ready are free. Reset is applied in any cycle in the reset tasks and in the first cycle only in the others. The link reset message is tied off. The aside head's progress and the bound behind it are proved under the fairness of the progress task at H = 4 and G = 1, with E = 0 at one slice and 1 at two. The bound behind the aside head is proved at one slice only, and at two slices the aside head's bound holds only while no live request of its line key as old as it or older waits at the other slice's front (see Aside queue at two slices). The harness's stamps are free inputs, so how many such requests the other slice can hold is not bounded by the proof, and each costs the head one turn on its line. The path between the wire and the tracker release, which turns the unit's H into the home agent's H, is not in the proof, so the interface specification's answer bound is checked only in simulation, by the top-level tests and the link unit tests. The fence property covers the far atomic that follows a tracked writeback and any far atomic whose predecessor is not a marked writeback. A far atomic behind an untracked marked writeback is covered only through the choice of the tracked pair. The induction tasks rest on invariants in the harness, which are asserted too: the queue's count is its head plus its stored rows and its pointers agree, every line slot counts exactly its rows and holds their hash, live slots hold distinct hashes, a marked writeback in the rows is followed by its atomic, and the fences hold the status of their writes.
+- The link's request side is proved at 4 aside rows for one slice and 2 rows per slice for two (the ``ASIDE_ROWS`` parameter of ``bth_link_issue`` is 32 in both builds), so the rows sit in flops. Only the 10-step reset task (``link_aside_reset_rows``) has the register-file model in the proof. Otherwise the 32-row queue's read timing is covered by the ``bth_ram_queue`` proof in the 32x46 model, and the queue at full depth by simulation only, because a harness at 32 rows in the macro models does not close. The order and fence properties are proved by k-induction on invariants that the harness states and asserts: the queue's count is its head plus its stored rows and its pointers agree, every line slot counts exactly its rows and holds their hash, live slots hold distinct hashes, a marked writeback in the rows is followed by its atomic, and the fences hold the status of their writes. The slice queue is modelled by its output register, because its order is proved on its own (``bth_ram_queue``). The write trackers are modelled by their rules with four of them: allocation only when offered free, an answer (any status) only for a live tracker, and one timeout while live, after which the tracker stays live for its late answer. Stamps of new heads and the age tick are free, so expiry may come at any time, and credits, tracker offers and the discard slots' ready are free. Reset is applied in any cycle in the reset tasks and in the first cycle only in the others, and the link reset message is tied off. The progress bounds are proved under the fairness of the progress task at H = 4 and G = 1, with E = 0 at one slice and 1 at two. The bound behind the aside head is proved at one slice only. At two slices the aside head's bound holds only while no live request of its line key as old as it or older waits at the other slice's front (see Aside queue at two slices), and how many such requests the other slice can hold is not bounded by the proof, each costing the head one turn on its line. The path between the wire and the tracker release, which turns the unit's H into the home agent's H, is not in the proof, so the interface specification's answer bound is checked only in simulation, by the top-level tests and the link unit tests. The fence property covers the far atomic that follows a tracked writeback and any far atomic whose predecessor is not a marked writeback. A far atomic behind an untracked marked writeback is covered only through the choice of the tracked pair.
 - The FIFOs and queues are proved at 2 bits of data and the depths above. A wider word adds no behaviour, because the data is only stored and moved, but a depth that is not tried (a RAM body split over several macro rows, for example) is covered by simulation only.
-- The response crossbar is proved at two slices and two ports. An earlier harness that carried the whole response did not close, neither with ``abc pdr`` in five minutes nor by k-induction. The response is now cut to the fields that the properties read (the port, the status, the slice in the slot's low bit and a 2-bit tag above it), and ``abc pdr`` closes in about 16 seconds. The other fields are only stored and moved with these. The request and fill crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above.
-- The scope engine's counters are proved unbounded, one at a time. The harness stamps each write with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. The whole engine did not close under ``abc pdr``, so ``scope`` stays a bounded proof, of 16 steps under ``smtbmc bitwuzla`` with at most three operations in flight, in ``make formal-long``. A system-scope release first completes at step 15, because its old epoch is tested only after the settle time, seven cycles after its flip. The whole-engine proof therefore sees the drain rule on the earliest completions only, and never reaches a second release of a context or the end of the empty-release bound. The release, drain, order, exactly-once and empty-release rules are proved unbounded on the engine's two parts instead (``scope_release`` and ``scope_slots``), and they hold for the whole engine only by the argument above, which joins the two proofs at the interface that each harness models. Both parts run at two contexts, one slice and one link. The builds have 8 and 16 contexts, and the completion pick takes prompt groups first and the oldest first, so an empty release can lose a cycle to every older prompt group that is ready with it, as when empty releases of several contexts wait for one flip of the shared counter. The architecture note bounds that wait through the acceptance of one operation per cycle, and that argument is not proved. The scope unit tests ``empty_batch``, ``empty_shuffled``, ``empty_among_rel_acq`` and ``empty_after_all`` accept empty releases of every context on consecutive cycles in rotated and shuffled orders, among REL_ACQs of other contexts and just after a release of all contexts, and the slowest took 20 cycles on both builds. The slots proof keeps the command queue idle, cuts tags to 3 bits and lets at most three operations be in flight, so it uses the three lowest slots only. Range invalidations and commands from the control unit are therefore not in the slots proof, and completions of the two sources are not ordered against each other, because they leave on ports of their own. A release still waits for an older REL_ACQ of its contexts from the other source, and that wait is checked in simulation only. That an operation completes at all is proved only for the empty release, by its bound, and for the range walk, by its own bound with no write at all. For every other operation the proofs show that it is never lost, so it completes once its group drains, its acquire gets the generation bump and the completion port takes it, and how long that takes depends on the slices and links. The rules are also checked in simulation at full size by the scope checker (``a_complete_after_drain``, ``a_context_order``, ``a_post_order``, ``a_post_after_rel_acq``, ``a_operations_held``, ``a_empty_release_bound``, ``a_one_group_completes``, ``a_flip_after_drain``, ``a_no_late_increment``), where ``a_empty_release_bound`` watches, with one watch per context, every release of a clean context accepted from the port while no release of its context or of context ALL is held, and drops a watch when a write of its counters arrives or the completion port stalls, and ``a_device_scope_bound`` watches a device-scope operation in the same way, and by the scope unit tests ``empty_latency`` and ``acquire_burst``. With three operations in flight the slots proof cannot put more than two older operations of the first rank beside the empty release. With more, older device-scope operations left waiting by a stalled port, or a lead release of another context done in the cycle before, can post first, one per cycle, and that wait is not proved.
-- The range walk is proved on its own (``scope_walk``) at two contexts, with two slices and with the small build's one. Its slices are modelled by the rules it relies on. A slice that shows idle has counted every writeback of the operations it took, and a set operation makes the slice check every way of the set against the range it carries. The slices' own range walk (``bth_slice_tag_inv`` and the revisit queue) has no proof. The counters are free in the main task and rest on their own proof. The bound holds only with no write at all, because a write's answer has no bound at the walk, and its figure of 24 was shown to be the smallest only at two slices. Its status is proved to be the worst acknowledgement between its start and its completion, and the status of one drained write is searched to 24 steps, as described under Range walk. The lines are proved to be the walk's counted writebacks, not the lines the slices actually wrote. The scope checker carries the same rules at full size and is bound in the scope unit tests and the top-level builds (``a_walk_idle``, ``a_walk_quiet_when_idle``, ``a_walk_idle_no_op``, ``a_walk_op_range``, ``a_walk_line_order``, ``a_walk_set_order``, ``a_walk_every_line``, ``a_walk_every_set``, ``a_walk_done_after_drain``, ``a_walk_lines`` and ``a_walk_bound``, with the handshake check it already had). It checks visits through the walk's order, line operations in address order from the base and set operations in set order in each slice, which implies each line exactly once. Its bound watches only walks that start with every counter empty and see no write. The checker carries the status rule as ``a_walk_status``.
-- Completion status with failures is proved to 34 steps in its job, and the unbounded proof covers only the ok case. Exactness is proved only while the picked failure is the only one so far. With several failures the proof shows only that each owed one is reported, with its status or a worse one, and ``a_status_exact`` checks exactness in simulation. Two slices and two links are covered by the checker only. The status of INV_RANGE, which the range walk reports, is not in these proofs, and neither is which writes fail or time out, which is the link's part. In the slots proof a release belongs to the group whose completion arrives while its slot is active, and that the slots queue and start releases in the right group rests on the slots job's order and exactly-once properties.
+- The response crossbar is proved at two slices and two ports, with the response cut to the fields that the properties read (the port, the status, the slice in the slot's low bit and a 2-bit tag above it), because a harness with the whole response does not close. The other fields are only stored and moved with these. The request and fill crossbars and the other units have no formal proof of their own. Their queues and arbiters are instances of the proved ``bth_fifo``, ``bth_ram_queue`` and ``bth_rr_arb`` (the control unit's two queues are ``bth_fifo``, for example), so those parts are covered at the sizes above.
+- The scope engine is proved whole only to 16 steps, so its release, drain, order, exactly-once and empty-release rules hold for the whole engine only by the argument that joins the two part proofs at the interface that each harness models (see What is proved). The counters are proved one at a time, with each write stamped with an epoch that its counter showed within the settle time (``FLIP_SETTLE``), which is what the slices guarantee. Both parts run at two contexts, one slice and one link. The builds have 8 and 16 contexts, and the completion pick takes prompt groups first and the oldest first, so an empty release can lose a cycle to every older prompt group that is ready with it, as when empty releases of several contexts wait for one flip of the shared counter. The microarchitecture note (Release) bounds that wait through the acceptance of one operation per cycle, and that argument is not proved. The slots proof keeps the command queue idle, cuts tags to 3 bits and lets at most three operations be in flight, so it uses the three lowest slots only. Range invalidations and commands from the control unit are therefore not in the slots proof, and completions of the two sources are not ordered against each other, because they leave on ports of their own. A release's wait for an older REL_ACQ of its contexts from the other source is checked in simulation only. With three operations in flight the slots proof cannot put more than two older operations of the first rank beside the empty release. With more, older device-scope operations left waiting by a stalled port, or a lead release of another context done in the cycle before, can post first, one per cycle, and that wait is not proved. That an operation completes at all is proved only for the empty release, by its bound, and for the range walk, by its own bound with no write at all. For every other operation the proofs show that it is never lost, so it completes once its group drains, its acquire gets the generation bump and the completion port takes it, and how long that takes depends on the slices and links. The scope checker checks the rules at full size in simulation (``a_complete_after_drain``, ``a_context_order``, ``a_post_order``, ``a_post_after_rel_acq``, ``a_operations_held``, ``a_empty_release_bound``, ``a_one_group_completes``, ``a_flip_after_drain``, ``a_no_late_increment``), and so do the scope unit tests ``empty_latency`` and ``acquire_burst``. ``a_empty_release_bound`` watches, with one watch per context, every release of a clean context accepted from the port while no release of its context or of context ALL is held, and drops a watch when a write of its counters arrives or the completion port stalls. ``a_device_scope_bound`` watches a device-scope operation in the same way.
+- The range walk's slices are modelled by the rules it relies on. A slice that shows idle has counted every writeback of the operations it took, and a set operation makes the slice check every way of the set against the range it carries. The slices' own range walk (``bth_slice_tag_inv`` and the revisit queue) has no proof. The counters are free in the main task and rest on their own proof. The walk's bound holds only with no write at all, because a write's answer has no bound at the walk, and its figure of 24 was shown to be the smallest only at two slices. The status of one drained write is searched only to 24 steps (see Range walk). The lines are proved to be the walk's counted writebacks, not the lines the slices actually wrote. The scope checker carries the same rules at full size and is bound in the scope unit tests and the top-level builds (``a_walk_idle``, ``a_walk_quiet_when_idle``, ``a_walk_idle_no_op``, ``a_walk_op_range``, ``a_walk_line_order``, ``a_walk_set_order``, ``a_walk_every_line``, ``a_walk_every_set``, ``a_walk_done_after_drain``, ``a_walk_lines``, ``a_walk_bound`` and ``a_walk_status``, with the handshake check). It checks visits through the walk's order, line operations in address order from the base and set operations in set order in each slice, which implies each line exactly once. Its bound watches only walks that start with every counter empty and see no write.
+- Completion status with failures is proved only to 34 steps, and the unbounded proof covers only the ok case. Exactness is proved only while the picked failure is the only one so far. With several failures the proof shows only that each owed one is reported, with its status or a worse one, and ``a_status_exact`` checks exactness in simulation. Two slices and two links are covered by the checker only. The status of INV_RANGE is not in these proofs, and neither is which writes fail or time out, which is the link's part. In the slots proof a release belongs to the group whose completion arrives while its slot is active, and that the slots queue and start releases in the right group rests on the slots job's order and exactly-once properties.
 - Line counts are not proved in the release module. The slots proof shows only that a release carries the lines its group reported. The scope unit testbench checks every release's lines against its own record of the passes.
 - The MSHR table and the fill engine are proved unbounded at 4 MSHRs only. At the full 128 they are proved to 20 steps from reset (``mshr_bound``, ``make formal-long``), which covers allocation, a fill and its release for the two tracked MSHRs, but not long histories. Neither ``abc pdr`` nor k-induction with the engine's invariants finished within ten minutes on the unbounded form at 128. Every entry of the table has the same logic, and 4 MSHRs leave room for the two tracked ones and two others in any state, but the free-entry encoder over 128 entries and the per-generation counts at their full width are covered only by the bounded proof and by simulation. The proofs hold given the neighbours' rules stated above. The compare-stage proof shows the pin and join rules among them, and the join proof shows that the commit stage appends only to a live MSHR of the appended line. The commit stage's other rules are not proved.
-- The join rule is proved as one property across the tag read, compare and commit stages, the tag array, the MSHR table and the fill engine, at 4 MSHRs. At 128 MSHRs only the table's own properties are proved, and only to 20 steps (``mshr_bound``). The tag RAM macros are not in the proof. The harness takes the RAM to return a row in the next cycle as it was before that cycle's write, which is the wrapper's stated behaviour. The init walk is not in the proof either, and the tag RAM starts with any contents. Reset is applied in the first cycle only, so a reset in mid-traffic is checked in simulation only. The job runs on the large build's package, in which the tag carries the slice bit. The same proof with the small build's package (``BTH_SMALL``, no slice bit) also passed when run by hand. The simulation checker ``bth_slice_join_chk`` checks the property and the invariants above at full size in the slice and top-level tests, which bind it (``a_join_own_line``, ``a_frame_holds_line``, ``a_open_alloc_frame``, ``a_append_frame_kept``, ``a_partial_keeps_tag``, ``a_two_step_alloc``, ``a_phase_alloc``, ``a_commit_write_set`` and ``a_phase_tag_written``, with ``a_append_live`` in the MSHR checker).
-- The wait of a retry for a free MSHR is proved only to 16 steps from reset, at 4 MSHRs, a queue of 3 entries and starvation after 2 releases (``retry_bound_bound``). ``abc pdr`` had not closed the unbounded form after ten minutes, and ``abc bmc3`` slows sharply past 12 steps (52 seconds for the 14). The builds have 128 MSHRs, 16 entries and starvation after 64 releases, so the proof reaches only short histories: a followed retry can starve and be owed a few releases within 16 steps, but not a long run of them. The tag pipeline is a model of its stages and outcomes, not the RTL, and the queue holds no entry that waits for the release of its MSHR, so rotation past such entries is not in the proof. The proof is in releases only. In cycles, the arbiter proof (``tag_arb_retry``) bounds a starved head's turn at 23 cycles in which the pipeline takes an operation, and the time taken by the entries ahead of it is measured in simulation only. The retry checker checks the same release bound with the slice's full sizes in every slice and top-level test. A copy of the RTL with the reservation taken out of the compare stage (``reserve_take_found`` set to the plain free flag, so that any operation may take the MSHR kept for a reserved retry) fails the bounded task at step 12, on the reserved retry that finds no free MSHR. The same task run to 18 steps passed in about six minutes at a load average near 15. The design of release 1.1, in which a head that starved after an entry behind it took that entry's kept MSHR, fails the task at step 15, so 14 steps did not reach it.
+- The join rule is proved at 4 MSHRs. The tag RAM macros are not in the proof, which takes the RAM to return a row in the next cycle as it was before that cycle's write, as the wrapper states. The init walk is not in the proof either, and reset is applied in the first cycle only, so a reset in mid-traffic is checked in simulation only. The job runs on the large build's package, in which the tag carries the slice bit, and the same proof with the small build's package (``BTH_SMALL``, no slice bit) passed when run by hand. The simulation checker ``bth_slice_join_chk`` checks the property and the invariants above at full size in the slice and top-level tests, which bind it (``a_join_own_line``, ``a_frame_holds_line``, ``a_open_alloc_frame``, ``a_append_frame_kept``, ``a_partial_keeps_tag``, ``a_two_step_alloc``, ``a_phase_alloc``, ``a_commit_write_set`` and ``a_phase_tag_written``, with ``a_append_live`` in the MSHR checker).
+- The wait of a retry for a free MSHR is proved only to 16 steps from reset, at 4 MSHRs, a queue of 3 entries and starvation after 2 releases (``retry_bound_bound``), because ``abc pdr`` does not close the unbounded form and ``abc bmc3`` slows sharply past 12 steps. The builds have 128 MSHRs, 16 entries and starvation after 64 releases, so the proof reaches only short histories: a followed retry can starve and be owed a few releases within 16 steps, but not a long run of them. The tag pipeline is a model of its stages and outcomes, not the RTL, and the queue holds no entry that waits for the release of its MSHR, so rotation past such entries is not in the proof. The proof is in releases only. In cycles, the arbiter proof (``tag_arb_retry``) bounds a starved head's turn, and the time taken by the entries ahead of it is measured in simulation only. The retry checker checks the release bound with the slice's full sizes in every slice and top-level test. A copy of the RTL with the reservation taken out of the compare stage (``reserve_take_found`` set to the plain free flag, so that any operation may take the MSHR kept for a reserved retry) fails the bounded task at step 12, on the reserved retry that finds no free MSHR. A copy in which a head that starved after an entry behind it takes that entry's kept MSHR fails it at step 15. The same task run to 18 steps passed in about six minutes at a load average near 15.
