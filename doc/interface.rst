@@ -123,7 +123,7 @@ Accesses
 
 A device-scope load or store is served in the bridge cache. A store allocates its line without fetching it and marks its bytes dirty. A load returns bytes written by the GPU from the cache, and fetches the line from its home socket when any requested byte is not valid in the cache.
 
-A system-scope load always reads its line once from the home socket, and bytes that the cache holds dirty are merged over the home data before the response. It does not allocate. A system-scope store updates the line if the cache holds it, its bytes stop being dirty, and it is written through to the home socket. Its B is returned once the cache has been updated, and the write-through is counted like a flush (see Releases), so the next release of its context waits for its acknowledgement.
+A system-scope load always reads its line once from the home socket, and bytes that the cache holds dirty are merged over the home data before the response. It does not allocate. A system-scope store updates the line if the cache holds it, its bytes stop being dirty, and it is written through to the home socket. Its B is returned once the cache has been updated, and the write-through is counted like a flush (see Releases and acquires), so a release of its context accepted after the B waits for its acknowledgement.
 
 INCR, WRAP and FIXED bursts of up to 256 beats are accepted, with narrow and unaligned transfers. A burst is cut into 64-byte line requests. Write strobes are gathered into a byte mask per line, and only strobed bytes are written. A line with no strobe set is answered OKAY without reaching a slice. The number of W beats is taken from AWLEN, and WLAST is not checked. Lines of one burst may be served by different slices.
 
