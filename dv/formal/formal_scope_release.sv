@@ -128,6 +128,7 @@ module formal_scope_release
       .link_scope_ack_valid_p1     (ack_valid_p1),
       .link_scope_ack_p1           (ack_p1),
       .count_release_idle          (count_idle),
+      .count_release_epoch         (epoch),
       .count_release_drain_ready   (drain_ready),
       .count_release_flip          (flip),
       .count_release_drained_status(drained_status),

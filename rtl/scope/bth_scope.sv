@@ -251,6 +251,7 @@ module bth_scope
       .link_scope_ack_valid_p1     (link_scope_ack_valid_p1),
       .link_scope_ack_p1           (link_scope_ack_p1),
       .count_release_idle          (count_idle),
+      .count_release_epoch         (count_epoch),
       .count_release_drain_ready   (count_drain_ready),
       .count_release_flip          (count_flip),
       .count_release_drained_status(count_drained_status),

@@ -5,7 +5,8 @@
 // completes. A context-ALL group runs alone over every context and counter,
 // and one pass runs at a time, over every context waiting for one. Context
 // groups complete one per cycle, oldest start first, and a group that a
-// lead release started empty goes ahead of the rest.
+// lead release started empty goes ahead of the rest, unless a write that
+// it must drain reaches its counters.
 module bth_scope_release
   import bth_pkg::*;
   import bth_scope_pkg::*;
@@ -38,6 +39,7 @@ module bth_scope_release
     input  link_scope_ack_t                    link_scope_ack_p1           [   NUM_LINKS],
     // Counters
     input  logic            [NUM_COUNTERS-1:0] count_release_idle,
+    input  logic            [NUM_COUNTERS-1:0] count_release_epoch,
     input  logic            [NUM_COUNTERS-1:0] count_release_drain_ready,
     input  logic            [NUM_COUNTERS-1:0] count_release_flip,
     input  cmpl_status_e                       count_release_drained_status[NUM_COUNTERS],
@@ -70,6 +72,7 @@ module bth_scope_release
   logic         [       NUM_CTX-1:0] ctx_start;
   logic         [       NUM_CTX-1:0] ctx_busy;
   logic         [       NUM_CTX-1:0] ctx_prompt_q;
+  logic         [       NUM_CTX-1:0] ctx_prompt_lost;
   logic         [       NUM_CTX-1:0] ctx_older_q         [     NUM_CTX];
   logic         [       NUM_CTX-1:0] ctx_complete_ready;
   logic         [       NUM_CTX-1:0] ctx_complete_prompt;
@@ -108,6 +111,10 @@ module bth_scope_release
   logic         [SCOPE_AMOUNT_W-1:0] pass_inc_shared;
   logic         [SCOPE_AMOUNT_W-1:0] pass_inc_total;
   cmpl_status_e                      shared_fail;
+  logic         [       NUM_CTX-1:0] charge_ctx;
+  logic         [       NUM_CTX-1:0] charge_ctx_old;
+  logic                              charge_shared;
+  logic                              charge_shared_old;
 
   // Pass increments and shared-line failures
   always_comb begin
@@ -125,6 +132,32 @@ module bth_scope_release
         for (int c = 0; c < NUM_CTX; c++) begin
           if (!slice_scope_inc_p1[s].acct.shared && slice_scope_inc_p1[s].acct.ctx == CTX_W'(c)) begin
             pass_inc_ctx[c] = pass_inc_ctx[c] + SCOPE_AMOUNT_W'(1);
+          end
+        end
+      end
+    end
+  end
+
+  // Increments charged to each counter, and those stamped with the epoch
+  // that is no longer current
+  always_comb begin
+    charge_ctx = '0;
+    charge_ctx_old = '0;
+    charge_shared = 1'b0;
+    charge_shared_old = 1'b0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (slice_scope_inc_valid_p1[s] && slice_scope_inc_p1[s].acct.shared) begin
+        charge_shared = 1'b1;
+        if (slice_scope_inc_p1[s].acct.epoch != count_release_epoch[SHARED_INDEX]) begin
+          charge_shared_old = 1'b1;
+        end
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (slice_scope_inc_valid_p1[s] && !slice_scope_inc_p1[s].acct.shared &&
+            slice_scope_inc_p1[s].acct.ctx == CTX_W'(c)) begin
+          charge_ctx[c] = 1'b1;
+          if (slice_scope_inc_p1[s].acct.epoch != count_release_epoch[c]) begin
+            charge_ctx_old[c] = 1'b1;
           end
         end
       end
@@ -199,6 +232,8 @@ module bth_scope_release
     logic         flushed;
     logic         own_drained;
     logic         fold;
+    logic         own_waits;
+    logic         shared_waits;
     cmpl_status_e sticky_next;
 
     assign clean = slice_scope_ctx_clean_p1[c] && slice_scope_shared_clean_p1;
@@ -210,6 +245,16 @@ module bth_scope_release
     assign leave_pass = phase_q[c] == GROUP_PASS && pass_end;
     assign flushed = (start && clean) || leave_pass;
     assign own_drained = own_q[c] == DRAIN_FLIPPED && count_release_drain_ready[c];
+
+    // A write that a hold will drain. Before the flip that is any write of
+    // the counter, since one of the current epoch is drained after the flip
+    // and one of the other epoch holds the flip back. After the flip only a
+    // write stamped with the old epoch counts.
+    assign own_waits = ((start || own_q[c] == DRAIN_REQUEST) && charge_ctx[c]) ||
+        (own_q[c] == DRAIN_FLIPPED && charge_ctx_old[c]);
+    assign shared_waits = ((start || shared_q[c] == DRAIN_REQUEST) && charge_shared) ||
+        (shared_q[c] == DRAIN_FLIPPED && charge_shared_old);
+    assign ctx_prompt_lost[c] = own_waits || shared_waits;
 
     assign release_slots_ctx_start[c] = start || join_group;
     assign ctx_start[c] = start;
@@ -302,16 +347,20 @@ module bth_scope_release
   // with its context and the shared lines clean and no write of either
   // counter outstanding. It goes first, so that an empty release is never
   // held behind groups that merged releases, waited for a pass or wait for
-  // writes.
+  // writes. A store already on its way at the start can still reach either
+  // counter before the flip, or after it with the old epoch, and the group
+  // then waits for its acknowledgement, so it is no longer prompt.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_prompt_q <= '0;
-    end else if (ctx_start != '0) begin
+    end else if (ctx_start != '0 || ctx_prompt_lost != '0) begin
       for (int c = 0; c < NUM_CTX; c++) begin
         if (ctx_start[c]) begin
           ctx_prompt_q[c] <= slots_release_ctx_lead[c] && slice_scope_ctx_clean_p1[c] &&
               slice_scope_shared_clean_p1 && count_release_idle[c] &&
-              count_release_idle[SHARED_INDEX];
+              count_release_idle[SHARED_INDEX] && !ctx_prompt_lost[c];
+        end else if (ctx_prompt_lost[c]) begin
+          ctx_prompt_q[c] <= 1'b0;
         end
       end
     end
