@@ -5,7 +5,7 @@ SCOPE_TB_SOURCES := rtl/common/bth_pkg.sv -f rtl/common/common.f -f rtl/scope/sc
 SCOPE_TB_HARNESS := dv/tests/scope/scope_env.cpp dv/tests/scope/tb_scope.cpp
 SCOPE_DIRECTED := empty_latency second_during_pass shared_after_pass eviction_failure shared_failure \
   shared_failure_once range_waits acquire_window acquire_burst empty_batch empty_shuffled empty_among_rel_acq \
-  empty_after_all range_walks dev_scope all_release \
+  empty_after_all empty_beside_late_writes range_walks dev_scope all_release \
   lines_saturate reset_midway \
   rel_acq_order rel_acq_all_order rel_acq_other_ctx rel_acq_all_chain rel_acq_cross_source \
   range_after_release_flip range_skips_earlier_failure range_counts_later_failure

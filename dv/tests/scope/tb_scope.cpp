@@ -577,6 +577,125 @@ void test_empty_after_all(Env& env, Result& result) {
   result.figures = "worst empty release " + std::to_string(worst) + " cycles (limit 24)";
 }
 
+// A release that the test sees as empty: nothing of its context or shared
+// dirty at acceptance, no write of either counter outstanding then or issued
+// before its completion, and no older release of its context open
+bool judged_empty(const Env& env, int cmd) {
+  const Cmd& c = env.cmds[cmd];
+  if (!c.clean_at_accept || c.all_contexts() || c.op != OP_REL) return false;
+  for (const Write& w : env.writes) {
+    if (!w.shared && w.ctx != c.ctx) continue;
+    bool open_at_accept = w.issue <= c.accept && (w.acked < 0 || w.acked > c.accept);
+    bool during = w.issue > c.accept && w.issue <= c.first_valid;
+    if (open_at_accept || during) return false;
+  }
+  for (int other : env.releases_of[c.ctx]) {
+    if (other == cmd) break;
+    if (env.cmds[other].done < 0 || env.cmds[other].first_valid >= c.accept) return false;
+  }
+  return true;
+}
+
+// Groups that start clean and then take a write of their own context, which
+// reaches the counter in the start cycle, before the flip or after it with
+// the old epoch. They wait for its acknowledgement, and we accept empty
+// releases of the other contexts so that their groups become ready in the
+// same cycles. Every empty release owes the bound.
+void test_empty_beside_late_writes(Env& env, Result& result) {
+  const long ack_delay = 144;
+  env.cfg.ack_min = ack_delay;
+  env.cfg.ack_max = ack_delay;
+  wait_init(env);
+  const int empties = 2;
+  const int writers = kCtx - empties;
+  long worst = 0;
+  int checked = 0;
+  int beside = 0;
+  int drained_late = 0;
+  for (int round = 0; round < 48; round++) {
+    env.cfg.epoch_lag = 1 + round % 4;
+    std::vector<int> order(kCtx);
+    for (int ctx = 0; ctx < kCtx; ctx++) order[ctx] = ctx;
+    std::shuffle(order.begin(), order.end(), env.rng);
+
+    // Writers: one write each, queued a few cycles after the acceptance, so
+    // that their acknowledgements come on consecutive cycles
+    const long delay = round % 7;
+    std::vector<int> late;
+    std::map<int, long> write_at;
+    std::set<int> queued;
+    for (int i = 0; i < writers; i++) late.push_back(env.issue(kSrcSop, OP_REL, order[i]));
+    env.on_cycle = [&] {
+      for (int i = 0; i < writers; i++) {
+        const Cmd& c = env.cmds[late[i]];
+        if (c.accept < 0 || queued.count(late[i])) continue;
+        if (!write_at.count(late[i])) write_at[late[i]] = c.accept + delay;
+        if (env.now() == write_at[late[i]]) {
+          queued.insert(late[i]);
+          env.write_through(i % kSlices, c.ctx, false);
+        }
+      }
+    };
+    env.run_until([&] { return queued.size() == size_t(writers); }, 200, "the writers' writes");
+    env.run(4);
+    env.on_cycle = nullptr;
+
+    // Writes of the writers, found by context and issue after acceptance
+    long first_ack = -1;
+    for (int cmd : late) {
+      const Cmd& c = env.cmds[cmd];
+      for (const Write& w : env.writes) {
+        if (!w.shared && w.ctx == c.ctx && w.issue > c.accept && !w.from_pass) {
+          if (first_ack < 0 || w.due < first_ack) first_ack = w.due;
+        }
+      }
+    }
+    expect(env, first_ack > 0, "round %d: no write of a writer found", round);
+
+    // Empty releases, so that their groups meet the writers' completions
+    long lead = 4 + round % 24;
+    env.run_until([&] { return env.now() >= first_ack - lead; }, 400, "the empty releases' turn");
+    std::vector<int> batch;
+    for (int i = writers; i < kCtx; i++) batch.push_back(env.issue(kSrcSop, OP_REL, order[i]));
+    for (int cmd : late) env.wait_done(cmd, 2000);
+    for (int cmd : batch) env.wait_done(cmd, 2000);
+
+    for (int cmd : late) {
+      const Cmd& c = env.cmds[cmd];
+      for (const Write& w : env.writes) {
+        if (!w.shared && w.ctx == c.ctx && w.issue > c.accept && w.acked >= 0 &&
+            w.acked < c.first_valid) {
+          drained_late++;
+          break;
+        }
+      }
+    }
+    for (int cmd : batch) {
+      const Cmd& c = env.cmds[cmd];
+      if (!judged_empty(env, cmd)) continue;
+      checked++;
+      worst = std::max(worst, latency(env, cmd));
+      expect(env, latency(env, cmd) <= kEmptyReleaseLimit,
+             "round %d: empty release of context %d took %ld cycles beside late writes, limit %ld",
+             round, c.ctx, latency(env, cmd), kEmptyReleaseLimit);
+      for (int other : late) {
+        long done = env.cmds[other].first_valid;
+        if (done >= c.accept && done <= c.first_valid) {
+          beside++;
+          break;
+        }
+      }
+    }
+    env.run(env.uniform(0, 8));
+  }
+  expect(env, checked >= 48, "only %d releases were judged empty", checked);
+  expect(env, beside > 0, "no empty release completed beside a writer's release");
+  expect(env, drained_late > 0, "no writer's release waited for its late write");
+  result.figures = "worst empty release " + std::to_string(worst) + " cycles over " +
+                   std::to_string(checked) + " (limit 24), " + std::to_string(beside) +
+                   " beside a writer, " + std::to_string(drained_late) + " writers drained late";
+}
+
 // Context-ALL releases order against context releases and coalesce
 void test_all_release(Env& env, Result&) {
   env.cfg.p_flush_stall = 0.3;
@@ -919,6 +1038,7 @@ int main(int argc, char** argv) {
   else if (test == "empty_shuffled") test_empty_shuffled(env, result);
   else if (test == "empty_among_rel_acq") test_empty_among_rel_acq(env, result);
   else if (test == "empty_after_all") test_empty_after_all(env, result);
+  else if (test == "empty_beside_late_writes") test_empty_beside_late_writes(env, result);
   else if (test == "all_release") test_all_release(env, result);
   else if (test == "lines_saturate") test_lines_saturate(env, result);
   else if (test == "rel_acq_order") test_rel_acq_order(env, result);
