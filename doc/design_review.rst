@@ -350,4 +350,9 @@ No review listed the cases below. They were found after release 1.1, and each is
      - medium
      - The order between slices compares the 32-bit line key, as the write trackers do, so only writes of lines that share a key wait for each other across slices.
      - link test key_twin_writes, top-level tests top_release_beside_counter_large and _more_large, the checker's a_write_key_order and the proofs of ``link_aside_two``
+   * - P8
+     - Small build, every write acknowledged 144 cycles after it leaves. Releases of contexts 7, 1, 5, 2 and 6 are accepted while each one's own system-scope store is still on its way. Their groups start with both counters empty, so they are marked to go first, and the stores reach the counters after the starts. The groups drain those writes and become ready in the same cycles as the groups of empty releases of contexts 0 and 4, and being older they complete first. Context 4's release completes 25 cycles after acceptance, and 26 in the large build.
+     - medium
+     - A group loses that mark when a write it must drain reaches its own or the shared counter, which is any write of the counter until the group's flip and a write stamped with the old epoch after it.
+     - scope test empty_beside_late_writes (both builds) and the checker's a_empty_release_bound
 
