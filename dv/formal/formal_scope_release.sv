@@ -7,6 +7,7 @@ module formal_scope_release
   import bth_scope_pkg::*;
 #(
     parameter bit BOUND = 1'b0,
+    parameter bit BOUND_WRITES = 1'b0,
     parameter bit STATUS = 1'b0,
     parameter bit STATUS_OK_ONLY = 1'b0,
     localparam int NUM_CTX = 2,
@@ -421,10 +422,11 @@ module formal_scope_release
   end
 
   // The bound task takes no write at all, which keeps abc pdr within
-  // minutes. Writes of the other counters only move when the other groups
-  // complete, and their starts are free anyway.
+  // minutes. The bound_writes task lets writes of the other context's
+  // counter arrive and be acknowledged in any cycle, so that its groups can
+  // start clean and then wait for a write.
   always_comb begin
-    if (checks_on && BOUND) begin
+    if (checks_on && BOUND && !BOUND_WRITES) begin
       assume (!inc_valid && !ack_valid);
     end
   end

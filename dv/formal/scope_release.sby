@@ -6,6 +6,7 @@
 [tasks]
 drain prove
 bound prove
+bound_writes prove
 status_ok prove
 status
 cover
@@ -29,6 +30,7 @@ status_cover: smtbmc yices
 [script]
 drain: read_slang -G BOUND=0 bth_pkg.sv bth_scope_pkg.sv bth_ffs.sv bth_rr_arb.sv bth_scope_counter.sv bth_scope_release.sv formal_scope_release.sv --top formal_scope_release
 bound: read_slang -G BOUND=1 bth_pkg.sv bth_scope_pkg.sv bth_ffs.sv bth_rr_arb.sv bth_scope_counter.sv bth_scope_release.sv formal_scope_release.sv --top formal_scope_release
+bound_writes: read_slang -G BOUND=1 -G BOUND_WRITES=1 bth_pkg.sv bth_scope_pkg.sv bth_ffs.sv bth_rr_arb.sv bth_scope_counter.sv bth_scope_release.sv formal_scope_release.sv --top formal_scope_release
 status_ok: read_slang -G BOUND=0 -G STATUS=1 -G STATUS_OK_ONLY=1 bth_pkg.sv bth_scope_pkg.sv bth_ffs.sv bth_rr_arb.sv bth_scope_counter.sv bth_scope_release.sv formal_scope_release.sv --top formal_scope_release
 status: read_slang -G BOUND=0 -G STATUS=1 bth_pkg.sv bth_scope_pkg.sv bth_ffs.sv bth_rr_arb.sv bth_scope_counter.sv bth_scope_release.sv formal_scope_release.sv --top formal_scope_release
 status_cover: read_slang -G BOUND=0 -G STATUS=1 bth_pkg.sv bth_scope_pkg.sv bth_ffs.sv bth_rr_arb.sv bth_scope_counter.sv bth_scope_release.sv formal_scope_release.sv --top formal_scope_release
