@@ -7,6 +7,7 @@ module formal_scope_release
   import bth_scope_pkg::*;
 #(
     parameter bit BOUND = 1'b0,
+    parameter bit BOUND_WRITES = 1'b0,
     parameter bit STATUS = 1'b0,
     parameter bit STATUS_OK_ONLY = 1'b0,
     localparam int NUM_CTX = 2,
@@ -128,6 +129,7 @@ module formal_scope_release
       .link_scope_ack_valid_p1     (ack_valid_p1),
       .link_scope_ack_p1           (ack_p1),
       .count_release_idle          (count_idle),
+      .count_release_epoch         (epoch),
       .count_release_drain_ready   (drain_ready),
       .count_release_flip          (flip),
       .count_release_drained_status(drained_status),
@@ -420,10 +422,11 @@ module formal_scope_release
   end
 
   // The bound task takes no write at all, which keeps abc pdr within
-  // minutes. Writes of the other counters only move when the other groups
-  // complete, and their starts are free anyway.
+  // minutes. The bound_writes task lets writes of the other context's
+  // counter arrive and be acknowledged in any cycle, so that its groups can
+  // start clean and then wait for a write.
   always_comb begin
-    if (checks_on && BOUND) begin
+    if (checks_on && BOUND && !BOUND_WRITES) begin
       assume (!inc_valid && !ack_valid);
     end
   end
