@@ -145,6 +145,7 @@ FORMAL_LONG_JOBS := mshr:bound scope link_aside:fences
 # its command slots' induction about two minutes on the loaded machine
 FORMAL_LONG_JOBS += scope_release:drain scope_release:bound scope_slots:prove
 FORMAL_LONG_JOBS += join:prove
+FORMAL_LONG_JOBS += scope_release:bound_writes
 FORMAL_LONG_JOBS += scope_release:status
 FORMAL_LONG_JOBS += link_aside:progress_tight link_aside:behind
 FORMAL_LONG_JOBS += link_aside_two:order link_aside_two:fences link_aside_two:rounds link_aside_two:progress

@@ -168,11 +168,11 @@ Counters and completion
 
 Each context and the shared-line counter have two counters, one per epoch. A write carries its counter and epoch, and its acknowledgement decrements the same counter. When the pass is done in every slice, the engine flips the epochs of the pass's contexts and of the shared counter, waits a few cycles for increments already on their way, and completes the release when the old epoch's counters are zero. So a release waits for exactly the writes that could carry its bytes, including earlier writebacks and write-throughs, and never for writes issued after its pass.
 
-Each context runs one group of releases at a time. Releases of the context queued while its group waits for a pass join the group, and a group that finds its context and the shared lines clean skips the pass and only flips and drains its counters. Groups of different contexts complete on one bus, one per cycle, and the command slots mark their releases done from it. Every group flips the shared counter, and a flip settles for 7 cycles before the next one can be made, so groups that start while the shared counter settles flip it together and are ready in the same cycle. The bus therefore takes the oldest ready group by the cycle it started, and it takes prompt groups ahead of all others. A prompt group is one that a lead release (see below) started with its context and the shared lines clean and no write of its counter or of the shared counter outstanding, which is how an empty release starts. An empty release thus waits only for prompt groups that started before it, and never for a group of merged releases, one that ran a pass or one that waits for writes. The age is kept in one flip-flop per ordered pair of contexts (240 in the large build, 56 in the small), and the pick is one AND-OR per context over the ready groups, with no search.
+Each context runs one group of releases at a time. Releases of the context queued while its group waits for a pass join the group, and a group that finds its context and the shared lines clean skips the pass and only flips and drains its counters. Groups of different contexts complete on one bus, one per cycle, and the command slots mark their releases done from it. Every group flips the shared counter, and a flip settles for 7 cycles before the next one can be made, so groups that start while the shared counter settles flip it together and are ready in the same cycle. The bus therefore takes the oldest ready group by the cycle it started, and it takes prompt groups ahead of all others. A prompt group is one that a lead release (see below) started with its context and the shared lines clean and no write of its counter or of the shared counter outstanding, which is how an empty release starts. A group loses that standing when a write it must drain reaches its own or the shared counter after the start, which is any write of the counter until the group's flip, or a write stamped with the old epoch after it, so a prompt group never waits for writes. An empty release thus waits only for prompt groups that started before it, and never for a group of merged releases, one that ran a pass or one that waits for writes. The age is kept in one flip-flop per ordered pair of contexts (240 in the large build, 56 in the small), and the pick is one AND-OR per context over the ready groups, with no search.
 
 For example, in the small build, empty releases of contexts 5, 4, 7, 2, 1, 3, 0 and 6 are accepted on consecutive cycles. Context 5's group flips the shared counter alone, and its release completes 13 cycles after acceptance. The other seven groups start while that flip settles, flip the counter together 8 cycles after it and are ready together. They leave in acceptance order, each 20 cycles after its acceptance.
 
-The bound holds for the same reason with any mix. An empty release accepted in cycle A starts its group in A+1. The group is ready between A+11 and A+18, the latest when a flip of the shared counter (or of its own, by a range walk) made in A+1 must settle before its own flip, which settles in turn. The slots accept one operation per cycle over both sources, so when the prompt groups ahead of it are empty releases too, each accepted before A and ready no earlier than 11 cycles after its acceptance, the group completes by A+18. The completion then leaves 2 cycles later, or at most 5 when older device-scope operations and lead releases of other contexts wait for the port, because at most 15 operations older than it hold slots and the port posts one of them in every cycle in which one waits. An older prompt group whose context takes a write between its start and its flip can be ready later and go ahead of it, which we do not bound. The scope unit tests empty_batch, empty_shuffled, empty_among_rel_acq and empty_after_all accept empty releases of every context on consecutive cycles in rotated and shuffled orders, among REL_ACQs of other contexts, through both sources, and just after a release of all contexts that held releases of every other context, and the slowest took 20 cycles on both builds.
+The bound holds for the same reason with any mix. An empty release accepted in cycle A starts its group in A+1. The group is ready between A+11 and A+18, the latest when a flip of the shared counter (or of its own, by a range walk) made in A+1 must settle before its own flip, which settles in turn. The slots accept one operation per cycle over both sources, so when the prompt groups ahead of it are empty releases too, each accepted before A and ready no earlier than 11 cycles after its acceptance, the group completes by A+18. The completion then leaves 2 cycles later, or at most 5 when older device-scope operations and lead releases of other contexts wait for the port, because at most 15 operations older than it hold slots and the port posts one of them in every cycle in which one waits. The scope unit tests empty_batch, empty_shuffled, empty_among_rel_acq and empty_after_all accept empty releases of every context on consecutive cycles in rotated and shuffled orders, among REL_ACQs of other contexts, through both sources, and just after a release of all contexts that held releases of every other context, and empty_beside_late_writes readies them beside groups that started clean and then took a write of their own context before draining. The slowest took 20 cycles on both builds.
 
 A range invalidation flips and drains every counter in the same way once its walk is done and the slices are idle, but it takes its status from the acknowledgements themselves. Every acknowledgement of any counter that reaches the engine from the cycle the walk starts until it completes counts, whether or not the walk waits for that write. An epoch's own status would not do, because a release can flip the counter first and leave the write the walk waits for in the epoch the release ended, and because an epoch keeps a failure answered long before the walk started until it reopens.
 

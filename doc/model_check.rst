@@ -489,7 +489,7 @@ What is proved
      - bounded, 16 steps from reset (``smtbmc bitwuzla``), ``make formal-long``
    * - ``bth_scope_release`` with the counters
      - 2 contexts and the shared lines, one slice and one link, behind a copy of the engine's input register, the command slots and the range walk free
-     - A group completes only after it has flushed (started clean, or its pass ended), after a flip of each of its counters since then, and with no write of those counters outstanding in an epoch up to the one current at the flush. A pass starts only for an open group that has not flushed, and one at a time. A group that is not open starts in the cycle a release of it is queued, releases join an open group only before it flushes, and a group of context ALL takes no join. Task ``bound``, with no write at all: a group that starts clean completes within 19 cycles of its start.
+     - A group completes only after it has flushed (started clean, or its pass ended), after a flip of each of its counters since then, and with no write of those counters outstanding in an epoch up to the one current at the flush. A pass starts only for an open group that has not flushed, and one at a time. A group that is not open starts in the cycle a release of it is queued, releases join an open group only before it flushes, and a group of context ALL takes no join. Task ``bound``, with no write at all, and task ``bound_writes``, with writes of the other context's counter: a group that starts clean completes within 19 cycles of its start.
      - unbounded, ``abc pdr``, ``make formal-long``
    * - ``bth_scope_release`` with the counters
      - 2 contexts and the shared lines, one slice and one link, at most 3 writes per counter and epoch, the command slots free, the range walk held to its drain rules
@@ -512,7 +512,7 @@ The order table's harness takes at most one slot a cycle, the pick or the succes
 
 The two scope jobs split the engine where the command slots meet the release groups, and each harness models the other side by the rules that side keeps. The slots harness lets a group start only while a release of it is queued, and complete only after it started and never in its start cycle. The release harness lets the slots offer releases of every kind in any cycle, each marked as a lead release or not, and the range walk request flips at any time, which covers whatever the slots and the walk do. Each harness drives the other part's signals directly, so the short wiring in ``bth_scope`` between them (the input register, which the release harness copies) is checked by review only. Writes follow the counters' proof: a write is stamped with an epoch its counter showed within the settle time, and is acknowledged once.
 
-Together the two jobs give the engine's rules at two contexts. A release is accepted before its group starts or it joins the group, and the group flushes no earlier than that, so at its completion no write of its context or of the shared lines counted in an epoch up to the one current at its acceptance is outstanding, and its own pass's writes have drained too. An empty release, accepted while no release of its context or of context ALL is held, with its context and the shared lines clean and no write of either counter outstanding, is queued in the next cycle. Its group starts in that same cycle, because the group is idle, and completes at most 19 cycles later. The completion leaves 2 cycles after that, so the release completes within 22 cycles of its acceptance, inside the 24 cycles of the interface specification. The 19 cycles are the settle time twice (a flip of its counter made just before the start by another group or by the range walk must settle before the group's own flip, which settles in turn), the request and drain cycles, and a cycle each lost to the completion of the other context and of an ALL group in the completion pick. With a bound of 18 the proof finds that case, and the cover run reaches a completion at the bound. The bound task lets no write arrive at all, because with writes of the other counters allowed ``abc pdr`` does not finish reliably within the time limit. Writes of the other counters change only when the other groups complete, and the task already lets those groups start, and the range walk flip, in any cycle. The completion pick then costs the empty release at most one cycle for the other context and one for an ALL group, whenever they complete. So we expect the bound to hold with such writes too, but that case is argued, not proved. The microarchitecture note's budget of 13 cycles (Budgets), which is what an empty release takes on a quiet engine, leaves out a flip that is still settling at the start.
+Together the two jobs give the engine's rules at two contexts. A release is accepted before its group starts or it joins the group, and the group flushes no earlier than that, so at its completion no write of its context or of the shared lines counted in an epoch up to the one current at its acceptance is outstanding, and its own pass's writes have drained too. An empty release, accepted while no release of its context or of context ALL is held, with its context and the shared lines clean and no write of either counter outstanding, is queued in the next cycle. Its group starts in that same cycle, because the group is idle, and completes at most 19 cycles later. The completion leaves 2 cycles after that, so the release completes within 22 cycles of its acceptance, inside the 24 cycles of the interface specification. The 19 cycles are the settle time twice (a flip of its counter made just before the start by another group or by the range walk must settle before the group's own flip, which settles in turn), the request and drain cycles, and a cycle each lost to the completion of the other context and of an ALL group in the completion pick. With a bound of 18 the proof finds that case, and the cover run reaches a completion at the bound. The bound task lets no write arrive at all. The bound_writes task lets writes of the other context's counter arrive and be acknowledged in any cycle, so that the other context's groups can start clean and then wait for a write, and proves the same 19 cycles. Writes of the empty release's own counter and of the shared counter are left out of both, because with them the release would not be empty. At two contexts one older group that waits for a write costs the empty release at most one cycle, which the 19 cycles allow, so the case of several such groups, each ready beside the empty release, is not reached by the proof. The scope unit test empty_beside_late_writes covers it. The microarchitecture note's budget of 13 cycles (Budgets), which is what an empty release takes on a quiet engine, leaves out a flip that is still settling at the start.
 
 The whole-engine job (``scope``) runs the command slots, the release groups, the range walk, the acquire unit and the counters together, against one model of the outstanding writes of each counter epoch. It keeps at most three operations in flight, as the slots proof does, which roughly halves the solver's time per step. ``abc pdr`` did not close it, so it is a bounded proof of 16 steps from reset under ``smtbmc bitwuzla``, and each step past 12 costs about twice the step before. A tracked system-scope release first completes at step 15. A copy of the harness that asserts that the first tracked release never completes, searching steps 14 to 19, fails at step 15. So does the same copy for the empty release, searching from step 12, and for a first release that completes after a flip of its context's counter since its reference, searching step 15 only, so the drain check meets a completion whose reference epoch was flipped and could still hold a write. The same copy for the second tracked release passes 16 steps, so no second release of a context completes within the depth and the order rule is not reached. The empty-release bound of 24 cycles cannot be exceeded within 16 steps either. Both rules rest on the two part proofs.
 
