@@ -22,3 +22,14 @@ $(eval $(call top_test,top_empty_release_after_stores,top_smoke,top_empty_releas
 $(eval $(call top_test,top_empty_release_after_stores_large,top_smoke_large,top_empty_release_after_stores,+continue_after_assertion))
 $(eval $(call top_test,top_empty_release_after_stores_sweep,top_smoke,top_empty_release_after_stores_sweep,+continue_after_assertion))
 $(eval $(call top_test,top_empty_release_after_stores_sweep_large,top_smoke_large,top_empty_release_after_stores_sweep,+continue_after_assertion))
+# Empty releases whose own system-scope stores and atomics, or other contexts'
+# writes of shared lines, reach the bridge in the cycles around their
+# acceptance, on both builds
+TOP_PROBE_TESTS := top_empty_release_store_offset top_empty_release_shared_writes top_empty_release_store_burst
+
+$(foreach test,$(TOP_PROBE_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test),+continue_after_assertion)))
+$(foreach test,$(TOP_PROBE_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test),+continue_after_assertion)))
+# The burst again over 100 rounds with the bound judged where the reference
+# model finds a release empty
+$(eval $(call top_test,top_empty_release_store_burst_model,top_smoke,top_empty_release_store_burst,+model_only=1 +rounds=100))
+$(eval $(call top_test,top_empty_release_store_burst_model_large,top_smoke_large,top_empty_release_store_burst,+model_only=1 +rounds=100))
