@@ -25,7 +25,8 @@ $(eval $(call top_test,top_empty_release_after_stores_sweep_large,top_smoke_larg
 # Empty releases whose own system-scope stores and atomics, or other contexts'
 # writes of shared lines, reach the bridge in the cycles around their
 # acceptance, on both builds
-TOP_PROBE_TESTS := top_empty_release_store_offset top_empty_release_shared_writes top_empty_release_store_burst
+TOP_PROBE_TESTS := top_empty_release_store_offset top_empty_release_shared_writes top_empty_release_store_burst \
+  top_empty_release_store_queued
 
 $(foreach test,$(TOP_PROBE_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test),+continue_after_assertion)))
 $(foreach test,$(TOP_PROBE_TESTS),$(eval $(call top_test,$(test)_large,top_smoke_large,$(test),+continue_after_assertion)))

@@ -490,3 +490,68 @@ TOP_TEST(top_empty_release_store_burst, 600000) {
 }
 
 }  // namespace tb
+
+namespace tb {
+
+namespace {
+
+constexpr uint64_t kQueuedLines = 0x6F00000;
+constexpr int kQueuedStores = 4;
+constexpr int kQueuedCreditPercent = 3;
+
+// Another context's system-scope stores take the write credits, which the
+// homes return slowly, so the probe's write-through waits at the link. The
+// probe's store reaches its port 10 cycles after those, and the release of
+// its context `lead` cycles after the probe.
+void queued_scene(Env& env, const WriteLog& log, int ctx, int lead, uint64_t line, Tally& tally) {
+  const int other = (ctx + 1) % kContexts;
+  std::vector<TxnPtr> filler;
+  for (int index = 0; index < kQueuedStores; ++index)
+    filler.push_back(env.store(kPorts - 1, (line + 1 + static_cast<uint64_t>(index) * 2) * kLineBytes,
+                               pattern(kLineBytes, index), other, kScopeSystem, 100 + index));
+  env.run(10);
+  std::vector<ProbeItem> probes = {{ctx, Probe::kSystemStore, 0, line, {}, {}}};
+  std::vector<ReleaseItem> releases = {{ctx, lead, nullptr}};
+  if (!run_scene(env, probes, releases)) return;
+  env.wait_all(filler, 20000);
+  for (const TxnPtr& txn : filler) expect_okay(env, txn, "a store of the other context");
+  env.wait_idle(20000);
+  std::string text;
+  judge_release(env, log, probes, releases, releases[0], {}, false, tally, text);
+  const TxnPtr& store = probes[0].txns.front();
+  const Cycle accepted = releases[0].op->accepted;
+  const uint64_t last_filler = line + 1 + (filler.size() - 1) * 2;
+  env.note("queued, lead %d: other writes %s to %s, aw %+" PRId64 " b %+" PRId64 " wr %s%s", lead,
+           distance_text(log.first_write(line + 1, filler.front()->accepted), accepted).c_str(),
+           distance_text(log.first_write(last_filler, filler.front()->accepted), accepted).c_str(),
+           static_cast<int64_t>(store->accepted - accepted), static_cast<int64_t>(store->done_time - accepted),
+           distance_text(log.first_write(line, store->accepted), accepted).c_str(), text.c_str());
+}
+
+}  // namespace
+
+// A system-scope store of the released context whose write-through waits for
+// a write credit behind four system-scope stores of another context, with
+// its release 1 to 16 cycles after it. Each home grants one write credit and
+// returns a freed one on 3% of cycles.
+TOP_TEST(top_empty_release_store_queued, 400000) {
+  for (auto& home : env.home) {
+    home->config.wr_credits = 1;
+    home->config.credit_pct = kQueuedCreditPercent;
+  }
+  env.start();
+  env.model.judge_empty_releases = true;
+  WriteLog log(env);
+  env.run(kSceneIdle);
+  Tally tally;
+  uint64_t line = kQueuedLines;
+  for (int lead = 1; lead <= 16; ++lead) {
+    queued_scene(env, log, lead % kContexts, lead, line, tally);
+    line += 0x100;
+    drain(env);
+  }
+  report(env, tally, "empty release beside a store of its context held at the link");
+  full_flush(env);
+}
+
+}  // namespace tb
