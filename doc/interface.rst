@@ -217,7 +217,7 @@ The lines a release writes back are found through a snapshot of the groups (eigh
 
 A system-scope acquire (ACQ) makes every clean line in the cache stale, so that later loads fetch again. Dirty bytes stay valid. A load accepted after the acquire's completion never returns a byte fetched before the acquire was accepted, unless the GPU wrote that byte. REL_ACQ performs its release and then its acquire, and completes after both.
 
-The release of a context with nothing dirty and nothing in flight completes within 24 cycles of acceptance. A REL_ACQ of the context that has not completed counts as in flight, and so does a release of all contexts accepted after a REL_ACQ of any context that has not completed. An older release of the context, or of all contexts, that has not completed counts as in flight too.
+The release of a context with nothing dirty and nothing in flight completes within 24 cycles of acceptance. Nothing dirty means that no byte that the context stored and no shared line is dirty in the cache. In flight are a store or atomic of the context that was accepted at a GPU port and has not yet returned its response, and a write of the context or of a shared line (a writeback, an eviction or a write-through) that has not been acknowledged. A system-scope store is counted as a write inside the bridge a few cycles after its AW, before its write-through reaches the link, so a release accepted while the store is in flight can wait for that write. A REL_ACQ of the context that has not completed counts as in flight, and so does a release of all contexts accepted after a REL_ACQ of any context that has not completed. An older release of the context, or of all contexts, that has not completed counts as in flight too.
 
 Sticky status
 -------------
