@@ -491,22 +491,24 @@ constexpr int kQueuedCreditPercent = 3;
 // Another context's system-scope stores take the write credits, which the
 // homes return slowly, so the probe's write-through waits at the link. The
 // probe's store reaches its port 10 cycles after those, and the release of
-// its context `lead` cycles after the probe.
+// its context `lead` cycles after the probe, together with a release of a
+// clean third context, which must stay within the bound.
 void queued_scene(Env& env, const WriteLog& log, int ctx, int lead, uint64_t line, Tally& tally) {
   const int other = (ctx + 1) % kContexts;
+  const int clean = (ctx + 2) % kContexts;
   std::vector<TxnPtr> filler;
   for (int index = 0; index < kQueuedStores; ++index)
     filler.push_back(env.store(kPorts - 1, (line + 1 + static_cast<uint64_t>(index) * 2) * kLineBytes,
                                pattern(kLineBytes, index), other, kScopeSystem, 100 + index));
   env.run(10);
   std::vector<ProbeItem> probes = {{ctx, Probe::kSystemStore, 0, line, {}, {}}};
-  std::vector<ReleaseItem> releases = {{ctx, lead, nullptr}};
+  std::vector<ReleaseItem> releases = {{ctx, lead, nullptr}, {clean, lead, nullptr}};
   if (!run_scene(env, probes, releases)) return;
   env.wait_all(filler, 20000);
   for (const TxnPtr& txn : filler) expect_okay(env, txn, "a store of the other context");
   env.wait_idle(20000);
   std::string text;
-  judge_release(env, log, probes, releases, releases[0], {}, false, tally, text);
+  for (const ReleaseItem& release : releases) judge_release(env, log, probes, releases, release, {}, false, tally, text);
   const TxnPtr& store = probes[0].txns.front();
   const Cycle accepted = releases[0].op->accepted;
   const uint64_t last_filler = line + 1 + (filler.size() - 1) * 2;
@@ -521,7 +523,7 @@ void queued_scene(Env& env, const WriteLog& log, int ctx, int lead, uint64_t lin
 
 // A system-scope store of the released context whose write-through waits for
 // a write credit behind four system-scope stores of another context, with
-// its release 1 to 16 cycles after it. Each home grants one write credit and
+// its release and that of a clean context 1 to 16 cycles after it. Each home grants one write credit and
 // returns a freed one on 3% of cycles.
 TOP_TEST(top_empty_release_store_queued, 400000) {
   for (auto& home : env.home) {
@@ -539,6 +541,7 @@ TOP_TEST(top_empty_release_store_queued, 400000) {
     line += 0x100;
     drain(env);
   }
+  if (tally.checked < 16) env.error("only %d releases were judged empty, one per scene expected", tally.checked);
   report(env, tally, "empty release beside a store of its context held at the link");
   full_flush(env);
 }
