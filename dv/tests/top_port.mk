@@ -11,3 +11,11 @@ ifneq ($(PORT_PROBES),)
 top_smoke.sources += dv/tests/top/read_miss_probes.sv dv/tests/port/atomic_probe.sv
 top_smoke_large.sources += dv/tests/top/read_miss_probes.sv dv/tests/port/atomic_probe.sv
 endif
+
+# With FEED_PROBES set, both top builds carry the feed and response-slot
+# probes of dv/tests/top/read_miss_feed_probes.sv, which print at the end of
+# the run
+ifneq ($(FEED_PROBES),)
+top_smoke.sources += dv/tests/top/read_miss_feed_probes.sv
+top_smoke_large.sources += dv/tests/top/read_miss_feed_probes.sv
+endif
