@@ -1,7 +1,8 @@
 // Checker binds for the port-side crossbars
 bind bth_xbar_req bth_xbar_req_chk #(
     .NUM_PORTS (NUM_PORTS),
-    .NUM_SLICES(NUM_SLICES)
+    .NUM_SLICES(NUM_SLICES),
+    .LOAD_DEPTH(LOAD_DEPTH)
 ) u_bth_xbar_req_chk (
     .clk                 (clk),
     .rst_n               (rst_n),

@@ -5,7 +5,8 @@ module bth_xbar_req_chk
   import bth_pkg::*;
 #(
     parameter int unsigned NUM_PORTS  = BUILD_PORTS,
-    parameter int unsigned NUM_SLICES = BUILD_SLICES
+    parameter int unsigned NUM_SLICES = BUILD_SLICES,
+    parameter int unsigned LOAD_DEPTH = 7
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
@@ -103,27 +104,43 @@ module bth_xbar_req_chk
       end
     end
 
-    // Two queue entries per port and one output register, so a slice never
-    // has more in flight, and its output is idle only when nothing is in flight
+    // A head and the load entries per port and one output register, so a
+    // slice never has more in flight, and its output is idle only when nothing
+    // is in flight
     a_no_loss :
     assert property (@(posedge clk) disable iff (checks_off)
-        in_flight <= 2 * NUM_PORTS + 1 && (in_flight != 0) == xbar_slice_req_valid[slice])
+        in_flight <= (LOAD_DEPTH + 1) * NUM_PORTS + 1
+        && (in_flight != 0) == xbar_slice_req_valid[slice])
     else $error("slice %0d output does not match the requests in flight", slice);
 
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_depth
-      a_two_parked :
-      assert property (@(posedge clk) disable iff (checks_off) flight_q[port].size() <= 3)
-      else $error("port %0d has more than three requests in flight toward slice %0d", port, slice);
+      a_parked_bound :
+      assert property (@(posedge clk) disable iff (checks_off)
+          flight_q[port].size() <= LOAD_DEPTH + 2)
+      else
+        $error(
+            "port %0d has more than %0d requests in flight toward slice %0d", port, LOAD_DEPTH + 2,
+            slice
+        );
 
       // Behind the first parked request of a port only loads wait
-      a_second_is_load :
-      assert property (@(posedge clk) disable iff (checks_off)
-          flight_q[port].size() == 3 |-> flight_q[port][2].op == REQ_LOAD)
-      else
-        $error("port %0d parks a second request other than a load toward slice %0d", port, slice);
+      for (genvar entry = 2; entry < LOAD_DEPTH + 2; entry++) begin : g_entry
+        a_later_is_load :
+        assert property (@(posedge clk) disable iff (checks_off)
+            flight_q[port].size() > entry |-> flight_q[port][entry].op == REQ_LOAD)
+        else
+          $error(
+              "port %0d parks a request other than a load behind its first toward slice %0d", port,
+              slice
+          );
+      end
 
       c_load_parked_second :
       cover property (@(posedge clk) disable iff (checks_off) flight_q[port].size() == 3);
+
+      c_loads_parked_all :
+      cover property (@(posedge clk) disable iff (checks_off)
+          flight_q[port].size() == LOAD_DEPTH + 2);
     end
   end
 

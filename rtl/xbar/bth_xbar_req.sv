@@ -1,12 +1,12 @@
 // Port-to-slice request crossbar. Every port has a queue toward each slice,
 // so a request to a slice that is slow to take it waits there while the port
 // goes on sending to the other slices. A queue holds one request of any kind
-// and, behind it, one load. A load carries no data, so the second entry keeps
-// its header only. A port is taken whenever its queue toward the addressed
-// slice has room for the request at the start of the cycle, which keeps slice
-// ready out of port ready. Each slice has a round-robin arbiter over the
-// queue heads, where a request into an empty queue may win in the cycle it
-// arrives, and one output register.
+// and, behind it, up to seven loads. A load carries no data, so the load
+// entries keep its header only. A port is taken whenever its queue toward the
+// addressed slice has room for the request at the start of the cycle, which
+// keeps slice ready out of port ready. Each slice has a round-robin arbiter
+// over the queue heads, where a request into an empty queue may win in the
+// cycle it arrives, and one output register.
 module bth_xbar_req
   import bth_pkg::*;
 #(
@@ -48,8 +48,14 @@ module bth_xbar_req
     return request;
   endfunction
 
+  // Load entries behind the head of a queue
+  localparam int unsigned LOAD_DEPTH = 7;
+  localparam int unsigned LOAD_INDEX_W = $clog2(LOAD_DEPTH);
+  localparam int unsigned LOAD_COUNT_W = $clog2(LOAD_DEPTH + 1);
+
   logic [NUM_SLICES-1:0][NUM_PORTS-1:0] head_valid_q;
   logic [NUM_SLICES-1:0][NUM_PORTS-1:0] tail_valid_q;
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] tail_full_q;
   logic [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_request;
   logic [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_grant;
   logic [NUM_SLICES-1:0]                slice_load;
@@ -61,7 +67,7 @@ module bth_xbar_req
       port_take[port] = 1'b0;
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         if (port_xbar_req_slice[port] == SLICE_ID_W'(slice)) begin
-          port_take[port] = port_xbar_req_valid[port] && !tail_valid_q[slice][port]
+          port_take[port] = port_xbar_req_valid[port] && !tail_full_q[slice][port]
               && (!head_valid_q[slice][port] || port_xbar_req[port].op == REQ_LOAD);
         end
       end
@@ -78,12 +84,18 @@ module bth_xbar_req
     port_slice_req_t [NUM_PORTS-1:0] candidate;
 
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_queue
-      port_slice_req_t head_q;
-      load_header_t    tail_q;
-      load_header_t    arriving_header;
-      logic            leave;
-      logic            promote;
-      logic            head_write;
+      port_slice_req_t                    head_q;
+      load_header_t    [LOAD_DEPTH-1:0]   tail_q;
+      logic            [LOAD_COUNT_W-1:0] tail_count_q;
+      logic            [LOAD_INDEX_W-1:0] tail_read_q;
+      logic            [LOAD_INDEX_W-1:0] tail_write_q;
+      load_header_t                       arriving_header;
+      logic                               leave;
+      logic                               promote;
+      logic                               head_write;
+      logic                               tail_push;
+      logic                               tail_count_next;
+      logic            [LOAD_COUNT_W-1:0] tail_count_after;
 
       assign arriving[port] = port_take[port] && port_xbar_req_slice[port] == SLICE_ID_W'(slice);
       assign slice_request[slice][port] = head_valid_q[slice][port] || arriving[port];
@@ -96,23 +108,50 @@ module bth_xbar_req
           };
       assign leave = slice_load[slice] && slice_grant[slice][port];
 
-      // The tail moves up when the head leaves. An arriving request is parked
-      // only if it does not leave at once, at the head if that is free.
+      // The oldest load moves up when the head leaves. An arriving request is
+      // parked only if it does not leave at once, at the head if that is free
+      // and no load waits.
       assign promote = leave && tail_valid_q[slice][port];
-      assign head_write = arriving[port] && (head_valid_q[slice][port] ? leave : !leave);
+      assign head_write = arriving[port]
+          && (head_valid_q[slice][port] ? leave && !tail_valid_q[slice][port] : !leave);
+      assign tail_push = arriving[port] && head_valid_q[slice][port]
+          && (!leave || tail_valid_q[slice][port]);
+      assign tail_count_next = tail_push || promote;
+
+      always_comb begin
+        tail_count_after = tail_count_q;
+        if (tail_push && !promote) begin
+          tail_count_after = tail_count_q + LOAD_COUNT_W'(1);
+        end else if (promote && !tail_push) begin
+          tail_count_after = tail_count_q - LOAD_COUNT_W'(1);
+        end
+      end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           head_valid_q[slice][port] <= 1'b0;
           tail_valid_q[slice][port] <= 1'b0;
+          tail_full_q[slice][port]  <= 1'b0;
+          tail_count_q              <= '0;
+          tail_read_q               <= '0;
+          tail_write_q              <= '0;
         end else begin
           if (slice_request[slice][port]) begin
             head_valid_q[slice][port] <= !leave || tail_valid_q[slice][port]
                 || (arriving[port] && head_valid_q[slice][port]);
           end
-          if (promote || arriving[port]) begin
-            tail_valid_q[slice][port] <= head_valid_q[slice][port] && arriving[port]
-                && (!leave || tail_valid_q[slice][port]);
+          if (tail_count_next) begin
+            tail_count_q              <= tail_count_after;
+            tail_valid_q[slice][port] <= tail_count_after != '0;
+            tail_full_q[slice][port]  <= tail_count_after == LOAD_COUNT_W'(LOAD_DEPTH);
+          end
+          if (tail_push) begin
+            tail_write_q <= (tail_write_q == LOAD_INDEX_W'(LOAD_DEPTH - 1)) ? '0
+                : tail_write_q + LOAD_INDEX_W'(1);
+          end
+          if (promote) begin
+            tail_read_q <= (tail_read_q == LOAD_INDEX_W'(LOAD_DEPTH - 1)) ? '0
+                : tail_read_q + LOAD_INDEX_W'(1);
           end
         end
       end
@@ -121,12 +160,14 @@ module bth_xbar_req
       // they stay in flops rather than share a macro
       always_ff @(posedge clk) begin
         if (promote) begin
-          head_q <= load_request(tail_q);
+          head_q <= load_request(tail_q[tail_read_q]);
         end else if (head_write) begin
           head_q <= port_xbar_req[port];
         end
+        // The row is written without the late leave, because a header that
+        // goes to the head instead stays beyond the count
         if (arriving[port] && head_valid_q[slice][port]) begin
-          tail_q <= arriving_header;
+          tail_q[tail_write_q] <= arriving_header;
         end
       end
 
