@@ -90,6 +90,7 @@ module bth_xbar_req
       logic            [LOAD_INDEX_W-1:0] tail_read_q;
       logic            [LOAD_INDEX_W-1:0] tail_write_q;
       load_header_t                       arriving_header;
+      load_header_t                       oldest_header;
       logic                               leave;
       logic                               promote;
       logic                               head_write;
@@ -117,6 +118,16 @@ module bth_xbar_req
       assign tail_push = arriving[port] && head_valid_q[slice][port]
           && (!leave || tail_valid_q[slice][port]);
       assign tail_count_next = tail_push || promote;
+
+      // Oldest load, by a select over the rows that exist
+      always_comb begin
+        oldest_header = '0;
+        for (int row = 0; row < LOAD_DEPTH; row++) begin
+          if (tail_read_q == LOAD_INDEX_W'(row)) begin
+            oldest_header = tail_q[row];
+          end
+        end
+      end
 
       always_comb begin
         tail_count_after = tail_count_q;
@@ -160,7 +171,7 @@ module bth_xbar_req
       // they stay in flops rather than share a macro
       always_ff @(posedge clk) begin
         if (promote) begin
-          head_q <= load_request(tail_q[tail_read_q]);
+          head_q <= load_request(oldest_header);
         end else if (head_write) begin
           head_q <= port_xbar_req[port];
         end
