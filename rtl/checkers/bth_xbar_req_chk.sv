@@ -39,6 +39,15 @@ module bth_xbar_req_chk
             && !port_xbar_req[port].atom_wide && port_xbar_req[port].atom_offset == '0)
     else $error("port %0d sends a load with data or atomic fields", port);
 
+    // The load entries keep a load's bytes as the ends of one run
+    a_load_mask_run :
+    assert property (@(posedge clk) disable iff (checks_off)
+        port_xbar_req_valid[port] && port_xbar_req[port].op == REQ_LOAD
+        |-> port_xbar_req[port].mask != '0
+            && ((port_xbar_req[port].mask + (port_xbar_req[port].mask & (~port_xbar_req[port].mask
+                 + MASK_W'(1)))) & port_xbar_req[port].mask) == '0)
+    else $error("port %0d sends a load whose bytes are not one run", port);
+
     a_requester_is_port :
     assert property (@(posedge clk) disable iff (checks_off)
         port_xbar_req_valid[port] |-> port_xbar_req[port].requester.port == PORT_W'(port))

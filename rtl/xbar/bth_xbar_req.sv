@@ -1,8 +1,9 @@
 // Port-to-slice request crossbar. Every port has a queue toward each slice,
 // so a request to a slice that is slow to take it waits there while the port
 // goes on sending to the other slices. A queue holds one request of any kind
-// and, behind it, up to seven loads. A load carries no data, so the load
-// entries keep its header only. A port is taken whenever its queue toward the
+// and, behind it, up to seven loads. A load carries no data, and the port
+// forms its byte mask as one run of bytes, so a load entry keeps its header
+// with the first and last byte of the run. A port is taken whenever its queue toward the
 // addressed slice has room for the request at the start of the cycle, which
 // keeps slice ready out of port ready. Each slice has a round-robin arbiter
 // over the queue heads, where a request into an empty queue may win in the
@@ -28,11 +29,12 @@ module bth_xbar_req
 
   // Fields of a load
   typedef struct packed {
-    scope_e     scope;
-    ctx_t       ctx;
-    line_addr_t line_addr;
-    byte_mask_t mask;
-    requester_t requester;
+    scope_e                   scope;
+    ctx_t                     ctx;
+    line_addr_t               line_addr;
+    logic [LINE_OFFSET_W-1:0] first;
+    logic [LINE_OFFSET_W-1:0] last;
+    requester_t               requester;
   } load_header_t;
 
   function automatic port_slice_req_t load_request(load_header_t header);
@@ -42,7 +44,10 @@ module bth_xbar_req
     request.scope = header.scope;
     request.ctx = header.ctx;
     request.line_addr = header.line_addr;
-    request.mask = header.mask;
+    for (int index = 0; index < MASK_W; index++) begin
+      request.mask[index] = LINE_OFFSET_W'(index) >= header.first
+          && LINE_OFFSET_W'(index) <= header.last;
+    end
     request.atom_op = ATOM_NONE;
     request.requester = header.requester;
     return request;
@@ -60,6 +65,7 @@ module bth_xbar_req
   logic [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_grant;
   logic [NUM_SLICES-1:0]                slice_load;
   logic [ NUM_PORTS-1:0]                port_take;
+  load_header_t [NUM_PORTS-1:0]         port_header;
 
   // Port accept on queue occupancy
   always_comb begin
@@ -76,6 +82,30 @@ module bth_xbar_req
 
   assign xbar_port_req_ready = port_take;
 
+  // Load header of each port, with the ends of its byte run
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_header[port] = '{
+          scope: port_xbar_req[port].scope,
+          ctx: port_xbar_req[port].ctx,
+          line_addr: port_xbar_req[port].line_addr,
+          first: '0,
+          last: '0,
+          requester: port_xbar_req[port].requester
+      };
+      for (int index = MASK_W - 1; index >= 0; index--) begin
+        if (port_xbar_req[port].mask[index]) begin
+          port_header[port].first = LINE_OFFSET_W'(index);
+        end
+      end
+      for (int index = 0; index < MASK_W; index++) begin
+        if (port_xbar_req[port].mask[index]) begin
+          port_header[port].last = LINE_OFFSET_W'(index);
+        end
+      end
+    end
+  end
+
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
     port_slice_req_t                 selected;
     logic                            out_valid_q;
@@ -89,7 +119,6 @@ module bth_xbar_req
       logic            [LOAD_COUNT_W-1:0] tail_count_q;
       logic            [LOAD_INDEX_W-1:0] tail_read_q;
       logic            [LOAD_INDEX_W-1:0] tail_write_q;
-      load_header_t                       arriving_header;
       load_header_t                       oldest_header;
       logic                               leave;
       logic                               promote;
@@ -100,13 +129,6 @@ module bth_xbar_req
 
       assign arriving[port] = port_take[port] && port_xbar_req_slice[port] == SLICE_ID_W'(slice);
       assign slice_request[slice][port] = head_valid_q[slice][port] || arriving[port];
-      assign arriving_header = '{
-              scope: port_xbar_req[port].scope,
-              ctx: port_xbar_req[port].ctx,
-              line_addr: port_xbar_req[port].line_addr,
-              mask: port_xbar_req[port].mask,
-              requester: port_xbar_req[port].requester
-          };
       assign leave = slice_load[slice] && slice_grant[slice][port];
 
       // The oldest load moves up when the head leaves. An arriving request is
@@ -178,7 +200,7 @@ module bth_xbar_req
         // The row is written without the late leave, because a header that
         // goes to the head instead stays beyond the count
         if (arriving[port] && head_valid_q[slice][port]) begin
-          tail_q[tail_write_q] <= arriving_header;
+          tail_q[tail_write_q] <= port_header[port];
         end
       end
 

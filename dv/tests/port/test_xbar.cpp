@@ -31,6 +31,8 @@ constexpr int kReqSliceBits = 1;
 constexpr int kReqOpLsb = 644;  // op, the top two bits of the request
 constexpr int kReqLoadClearLsb = 9;  // atom_offset, atom_wide, atom_op and data, above requester
 constexpr int kReqLoadClearBits = 523;
+constexpr int kReqMaskLsb = 532;  // byte mask, above data
+constexpr int kReqMaskBits = 64;
 
 using Bits = std::vector<uint32_t>;
 
@@ -127,10 +129,17 @@ int main(int argc, char** argv) {
         // A port names itself in requester.port
         source.payload[kReqPortLsb / 32] &= ~(3u << (kReqPortLsb % 32));
         source.payload[kReqPortLsb / 32] |= static_cast<uint32_t>(port) << (kReqPortLsb % 32);
-        // A load carries no data or atomic fields
+        // A load carries no data or atomic fields, and its bytes are one run
         if (((source.payload[kReqOpLsb / 32] >> (kReqOpLsb % 32)) & 3u) == 0) {
           for (int bit = kReqLoadClearLsb; bit < kReqLoadClearLsb + kReqLoadClearBits; ++bit)
             source.payload[bit / 32] &= ~(1u << (bit % 32));
+          const int first = static_cast<int>(random() % kReqMaskBits);
+          const int last = first + static_cast<int>(random() % (kReqMaskBits - first));
+          for (int byte = 0; byte < kReqMaskBits; ++byte) {
+            const int bit = kReqMaskLsb + byte;
+            if (byte >= first && byte <= last) source.payload[bit / 32] |= 1u << (bit % 32);
+            else source.payload[bit / 32] &= ~(1u << (bit % 32));
+          }
         }
         source.destination = static_cast<int>(random() % kSlices);
       }
