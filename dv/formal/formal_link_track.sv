@@ -77,7 +77,7 @@ module formal_link_track
       .track_issue_head_match       (head_match),
       .track_issue_write_release    (write_release),
       .track_issue_write_failed     (write_failed),
-      .cmp_track_fetch_valid        (fetch_valid),
+      .cmp_track_fetch_valid        (fetch_valid && fetch_looked_up),
       .cmp_track_fetch_tag          (fetch_tag),
       .cmp_track_lookup_valid       (lookup_valid_q),
       .cmp_track_lookup_tag         (lookup_tag_q),
@@ -124,15 +124,17 @@ module formal_link_track
   assign fetch_write  = fetch_tag[LINK_TAG_W-1];
   assign fetch_index  = fetch_tag[TRACKER_W-1:0];
 
-  // Model update. A completion frees the tracker it names when that one was
-  // busy when the completion arrived and was not freed in that cycle, and is
-  // dropped otherwise.
-  assign fetch_freed  = lookup_valid_q && fetch_owned_q && lookup_tag_q == fetch_tag;
+  // Model update. A read completion frees the tracker it names on arrival. A
+  // write completion frees it when that one was busy when the completion
+  // arrived and was not freed in that cycle, and is dropped otherwise. A
+  // completion that the answer side drops is not fetched either.
+  assign fetch_freed  = lookup_valid_q && lookup_write && fetch_owned_q
+      && lookup_tag_q == fetch_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_owned_q <= 1'b0;
-    end else if (fetch_valid) begin
+    end else if (fetch_valid && fetch_looked_up) begin
       fetch_owned_q <= (fetch_write ? write_busy_q[fetch_index] : read_busy_q[fetch_index])
           && !fetch_freed;
     end
@@ -146,8 +148,8 @@ module formal_link_track
       for (int tracker = 0; tracker < TRACKERS; tracker++) begin
         if (read_alloc && read_index == TRACKER_W'(tracker)) begin
           read_busy_q[tracker] <= 1'b1;
-        end else if (lookup_valid_q && fetch_owned_q && !lookup_write
-            && lookup_index == TRACKER_W'(tracker)) begin
+        end else if (fetch_valid && fetch_looked_up && !fetch_write
+            && fetch_index == TRACKER_W'(tracker)) begin
           read_busy_q[tracker] <= 1'b0;
         end
         if (write_alloc && write_index == TRACKER_W'(tracker)) begin

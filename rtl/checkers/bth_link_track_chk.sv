@@ -50,17 +50,21 @@ module bth_link_track_chk
       ((read_release & read_free_q) | (write_release & write_free_q)) == '0)
   else $error("free tracker released");
 
-  a_release_by_lookup :
+  // A read tracker is released by its completion's fetch, a write tracker
+  // by its completion's lookup
+  a_release_by_completion :
   assert property (@(posedge clk) disable iff (checks_off) $onehot0(
-      {read_release, write_release}
-  ) && ({read_release, write_release} == '0 || cmp_track_lookup_valid))
+      read_release
+  ) && $onehot0(
+      write_release
+  ) && (read_release == '0 || (cmp_track_fetch_valid && !cmp_track_fetch_tag[LINK_TAG_W-1]))
+      && (write_release == '0 || (cmp_track_lookup_valid && cmp_track_lookup_tag[LINK_TAG_W-1])))
   else $error("tracker released without a completion");
 
   a_release_matches_tag :
   assert property (@(posedge clk) disable iff (checks_off)
-      {read_release, write_release} != '0 |->
-      (cmp_track_lookup_tag[LINK_TAG_W-1] ? write_release[cmp_track_lookup_tag[TRACKER_W-1:0]]
-      : read_release[cmp_track_lookup_tag[TRACKER_W-1:0]]))
+      (read_release == '0 || read_release[cmp_track_fetch_tag[TRACKER_W-1:0]])
+      && (write_release == '0 || write_release[cmp_track_lookup_tag[TRACKER_W-1:0]]))
   else $error("released tracker is not the one named by the completion");
 
   // A lookup follows the table read of its own arrival
@@ -117,8 +121,9 @@ module bth_link_track_chk
   else $error("age ticks closer than the shortest period");
 
   // Exclusive ownership, as proved: the free bitmaps follow a model of the
-  // trackers handed out and not yet freed by a completion. A completion frees
-  // the tracker it names if that one was owned when the completion arrived.
+  // trackers handed out and not yet freed by a completion. A read completion
+  // frees its tracker on arrival, and a write completion frees the tracker it
+  // names if that one was owned when the completion arrived.
   logic [ TRACKERS-1:0] read_busy_q;
   logic [ TRACKERS-1:0] write_busy_q;
   logic                 fetch_owned_q;
@@ -143,8 +148,8 @@ module bth_link_track_chk
       read_busy_q  <= '0;
       write_busy_q <= '0;
     end else begin
-      if (cmp_track_lookup_valid && fetch_owned_q && !lookup_write) begin
-        read_busy_q[lookup_index] <= 1'b0;
+      if (cmp_track_fetch_valid && !cmp_track_fetch_tag[LINK_TAG_W-1]) begin
+        read_busy_q[cmp_track_fetch_tag[TRACKER_W-1:0]] <= 1'b0;
       end
       if (cmp_track_lookup_valid && fetch_owned_q && lookup_write) begin
         write_busy_q[lookup_index] <= 1'b0;
@@ -187,6 +192,10 @@ module bth_link_track_chk
   cover property (@(posedge clk) disable iff (checks_off) |read_expired);
   c_write_expired :
   cover property (@(posedge clk) disable iff (checks_off) |write_expired);
+  c_read_reused_after_fetch :
+  cover property (@(posedge clk) disable iff (checks_off)
+      issue_track_read_alloc && $past(cmp_track_fetch_valid && !cmp_track_fetch_tag[LINK_TAG_W-1])
+      && track_issue_read_index == $past(cmp_track_fetch_tag[TRACKER_W-1:0]));
   c_fetch_freed :
   cover property (@(posedge clk) disable iff (checks_off) cmp_track_fetch_valid && fetch_freed);
 

@@ -198,9 +198,10 @@ module bth_link_cmp
   assign arrival_needs_entry = link_bth_cmp_valid && link_state == LINK_RUN && arrival_has_data;
   assign entry_alloc = arrival_needs_entry && entry_free_found;
 
-  // The tracker table is read in the arrival cycle
+  // The tracker table is read in the arrival cycle. A completion with data
+  // that finds no buffer row is dropped, and it leaves its tracker alone.
   assign cmp_track_fetch_valid = link_bth_cmp_valid && link_state == LINK_RUN
-      && arrival_is_completion;
+      && arrival_is_completion && !(arrival_has_data && !entry_free_found);
   assign cmp_track_fetch_tag = link_bth_cmp_msg.tag;
 
   bth_ram_1r1w #(

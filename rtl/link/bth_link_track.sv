@@ -1,11 +1,12 @@
 // Read and write trackers of one link. Free bitmaps, coarse ages and the
 // write trackers' line keys are flops; the requester of each tracker sits in
 // a 1R1W table. A completion reads its row in the cycle it arrives, by the tag
-// on the wire, and in the next cycle its lookup frees the tracker and takes
-// the row. A tracker that expires is answered by the timeout engine but stays
-// held, with its key, until its late answer arrives. Reads and writes have a
-// timeout engine each, so that a mass expiry drains at two answers per cycle,
-// as fast as trackers can be taken. Each engine answers its oldest expired
+// on the wire, and in the next cycle its lookup takes the row. A read tracker
+// is freed in the arrival cycle and a write tracker by the lookup. A tracker
+// that expires is answered by the timeout engine but stays held, with its
+// key, until its late answer arrives. Reads and writes have a timeout engine
+// each, so that a mass expiry drains at two answers per cycle, as fast as
+// trackers can be taken. Each engine answers its oldest expired
 // tracker first, and gives way to an older unsent request of its answer path.
 module bth_link_track
   import bth_pkg::*;
@@ -103,6 +104,7 @@ module bth_link_track
   logic                            lookup_write;
   logic            [TRACKER_W-1:0] lookup_index;
   logic                            lookup_release;
+  logic                            fetch_read_release;
   logic                            read_pick_looked_up;
   logic                            write_pick_looked_up;
   logic            [ TRACKERS-1:0] read_release;
@@ -207,14 +209,16 @@ module bth_link_track
   // that a stream of late answers does not hold the timeout engine up. The
   // tracker's state goes to the lookup in flops. Between the fetch and the
   // lookup the engine of the class is held off and a free tracker that is
-  // taken is not this completion's, so only a release of the same tag by the
-  // lookup in the fetch cycle can change it.
+  // taken is not this completion's, so only a release of the same write tag
+  // by the lookup in the fetch cycle can change it. A read tag is released by
+  // its fetch, so a second completion of it finds the tracker free.
   assign fetch_write = cmp_track_fetch_tag[LINK_TAG_W-1];
   assign fetch_index = cmp_track_fetch_tag[TRACKER_W-1:0];
   assign fetch_live = fetch_write ? !write_free_q[fetch_index] : !read_free_q[fetch_index];
   assign fetch_answered = fetch_write ? write_age_q[fetch_index] == AGE_ANSWERED
       : read_age_q[fetch_index] == AGE_ANSWERED;
-  assign fetch_freed = lookup_release && cmp_track_lookup_tag == cmp_track_fetch_tag;
+  assign fetch_freed = lookup_release && lookup_write
+      && cmp_track_lookup_tag == cmp_track_fetch_tag;
   assign fetch_read_table = cmp_track_fetch_valid && !fetch_write && fetch_live && !fetch_answered;
   assign fetch_write_table = cmp_track_fetch_valid && fetch_write && fetch_live && !fetch_answered;
 
@@ -239,18 +243,23 @@ module bth_link_track
   assign track_cmp_lookup_live = fetched_q.live;
   assign track_cmp_lookup_answered = fetched_q.answered;
 
-  // Every answer to a live tracker frees it, a late one included
+  // Every answer to a live tracker frees it, a late one included. A read
+  // tracker is freed in its completion's arrival cycle, from the fetch, so a
+  // read can take it in the next cycle while its lookup still answers from
+  // the fetched row and flags. A write tracker holds its line key for the
+  // same-line check until its lookup, which also tells the fences whether
+  // it failed.
   assign lookup_release = cmp_track_lookup_valid && fetched_q.live;
+  assign fetch_read_release = cmp_track_fetch_valid && !fetch_write && fetch_live;
 
   always_comb begin
     read_release  = '0;
     write_release = '0;
-    if (lookup_release) begin
-      if (lookup_write) begin
-        write_release[lookup_index] = 1'b1;
-      end else begin
-        read_release[lookup_index] = 1'b1;
-      end
+    if (fetch_read_release) begin
+      read_release[fetch_index] = 1'b1;
+    end
+    if (lookup_release && lookup_write) begin
+      write_release[lookup_index] = 1'b1;
     end
   end
 
