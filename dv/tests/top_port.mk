@@ -6,8 +6,10 @@ $(foreach test,$(PORT_READ_MISS_TESTS),$(eval $(call top_test,$(test)_large,top_
 
 # With PORT_PROBES set, both top builds carry the occupancy and lifetime
 # probes of dv/tests/top/read_miss_probes.sv and the atomic timing probe of
-# dv/tests/port/atomic_probe.sv, which print to run.log
+# dv/tests/port/atomic_probe.sv, and the large build also the link probes of
+# dv/tests/top/read_miss_link_probes.sv, which print to run.log
 ifneq ($(PORT_PROBES),)
 top_smoke.sources += dv/tests/top/read_miss_probes.sv dv/tests/port/atomic_probe.sv
-top_smoke_large.sources += dv/tests/top/read_miss_probes.sv dv/tests/port/atomic_probe.sv
+top_smoke_large.sources += dv/tests/top/read_miss_probes.sv dv/tests/port/atomic_probe.sv \
+  dv/tests/top/read_miss_link_probes.sv
 endif
