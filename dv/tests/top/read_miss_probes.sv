@@ -703,7 +703,7 @@ endmodule
 bind bth_slice probe_alloc u_probe_alloc (
     .clk          (clk),
     .rst_n        (rst_n),
-    .free_found   (mshr_free_found),
+    .free_found   (u_mshr.free_found),
     .grant_retry  (u_arb.grant_retry),
     .grant_any    (u_arb.grant_any),
     .arb_ready    (pipe_arb_ready),
@@ -805,4 +805,100 @@ bind bth_xbar_fill probe_xbar_fill #(
     .park_valid (park_valid_q),
     .link_valid (link_xbar_fill_valid),
     .link_ready (xbar_link_fill_ready)
+);
+
+// Turn of a freed MSHR: free-MSHR histogram, what the compare stage does in
+// the cycles an MSHR idles (weighted by the idle MSHRs) and in the cycles of
+// a release, reservations and the retry queue
+module probe_turn (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [127:0] valid,
+    input logic         release_valid,
+    input logic         s2_valid,
+    input logic         s2_advance,
+    input logic         s2_load,
+    input logic         s2_alloc,
+    input logic         s2_wait_mshr,
+    input logic         s2_reserved,
+    input logic         s1_valid,
+    input logic         s1_reserved,
+    input logic         take_found,
+    input logic         usable,
+    input logic [4:0]   starved,
+    input logic [4:0]   retry_count,
+    input logic         retry_valid,
+    input logic         retry_for_mshr,
+    input logic         arb_ready,
+    input logic         grant_any,
+    input logic         grant_retry,
+    input logic         port_present,
+    input logic         fill_accept
+);
+  logic [25:0][31:0] value;
+  logic [31:0] free;
+  logic blocked;
+  assign free = 128 - $countones(valid);
+  assign blocked = s2_advance && s2_load && s2_wait_mshr;
+  assign value[0]  = free;
+  assign value[1]  = free == 0;
+  assign value[2]  = free == 1;
+  assign value[3]  = free == 2;
+  assign value[4]  = free == 3;
+  assign value[5]  = free >= 4;
+  assign value[6]  = !s2_valid ? free : 0;
+  assign value[7]  = (s2_valid && !s2_advance) ? free : 0;
+  assign value[8]  = (s2_advance && s2_alloc) ? free : 0;
+  assign value[9]  = blocked ? free : 0;
+  assign value[10] = (s2_advance && !s2_alloc && !blocked) ? free : 0;
+  assign value[11] = s2_advance && s2_alloc && s2_reserved;
+  assign value[12] = 32'(starved) + 32'(s1_reserved) + 32'(s2_reserved);
+  assign value[13] = 32'(retry_count);
+  assign value[14] = release_valid;
+  assign value[15] = release_valid && s2_advance && s2_alloc && !s2_reserved;
+  assign value[16] = release_valid && blocked;
+  assign value[17] = release_valid && !s2_valid;
+  assign value[18] = release_valid && s2_advance && s2_reserved;
+  assign value[19] = release_valid && s2_advance && !s2_alloc && !blocked;
+  assign value[20] = blocked && take_found && !usable;
+  assign value[21] = (free != 0) && arb_ready && !grant_any;
+  assign value[22] = (free != 0) && arb_ready && !grant_any && !port_present && retry_valid;
+  assign value[23] = (free != 0) && arb_ready && !grant_any && !port_present && !retry_valid;
+  assign value[24] = retry_valid && retry_for_mshr;
+  assign value[25] = fill_accept;
+  probe_window #(26) u_window (
+      .clk,
+      .rst_n,
+      .value,
+      .label({"turn: free, free=0, =1, =2, =3, >=4, idle by s2 empty, held, alloc, blocked, other, ",
+              "reserved alloc, kept, retry count, releases, at release: alloc, blocked, empty, ",
+              "reserved, other, blocked by reservation, free+arb idle, idle retry waits, idle nothing, ",
+              "retry head waits mshr, fill accepts"})
+  );
+endmodule
+
+bind bth_slice probe_turn u_probe_turn (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .valid         (u_mshr.valid_q),
+    .release_valid (release_valid),
+    .s2_valid      (u_pipe.s2_valid_q),
+    .s2_advance    (u_pipe.s2_advance),
+    .s2_load       (u_pipe.s2_op_q.kind == bth_slice_pkg::OP_LOAD),
+    .s2_alloc      (mshr_alloc_valid),
+    .s2_wait_mshr  (u_pipe.cmd_s2.retry_wait_mshr),
+    .s2_reserved   (pipe_reserved_s2),
+    .s1_valid      (u_pipe.s1_valid_q),
+    .s1_reserved   (pipe_reserved_s1),
+    .take_found    (u_mshr.take_found),
+    .usable        (mshr_usable),
+    .starved       (5'(retry_starved_count)),
+    .retry_count   (5'(retry_count)),
+    .retry_valid   (retry_pop_valid),
+    .retry_for_mshr(retry_pop_data.wait_mshr),
+    .arb_ready     (pipe_arb_ready),
+    .grant_any     (u_arb.grant_any),
+    .grant_retry   (u_arb.grant_retry),
+    .port_present  (u_arb.port_present),
+    .fill_accept   (u_fill.accept)
 );
