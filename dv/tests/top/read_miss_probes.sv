@@ -902,3 +902,66 @@ bind bth_slice probe_turn u_probe_turn (
     .port_present  (u_arb.port_present),
     .fill_accept   (u_fill.accept)
 );
+
+// Cycle trace of a slice's MSHR turn, from +turn_trace=FIRST for 60 cycles
+module probe_turn_trace (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [127:0] valid,
+    input logic         release_valid,
+    input logic         s1_valid,
+    input logic         s2_valid,
+    input logic         s2_advance,
+    input logic         s2_alloc,
+    input logic         s2_wait_mshr,
+    input logic         s1_reserved,
+    input logic         s2_reserved,
+    input logic         grant_port,
+    input logic         grant_retry,
+    input logic         retry_valid,
+    input logic         head_free,
+    input logic [4:0]   retry_count,
+    input logic [4:0]   starved,
+    input logic         fill_accept,
+    input logic         fill_bank_want,
+    input logic         fill_bank_grant
+);
+  longint cycle;
+  longint first = -1;
+  initial void'($value$plusargs("turn_trace=%d", first));
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (first >= 0 && cycle >= first && cycle < first + 60) begin
+        $display("turn %0d %m: free %0d rel %0d | s1 %0d%s | s2 %0d adv %0d alloc %0d bounce %0d%s | grant %s%s | head %0d free %0d q %0d starved %0d | fill acc %0d want %0d grant %0d",
+                 cycle, 128 - $countones(valid), release_valid, s1_valid, s1_reserved ? "R" : "",
+                 s2_valid, s2_advance, s2_alloc, s2_advance && s2_wait_mshr, s2_reserved ? " R" : "",
+                 grant_port ? "port" : "", grant_retry ? "retry" : "", retry_valid, head_free,
+                 retry_count, starved, fill_accept, fill_bank_want, fill_bank_grant);
+      end
+    end
+  end
+endmodule
+
+bind bth_slice probe_turn_trace u_probe_turn_trace (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .valid          (u_mshr.valid_q),
+    .release_valid  (release_valid),
+    .s1_valid       (u_pipe.s1_valid_q),
+    .s2_valid       (u_pipe.s2_valid_q),
+    .s2_advance     (u_pipe.s2_advance),
+    .s2_alloc       (mshr_alloc_valid),
+    .s2_wait_mshr   (u_pipe.cmd_s2.retry_wait_mshr),
+    .s1_reserved    (pipe_reserved_s1),
+    .s2_reserved    (pipe_reserved_s2),
+    .grant_port     (u_arb.grant_port),
+    .grant_retry    (u_arb.grant_retry),
+    .retry_valid    (retry_pop_valid),
+    .head_free      (mshr_head_free),
+    .retry_count    (5'(retry_count)),
+    .starved        (5'(retry_starved_count)),
+    .fill_accept    (u_fill.accept),
+    .fill_bank_want (fill_bank_want),
+    .fill_bank_grant(fill_bank_grant)
+);
