@@ -6,7 +6,7 @@ module bth_xbar_req_chk
 #(
     parameter int unsigned NUM_PORTS  = BUILD_PORTS,
     parameter int unsigned NUM_SLICES = BUILD_SLICES,
-    parameter int unsigned LOAD_DEPTH = 7
+    parameter int unsigned LOAD_DEPTH = 15
 ) (
     input logic                                             clk,
     input logic                                             rst_n,

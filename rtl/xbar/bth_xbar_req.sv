@@ -1,7 +1,7 @@
 // Port-to-slice request crossbar. Every port has a queue toward each slice,
 // so a request to a slice that is slow to take it waits there while the port
 // goes on sending to the other slices. A queue holds one request of any kind
-// and, behind it, up to seven loads. A load carries no data, and the port
+// and, behind it, up to fifteen loads. A load carries no data, and the port
 // forms its byte mask as one run of bytes, so a load entry keeps its header
 // with the first and last byte of the run. A port is taken whenever its queue toward the
 // addressed slice has room for the request at the start of the cycle, which
@@ -54,7 +54,7 @@ module bth_xbar_req
   endfunction
 
   // Load entries behind the head of a queue
-  localparam int unsigned LOAD_DEPTH = 7;
+  localparam int unsigned LOAD_DEPTH = 15;
   localparam int unsigned LOAD_INDEX_W = $clog2(LOAD_DEPTH);
   localparam int unsigned LOAD_COUNT_W = $clog2(LOAD_DEPTH + 1);
 
