@@ -257,17 +257,21 @@ The AR and AW queues of a port decode each burst and check its page against the 
 Miss path
 ---------
 
-Beyond the ports, the read-miss rate is set by MSHR life. 128 MSHRs per slice at 80% of a line per cycle per link leave at most 160 cycles per miss. Each slice serves both links, so the weaker link gets only its share of the misses (2,984 of the 6,000 misses of address set 1 in the run below), and 80% on that link needs about 162% of a line per cycle in total, which is 0.81 allocations per cycle in each slice. The home agent takes 144 of those cycles, so the path below keeps the bridge's own cycles few and lets no busy unit hold up traffic for another.
+Beyond the ports, the read-miss rate is set by MSHR life. 128 MSHRs per slice at 80% of a line per cycle per link leave at most 160 cycles per miss. Each slice serves both links, so a link gets only its share of the misses (link 0 took 2,984 of the 6,000 misses of address set 1 in the run below), and 80% on that link needs about 161% of a line per cycle in total, which is 0.80 allocations per cycle in each slice. The home agent takes 144 of those cycles, so the path below keeps the bridge's own cycles few and lets no busy unit hold up traffic for another.
 
-Request crossbar. Every port has a queue toward each slice, and a line for a busy slice waits there while the port goes on with the other slice. A queue holds one request of any kind and, behind it, one load. A load carries no data or atomic fields (the port sends them as zeros), so the second entry keeps only the load's scope, context, line address, mask and requester, and the full request is rebuilt when it moves up. The load entry is there because a second full entry would cost twice the flip-flops. A port is taken whenever its queue toward the addressed slice had room for the request at the start of the cycle, so slice ready never reaches port ready. A store or atomic needs an empty queue. A line into an empty queue can still win the slice's arbitration in the cycle it arrives, which keeps the hit at 8 cycles. Queues reorder lines of one port to different slices, and this is allowed because lines of one address always meet in one slice and the port's response slots restore ID order. Each queue stays in flops because it is written and read independently in the same cycle. The first entries cost 5,176 flip-flops in the large build (eight of 647 bits) and 1,294 in the small one, and the load entries about 1,000 more in the large build. The synthesis of the unit alone gives 7,452 flip-flops (``make pnr-synth PNR_UNIT=bth_xbar_req``), which takes the crossbars of the large build well over their budget of 6,000, within the 90,000 of the whole build.
+Request crossbar. Every port has a queue toward each slice, and a line for a busy slice waits there while the port goes on with the other slice. A queue holds one request of any kind at its head and, behind it, up to fifteen loads. A load carries no data or atomic fields, and the port forms every load's byte mask as one run of bytes, so a load entry keeps only the load's scope, context, line address, requester and the first and last byte of its mask (69 bits). The full request is rebuilt when the load moves to the head. Port ready comes from a full flag per queue held in a flop, so slice ready never reaches port ready. A store or atomic needs an empty queue. A request into an empty queue can still win the slice's arbitration in the cycle it arrives, which keeps the hit at 8 cycles. Queues reorder lines of one port to different slices, and this is allowed because lines of one address always meet in one slice and the port's response slots restore ID order. Each queue stays in flops because it is written and read independently in the same cycle.
 
-Slice. The arbitration stage has two skid entries (about 270 flip-flops per slice), so the crossbar can hand over the next request while a retry or a bank wait holds the first. A retry that waits for a free MSHR yields to a port request, which takes the freed MSHR just as well if it misses. After three yields in a row (``RETRY_PATIENCE``) the retry goes first, so port hits cannot hold it back for long, and a starved retry never yields (see Tag pipeline). Retries for a release and the other retries keep their round-robin turn. A retry head that waits for a free MSHR asks for the pipeline also when an MSHR frees in the same cycle, and that MSHR is then reserved for it. The compare stage may allocate the MSHR that the fill engine releases in that cycle. The table applies the allocation after the release and the filled mark of the cycle, because the fill's last data write is ordered by that cycle's bank grant and the new owner writes the MSHR's payload only in its commit step. An entry that waits for that release was pushed from the compare stage's view of the cycle before, so it still hears the release. The compare stage never waits for its data bank (see Cache state), because under random read misses nearly every lookup misses onto a clean victim and needs no data. The compare stage and the fill engine take turns on a bank that both want, and a read in the commit stage gives way to the fill engine.
+The load entries are what keep both slices fed under random misses. A port whose next line goes to a slice with a full queue holds every line behind it, so with a shallow queue a busy slice leaves the other slice without requests while it still has free MSHRs. With fifteen loads per queue, a load that the slice cannot take yet waits in the crossbar instead, which adds latency but no MSHR life.
+
+The heads cost 5,176 flip-flops in the large build (eight of 647 bits) and 1,294 in the small one, and the load entries 8,280 and 2,070 (fifteen of 69 bits per queue). Synthesis of the unit alone gives 14,868 flip-flops on the large build (``make pnr-synth PNR_UNIT=bth_xbar_req``) and 4,040 on the small one (the same with ``PNR_BUILD=small``), and its layout estimate meets the clock with 13 ps and 85 ps to spare. The large build's latest path runs from ``port_xbar_req_slice`` to ``xbar_port_req_ready``. The request crossbar alone therefore has more than twice the 6,000 flip-flops that the budget gives the crossbars, and the four crossbars have 21,592 in the whole large build, which has 81,281 flip-flops of its 90,000 (``make synth-large``).
+
+Slice. The arbitration stage has two skid entries (about 270 flip-flops per slice), so the crossbar can hand over the next request while a retry or a bank wait holds the first. A retry that waits for a free MSHR yields to a port request, which takes the freed MSHR just as well if it misses. After three yields in a row (``RETRY_PATIENCE``) the retry goes first, so port hits cannot hold it back for long, and a starved retry never yields (see Tag pipeline). Retries for a release and the other retries keep their round-robin turn. A retry head that waits for a free MSHR asks for the pipeline also when an MSHR frees in the same cycle, and that MSHR is then reserved for it. The compare stage may allocate the MSHR that the fill engine releases in that cycle. The table applies the allocation after the release and the filled mark of the cycle, because the fill's last data write is ordered by that cycle's bank grant and the new owner writes the MSHR's payload only in its commit step. An entry that waits for that release was pushed from the compare stage's view of the cycle before, so it still hears the release. The compare stage never waits for its data bank (see Cache state), because under random read misses nearly every lookup misses onto a clean victim and needs no data. The fill engine takes a data bank whenever no reserved access holds it (a commit-stage write, the fill engine's result step, or an atomic's read or write), ahead of the compare stage, whose read then falls back to the commit stage. A read in the commit stage gives way to the fill engine as well. We let the fill go first because a fill that loses its bank keeps its MSHR and the fill engine a cycle longer, while the compare stage rarely needs its read under misses.
 
 The commit stage pushes a link request into the slice-to-link queue in the cycle of its step and waits for the queue's room, because the queue already registers its input in its head register or its RAM. The counter increment leaves in the same cycle, so no write reaches the queue ahead of its increment. The requests keep the commit stage's order, so a dirty victim's writeback enters the queue one step ahead of its frame's fetch, a far atomic follows the write of its line, and the keep mask is written in the step that issues the fetch.
 
-Link. A read is checked and sent in the cycle its queue head comes up (see Link). The link reads the tracker table in a completion's arrival cycle and answers it in the next. The tag on the wire selects the tracker's free and answered flags, and a completion to a live tracker that has not been answered reads its table row at once. The flags go to the lookup in flops, and in the next cycle the lookup frees the tracker and answers from the row. A late answer to a tracker that the timeout engine has answered reads nothing, and it is dropped and frees the tracker in that cycle. The engine of the completion's class gives up the table in the arrival cycle, and an engine whose pick in the next cycle is the tracker under lookup waits a cycle, because the lookup answers that tracker. The pick is compared with the tag rather than masked out of the engine's search, which keeps the decoded tag's fan-out off the search and off the path of failed writes to the request side. Between the two cycles only the lookup of an earlier completion with the same tag can change the tracker, by freeing it, and the second completion is then taken as one to a free tracker (link_large_repeat_answers_1 sends such repeats). On its way to the table's read address the tag passes only the select of the two flags and a few gates.
+Link. A read is checked and sent in the cycle its queue head comes up (see Link). The link reads the tracker table in a completion's arrival cycle and answers it in the next. The tag on the wire selects the tracker's free and answered flags, and a completion to a live tracker that has not been answered reads its table row at once. This fetch frees a read tracker in the arrival cycle, so a new read can take it from the next cycle while the lookup still answers from the fetched row and flags. In the probes run below a read tracker is held for 144 cycles, so at the home agent's 144 cycles it turns over every 145. A write tracker is freed by the lookup in the next cycle, because its line key serves the same-line check until then and the lookup tells the far-atomic fences whether the write failed. A late answer to a tracker that the timeout engine has answered reads nothing and is dropped, and it frees the tracker as an answer in time would (a read tracker at its fetch, a write tracker at its lookup). A data completion that finds no completion-buffer row is dropped before its fetch, so it never frees a tracker. The engine of the completion's class gives up the table in the arrival cycle, and an engine whose pick in the next cycle is the tracker under lookup waits a cycle, because the lookup answers that tracker. The pick is compared with the tag rather than masked out of the engine's search, which keeps the decoded tag's fan-out off the search and off the path of failed writes to the request side. Between the two cycles only the lookup of an earlier completion with the same write tag can change a write tracker, by freeing it, and the second completion is then taken as one to a free tracker. A second completion of a read tag finds the tracker already freed by the first one's fetch (link_large_repeat_answers_1 sends such repeats). On its way to the table's read address the tag passes only the select of the two flags and a few gates.
 
-The link also writes a completion's data into a register as it arrives. A fill of a read tracker whose answer finds the fill queue, the timeout-answer queue, the skid and the output stage empty is offered to the fill crossbar in its answer cycle, with its data from that register. Only a fill that the crossbar does not take goes into the output stage, whose buffer row is read in the same cycle, so the crossbar sees the same fill again in the next cycle. The offer is decided from flops (the lookup's flags and the class bit of the tag), and the slice and MSHR fields come from the read table's output. A far atomic's kind comes from the write table, so its fills go through the output stage. A skid register sits behind the output stage, and a fill from the queues or the output stage is taken whenever the skid was empty at the start of the cycle. The crossbar's ready, which arrives late from the slices, only moves the stage and the skid, picks the buffer row to read and frees the row of a fill that leaves, and the credit of that fill is counted in the next cycle, so the fill queue's rows, counts and pointers never see it. A fill taken at once frees its buffer row in that cycle. The data register costs 512 flip-flops per link. Synthesis of the link alone gives 9,305 flip-flops, over the unit's budget of 9,000 and within the 90,000 of the whole build, and its layout estimate meets the clock with 8 ps to spare, and with 55 ps on the fill outputs (``make pnr-synth PNR_UNIT=bth_link``).
+The link also writes a completion's data into a register as it arrives. A fill of a read tracker whose answer finds the fill queue, the timeout-answer queue, the skid and the output stage empty is offered to the fill crossbar in its answer cycle, with its data from that register. Only a fill that the crossbar does not take goes into the output stage, whose buffer row is read in the same cycle, so the crossbar sees the same fill again in the next cycle. The offer is decided from flops (the lookup's flags and the class bit of the tag), and the slice and MSHR fields come from the read table's output. A far atomic's kind comes from the write table, so its fills go through the output stage. A skid register sits behind the output stage, and a fill from the queues or the output stage is taken whenever the skid was empty at the start of the cycle. The crossbar's ready, which arrives late from the slices, only moves the stage and the skid, picks the buffer row to read and frees the row of a fill that leaves, and the credit of that fill is counted in the next cycle, so the fill queue's rows, counts and pointers never see it. A fill taken at once frees its buffer row in that cycle. The data register costs 512 flip-flops per link. Synthesis of the link alone gives 9,306 flip-flops, over the unit's budget of 9,000 and within the 90,000 of the whole build, and its layout estimate meets the clock with 2 ps to spare, on a path from ``xbar_link_lreq`` to ``bth_link_wr_msg`` (``make pnr-synth PNR_UNIT=bth_link``).
 
 Fill and response crossbars. The fill crossbar hands a fill straight to a slice whose output register is empty and which is ready, so a fill waits in the register only when its slice did not take it. The slice's ready only enables the register and its valid flop, and that flop selects what the slice sees, so ready never reaches the fill's path into the slice. A link whose fill loses its slice to the other link parks it in a register of its own and goes on with its next fill, and a parked fill goes before new fills to its slice. The response crossbar has an output register and a park register per slice. A response that its port does not take moves to the park, so the slice can hand over its next response to another port, and a parked response goes before newer ones to its port. Without the parks a fill that lost its slice would hold its link's completion buffer, whose completions hold their credits, and a response that lost its port would hold the slice's fill engine, which takes one fill at a time.
 
@@ -276,51 +280,51 @@ Measured figures
 
 The figures below come from probes that print occupancy and life per 1,000 cycles and the step timeline, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``, over address sets 1 to 4 of the large build with a new ID per load. An MSHR lives from the cycle after its allocation to the cycle after its release. Because an MSHR can be busy across two owners without a free cycle, the probes give its mean life as the occupancy over the allocations.
 
-The table gives the cycles from the step before, for the first miss of the run, when the bridge is still nearly empty, and as the average over all 24,000 misses of the run under full load. The quiet miss holds its MSHR for 148 cycles, 144 of them in the home agent and 4 our own: the commit step's push, the link's take of the queue head, the fill leaving the link and the MSHR release. Under load an MSHR lives about 152 cycles.
+The table gives the cycles from the step before, for the first miss of the run, when the bridge is still nearly empty, and as the average over all 24,000 misses of the run under full load. The quiet miss holds its MSHR for 148 cycles, 144 of them in the home agent and 4 our own: the commit step's push, the link's take of the queue head, the fill leaving the link and the MSHR release. Under load an MSHR lives 151.3 and 151.6 cycles in the two slices (occupancy over allocations in the windows of the second table), which is over the 150 cycles of the budget (Budgets). Under load a load waits longest in the request crossbar, before its MSHR is allocated, because the MSHRs of its slice are busy.
 
 ================================================  =====  ==========
 step                                              quiet  under load
 ================================================  =====  ==========
-port to crossbar (after the AR handshake)         1      3.8
-crossbar to slice                                 1      6.2
-arbitration grant (last)                          0      4.5
-MSHR allocation (tag read, compare)               2      2.0
-push into the slice-to-link queue                 1      1.0
-link takes the queue head                         1      3.7
-read sent                                         0      0.0
-answer received (home agent)                      144    144.0
-fill leaves the link                              1      1.6
-fill taken by the slice                           0      0.9
-MSHR release                                      1      1.1
+port to crossbar (after the AR handshake)         1      3.70
+crossbar to slice                                 1      50.69
+arbitration grant (last)                          0      6.26
+MSHR allocation (tag read, compare)               2      2.00
+push into the slice-to-link queue                 1      1.00
+link takes the queue head                         1      4.36
+read sent                                         0      0.00
+answer received (home agent)                      144    144.00
+fill leaves the link                              1      1.24
+fill taken by the slice                           0      0.45
+MSHR release                                      1      1.00
 ================================================  =====  ==========
 
-In the 12 windows of 1,000 cycles in which a slice had 122 or more of its MSHRs busy, the probes show the following, per slice or per link and cycle.
+In the 11 windows of 1,000 cycles in which a slice had 122 or more of its MSHRs busy, the probes show the following, per slice or per link and cycle.
 
 =================================================  ===============
 figure                                             under load
 =================================================  ===============
-MSHRs busy, of 128 (window averages)               118 to 127
-MSHR allocations per cycle                         0.81 and 0.83
-port loads granted per cycle                       0.81 and 0.82
-retries granted per cycle                          0.11 and 0.14
-cycles in which the arbitration stage stalled      0.001
-reads sent per cycle on each link                  0.82
+MSHRs busy, of 128 (window averages)               119 to 127
+MSHR allocations per cycle                         0.83 and 0.84
+port loads granted per cycle                       0.83 and 0.84
+retries granted per cycle                          0.14 and 0.16
+cycles in which the arbitration stage stalled      under 0.001
+reads sent per cycle on each link                  0.83 and 0.84
 cycles a read waits for a credit                   0
-cycles a read waits for a tracker                  at most 0.07
-read trackers busy, of 128 (window averages)       113 to 125
+cycles a read waits for a tracker                  at most 0.09
+read trackers busy, of 128 (window averages)       115 to 126
 =================================================  ===============
 
-Most of the bridge's own cycles under load are queueing. Both slices share each link's read channel, which sends one read per cycle, so a read waits a few cycles from its push for the channel. Each slice takes one fill per cycle and gets about 0.8 per cycle from the two links, so a fill waits about a cycle for its slice wherever it is held. In address set 1 a released MSHR waited 3.3 cycles on average for its next allocation. The retry checker of the same run counted 41 and 39 starved retries in the two slices.
+Most of the bridge's own cycles under load are queueing. Both slices share each link's read channel, which sends one read per cycle, so a read waits a few cycles from its push for the channel. Each slice takes one fill per cycle and gets about 0.8 per cycle from the two links, so a fill waits about a cycle for its slice wherever it is held. In address set 1 a released MSHR waited 0.9 cycles on average for its next allocation. The retry checker of the same run counted 92 and 75 starved retries in the two slices.
 
-The weaker link's rate depends on the address set, because the two links share each slice's MSHRs in proportion to their lines. A set that sends 48.7% of its lines to one link holds that link about five points under the other. The large build misses the target on some sets.
+The weaker link's rate depends on the address set, in part because the two links share each slice's MSHRs in proportion to their lines. For example, set 62 sends 48.8% of its lines to one link, which reaches 80.5% against 86.2% on the other. The worst set, 43, splits its lines 49.5% to 50.5% and reaches 80.2% and 82.8%. The large build meets the target on each of the 80 sets measured, but with a small margin. The worst set is 0.16 points above 80% and the next (set 62) 0.54 points. Because the rate follows MSHR life, one more cycle of it would cost about half a point.
 
-=====  ==============  =====================================================================  ===========================================
-build  address sets    weaker link                                                            measured by
-=====  ==============  =====================================================================  ===========================================
-large  1 to 80         78.4% to 82.9%, median 80.9%, 12 sets under 80% (3 of sets 1 to 40)    ``make perf-sweep PERF_SWEEP_SETS=80``
-small  1 to 80         85.4% or more on every set                                             ``make perf-sweep PERF_SWEEP_SETS=80``
-large  1 to 4          80.6% on the worst set (set 2)                                         the probes build above
-=====  ==============  =====================================================================  ===========================================
+=====  ==============  ============================================================  ====================================================================================
+build  address sets    weaker link                                                   measured by
+=====  ==============  ============================================================  ====================================================================================
+large  1 to 80         80.16% (set 43) to 84.21%, median 82.6%, none under 80%       ``make perf-sweep PERF_SWEEP_NAMES="read_miss_large read_miss" PERF_SWEEP_SETS=80``
+small  1 to 80         85.17% on every set, none under 80%                           ``make perf-sweep PERF_SWEEP_NAMES="read_miss_large read_miss" PERF_SWEEP_SETS=80``
+large  1 to 4          81.31% on the worst set (set 2)                               the probes build above
+=====  ==============  ============================================================  ====================================================================================
 
 Budgets
 =======
