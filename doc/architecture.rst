@@ -271,7 +271,7 @@ The commit stage pushes a link request into the slice-to-link queue in the cycle
 
 Link. A read is checked and sent in the cycle its queue head comes up (see Link). The link reads the tracker table in a completion's arrival cycle and answers it in the next. The tag on the wire selects the tracker's free and answered flags, and a completion to a live tracker that has not been answered reads its table row at once. This fetch frees a read tracker in the arrival cycle, so a new read can take it from the next cycle while the lookup still answers from the fetched row and flags. In the probes run below a read tracker is held for 144 cycles, so at the home agent's 144 cycles it turns over every 145. A write tracker is freed by the lookup in the next cycle, because its line key serves the same-line check until then and the lookup tells the far-atomic fences whether the write failed. A late answer to a tracker that the timeout engine has answered reads nothing and is dropped, and it frees the tracker as an answer in time would (a read tracker at its fetch, a write tracker at its lookup). A data completion that finds no completion-buffer row is dropped before its fetch, so it never frees a tracker. The engine of the completion's class gives up the table in the arrival cycle, and an engine whose pick in the next cycle is the tracker under lookup waits a cycle, because the lookup answers that tracker. The pick is compared with the tag rather than masked out of the engine's search, which keeps the decoded tag's fan-out off the search and off the path of failed writes to the request side. Between the two cycles only the lookup of an earlier completion with the same write tag can change a write tracker, by freeing it, and the second completion is then taken as one to a free tracker. A second completion of a read tag finds the tracker already freed by the first one's fetch (link_large_repeat_answers_1 sends such repeats). On its way to the table's read address the tag passes only the select of the two flags and a few gates.
 
-The link also writes a completion's data into a register as it arrives. A fill of a read tracker whose answer finds the fill queue, the timeout-answer queue, the skid and the output stage empty is offered to the fill crossbar in its answer cycle, with its data from that register. Only a fill that the crossbar does not take goes into the output stage, whose buffer row is read in the same cycle, so the crossbar sees the same fill again in the next cycle. The offer is decided from flops (the lookup's flags and the class bit of the tag), and the slice and MSHR fields come from the read table's output. A far atomic's kind comes from the write table, so its fills go through the output stage. A skid register sits behind the output stage, and a fill from the queues or the output stage is taken whenever the skid was empty at the start of the cycle. The crossbar's ready, which arrives late from the slices, only moves the stage and the skid, picks the buffer row to read and frees the row of a fill that leaves, and the credit of that fill is counted in the next cycle, so the fill queue's rows, counts and pointers never see it. A fill taken at once frees its buffer row in that cycle. The data register costs 512 flip-flops per link. Synthesis of the link alone gives 9,306 flip-flops, over the unit's budget of 9,000 and within the 90,000 of the whole build, and its layout estimate meets the clock with 2 ps to spare, on a path from ``xbar_link_lreq`` to ``bth_link_wr_msg`` (``make pnr-synth PNR_UNIT=bth_link``).
+The link also writes a completion's data into a register as it arrives. A fill of a read tracker whose answer finds the fill queue, the timeout-answer queue, the skid and the output stage empty is offered to the fill crossbar in its answer cycle, with its data from that register. Only a fill that the crossbar does not take goes into the output stage, whose buffer row is read in the same cycle, so the crossbar sees the same fill again in the next cycle. The offer is decided from flops (the lookup's flags and the class bit of the tag), and the slice and MSHR fields come from the read table's output. A far atomic's kind comes from the write table, so its fills go through the output stage. A skid register sits behind the output stage, and a fill from the queues or the output stage is taken whenever the skid was empty at the start of the cycle. The crossbar's ready, which arrives late from the slices, only moves the stage and the skid, picks the buffer row to read and frees the row of a fill that leaves, and the credit of that fill is counted in the next cycle, so the fill queue's rows, counts and pointers never see it. A fill taken at once frees its buffer row in that cycle. The data register costs 512 flip-flops per link. Synthesis of the link alone gives 9,306 flip-flops, over the budget of 7,000 for a link and within the 90,000 of the whole build, and its layout estimate meets the clock with 2 ps to spare, on a path from ``xbar_link_lreq`` to ``bth_link_wr_msg`` (``make pnr-synth PNR_UNIT=bth_link``).
 
 Fill and response crossbars. The fill crossbar hands a fill straight to a slice whose output register is empty and which is ready, so a fill waits in the register only when its slice did not take it. The slice's ready only enables the register and its valid flop, and that flop selects what the slice sees, so ready never reaches the fill's path into the slice. A link whose fill loses its slice to the other link parks it in a register of its own and goes on with its next fill, and a parked fill goes before new fills to its slice. The response crossbar has an output register and a park register per slice. A response that its port does not take moves to the park, so the slice can hand over its next response to another port, and a parked response goes before newer ones to its port. Without the parks a fill that lost its slice would hold its link's completion buffer, whose completions hold their credits, and a response that lost its port would hold the slice's fill engine, which takes one fill at a time.
 
@@ -336,7 +336,7 @@ hit, AR handshake to first R beat (8 cycles)         port decode and hash 1, cro
 empty release (24 cycles)                            acceptance 1, clean check 2, epoch flip 1, settle 6, zero test 1, completion 2
 release write channel busy (85%)                     write tracker life of at most 150 cycles at a 144-cycle acknowledgement, so at most 3 cycles from an acknowledgement to the next write, and 32-deep queues per slice and link pair
 random read misses (80% of 64 B per cycle per link)  MSHR life of at most 150 cycles under load, so about 4 cycles of the bridge's own per miss, and read-tracker life of at most 160 cycles
-flip-flops, large build (90,000)                     ports 3,000 each, slices 11,000 each, links 9,000 each, crossbars 6,000, scope engine 3,000, inbound 4,000, control 3,500
+flip-flops, large build (90,000)                     ports 3,000 each, slices 11,000 each, links 7,000 each, crossbars 6,000, scope engine 3,000, inbound 4,000, control 3,500
 flip-flops, small build (45,000)                     the same units at their small counts
 ===================================================  ==================================================================================================================================================================================
 
