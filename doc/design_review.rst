@@ -146,7 +146,7 @@ A second review, again by a reader who had no part in the design and saw only th
    * - T6
      - An answer that reached the completion buffer inside T waits behind other fills, and the timeout fill overtakes it, so a request answered in time is reported as timed out.
      - medium
-     - None needed. The case does not arise in the RTL: a completion looks up and frees its tracker one cycle after it arrives, a tracker expires no earlier than T + 1 cycles after entry, and the timeout engine waits in any cycle in which a completion of its class reads the table. A freed tracker is never answered by the engine, so its fill keeps its own status however long it waits. The interface specification now states the rule.
+     - None needed. The case does not arise in the RTL. A read completion frees its tracker by its table read in the cycle it arrives, and a write completion frees its tracker by its lookup one cycle later. A tracker expires no earlier than T + 1 cycles after entry, and the timeout engine of a class waits in any cycle in which a completion of that class reads the table, and never answers a write tracker under lookup. A freed tracker is never answered by the engine, so its fill keeps its own status however long it waits. The interface specification now states the rule.
      - link_large_answer_at_timeout_1 and _2, which time answers from three cycles before T to two after while fills back up; the link bench fails any timeout for a request whose answer arrived before T, top_t6_answer_near_timeout
    * - T7
      - A host request in flight across a reset of the bridge alone is answered under the next handshake, and the stale HWR_ACK matches a reused host tag.
@@ -343,7 +343,7 @@ No review listed the cases below. They were found after release 1.1, and each is
    * - P6
      - Small build. Empty releases of contexts 5, 4, 7, 2, 1, 3, 0 and 6 are accepted on consecutive cycles. The last seven groups flip the shared counter together and are ready together, and a round-robin pick in context order completes context 4's release, accepted second, 26 cycles after acceptance. In the large build, sixteen such releases in shuffled orders took up to 27 cycles.
      - medium
-     - Context groups complete oldest first by the cycle they started, and groups that a lead release started empty go ahead of all others.
+     - Context groups complete oldest first by the cycle they started, and groups that a lead release started empty go ahead of all others until a write they must drain reaches their counters (P8).
      - scope tests empty_shuffled, empty_among_rel_acq and empty_after_all (both builds), the checker's a_empty_release_bound with one watch per context, the top-level tests top_empty_release_burst and top_empty_release_mixed_queue (both builds), and the proof ``scope_release_bound``
    * - P7
      - Large build. A release of 2,048 consecutive lines runs beside a counter that every port increments with system-scope atomics. One release line of slice 1 shares its 20-bit line hash, but not its line, with the counter's line in slice 0, whose far atomics stand aside one round trip each. The link's order between slices holds the writeback at its slice head behind those atomics, the slice-to-link queue fills and slice 1 stops, so the weaker link's write channel is busy about 40% of the release instead of about 85%.
@@ -351,8 +351,8 @@ No review listed the cases below. They were found after release 1.1, and each is
      - The order between slices compares the 32-bit line key, as the write trackers do, so only writes of lines that share a key wait for each other across slices.
      - link test key_twin_writes, top-level tests top_release_beside_counter_large and _more_large, the checker's a_write_key_order and the proofs of ``link_aside_two``
    * - P8
-     - Small build, every write acknowledged 144 cycles after it leaves. Releases of contexts 7, 1, 5, 2 and 6 are accepted while each one's own system-scope store is still on its way. Their groups start with both counters empty, so they are marked to go first, and the stores reach the counters after the starts. The groups drain those writes and become ready in the same cycles as the groups of empty releases of contexts 0 and 4, and being older they complete first. Context 4's release completes 25 cycles after acceptance, and 26 in the large build.
+     - Small build, every write acknowledged 144 cycles after it leaves. Releases of contexts 7, 1, 5, 2 and 6 are accepted while each one's own system-scope store is still on its way. Their groups start with both counters empty, so they are marked to go first, and the stores reach the counters in the start cycles or later. The groups drain those writes and become ready in the same cycles as the groups of empty releases of contexts 0 and 4, and being older they complete first. Context 4's release completes 25 cycles after acceptance. In the same test on the large build (top_empty_release_after_stores_large) the empty release of context 3 completes 26 cycles after acceptance.
      - medium
-     - A group loses that mark when a write it must drain reaches its own or the shared counter, which is any write of the counter until the group's flip and a write stamped with the old epoch after it.
-     - scope test empty_beside_late_writes (both builds) and the checker's a_empty_release_bound
+     - A group loses that mark when a write it must drain reaches its own or the shared counter in its start cycle or later, which is any write of the counter until the group's flip and a write stamped with the old epoch after it.
+     - scope test empty_beside_late_writes (both builds), top-level tests top_empty_release_after_stores and top_empty_release_after_stores_sweep (both builds), and the checker's a_empty_release_bound
 
