@@ -405,7 +405,7 @@ What is proved
      - unbounded, ``abc pdr``
    * - ``bth_link_track``
      - 128 read and 128 write trackers
-     - A tracker is allocated only while no one owns it. Only a completion frees a tracker, and only one that was owned when the completion arrived and was not freed in that cycle. The free bitmaps equal a model of the trackers handed out and not yet freed, and the live flag that the lookup takes from the arrival cycle equals the model's.
+     - A tracker is allocated only while no one owns it, and only a completion frees one. A read completion frees the tracker it names in its arrival cycle, by its table read. A write completion frees it by its lookup in the next cycle, if the tracker was owned when the completion arrived and the lookup of the completion before it did not free it in that cycle. A completion that the answer side drops, as it drops a data completion that finds no buffer row, is not fetched and frees nothing. The free bitmaps equal a model of the trackers handed out and not yet freed, and the live flag that the lookup takes from the arrival cycle equals the model's.
      - unbounded, k-induction (``smtbmc yices``)
    * - ``bth_link_issue`` with ``bth_link_aside``
      - one slice, 4 aside rows in flops, 4 line slots, 4 modelled write trackers, data fields cut
@@ -489,7 +489,7 @@ What is proved
      - bounded, 16 steps from reset (``smtbmc bitwuzla``), ``make formal-long``
    * - ``bth_scope_release`` with the counters
      - 2 contexts and the shared lines, one slice and one link, behind a copy of the engine's input register, the command slots and the range walk free
-     - A group completes only after it has flushed (started clean, or its pass ended), after a flip of each of its counters since then, and with no write of those counters outstanding in an epoch up to the one current at the flush. A pass starts only for an open group that has not flushed, and one at a time. A group that is not open starts in the cycle a release of it is queued, releases join an open group only before it flushes, and a group of context ALL takes no join. Task ``bound``, with no write at all, and task ``bound_writes``, with writes of the other context's counter: a group that starts clean completes within 19 cycles of its start.
+     - A group completes only after it has flushed (started clean, or its pass ended), after a flip of each of its counters since then, and with no write of those counters outstanding in an epoch up to the one current at the flush. A pass starts only for an open group that has not flushed, and one at a time. A group that is not open starts in the cycle a release of it is queued, releases join an open group only before it flushes, and a group of context ALL takes no join. Tasks ``bound`` and ``bound_writes``: a group that starts clean completes within 19 cycles of its start.
      - unbounded, ``abc pdr``, ``make formal-long``
    * - ``bth_scope_release`` with the counters
      - 2 contexts and the shared lines, one slice and one link, at most 3 writes per counter and epoch, the command slots free, the range walk held to its drain rules
@@ -571,7 +571,7 @@ Run times
    * - ``rr_arb_four``, ``rr_arb_five``
      - under 1 each
    * - ``link_track``
-     - 48 (40), on the design of this tree at a load average of 13 to 16
+     - 31 (39), on the design of this tree at a load average near 5
    * - ``link_aside_departures``, ``link_aside_order``, ``link_aside_fences`` (``make formal-long``)
      - 43 (29), 30 (24), 78 (66), on the design of this tree at a load average of 13 to 16, as are the rows below up to ``link_aside_two_cover``
    * - ``link_aside_progress``, ``link_aside_progress_tight`` and ``link_aside_behind`` (``make formal-long``)
@@ -606,6 +606,8 @@ Run times
      - 9 to 17, 32 to 56
    * - ``scope_release_drain``, ``scope_release_bound`` (``make formal-long``)
      - 1,525 (306) and 140 (22), three scope jobs at a time at a load average of 17 to 23
+   * - ``scope_release_bound_writes`` (``make formal-long``)
+     - 200, on the design of this tree while other jobs ran
    * - ``scope_walk_prove``, ``scope_walk_bound``, ``scope_walk_cover``
      - 17, 29 and 2 seconds of processor time, within ``make formal`` at a load average of 10 to 13
    * - ``scope_walk_prove_small``, ``scope_walk_bound_small``
