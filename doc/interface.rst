@@ -123,7 +123,7 @@ Accesses
 
 A device-scope load or store is served in the bridge cache. A store allocates its line without fetching it and marks its bytes dirty. A load returns bytes written by the GPU from the cache, and fetches the line from its home socket when any requested byte is not valid in the cache.
 
-A system-scope load always reads its line once from the home socket, and bytes that the cache holds dirty are merged over the home data before the response. It does not allocate. A system-scope store updates the line if the cache holds it, its bytes stop being dirty, and it is written through to the home socket. Its B is returned once the cache has been updated, and the write-through is counted like a flush (see Releases and acquires), so a release of its context accepted after the B waits for its acknowledgement.
+A system-scope load always reads its line once from the home socket, and bytes that the cache holds dirty are merged over the home data before the response. It does not allocate. A system-scope store updates the line if the cache holds it, its bytes stop being dirty, and it is written through to the home socket. Its B is returned once the cache has been updated. Which releases wait for its write-through is given under Releases and acquires.
 
 INCR, WRAP and FIXED bursts of up to 256 beats are accepted, with narrow and unaligned transfers. A burst is cut into 64-byte line requests. Write strobes are gathered into a byte mask per line, and only strobed bytes are written. A line with no strobe set is answered OKAY without reaching a slice. The number of W beats is taken from AWLEN, and WLAST is not checked. Lines of one burst may be served by different slices.
 
@@ -211,13 +211,13 @@ These rules hold while the GPU's writes reach their home. A write that is answer
 Releases and acquires
 =====================
 
-A system-scope release of context ``c`` (REL) completes once every byte that ``c`` dirtied by a device-scope store or atomic whose response was returned before the release was accepted has reached its home socket and been acknowledged, and once every write-through and writeback of ``c`` sent before that point has been acknowledged. A line written by two contexts is marked shared and is written back by the next release of any context. Releases of one context complete in the order they were accepted, REL_ACQ included. A REL_ACQ's completion also waits for its acquire, so a later release of its context, whose own work may be done, completes only after the REL_ACQ, also while the acquire waits for the scrub window. That way a failure that the REL_ACQ's release drained is reported before any later release of the context completes. A release of all contexts that waits for a REL_ACQ holds the later releases of every context in the same way, because it may have drained a failure of any of them. The order is kept where completions are posted to their port. The scope-operation port and the command queue's completion queue are read independently, so a completion taken from one can be seen before an older completion that still waits to be taken from the other. Queued releases of one context that have not started are merged into one pass and complete together, each with its own completion. Each of those completions carries the pass's status and lines. A release with ``all`` set covers every context.
+A system-scope release of context ``c`` (REL) completes once every byte that ``c`` dirtied by a device-scope store or atomic whose response was returned before the release was accepted has reached its home socket and been acknowledged. It also waits for the acknowledgement of every writeback and write-through of ``c`` sent before it was accepted, and of the write-through of every system-scope store of ``c`` whose B was returned before it was accepted, even when that write-through is sent later. A release may also wait for the write-through of a store of ``c`` whose AW was accepted before it and whose B was returned after it, because the bridge counts that write a few cycles after the AW. A line written by two contexts is marked shared and is written back by the next release of any context. Releases of one context complete in the order they were accepted, REL_ACQ included. A REL_ACQ's completion also waits for its acquire, so a later release of its context, whose own work may be done, completes only after the REL_ACQ, also while the acquire waits for the scrub window. That way a failure that the REL_ACQ's release drained is reported before any later release of the context completes. A release of all contexts that waits for a REL_ACQ holds the later releases of every context in the same way, because it may have drained a failure of any of them. The order is kept where completions are posted to their port. The scope-operation port and the command queue's completion queue are read independently, so a completion taken from one can be seen before an older completion that still waits to be taken from the other. Queued releases of one context that have not started are merged into one pass and complete together, each with its own completion. Each of those completions carries the pass's status and lines. A release with ``all`` set covers every context.
 
 The lines a release writes back are found through a snapshot of the groups (eight consecutive sets of a slice) that its contexts stored to, taken when its pass starts rather than when it is accepted. A store marks its group before its response is returned, so the snapshot holds every store that the rule above requires, also for a release that waited behind a running pass. Such a release also writes back the lines its contexts stored to between its acceptance and the start of its pass, and counts them in its lines. A store that arrives while the pass runs is written back by this release if the scan has not yet read the store's group, and otherwise by a later release, the next one of its context at the latest. The pass writes a line, and counts it in its lines, only if the frame still holds the line that the scan read when the pass's flush reaches it. A dirty line that a store miss or a fetch replaces in between leaves as an eviction. Its write is counted for its owner as any eviction is, so the release still waits for it and reports its status, but it is not one of the pass's masked writes and is not counted in the release's lines. A miss takes an unused way of its set first, and otherwise evicts the pseudo-LRU way, clean or dirty.
 
 A system-scope acquire (ACQ) makes every clean line in the cache stale, so that later loads fetch again. Dirty bytes stay valid. A load accepted after the acquire's completion never returns a byte fetched before the acquire was accepted, unless the GPU wrote that byte. REL_ACQ performs its release and then its acquire, and completes after both.
 
-The release of a context with nothing dirty and nothing in flight completes within 24 cycles of acceptance. Nothing dirty means that no byte that the context stored and no shared line is dirty in the cache. In flight are a store or atomic of the context that was accepted at a GPU port and has not yet returned its response, and a write of the context or of a shared line (a writeback, an eviction or a write-through) that has not been acknowledged. A system-scope store is counted as a write inside the bridge a few cycles after its AW, before its write-through reaches the link, so a release accepted while the store is in flight can wait for that write. A REL_ACQ of the context that has not completed counts as in flight, and so does a release of all contexts accepted after a REL_ACQ of any context that has not completed. An older release of the context, or of all contexts, that has not completed counts as in flight too.
+The release of a context with nothing dirty and nothing in flight completes within 24 cycles of acceptance. Nothing dirty means that no byte that the context stored and no shared line is dirty in the cache. In flight are a store or atomic of the context that was accepted at a GPU port and has not yet returned its response, and a write of the context or of a shared line (a writeback, an eviction or a write-through) that has not been acknowledged. A REL_ACQ of the context that has not completed counts as in flight, and so does a release of all contexts accepted after a REL_ACQ of any context that has not completed. An older release of the context, or of all contexts, that has not completed counts as in flight too.
 
 Sticky status
 -------------
