@@ -37,7 +37,7 @@ Ordering by ID                        ``top_random_large_ids``, ``top_perf_read_
 Device-scope atomics                  ``top_atomics_directed``, ``top_random_atomics``, ``top_atomics_one_location``, ``top_atomics_races``, ``top_atomics_one_bank``, ``slice_atomics``
 System-scope and far atomics          ``top_r2_sys_atomic_store``, ``top_sys_atomic_dirty_line``, ``top_atomics_pending_and_poisoned``, ``top_far_atomic_failed_writeback``, ``top_far_atomic_fence_hot``, ``top_far_atomic_fence_pair_aside``, ``top_far_atomic_fence_pair_head``
 What a load returns                   ``top_litmus_gpu_to_cpu``, ``top_litmus_cpu_to_gpu``, ``top_r1_flush_read_order``, ``top_rewrite_behind_scan``
-Releases and acquires                 ``top_scope_device_ops``, ``top_release_skips_clean_groups``, ``top_release_shared_groups``, ``top_r4_release_during_pass``, ``top_replaced_frame_flush``, ``scope_``, ``scan_``, ``slice_release``, ``slice_flush_replaced``, ``slice_acquire``, ``top_empty_release_behind_acquires``, ``top_device_op_behind_acquires``, ``top_empty_release_burst``, ``top_empty_release_mixed_queue``
+Releases and acquires                 ``top_scope_device_ops``, ``top_release_skips_clean_groups``, ``top_release_shared_groups``, ``top_r4_release_during_pass``, ``top_replaced_frame_flush``, ``scope_``, ``scan_``, ``slice_release``, ``slice_flush_replaced``, ``slice_acquire``, ``top_empty_release_behind_acquires``, ``top_device_op_behind_acquires``, ``top_empty_release_burst``, ``top_empty_release_mixed_queue``, ``top_empty_release_store_offset``, ``top_empty_release_store_burst``, ``top_empty_release_store_burst_model``, ``top_empty_release_store_queued``, ``top_empty_release_shared_writes``
 Generations and the scrub             ``top_r3_fill_generation_wrap``, ``top_generation_wrap_partial``, ``top_secondary_reads_scrub``, ``slice_gen_wrap``, ``slice_scrub_lead``
 Sticky status                         ``top_r9_sticky_status``, ``top_s4_shared_failure``, ``top_s5_empty_after_flush``, ``top_shared_failure_reported_once``, ``top_shared_failure_reported_once_sweep``
 Range invalidation                    ``top_ctrl_inv_range``, ``top_ctrl_inv_range_fields``, ``top_s1_inv_range_evicted``, ``top_range_status_after_release``, ``top_range_status_after_release_shared``, ``top_range_status_after_release_poison``, ``top_range_status_after_release_timeout``, ``slice_range_walk``, ``scope_large_range_walks``, ``scope_large_range_after_release_flip``, ``scope_large_range_skips_earlier_failure``, ``scope_large_range_counts_later_failure``
@@ -52,7 +52,7 @@ Registers and commands                ``top_ctrl_``, ``top_regs_command_release`
 Errors and interrupt                  ``top_ctrl_errors``, ``top_ctrl_interrupt``, ``top_regs_error_capture``, ``top_ctrl_error_same_cycle_large``, ``link_large_error_order_1``
 Where requests meet                   ``top_random_hot``, ``top_atomics_races``, ``top_hot_counter``, ``top_release_beside_counter_large``, ``top_replaced_frame_flush``, ``top_ctrl_queues_full``, ``top_set_pin_limit``, ``slice_mshr_full``, ``slice_retry_order``, ``slice_retry_pressure``, ``slice_retry_pressure_order_seed103``, ``slice_retry_pressure_order_seed107``, ``top_read_miss_retry_bound_seed151_large``
 Reset under traffic                   ``top_random_reset``, ``top_reset_during_flush``, ``top_r6_reset_with_answers_pending``, ``top_ctrl_reset``, ``top_host_reset``, ``scope_large_reset_midway``
-Limits and performance                ``top_perf_hit_latency``, ``top_perf_empty_release``, ``top_perf_release_busy``, ``top_perf_read_miss``, ``top_perf_host_throughput``, ``top_hot_counter_baseline``, ``top_empty_release_burst``, ``top_release_beside_counter_large``, ``top_atomic_latency_other_lines``, ``slice_hit_perf``
+Limits and performance                ``top_perf_hit_latency``, ``top_perf_empty_release``, ``top_perf_release_busy``, ``top_perf_read_miss``, ``top_perf_host_throughput``, ``top_hot_counter_baseline``, ``top_empty_release_burst``, ``top_empty_release_after_stores``, ``top_empty_release_after_stores_sweep``, ``top_release_beside_counter_large``, ``top_atomic_latency_other_lines``, ``slice_hit_perf``
 RAM wrappers, FIFOs, synchronizer     ``common_units``
 ====================================  ===================================================================================================================================================================================================================================================================================
 
@@ -95,7 +95,8 @@ checker                     cover points                                        
 ``bth_link_issue_chk``      ``c_head_moved``, ``c_head_discarded``, ``c_aside_discarded``                       a blocked head moved aside, and expired requests discarded in the queue
 ``bth_link_track_chk``      ``c_read_trackers_all_busy``, ``c_write_trackers_all_busy``                         every tracker of a class in use
 ``bth_link_track_chk``      ``c_read_expired``, ``c_write_expired``                                             a tracker that expires
-``bth_link_track_chk``      ``c_fetch_freed``                                                                   a completion whose tracker the one before it frees in its arrival cycle
+``bth_link_track_chk``      ``c_fetch_freed``                                                                   a write completion whose tracker the lookup of an earlier write completion of the same tag frees in its arrival cycle
+``bth_link_track_chk``      ``c_read_reused_after_fetch``                                                       a read tracker taken again in the cycle after the fetch of its completion freed it
 ``bth_link_cmp_chk``        ``c_read_timeout``, ``c_write_timeout``, ``c_fill_and_ack_timeouts_close``          timeouts of each kind, and both in one cycle
 ``bth_link_cmp_chk``        ``c_timeout_starved``, ``c_credits_held_for_timeouts``                              timeout answers held for want of room
 ``bth_link_cmp_chk``        ``c_second_error``, ``c_answer_discarded``, ``c_late_answer_dropped``               two errors in a cycle, and answers dropped
@@ -121,4 +122,5 @@ checker                     cover points                                        
 ``bth_port_order_chk``      ``c_stale_tail_other_owner``, ``c_held_head``, ``c_back_to_back_advance``           ordering list corner cases
 ``bth_xbar_req_chk``        ``c_ports_contend``                                                                 two ports asking for one slice in a cycle
 ``bth_xbar_req_chk``        ``c_load_parked_second``                                                            a load parked behind a port's first queue entry toward a slice
+``bth_xbar_req_chk``        ``c_loads_parked_all``                                                              a port whose requests toward a slice fill its queue head, all fifteen load entries and the slice's output register
 ==========================  ==================================================================================  =========================================================================
