@@ -77,7 +77,8 @@ module bth_link_track_chk
   else $error("completion lookup without the table read of its tag");
 
   // Each engine answers an expired tracker, never beside a completion of its
-  // class that reads the table, and never the tracker under lookup
+  // class that reads the table. The write engine never answers the tracker
+  // under lookup, and a read tracker is already free by its lookup.
   a_read_engine_expired :
   assert property (@(posedge clk) disable iff (checks_off)
       read_engine_go |-> read_expired[read_expired_index])

@@ -1,8 +1,7 @@
 // Read and write trackers of one link. Free bitmaps, coarse ages and the
 // write trackers' line keys are flops; the requester of each tracker sits in
 // a 1R1W table. A completion reads its row in the cycle it arrives, by the tag
-// on the wire, and in the next cycle its lookup takes the row. A read tracker
-// is freed in the arrival cycle and a write tracker by the lookup. A tracker
+// on the wire, and in the next cycle its lookup takes the row. A tracker
 // that expires is answered by the timeout engine but stays held, with its
 // key, until its late answer arrives. Reads and writes have a timeout engine
 // each, so that a mass expiry drains at two answers per cycle, as fast as
@@ -207,11 +206,11 @@ module bth_link_track
   // A completion reads its tracker's row in the cycle it arrives, by the tag
   // on the wire, and only when the tracker is live and not yet answered, so
   // that a stream of late answers does not hold the timeout engine up. The
-  // tracker's state goes to the lookup in flops. Between the fetch and the
-  // lookup the engine of the class is held off and a free tracker that is
-  // taken is not this completion's, so only a release of the same write tag
-  // by the lookup in the fetch cycle can change it. A read tag is released by
-  // its fetch, so a second completion of it finds the tracker free.
+  // tracker's state goes to the lookup in flops. Until the lookup the engine
+  // of the class leaves the tracker alone. A live write tracker cannot be
+  // taken in that time, so only the lookup of an earlier completion of the
+  // same write tag, in the fetch cycle, can change what the lookup sees
+  // (fetch_freed).
   assign fetch_write = cmp_track_fetch_tag[LINK_TAG_W-1];
   assign fetch_index = cmp_track_fetch_tag[TRACKER_W-1:0];
   assign fetch_live = fetch_write ? !write_free_q[fetch_index] : !read_free_q[fetch_index];
@@ -244,11 +243,11 @@ module bth_link_track
   assign track_cmp_lookup_answered = fetched_q.answered;
 
   // Every answer to a live tracker frees it, a late one included. A read
-  // tracker is freed in its completion's arrival cycle, from the fetch, so a
-  // read can take it in the next cycle while its lookup still answers from
-  // the fetched row and flags. A write tracker holds its line key for the
-  // same-line check until its lookup, which also tells the fences whether
-  // it failed.
+  // tracker is freed by its fetch, in the arrival cycle, so a read can take
+  // it in the next cycle while the lookup still answers from the fetched row
+  // and flags. A write tracker is freed by its lookup, because its line key
+  // holds the same-line check until then and the lookup tells the fences
+  // whether the write failed.
   assign lookup_release = cmp_track_lookup_valid && fetched_q.live;
   assign fetch_read_release = cmp_track_fetch_valid && !fetch_write && fetch_live;
 
@@ -317,10 +316,11 @@ module bth_link_track
       .found (write_expired_found)
   );
 
-  // The tracker whose row a completion read in the previous cycle is under
-  // lookup, which answers it, so an engine that picks it waits a cycle. The
-  // pick is compared rather than masked out of the search, which keeps the
-  // high fan-out of a decoded tag off the search.
+  // A live write tracker under lookup is answered by the lookup, so the write
+  // engine waits a cycle when it picks it. A read tracker is already free by
+  // its lookup, so the read compare never matches a pick the engine could
+  // answer. The pick is compared rather than masked out of the search, which
+  // keeps the high fan-out of a decoded tag off the search.
   assign read_pick_looked_up = fetched_q.read_table && read_expired_index == fetched_q.index;
   assign write_pick_looked_up = fetched_q.write_table && write_expired_index == fetched_q.index;
 

@@ -4,9 +4,8 @@
 // flips and drains its own counter and the shared counter before it
 // completes. A context-ALL group runs alone over every context and counter,
 // and one pass runs at a time, over every context waiting for one. Context
-// groups complete one per cycle, oldest start first, and a group that a
-// lead release started empty goes ahead of the rest, unless a write that
-// it must drain reaches its counters.
+// groups complete one per cycle, oldest start first, with prompt groups
+// ahead of the rest.
 module bth_scope_release
   import bth_pkg::*;
   import bth_scope_pkg::*;
@@ -347,9 +346,9 @@ module bth_scope_release
   // with its context and the shared lines clean and no write of either
   // counter outstanding. It goes first, so that an empty release is never
   // held behind groups that merged releases, waited for a pass or wait for
-  // writes. A store already on its way at the start can still reach either
-  // counter before the flip, or after it with the old epoch, and the group
-  // then waits for its acknowledgement, so it is no longer prompt.
+  // writes. A store already on its way can still reach either counter from
+  // the start cycle until the flip, or after it with the old epoch, and the
+  // group then waits for its acknowledgement, so it is no longer prompt.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_prompt_q <= '0;
