@@ -29,7 +29,7 @@ package probe_feed_pkg;
   // Crossbar queue state of the cycle, per slice
   typedef struct {
     bit head[MAX_PORTS];
-    bit tail[MAX_PORTS];
+    bit full[MAX_PORTS];
     bit out_valid;
     bit out_ready;
   } xbar_t;
@@ -137,7 +137,7 @@ module probe_feed_xbar #(
     input logic                  clk,
     input logic                  rst_n,
     input logic [S-1:0][P-1:0]   head,
-    input logic [S-1:0][P-1:0]   tail,
+    input logic [S-1:0][P-1:0]   full,
     input logic [S-1:0]          out_valid,
     input logic [S-1:0]          out_ready
 );
@@ -147,7 +147,7 @@ module probe_feed_xbar #(
       for (int slice = 0; slice < S; slice++) begin
         for (int port = 0; port < P; port++) begin
           probe_feed_pkg::xbar[slice].head[port] = head[slice][port];
-          probe_feed_pkg::xbar[slice].tail[port] = tail[slice][port];
+          probe_feed_pkg::xbar[slice].full[port] = full[slice][port];
         end
         probe_feed_pkg::xbar[slice].out_valid = out_valid[slice];
         probe_feed_pkg::xbar[slice].out_ready = out_ready[slice];
@@ -163,7 +163,7 @@ bind bth_xbar_req probe_feed_xbar #(
     .clk      (clk),
     .rst_n    (rst_n),
     .head     (head_valid_q),
-    .tail     (tail_valid_q),
+    .full     (tail_full_q),
     .out_valid(xbar_slice_req_valid),
     .out_ready(slice_xbar_req_ready)
 );
@@ -253,8 +253,8 @@ module probe_feed_top (
   // Why a port sent nothing toward a slice in the cycle before
   localparam int CAUSES = 7;
   const string cause_name[CAUSES] = '{
-      "stalled on the other slice's full queue",
-      "stalled on this slice's full queue",
+      "held at the other slice's queue",
+      "held at this slice's queue",
       "sent to the other slice",
       "out of response slots",
       "AR queue empty, GPU at its 128 limit",
@@ -310,7 +310,7 @@ module probe_feed_top (
           bit all_slots;
           for (int p = 0; p < ports; p++) begin
             queue_sum[s][p][0] += !xbar[s].head[p];
-            queue_sum[s][p][1] += xbar[s].tail[p];
+            queue_sum[s][p][1] += xbar[s].full[p];
             queue_sum[s][p][2] += port[p].request && !port[p].taken && port[p].target == s;
           end
           slice_sum[s][0] += slice[s].free;
