@@ -1268,8 +1268,9 @@ void Bench::drive() {
       continue;
     }
 
-    // A repeat goes out in the cycle after its answer, while the tracker it
-    // names is being freed, or not at all, and is a completion to a free tag
+    // A repeat goes out in the cycle after its answer, or not at all. A read
+    // tracker is free by then and a write tracker is being freed by the
+    // first answer's lookup, so the repeat is a completion to a free tag.
     if (home.repeat_valid) {
       home.repeat_valid = false;
       if (home.state == kRun && home.cmp_credits > 0) {
@@ -2791,8 +2792,9 @@ bool make_scenario(const std::string& name, Scenario& s) {
     return true;
   }
   if (name == "repeat_answers") {
-    // As above, and some answers, late ones included, come twice in a row,
-    // the second while the link frees the tracker that the first answered
+    // As above, and some answers, late ones included, come twice in a row.
+    // The second of a write answer arrives while the first's lookup frees
+    // the tracker, and the second of a read answer finds its tracker free.
     make_scenario("timeout", s);
     s.name = name;
     s.repeat_pct = 5;
