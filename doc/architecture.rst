@@ -150,7 +150,7 @@ The order of the groups matters to the links. When the interleave bit of the add
 
 A writeback waits at the link only for an outstanding write of a line with the same 32-bit key (see Link). Two lines share a key only when their addresses lie at least 256 GiB apart, so in practice a release never waits there. The 20-bit line hash would not do, because two lines of one group can share it (addresses that differ by k << 20 xor k for a small k), and near the end of a pass the second would leave the write channels idle for a round trip.
 
-The order between slices at the link compares the same key. A writeback that is held for an older request of another slice stays at the head of its slice and link queue, and the queue fills behind it, so the slice stalls and only the other slice feeds both links. With a hash compare, a writeback whose line shares the hash of a hot counter would be held in this way behind each far atomic of the counter. The link test key_twin_writes builds the case with 2 to 6 far atomics aside in one slice and a write of a line with the same hash but another key in the other, which must leave within 8 cycles. Beside such a counter, the weaker link is busy 73.8% of the release in top_hot_counter_large (``make build/top_hot_counter_large/result``).
+The order between slices at the link compares the same key. A writeback that is held for an older request of another slice stays at the head of its slice and link queue, and the queue fills behind it, so the slice stalls and only the other slice feeds both links. With a hash compare, a writeback whose line shares the hash of a hot counter would be held in this way behind each far atomic of the counter. The link test key_twin_writes builds the case with 2 to 6 far atomics aside in one slice and a write of a line with the same hash but another key in the other, which must leave within 8 cycles. Beside such a counter, with read misses running too, the weaker link's write channel is busy 73.1% of the release in top_hot_counter_large, against 73.2% in top_hot_counter_baseline_large, which runs the same traffic without the counter (``make build/top_hot_counter_large/result`` and ``make build/top_hot_counter_baseline_large/result``).
 
 At a 144-cycle acknowledgement a link sends at most about 1,024 writes in 1,150 cycles (89%), because each write holds one of the 128 write trackers for its round trip. A release of a quarter of the frames at random lines keeps the weaker link's write channel busy as follows (``make build/top_perf_release_busy_random_large/result``, whose ``+placements=`` and ``+seed=`` arguments and ``make perf-sweep`` run more placements).
 
@@ -168,7 +168,7 @@ Counters and completion
 
 Each context and the shared-line counter have two counters, one per epoch. A write carries its counter and epoch, and its acknowledgement decrements the same counter. When the pass is done in every slice, the engine flips the epochs of the pass's contexts and of the shared counter, waits a few cycles for increments already on their way, and completes the release when the old epoch's counters are zero. So a release waits for exactly the writes that could carry its bytes, including earlier writebacks and write-throughs, and never for writes issued after its pass.
 
-Each context runs one group of releases at a time. Releases of the context queued while its group waits for a pass join the group, and a group that finds its context and the shared lines clean skips the pass and only flips and drains its counters. Groups of different contexts complete on one bus, one per cycle, and the command slots mark their releases done from it. Every group flips the shared counter, and a flip settles for 7 cycles before the next one can be made, so groups that start while the shared counter settles flip it together and are ready in the same cycle. The bus therefore takes the oldest ready group by the cycle it started, and it takes prompt groups ahead of all others. A prompt group is one that a lead release (see below) started with its context and the shared lines clean and no write of its counter or of the shared counter outstanding, which is how an empty release starts. A group loses that standing when a write it must drain reaches its own or the shared counter after the start, which is any write of the counter until the group's flip, or a write stamped with the old epoch after it, so a prompt group never waits for writes. An empty release thus waits only for prompt groups that started before it, and never for a group of merged releases, one that ran a pass or one that waits for writes. The age is kept in one flip-flop per ordered pair of contexts (240 in the large build, 56 in the small), and the pick is one AND-OR per context over the ready groups, with no search.
+Each context runs one group of releases at a time. Releases of the context queued while its group waits for a pass join the group, and a group that finds its context and the shared lines clean skips the pass and only flips and drains its counters. Groups of different contexts complete on one bus, one per cycle, and the command slots mark their releases done from it. Every group flips the shared counter, and a flip settles for 7 cycles before the next one can be made, so groups that start while the shared counter settles flip it together and are ready in the same cycle. The bus therefore takes the oldest ready group by the cycle it started, and it takes prompt groups ahead of all others. A prompt group is one that a lead release (see below) started with its context and the shared lines clean and no write of its counter or of the shared counter outstanding, which is how an empty release starts. A group loses that standing when a write it must drain reaches its own or the shared counter in its start cycle or later, which is any write of the counter until the group's flip, or a write stamped with the old epoch after it, so a prompt group never waits for writes. An empty release thus waits only for prompt groups that started before it, and never for a group of merged releases, one that ran a pass or one that waits for writes. The age is kept in one flip-flop per ordered pair of contexts (240 in the large build, 56 in the small), and the pick is one AND-OR per context over the ready groups, with no search.
 
 For example, in the small build, empty releases of contexts 5, 4, 7, 2, 1, 3, 0 and 6 are accepted on consecutive cycles. Context 5's group flips the shared counter alone, and its release completes 13 cycles after acceptance. The other seven groups start while that flip settles, flip the counter together 8 cycles after it and are ready together. They leave in acceptance order, each 20 cycles after its acceptance.
 
@@ -369,8 +369,8 @@ bth_link       ``inb_link_hcmp``, ``inb_link_hcmp_valid``                       
 
 Two handshakes of the slice are cut so that no ready from a neighbour reaches its registers or bank macros in the same cycle. Toward the links, the slice-to-link crossbar gives each slice room bits (``lreq_room_t`` in ``bth_pkg``) instead of a ready. For every link they tell whether the slice's queue to that link has room and whether the link's intake of fills and of write answers is open. The queue's bit is its ready, which is its active flag and the top bit of its count, and the intake flags are flops of their own, loaded with the open state of the next count. The commit stage takes the bits of its request's home link and answer classes and steps only when they are set, and the crossbar takes every request it is sent. The crossbar's checker asserts that every request finds room in its routed queue and intake (``a_request_taken``), and the slice's checker that it was sent with its room bits set.
 
-Toward the ports, each of the slice's two response lanes (the commit stage and the fill engine) pushes into a two-entry response queue (``bth_fifo``), and it pushes only while the queue has room, which comes from the queue's count. The response crossbar's ready then only pops the queues. A response pushed into an empty queue is shown in the next cycle, so the hit stays at 8 cycles. A lane whose response waits at the crossbar can push one more before it stalls. The queues cost about 1,050 flip-flops per slice, of the slice's 11,246 (``make pnr-synth PNR_UNIT=bth_slice``).
+Toward the ports, each of the slice's two response lanes (the commit stage and the fill engine) pushes into a two-entry response queue (``bth_fifo``), and it pushes only while the queue has room, which comes from the queue's count. The response crossbar's ready then only pops the queues. A response pushed into an empty queue is shown in the next cycle, so the hit stays at 8 cycles. A lane whose response waits at the crossbar can push one more before it stalls. The queues cost about 1,050 flip-flops per slice, of the 11,245 and 11,238 that ``make synth`` gives the two slices of the large build.
 
-The longest chain between units runs from the slice's fill acceptance (0.6) to the fill crossbar's ready to the link (0.72), which the link's completion stage takes. By the synthesis estimate, the slice meets the clock with 12 ps to spare and the slice-to-link crossbar with 44 ps (``make pnr-synth PNR_UNIT=bth_slice`` and ``PNR_UNIT=bth_xbar_lreq``). The slice's layout meets setup against the budgets with 0.85 ps to spare at the slow corner, on a path from ``xbar_slice_req`` into a data bank macro (``make pnr PNR_UNIT=bth_slice``), so there is no margin left on the slice. ``make port-budgets`` checks that every boundary between two units adds up to a period.
+The longest chain between units runs from the slice's fill acceptance (0.6) to the fill crossbar's ready to the link (0.72), which the link's completion stage takes. By the synthesis estimate, the slice meets the clock with 2 ps to spare, on its path from the commit stage's command register (``u_pipe.s3_cmd_q``) to ``slice_xbar_fill_ready``, and the slice-to-link crossbar with 44 ps (``make pnr-synth PNR_UNIT=bth_slice`` and ``PNR_UNIT=bth_xbar_lreq``). The slice's layout, 172,955 cells, meets setup against the budgets with 93.11 ps to spare at the slow corner, and hold with 11.42 ps at the slow corner and 5.02 ps at the fast one (``make pnr PNR_UNIT=bth_slice``). ``make port-budgets`` checks that every boundary between two units adds up to a period.
 
 Reset reaches the outputs through the clears in the cycle in which ``rst_n`` falls. The paths from ``rst_n`` to the valids and readies at the top's ports are timed, those to registers and to other units are not, because the flops that take them are held in clear by then. The link's valids and the scope-operation ready are ANDed with ``rst_n``, because their logic from the cleared flops is too deep to settle in that cycle. ``make reset-paths`` lists which of these outputs the constraints time.
