@@ -100,6 +100,7 @@ module bth_slice_tag_pipe
   gen_t                   gen_q;
   logic                   init_done_q;
   set_t                   init_set_q;
+  logic                   fill_priority_q;
 
   s3_cmd_t                cmd_s2;
   tag_row_t               tag_view_s2;
@@ -110,6 +111,7 @@ module bth_slice_tag_pipe
   logic                   s2_needs_bank;
   logic                   s2_hold;
   logic                   atomic_hold_s2;
+  logic                   s2_want_bank;
   logic                   s2_bank_ok;
   logic                   s2_advance;
   logic                   s2_read;
@@ -120,6 +122,7 @@ module bth_slice_tag_pipe
   logic                   s3_reread_go;
   logic                   s3_data_valid_q;
   logic       [BANKS-1:0] reserved_banks;
+  logic                   bank_contended;
   tag_write_t             init_write;
   tag_write_t             fill_write_granted;
   tag_write_t             tag_port_write;
@@ -223,14 +226,24 @@ module bth_slice_tag_pipe
   assign atomic_hold_s2 = (s3_valid_q && s3_cmd_q.atomic_perform && s3_set == s2_set)
       || (atomic_busy_s4 && atomic_set_s4 == s2_set) || (atomic_busy_s5 && atomic_set_s5 == s2_set);
 
-  // Bank arbitration. The fill engine goes ahead of the compare stage, whose
-  // operation moves on without its read and rarely needs it under misses,
-  // while a lost fill cycle delays an MSHR release and the next fill.
-  assign fill_bank_grant = fill_bank_want && !reserved_banks[fill_bank];
+  // Bank arbitration against the fill engine, alternating on contention
+  assign s2_want_bank = s2_valid_q && s2_needs_bank && s3_free_next && !s2_hold;
+  assign bank_contended = s2_want_bank && fill_bank_want && (s2_bank == fill_bank)
+      && !reserved_banks[fill_bank];
+  assign fill_bank_grant = fill_bank_want && !reserved_banks[fill_bank]
+      && !(bank_contended && !fill_priority_q);
   assign s2_bank_ok = !s2_needs_bank
       || (!reserved_banks[s2_bank] && !(fill_bank_grant && fill_bank == s2_bank));
   assign s3_reread_go = s3_reread && !reserved_banks[s3_bank]
       && !(fill_bank_grant && fill_bank == s3_bank);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_priority_q <= 1'b0;
+    end else if (bank_contended) begin
+      fill_priority_q <= !fill_priority_q;
+    end
+  end
 
   // Bank data for the commit stage next cycle
   always_ff @(posedge clk or negedge rst_n) begin
