@@ -1134,18 +1134,27 @@ void Model::match_dirty_write(uint64_t t, const Inc& inc, const WriteObs& w, Lin
       put_on(span.written_data, lreq.data, lreq.mask & span.mask);
       if (lreq.mask & span.mask) span.writes.push_back({w.t, lreq.data});
     }
-  DirtyState s = ls.committed;
+  // A cut whose stores give every written byte is taken first. The bytes of
+  // an open atomic are left out of the data only when no such cut exists,
+  // because otherwise a store to those bytes that the write carried would
+  // match in front of the write as well as behind it.
+  DirtyState s;
   size_t k = ls.settled;
   bool found = false;
-  for (;;) {
-    const Mask loose = open | s.optional;
-    if (k >= k_min && ((s.dirty ^ lreq.mask) & ~loose) == 0 && same_on(s.image, lreq.data, lreq.mask & ~open)) {
-      found = true;
-      break;
+  for (const Mask unknown : {Mask(0), open}) {
+    s = ls.committed;
+    k = ls.settled;
+    for (;;) {
+      const Mask loose = open | s.optional;
+      if (k >= k_min && ((s.dirty ^ lreq.mask) & ~loose) == 0 && same_on(s.image, lreq.data, lreq.mask & ~unknown)) {
+        found = true;
+        break;
+      }
+      if (k >= k_max || ls.stores[k].scope == kSys) break;
+      apply(s, ls.stores[k]);
+      ++k;
     }
-    if (k >= k_max || ls.stores[k].scope == kSys) break;
-    apply(s, ls.stores[k]);
-    ++k;
+    if (found || !open) break;
   }
 
   if (!found) {
