@@ -72,7 +72,8 @@ slice_retry_pressure_order_seed107.args := +test=retry_pressure +seed=107 +cycle
 TESTS += slice_random_seed1 slice_random_seed2 slice_random_seed3 slice1_random_seed4 slice_small_random_seed5
 TESTS += slice_random_hot_seed6 slice_random_hot_seed13 slice_random_hot_seed14 slice_random_hot_seed23 \
   slice_random_hot_seed25 slice_random_hot_seed26 slice_random_hot_seed45 slice_random_hot_seed52 \
-  slice_random_hot_seed99 slice_random_hot_seed136
+  slice_random_hot_seed99 slice_random_hot_seed136 slice_random_hot_seed510 \
+  slice_random_hot_seed518
 slice_random_seed1.build := slice_init
 slice_random_seed1.args := +test=random +seed=1 +cycles=200000 +resets=3
 slice_random_seed2.build := slice_init
@@ -95,6 +96,14 @@ slice_random_hot_seed23.build := slice_init
 slice_random_hot_seed23.args := +test=random +seed=23 +cycles=150000 +resets=2 +sets=3 +tags=12
 slice_random_hot_seed25.build := slice_init
 slice_random_hot_seed25.args := +test=random +seed=25 +cycles=150000 +resets=2 +sets=3 +tags=12
+# A store that a pass's flush carries while a device atomic on its bytes is
+# still open
+slice_random_hot_seed510.build := slice_init
+slice_random_hot_seed510.args := +test=random +seed=510 +cycles=150000 +resets=2 +sets=3 +tags=12
+# An eviction of a line with a device atomic of one context open across a
+# system atomic's writeback of another
+slice_random_hot_seed518.build := slice_init
+slice_random_hot_seed518.args := +test=random +seed=518 +cycles=150000 +resets=2 +sets=3 +tags=12
 # A far atomic's drop is at the writeback ahead of it, not at a write-through
 # of an earlier system store
 slice_random_hot_seed26.build := slice_init
