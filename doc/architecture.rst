@@ -150,7 +150,7 @@ The order of the groups matters to the links. When the interleave bit of the add
 
 A writeback waits at the link only for an outstanding write of a line with the same 32-bit key (see Link). Two lines share a key only when their addresses lie at least 256 GiB apart, so in practice a release never waits there. The 20-bit line hash would not do, because two lines of one group can share it (addresses that differ by k << 20 xor k for a small k), and near the end of a pass the second would leave the write channels idle for a round trip.
 
-The order between slices at the link compares the same key. A writeback that is held for an older request of another slice stays at the head of its slice and link queue, and the queue fills behind it, so the slice stalls and only the other slice feeds both links. With a hash compare, a writeback whose line shares the hash of a hot counter would be held in this way behind each far atomic of the counter. The link test key_twin_writes builds the case with 2 to 6 far atomics aside in one slice and a write of a line with the same hash but another key in the other, which must leave within 8 cycles. Beside such a counter, with read misses running too, the weaker link's write channel is busy 73.1% of the release in top_hot_counter_large, against 73.2% in top_hot_counter_baseline_large, which runs the same traffic without the counter (``make build/top_hot_counter_large/result`` and ``make build/top_hot_counter_baseline_large/result``).
+The order between slices at the link compares the same key. A writeback that is held for an older request of another slice stays at the head of its slice and link queue, and the queue fills behind it, so the slice stalls and only the other slice feeds both links. With a hash compare, a writeback whose line shares the hash of a hot counter would be held in this way behind each far atomic of the counter. The link test key_twin_writes builds the case with 2 to 6 far atomics aside in one slice and a write of a line with the same hash but another key in the other, which must leave within 8 cycles. Beside such a counter, with read misses running too, the weaker link's write channel is busy 73.8% of the release in top_hot_counter_large, against 74.1% in top_hot_counter_baseline_large, which runs the same traffic without the counter (``make build/top_hot_counter_large/result`` and ``make build/top_hot_counter_baseline_large/result``).
 
 At a 144-cycle acknowledgement a link sends at most about 1,024 writes in 1,150 cycles (89%), because each write holds one of the 128 write trackers for its round trip. A release of a quarter of the frames at random lines keeps the weaker link's write channel busy as follows (``make build/top_perf_release_busy_random_large/result``, whose ``+placements=`` and ``+seed=`` arguments and ``make perf-sweep`` run more placements).
 
@@ -265,7 +265,7 @@ The load entries are what keep both slices fed under random misses. A port whose
 
 The heads cost 5,176 flip-flops in the large build (eight of 647 bits) and 1,294 in the small one, and the load entries 8,280 and 2,070 (fifteen of 69 bits per queue). Synthesis of the unit alone gives 14,868 flip-flops on the large build (``make pnr-synth PNR_UNIT=bth_xbar_req``) and 4,040 on the small one (the same with ``PNR_BUILD=small``), and its layout estimate meets the clock with 13 ps and 85 ps to spare. The large build's latest path runs from ``port_xbar_req_slice`` to ``xbar_port_req_ready``. The request crossbar alone therefore has more than twice the 6,000 flip-flops that the budget gives the crossbars, and the four crossbars have 21,592 in the whole large build, which has 81,281 flip-flops of its 90,000 (``make synth-large``).
 
-Slice. The arbitration stage has two skid entries (about 270 flip-flops per slice), so the crossbar can hand over the next request while a retry or a bank wait holds the first. A retry that waits for a free MSHR yields to a port request, which takes the freed MSHR just as well if it misses. After three yields in a row (``RETRY_PATIENCE``) the retry goes first, so port hits cannot hold it back for long, and a starved retry never yields (see Tag pipeline). Retries for a release and the other retries keep their round-robin turn. A retry head that waits for a free MSHR asks for the pipeline also when an MSHR frees in the same cycle, and that MSHR is then reserved for it. The compare stage may allocate the MSHR that the fill engine releases in that cycle. The table applies the allocation after the release and the filled mark of the cycle, because the fill's last data write is ordered by that cycle's bank grant and the new owner writes the MSHR's payload only in its commit step. An entry that waits for that release was pushed from the compare stage's view of the cycle before, so it still hears the release. The compare stage never waits for its data bank (see Cache state), because under random read misses nearly every lookup misses onto a clean victim and needs no data. The fill engine takes a data bank whenever no reserved access holds it (a commit-stage write, the fill engine's result step, or an atomic's read or write), ahead of the compare stage, whose read then falls back to the commit stage. A read in the commit stage gives way to the fill engine as well. We let the fill go first because a fill that loses its bank keeps its MSHR and the fill engine a cycle longer, while the compare stage rarely needs its read under misses.
+Slice. The arbitration stage has two skid entries (about 270 flip-flops per slice), so the crossbar can hand over the next request while a retry or a bank wait holds the first. A retry that waits for a free MSHR yields to a port request, which takes the freed MSHR just as well if it misses. After three yields in a row (``RETRY_PATIENCE``) the retry goes first, so port hits cannot hold it back for long, and a starved retry never yields (see Tag pipeline). Retries for a release and the other retries keep their round-robin turn. A retry head that waits for a free MSHR asks for the pipeline also when an MSHR frees in the same cycle, and that MSHR is then reserved for it. The compare stage may allocate the MSHR that the fill engine releases in that cycle. The table applies the allocation after the release and the filled mark of the cycle, because the fill's last data write is ordered by that cycle's bank grant and the new owner writes the MSHR's payload only in its commit step. An entry that waits for that release was pushed from the compare stage's view of the cycle before, so it still hears the release. The compare stage never waits for its data bank (see Cache state), because under random read misses nearly every lookup misses onto a clean victim and needs no data. On a bank that both want, the compare stage and the fill engine take turns. A compare stage that loses its turn moves on and leaves the read to the commit stage, whose read gives way to the fill engine.
 
 The commit stage pushes a link request into the slice-to-link queue in the cycle of its step and waits for the queue's room, because the queue already registers its input in its head register or its RAM. The counter increment leaves in the same cycle, so no write reaches the queue ahead of its increment. The requests keep the commit stage's order, so a dirty victim's writeback enters the queue one step ahead of its frame's fetch, a far atomic follows the write of its line, and the keep mask is written in the step that issues the fetch.
 
@@ -280,22 +280,22 @@ Measured figures
 
 The figures below come from probes that print occupancy and life per 1,000 cycles and the step timeline, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``, over address sets 1 to 4 of the large build with a new ID per load. An MSHR lives from the cycle after its allocation to the cycle after its release. Because an MSHR can be busy across two owners without a free cycle, the probes give its mean life as the occupancy over the allocations.
 
-The table gives the cycles from the step before, for the first miss of the run, when the bridge is still nearly empty, and as the average over all 24,000 misses of the run under full load. The quiet miss holds its MSHR for 148 cycles, 144 of them in the home agent and 4 our own: the commit step's push, the link's take of the queue head, the fill leaving the link and the MSHR release. Under load an MSHR lives 151.3 and 151.6 cycles in the two slices (occupancy over allocations in the windows of the second table), which is over the 150 cycles of the budget (Budgets). Under load a load waits longest in the request crossbar, before its MSHR is allocated, because the MSHRs of its slice are busy.
+The table gives the cycles from the step before, for the first miss of the run, when the bridge is still nearly empty, and as the average over all 24,000 misses of the run under full load. The quiet miss holds its MSHR for 148 cycles, 144 of them in the home agent and 4 our own: the commit step's push, the link's take of the queue head, the fill leaving the link and the MSHR release. Under load an MSHR lives 151.7 and 151.9 cycles in the two slices (occupancy over allocations in the windows of the second table), which is over the 150 cycles of the budget (Budgets). Under load a load waits longest in the request crossbar, before its MSHR is allocated, because the MSHRs of its slice are busy.
 
 ================================================  =====  ==========
 step                                              quiet  under load
 ================================================  =====  ==========
-port to crossbar (after the AR handshake)         1      3.70
-crossbar to slice                                 1      50.69
-arbitration grant (last)                          0      6.26
+port to crossbar (after the AR handshake)         1      3.72
+crossbar to slice                                 1      50.98
+arbitration grant (last)                          0      5.77
 MSHR allocation (tag read, compare)               2      2.00
 push into the slice-to-link queue                 1      1.00
-link takes the queue head                         1      4.36
+link takes the queue head                         1      4.07
 read sent                                         0      0.00
 answer received (home agent)                      144    144.00
-fill leaves the link                              1      1.24
-fill taken by the slice                           0      0.45
-MSHR release                                      1      1.00
+fill leaves the link                              1      1.43
+fill taken by the slice                           0      0.89
+MSHR release                                      1      1.06
 ================================================  =====  ==========
 
 In the 11 windows of 1,000 cycles in which a slice had 122 or more of its MSHRs busy, the probes show the following, per slice or per link and cycle.
@@ -307,23 +307,23 @@ MSHRs busy, of 128 (window averages)               119 to 127
 MSHR allocations per cycle                         0.83 and 0.84
 port loads granted per cycle                       0.83 and 0.84
 retries granted per cycle                          0.14 and 0.16
-cycles in which the arbitration stage stalled      under 0.001
+cycles in which the arbitration stage stalled      0.001      
 reads sent per cycle on each link                  0.83 and 0.84
 cycles a read waits for a credit                   0
-cycles a read waits for a tracker                  at most 0.09
-read trackers busy, of 128 (window averages)       115 to 126
+cycles a read waits for a tracker                  at most 0.08
+read trackers busy, of 128 (window averages)       114 to 125
 =================================================  ===============
 
-Most of the bridge's own cycles under load are queueing. Both slices share each link's read channel, which sends one read per cycle, so a read waits a few cycles from its push for the channel. Each slice takes one fill per cycle and gets about 0.8 per cycle from the two links, so a fill waits about a cycle for its slice wherever it is held. In address set 1 a released MSHR waited 0.9 cycles on average for its next allocation. The retry checker of the same run counted 92 and 75 starved retries in the two slices.
+Most of the bridge's own cycles under load are queueing. Both slices share each link's read channel, which sends one read per cycle, so a read waits a few cycles from its push for the channel. Each slice takes one fill per cycle and gets about 0.8 per cycle from the two links, so a fill waits about a cycle for its slice wherever it is held. In address set 1 a released MSHR waited 0.9 cycles on average for its next allocation. The retry checker of the same run counted 88 and 68 starved retries in the two slices.
 
-The weaker link's rate depends on the address set, in part because the two links share each slice's MSHRs in proportion to their lines. For example, set 62 sends 48.8% of its lines to one link, which reaches 80.5% against 86.2% on the other. The worst set, 43, splits its lines 49.5% to 50.5% and reaches 80.2% and 82.8%. The large build meets the target on each of the 80 sets measured, but with a small margin. The worst set is 0.16 points above 80% and the next (set 62) 0.54 points. Because the rate follows MSHR life, one more cycle of it would cost about half a point.
+The weaker link's rate depends on the address set, in part because the two links share each slice's MSHRs in proportion to their lines, so a set that sends fewer of its lines to one link holds that link a few points under the other. The large build misses the target on 8 of the 240 sets measured, by up to 1.3 points (set 110), and meets it on the other 232, with a median of 82.4%. Because the rate follows MSHR life, one more cycle of it costs about half a point.
 
 =====  ==============  ============================================================  ====================================================================================
 build  address sets    weaker link                                                   measured by
 =====  ==============  ============================================================  ====================================================================================
-large  1 to 80         80.16% (set 43) to 84.21%, median 82.6%, none under 80%       ``make perf-sweep PERF_SWEEP_NAMES="read_miss_large read_miss" PERF_SWEEP_SETS=80``
-small  1 to 80         85.17% on every set, none under 80%                           ``make perf-sweep PERF_SWEEP_NAMES="read_miss_large read_miss" PERF_SWEEP_SETS=80``
-large  1 to 4          81.31% on the worst set (set 2)                               the probes build above
+large  1 to 240        78.69% (set 110) to 84.06%, median 82.4%, 8 under 80%         ``make perf-sweep PERF_SWEEP_NAMES="read_miss_large read_miss" PERF_SWEEP_SETS=240``
+small  1 to 240        85.41% to 85.90%, none under 80%                              ``make perf-sweep PERF_SWEEP_NAMES="read_miss_large read_miss" PERF_SWEEP_SETS=240``
+large  1 to 4          80.97% on the worst set (set 2)                               the probes build above
 =====  ==============  ============================================================  ====================================================================================
 
 Budgets
@@ -373,8 +373,8 @@ bth_link       ``inb_link_hcmp``, ``inb_link_hcmp_valid``                       
 
 Two handshakes of the slice are cut so that no ready from a neighbour reaches its registers or bank macros in the same cycle. Toward the links, the slice-to-link crossbar gives each slice room bits (``lreq_room_t`` in ``bth_pkg``) instead of a ready. For every link they tell whether the slice's queue to that link has room and whether the link's intake of fills and of write answers is open. The queue's bit is its ready, which is its active flag and the top bit of its count, and the intake flags are flops of their own, loaded with the open state of the next count. The commit stage takes the bits of its request's home link and answer classes and steps only when they are set, and the crossbar takes every request it is sent. The crossbar's checker asserts that every request finds room in its routed queue and intake (``a_request_taken``), and the slice's checker that it was sent with its room bits set.
 
-Toward the ports, each of the slice's two response lanes (the commit stage and the fill engine) pushes into a two-entry response queue (``bth_fifo``), and it pushes only while the queue has room, which comes from the queue's count. The response crossbar's ready then only pops the queues. A response pushed into an empty queue is shown in the next cycle, so the hit stays at 8 cycles. A lane whose response waits at the crossbar can push one more before it stalls. The queues cost about 1,050 flip-flops per slice, of the 11,245 and 11,238 that ``make synth`` gives the two slices of the large build.
+Toward the ports, each of the slice's two response lanes (the commit stage and the fill engine) pushes into a two-entry response queue (``bth_fifo``), and it pushes only while the queue has room, which comes from the queue's count. The response crossbar's ready then only pops the queues. A response pushed into an empty queue is shown in the next cycle, so the hit stays at 8 cycles. A lane whose response waits at the crossbar can push one more before it stalls. The queues cost about 1,050 flip-flops per slice, of the 11,246 that ``make pnr-synth PNR_UNIT=bth_slice`` gives.
 
-The longest chain between units runs from the slice's fill acceptance (0.6) to the fill crossbar's ready to the link (0.72), which the link's completion stage takes. By the synthesis estimate, the slice meets the clock with 2 ps to spare, on its path from the commit stage's command register (``u_pipe.s3_cmd_q``) to ``slice_xbar_fill_ready``, and the slice-to-link crossbar with 44 ps (``make pnr-synth PNR_UNIT=bth_slice`` and ``PNR_UNIT=bth_xbar_lreq``). The slice's layout, 172,955 cells, meets setup against the budgets with 93.11 ps to spare at the slow corner, and hold with 11.42 ps at the slow corner and 5.02 ps at the fast one (``make pnr PNR_UNIT=bth_slice``). ``make port-budgets`` checks that every boundary between two units adds up to a period.
+The longest chain between units runs from the slice's fill acceptance (0.6) to the fill crossbar's ready to the link (0.72), which the link's completion stage takes. By the synthesis estimate, the slice meets the clock with 13 ps to spare, on its path from the commit stage's command register (``u_pipe.s3_cmd_q``) to ``slice_xbar_fill_ready``, and the slice-to-link crossbar with 44 ps (``make pnr-synth PNR_UNIT=bth_slice`` and ``PNR_UNIT=bth_xbar_lreq``). The slice's layout, 175,834 cells, meets setup against the budgets with only 0.85 ps to spare at the slow corner, on a path from ``xbar_slice_req`` into a data bank macro, and hold with 26.17 ps at the slow corner and 19.42 ps at the fast one (``make pnr PNR_UNIT=bth_slice``). ``make port-budgets`` checks that every boundary between two units adds up to a period.
 
 Reset reaches the outputs through the clears in the cycle in which ``rst_n`` falls. The paths from ``rst_n`` to the valids and readies at the top's ports are timed, those to registers and to other units are not, because the flops that take them are held in clear by then. The link's valids and the scope-operation ready are ANDed with ``rst_n``, because their logic from the cleared flops is too deep to settle in that cycle. ``make reset-paths`` lists which of these outputs the constraints time.
