@@ -300,6 +300,7 @@ module bth_top
   ) u_xbar_req (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
+      .cfg                 (cfg),
       .port_xbar_req_valid (port_xbar_req_valid),
       .port_xbar_req       (port_xbar_req),
       .port_xbar_req_slice (port_xbar_req_slice),

@@ -1,21 +1,32 @@
-// Port-to-slice request crossbar. Every port has a queue toward each slice,
-// so a request to a slice that is slow to take it waits there while the port
-// goes on sending to the other slices. A queue holds one request of any kind
-// and, behind it, up to fifteen loads. A load carries no data, and the port
-// forms its byte mask as one run of bytes, so a load entry keeps its header
-// with the first and last byte of the run. A port is taken whenever its queue toward the
-// addressed slice has room for the request at the start of the cycle, which
-// keeps slice ready out of port ready. Each slice has a round-robin arbiter
-// over the queue heads, where a request into an empty queue may win in the
-// cycle it arrives, and one output register.
+// Port-to-slice request crossbar. Every port has a head register toward each
+// slice and one pool of load entries that its heads share, so a request for a
+// busy slice waits there while the port goes on with the other slices. A
+// head holds one request of any kind. The pool holds 22 loads per slice,
+// any slice may fill it, and its rows stay in age order. A load carries no
+// data, and the port forms its byte mask as one run of bytes, so a pool entry
+// keeps the load's header with the first and last byte of the run, and the
+// slice and home link of its line. A port is taken when its head toward the
+// addressed slice is free, or for a load when its pool has room, which keeps
+// slice ready out of port ready.
+//
+// When a head leaves, the oldest load of the pool for that slice moves up,
+// unless the slice took fewer loads for one home link over the last
+// LINK_WINDOW cycles and the pool holds a load of that link for the slice.
+// Then the oldest such load moves up, at most LINK_PATIENCE times in a row
+// past an older load of the slice. Loads of one line share slice and link
+// while the address map stays, so they keep their order. Each slice has a
+// round-robin arbiter over the heads, where a request into a free head may
+// win in the cycle it arrives, and one output register.
 module bth_xbar_req
   import bth_pkg::*;
 #(
     parameter int unsigned NUM_PORTS  = BUILD_PORTS,
-    parameter int unsigned NUM_SLICES = BUILD_SLICES
+    parameter int unsigned NUM_SLICES = BUILD_SLICES,
+    parameter int unsigned NUM_LINKS  = BUILD_LINKS
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
+    input  cfg_t                                             cfg,
     // Ports
     input  logic            [ NUM_PORTS-1:0]                 port_xbar_req_valid,
     input  port_slice_req_t [ NUM_PORTS-1:0]                 port_xbar_req,
@@ -37,6 +48,13 @@ module bth_xbar_req
     requester_t               requester;
   } load_header_t;
 
+  // A pool entry: a load header with the slice and home link of its line
+  typedef struct packed {
+    logic [SLICE_ID_W-1:0] slice;
+    logic [LINK_ID_W-1:0]  link;
+    load_header_t          header;
+  } pool_entry_t;
+
   function automatic port_slice_req_t load_request(load_header_t header);
     port_slice_req_t request;
     request = '0;
@@ -53,28 +71,41 @@ module bth_xbar_req
     return request;
   endfunction
 
-  // Load entries behind the head of a queue
-  localparam int unsigned LOAD_DEPTH = 15;
-  localparam int unsigned LOAD_INDEX_W = $clog2(LOAD_DEPTH);
-  localparam int unsigned LOAD_COUNT_W = $clog2(LOAD_DEPTH + 1);
+  // Load entries per port, twenty-two per slice, oldest at row 0
+  localparam int unsigned LOAD_DEPTH = 22;
+  localparam int unsigned POOL_DEPTH = LOAD_DEPTH * NUM_SLICES;
+  localparam int unsigned POOL_COUNT_W = $clog2(POOL_DEPTH + 1);
+  localparam int unsigned SHIFT_W = $clog2(NUM_SLICES + 1);
+  // Link balance: the window of handed-over loads and the passes in a row
+  localparam int unsigned LINK_WINDOW = 64;
+  localparam int unsigned LINK_WINDOW_W = $clog2(LINK_WINDOW);
+  localparam int unsigned LINK_DIFF_W = $clog2(LINK_WINDOW + 1) + 1;
+  localparam int unsigned LINK_PATIENCE = 2;
+  localparam int unsigned PATIENCE_W = $clog2(LINK_PATIENCE + 1);
 
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] head_valid_q;
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] tail_valid_q;
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] tail_full_q;
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_request;
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_grant;
-  logic [NUM_SLICES-1:0]                slice_load;
-  logic [ NUM_PORTS-1:0]                port_take;
-  load_header_t [NUM_PORTS-1:0]         port_header;
+  logic         [NUM_SLICES-1:0][NUM_PORTS-1:0] head_valid_q;
+  logic         [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_request;
+  logic         [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_grant;
+  logic         [NUM_SLICES-1:0][NUM_PORTS-1:0] arriving;
+  logic         [NUM_SLICES-1:0][NUM_PORTS-1:0] leave;
+  logic         [NUM_SLICES-1:0][NUM_PORTS-1:0] promote;
+  logic         [NUM_SLICES-1:0][NUM_PORTS-1:0] pool_has_slice_q;
+  load_header_t [NUM_SLICES-1:0][NUM_PORTS-1:0] promote_header;
+  logic         [NUM_SLICES-1:0]                slice_load;
+  logic         [NUM_SLICES-1:0][LINK_ID_W-1:0] want_link_q;
+  logic         [NUM_SLICES-1:0]                want_valid_q;
+  logic         [ NUM_PORTS-1:0]                pool_full_q;
+  logic         [ NUM_PORTS-1:0]                port_take;
+  load_header_t [ NUM_PORTS-1:0]                port_header;
 
-  // Port accept on queue occupancy
+  // Port accept on pool room and head occupancy
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_take[port] = 1'b0;
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         if (port_xbar_req_slice[port] == SLICE_ID_W'(slice)) begin
-          port_take[port] = port_xbar_req_valid[port] && !tail_full_q[slice][port]
-              && (!head_valid_q[slice][port] || port_xbar_req[port].op == REQ_LOAD);
+          port_take[port] = port_xbar_req_valid[port] && (!head_valid_q[slice][port]
+              || (port_xbar_req[port].op == REQ_LOAD && !pool_full_q[port]));
         end
       end
     end
@@ -106,101 +137,237 @@ module bth_xbar_req
     end
   end
 
+  // Pool of each port
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_pool
+    pool_entry_t [POOL_DEPTH-1:0]                   pool_q;
+    logic        [POOL_DEPTH-1:0]                   valid_q;
+    logic        [POOL_COUNT_W-1:0]                 count_q;
+    logic        [NUM_SLICES-1:0][PATIENCE_W-1:0]   passes_q;
+    logic        [NUM_SLICES-1:0][POOL_DEPTH-1:0]   pick;
+    logic        [NUM_SLICES-1:0]                   passed;
+    pool_entry_t [POOL_DEPTH:0]                     extended;
+    logic        [POOL_DEPTH:0]                     removed;
+    logic        [POOL_DEPTH:0]                     extended_valid;
+    logic        [NUM_SLICES-1:0][POOL_DEPTH:0]     beyond_pick;
+    logic        [POOL_DEPTH:0][SHIFT_W-1:0]        removed_below;
+    logic        [NUM_SLICES-1:0][POOL_COUNT_W-1:0] slice_count_q;
+    logic        [NUM_SLICES-1:0][POOL_COUNT_W-1:0] slice_count_next;
+    pool_entry_t [POOL_DEPTH-1:0]                   pool_next;
+    logic        [POOL_DEPTH-1:0]                   valid_next;
+    logic        [NUM_SLICES-1:0]                   has_slice_next;
+    logic                                           push;
+    logic                                           change;
+    logic        [POOL_COUNT_W-1:0]                 count_next;
+    pool_entry_t                                    push_entry;
+
+    // The pick of each slice, from flops only: the oldest load of the slice,
+    // or the oldest of the wanted link while passes are left
+    always_comb begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        logic [POOL_DEPTH-1:0] of_slice;
+        logic [POOL_DEPTH-1:0] of_link;
+        logic [POOL_DEPTH-1:0] oldest;
+        logic [POOL_DEPTH-1:0] oldest_of_link;
+        logic                  seen;
+        logic                  seen_of_link;
+        for (int row = 0; row < POOL_DEPTH; row++) begin
+          of_slice[row] = valid_q[row] && pool_q[row].slice == SLICE_ID_W'(slice);
+          of_link[row] = of_slice[row] && pool_q[row].link == want_link_q[slice];
+        end
+        oldest = '0;
+        oldest_of_link = '0;
+        seen = 1'b0;
+        seen_of_link = 1'b0;
+        for (int row = 0; row < POOL_DEPTH; row++) begin
+          oldest[row] = of_slice[row] && !seen;
+          oldest_of_link[row] = of_link[row] && !seen_of_link;
+          seen |= of_slice[row];
+          seen_of_link |= of_link[row];
+        end
+        if (want_valid_q[slice] && seen_of_link
+            && passes_q[slice] != PATIENCE_W'(LINK_PATIENCE)) begin
+          pick[slice] = oldest_of_link;
+        end else begin
+          pick[slice] = oldest;
+        end
+        passed[slice] = pick[slice] != oldest;
+        promote_header[slice][port] = '0;
+        for (int row = 0; row < POOL_DEPTH; row++) begin
+          if (pick[slice][row]) begin
+            promote_header[slice][port] = promote_header[slice][port] | pool_q[row].header;
+          end
+        end
+      end
+    end
+
+    // A load is pushed when it cannot take its head in this cycle
+    always_comb begin
+      push = 1'b0;
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        push |= arriving[slice][port] && head_valid_q[slice][port]
+            && (!leave[slice][port] || pool_has_slice_q[slice][port]);
+      end
+    end
+
+    always_comb begin
+      push_entry = '{
+          slice: port_xbar_req_slice[port],
+          link: cfg_home_link(cfg, port_xbar_req[port].line_addr),
+          header: port_header[port]
+      };
+    end
+
+    // The pushed load stands at row count behind the others, then the rows
+    // that go to a head close up, by at most one row per slice. The late
+    // promotes only gate masks that come from flops, so that slice ready
+    // meets no long count on its way to the rows.
+    always_comb begin
+      for (int row = 0; row < POOL_DEPTH; row++) begin
+        extended[row] = (count_q == POOL_COUNT_W'(row)) ? push_entry : pool_q[row];
+        extended_valid[row] = valid_q[row] || (push && count_q == POOL_COUNT_W'(row));
+      end
+      extended[POOL_DEPTH] = push_entry;
+      extended_valid[POOL_DEPTH] = push && count_q == POOL_COUNT_W'(POOL_DEPTH);
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        logic seen;
+        seen = 1'b0;
+        for (int row = 0; row <= POOL_DEPTH; row++) begin
+          beyond_pick[slice][row] = seen;
+          seen |= row < POOL_DEPTH && pick[slice][row];
+        end
+      end
+    end
+
+    always_comb begin
+      for (int row = 0; row <= POOL_DEPTH; row++) begin
+        removed[row] = 1'b0;
+        removed_below[row] = '0;
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          if (promote[slice][port]) begin
+            removed[row] |= row < POOL_DEPTH && pick[slice][row];
+            removed_below[row] = removed_below[row] + SHIFT_W'(beyond_pick[slice][row]);
+          end
+        end
+      end
+      for (int row = 0; row < POOL_DEPTH; row++) begin
+        pool_next[row] = '0;
+        valid_next[row] = 1'b0;
+        for (int shift = 0; shift <= NUM_SLICES; shift++) begin
+          if (row + shift <= POOL_DEPTH) begin
+            if (!removed[row+shift] && removed_below[row+shift] == SHIFT_W'(shift)) begin
+              pool_next[row] = pool_next[row] | extended[row+shift];
+              valid_next[row] = valid_next[row] | extended_valid[row+shift];
+            end
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      count_next = count_q;
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        if (promote[slice][port]) begin
+          count_next = count_next - POOL_COUNT_W'(1);
+        end
+      end
+      if (push) begin
+        count_next = count_next + POOL_COUNT_W'(1);
+      end
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        has_slice_next[slice] = (push && push_entry.slice == SLICE_ID_W'(slice))
+            || (promote[slice][port] ? slice_count_q[slice] > POOL_COUNT_W'(1)
+                : pool_has_slice_q[slice][port]);
+        slice_count_next[slice] = slice_count_q[slice];
+        if (promote[slice][port]) begin
+          slice_count_next[slice] = slice_count_next[slice] - POOL_COUNT_W'(1);
+        end
+        if (push && push_entry.slice == SLICE_ID_W'(slice)) begin
+          slice_count_next[slice] = slice_count_next[slice] + POOL_COUNT_W'(1);
+        end
+      end
+    end
+
+    always_comb begin
+      change = push;
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        change |= promote[slice][port];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q           <= '0;
+        count_q           <= '0;
+        slice_count_q     <= '0;
+        pool_full_q[port] <= 1'b0;
+        passes_q          <= '0;
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          pool_has_slice_q[slice][port] <= 1'b0;
+        end
+      end else begin
+        if (change) begin
+          valid_q           <= valid_next;
+          count_q           <= count_next;
+          slice_count_q     <= slice_count_next;
+          pool_full_q[port] <= count_next == POOL_COUNT_W'(POOL_DEPTH);
+          for (int slice = 0; slice < NUM_SLICES; slice++) begin
+            pool_has_slice_q[slice][port] <= has_slice_next[slice];
+          end
+        end
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          if (promote[slice][port]) begin
+            passes_q[slice] <= passed[slice] ? passes_q[slice] + PATIENCE_W'(1) : '0;
+          end
+        end
+      end
+    end
+
+    // The rows are written and closed up in the same cycle, so they stay in
+    // flops rather than share a macro
+    always_ff @(posedge clk) begin
+      if (change) begin
+        pool_q <= pool_next;
+      end
+    end
+  end
+
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
     port_slice_req_t                 selected;
     logic                            out_valid_q;
     port_slice_req_t                 out_req_q;
-    logic            [NUM_PORTS-1:0] arriving;
     port_slice_req_t [NUM_PORTS-1:0] candidate;
 
-    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_queue
-      port_slice_req_t                    head_q;
-      load_header_t    [LOAD_DEPTH-1:0]   tail_q;
-      logic            [LOAD_COUNT_W-1:0] tail_count_q;
-      logic            [LOAD_INDEX_W-1:0] tail_read_q;
-      logic            [LOAD_INDEX_W-1:0] tail_write_q;
-      load_header_t                       oldest_header;
-      logic                               leave;
-      logic                               promote;
-      logic                               head_write;
-      logic                               tail_push;
-      logic                               tail_count_next;
-      logic            [LOAD_COUNT_W-1:0] tail_count_after;
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_head
+      port_slice_req_t head_q;
+      logic            head_write;
 
-      assign arriving[port] = port_take[port] && port_xbar_req_slice[port] == SLICE_ID_W'(slice);
-      assign slice_request[slice][port] = head_valid_q[slice][port] || arriving[port];
-      assign leave = slice_load[slice] && slice_grant[slice][port];
+      assign arriving[slice][port] = port_take[port]
+          && port_xbar_req_slice[port] == SLICE_ID_W'(slice);
+      assign slice_request[slice][port] = head_valid_q[slice][port] || arriving[slice][port];
+      assign leave[slice][port] = slice_load[slice] && slice_grant[slice][port];
 
-      // The oldest load moves up when the head leaves. An arriving request is
-      // parked only if it does not leave at once, at the head if that is free
-      // and no load waits.
-      assign promote = leave && tail_valid_q[slice][port];
-      assign head_write = arriving[port]
-          && (head_valid_q[slice][port] ? leave && !tail_valid_q[slice][port] : !leave);
-      assign tail_push = arriving[port] && head_valid_q[slice][port]
-          && (!leave || tail_valid_q[slice][port]);
-      assign tail_count_next = tail_push || promote;
-
-      // Oldest load, by a select over the rows that exist
-      always_comb begin
-        oldest_header = '0;
-        for (int row = 0; row < LOAD_DEPTH; row++) begin
-          if (tail_read_q == LOAD_INDEX_W'(row)) begin
-            oldest_header = tail_q[row];
-          end
-        end
-      end
-
-      always_comb begin
-        tail_count_after = tail_count_q;
-        if (tail_push && !promote) begin
-          tail_count_after = tail_count_q + LOAD_COUNT_W'(1);
-        end else if (promote && !tail_push) begin
-          tail_count_after = tail_count_q - LOAD_COUNT_W'(1);
-        end
-      end
+      // A load of the pool moves up when the head leaves. An arriving request
+      // takes the head only if it does not leave at once, the head is free or
+      // leaves, and no load of this slice waits in the pool.
+      assign promote[slice][port] = leave[slice][port] && pool_has_slice_q[slice][port];
+      assign head_write = arriving[slice][port]
+          && (head_valid_q[slice][port] ? leave[slice][port] && !pool_has_slice_q[slice][port]
+              : !leave[slice][port]);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           head_valid_q[slice][port] <= 1'b0;
-          tail_valid_q[slice][port] <= 1'b0;
-          tail_full_q[slice][port]  <= 1'b0;
-          tail_count_q              <= '0;
-          tail_read_q               <= '0;
-          tail_write_q              <= '0;
-        end else begin
-          if (slice_request[slice][port]) begin
-            head_valid_q[slice][port] <= !leave || tail_valid_q[slice][port]
-                || (arriving[port] && head_valid_q[slice][port]);
-          end
-          if (tail_count_next) begin
-            tail_count_q              <= tail_count_after;
-            tail_valid_q[slice][port] <= tail_count_after != '0;
-            tail_full_q[slice][port]  <= tail_count_after == LOAD_COUNT_W'(LOAD_DEPTH);
-          end
-          if (tail_push) begin
-            tail_write_q <= (tail_write_q == LOAD_INDEX_W'(LOAD_DEPTH - 1)) ? '0
-                : tail_write_q + LOAD_INDEX_W'(1);
-          end
-          if (promote) begin
-            tail_read_q <= (tail_read_q == LOAD_INDEX_W'(LOAD_DEPTH - 1)) ? '0
-                : tail_read_q + LOAD_INDEX_W'(1);
-          end
+        end else if (slice_request[slice][port]) begin
+          head_valid_q[slice][port] <= !leave[slice][port] || pool_has_slice_q[slice][port]
+              || (arriving[slice][port] && head_valid_q[slice][port]);
         end
       end
 
-      // The queues are written and read independently in the same cycle, so
-      // they stay in flops rather than share a macro
       always_ff @(posedge clk) begin
-        if (promote) begin
-          head_q <= load_request(oldest_header);
+        if (promote[slice][port]) begin
+          head_q <= load_request(promote_header[slice][port]);
         end else if (head_write) begin
           head_q <= port_xbar_req[port];
-        end
-        // The row is written without the late leave, because a header that
-        // goes to the head instead stays beyond the count
-        if (arriving[port] && head_valid_q[slice][port]) begin
-          tail_q[tail_write_q] <= port_header[port];
         end
       end
 
@@ -247,6 +414,52 @@ module bth_xbar_req
 
     assign xbar_slice_req_valid[slice] = out_valid_q;
     assign xbar_slice_req[slice] = out_req_q;
+
+    // Link balance over the loads this slice took in the last LINK_WINDOW
+    // cycles, as the count of link 0 less that of link 1. The wanted link is
+    // the one with fewer, and none is wanted on a tie.
+    if (NUM_LINKS > 1) begin : g_balance
+      logic [LINK_WINDOW-1:0][1:0]       window_q;
+      logic [LINK_WINDOW_W-1:0]          window_index_q;
+      logic signed [LINK_DIFF_W-1:0]     diff_q;
+      logic signed [LINK_DIFF_W-1:0]     diff_next;
+      logic [1:0]                        handed;
+      logic [1:0]                        expired;
+      logic                              taken_load;
+      logic [LINK_ID_W-1:0]              taken_link;
+
+      assign taken_load = out_valid_q && slice_xbar_req_ready[slice] && out_req_q.op == REQ_LOAD;
+      assign taken_link = cfg_home_link(cfg, out_req_q.line_addr);
+      assign handed = {taken_load && taken_link != '0, taken_load && taken_link == '0};
+      assign expired = window_q[window_index_q];
+
+      always_comb begin
+        diff_next = diff_q;
+        if (handed[0]) diff_next = diff_next + LINK_DIFF_W'(1);
+        if (handed[1]) diff_next = diff_next - LINK_DIFF_W'(1);
+        if (expired[0]) diff_next = diff_next - LINK_DIFF_W'(1);
+        if (expired[1]) diff_next = diff_next + LINK_DIFF_W'(1);
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          window_q          <= '0;
+          window_index_q    <= '0;
+          diff_q            <= '0;
+          want_link_q[slice] <= '0;
+          want_valid_q[slice] <= 1'b0;
+        end else begin
+          window_q[window_index_q] <= handed;
+          window_index_q <= window_index_q + LINK_WINDOW_W'(1);
+          diff_q <= diff_next;
+          want_link_q[slice] <= LINK_ID_W'(diff_next > 0);
+          want_valid_q[slice] <= diff_next != '0;
+        end
+      end
+    end else begin : g_one_link
+      assign want_link_q[slice] = '0;
+      assign want_valid_q[slice] = 1'b0;
+    end
   end
 
 endmodule

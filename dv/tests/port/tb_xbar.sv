@@ -31,6 +31,7 @@ module tb_xbar
   ) u_xbar_req (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .cfg                 (CFG_RESET),
       .port_xbar_req_valid (port_xbar_req_valid),
       .port_xbar_req       (port_xbar_req),
       .port_xbar_req_slice (port_xbar_req_slice),
