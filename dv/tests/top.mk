@@ -123,3 +123,9 @@ $(foreach test,$(TOP_BURST_TESTS),$(eval $(call top_test,$(test)_large,top_smoke
 # Random read misses of one address set that makes a starved retry in slice
 # 0 wait past the releases its MSHR was kept for, found by make sweep-retry
 $(eval $(call top_test,top_read_miss_retry_bound_seed151_large,top_smoke_large,top_read_miss_retry_bound,+seed=151 +verilator+seed+151))
+
+# Random read misses of address sets 110 and 177 on the large build, whose
+# lines split most unevenly among sets 1 to 240: 52% go to one slice and
+# 48.5% to one link
+$(eval $(call top_test,top_perf_read_miss_hard_sets_large,top_smoke_large,top_perf_read_miss,+seed=110 +sets=1))
+$(eval $(call top_test,top_perf_read_miss_hard_sets_2_large,top_smoke_large,top_perf_read_miss,+seed=177 +sets=1))

@@ -163,7 +163,7 @@ bind bth_xbar_req probe_feed_xbar #(
     .clk      (clk),
     .rst_n    (rst_n),
     .head     (head_valid_q),
-    .full     (tail_full_q),
+    .full     ({NUM_SLICES{pool_full_q}}),
     .out_valid(xbar_slice_req_valid),
     .out_ready(slice_xbar_req_ready)
 );
