@@ -1,6 +1,8 @@
 // Port-side crossbar test: random requests and responses with random
-// backpressure, each checked to arrive once, in order per source and
-// destination, unchanged, and at the destination it names
+// backpressure, each checked to arrive once, unchanged, and at the
+// destination it names. Responses keep their order per source and
+// destination, and requests per port, slice and home link, where a load may
+// pass older loads of the other link.
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -33,6 +35,13 @@ constexpr int kReqLoadClearLsb = 9;  // atom_offset, atom_wide, atom_op and data
 constexpr int kReqLoadClearBits = 523;
 constexpr int kReqMaskLsb = 532;  // byte mask, above data
 constexpr int kReqMaskBits = 64;
+// Home link under the reset map, which interleaves the sockets on line bit 6
+constexpr int kReqLinkBit = 596 + 6;  // line_addr sits above the mask
+#ifdef TB_SMALL
+constexpr bool kTwoLinks = false;
+#else
+constexpr bool kTwoLinks = true;
+#endif
 
 using Bits = std::vector<uint32_t>;
 
@@ -189,15 +198,26 @@ int main(int argc, char** argv) {
     for (int slice = 0; slice < kSlices; ++slice) {
       if ((top->xbar_slice_req_valid >> slice & 1) && (top->slice_xbar_req_ready >> slice & 1)) {
         Bits got = get(top->xbar_slice_req, slice * kReqBits, kReqBits);
+        auto link = [](const Bits& request) {
+          return kTwoLinks && ((request[kReqLinkBit / 32] >> (kReqLinkBit % 32)) & 1u);
+        };
+        auto is_load = [](const Bits& request) {
+          return ((request[kReqOpLsb / 32] >> (kReqOpLsb % 32)) & 3u) == 0;
+        };
         bool found = false;
         for (int port = 0; port < kPorts && !found; ++port) {
           auto& queue = req_expect[port][slice];
-          if (!queue.empty() && queue.front() == got) {
-            queue.pop_front();
-            found = true;
-          }
+          size_t index = 0;
+          while (index < queue.size() && link(queue[index]) != link(got)) ++index;
+          if (index == queue.size() || queue[index] != got) continue;
+          bool passes_loads_only = true;
+          for (size_t older = 0; older < index; ++older)
+            passes_loads_only = passes_loads_only && is_load(queue[older]) && is_load(got);
+          if (!passes_loads_only) fail("a request passed an older request that is not a load");
+          queue.erase(queue.begin() + static_cast<long>(index));
+          found = true;
         }
-        if (!found) fail("a slice got a request that is not the oldest of any port toward it");
+        if (!found) fail("a slice got a request that is not the oldest of its link from any port toward it");
         received++;
       }
     }
