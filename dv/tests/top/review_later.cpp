@@ -160,6 +160,7 @@ TOP_TEST(top_t6_answer_near_timeout, 100000) {
   env.start();
   constexpr Cycle kTimeout = 100;
   constexpr int kPerLink = 160;
+  constexpr int kNearOutstanding = 40;
   env.ctrl.set_timeout(static_cast<uint32_t>(kTimeout));
   std::map<uint64_t, TxnPtr> by_line;
   std::map<uint64_t, Cycle> answered;
@@ -183,7 +184,12 @@ TOP_TEST(top_t6_answer_near_timeout, 100000) {
   for (size_t index = 0; index < hot.size(); ++index)
     stores.push_back(env.store(hit_port, hot[index] * kLineBytes, pattern(64, static_cast<int>(index)), 2));
   env.wait_all(stores);
-  for (int port = 0; port < kLinks; ++port) env.gpu[static_cast<size_t>(port)]->config.r_ready_pct = 50;
+  // Few loads outstanding per port, so that a load enters its link soon
+  // after its acceptance and the answers planned from acceptance land near T
+  for (int port = 0; port < kLinks; ++port) {
+    env.gpu[static_cast<size_t>(port)]->config.r_ready_pct = 50;
+    env.gpu[static_cast<size_t>(port)]->config.max_outstanding = kNearOutstanding;
+  }
 
   std::vector<std::vector<uint64_t>> lines;
   for (int link = 0; link < kLinks; ++link) lines.push_back(lines_of(kRegion + 0x4000, kPerLink, link, 0));
@@ -230,7 +236,10 @@ TOP_TEST(top_t6_answer_near_timeout, 100000) {
   env.note("T6: at most %" PRIu64 " cycles from an answer at the link port to its first R beat", slowest_fill);
   if (near < kPerLink / 2) env.error("T6: only %d answers arrived within 16 cycles of T, so the case was not exercised", near);
   clear_hooks(env);
-  for (auto& port : env.gpu) port->config.r_ready_pct = 100;
+  for (auto& port : env.gpu) {
+    port->config.r_ready_pct = 100;
+    port->config.max_outstanding = GpuPortConfig().max_outstanding;
+  }
   for (auto& agent : env.home) agent->config.latency = 144;
   env.ctrl.set_timeout(static_cast<uint32_t>(kTimeoutReset));
   full_flush(env);
