@@ -259,11 +259,13 @@ Miss path
 
 Beyond the ports, the read-miss rate is set by MSHR life. 128 MSHRs per slice at 80% of a line per cycle per link leave at most 160 cycles per miss. Each slice serves both links, so a link gets only its share of the misses (link 0 took 2,984 of the 6,000 misses of address set 1 in the run below), and 80% on that link needs about 161% of a line per cycle in total, which is 0.80 allocations per cycle in each slice. The home agent takes 144 of those cycles, so the path below keeps the bridge's own cycles few and lets no busy unit hold up traffic for another.
 
-Request crossbar. Every port has a queue toward each slice, and a line for a busy slice waits there while the port goes on with the other slice. A queue holds one request of any kind at its head and, behind it, up to fifteen loads. A load carries no data or atomic fields, and the port forms every load's byte mask as one run of bytes, so a load entry keeps only the load's scope, context, line address, requester and the first and last byte of its mask (69 bits). The full request is rebuilt when the load moves to the head. Port ready comes from a full flag per queue held in a flop, so slice ready never reaches port ready. A store or atomic needs an empty queue. A request into an empty queue can still win the slice's arbitration in the cycle it arrives, which keeps the hit at 8 cycles. Queues reorder lines of one port to different slices, and this is allowed because lines of one address always meet in one slice and the port's response slots restore ID order. Each queue stays in flops because it is written and read independently in the same cycle.
+Request crossbar. Every port has a head register toward each slice and one pool of loads that its heads share, and a line for a busy slice waits there while the port goes on with the other slice. A head holds one request of any kind. The pool holds 22 loads per slice (44 per port on the large build, 22 on the small one), and the loads of one slice may fill it. A load carries no data or atomic fields, and the port forms every load's byte mask as one run of bytes, so a pool entry keeps only the load's scope, context, line address, requester and the first and last byte of its mask, with the slice and home link of its line (71 bits). The full request is rebuilt when the load moves to its head. The pool's rows stay in age order and close up when loads leave, at most one per slice per cycle. A port is taken when its head toward the addressed slice is free, or for a load when its pool has room, and both come from flops, so slice ready never reaches port ready. A store or atomic needs a free head, which means that no load of its port waits for that slice. A request into a free head can still win the slice's arbitration in the cycle it arrives, which keeps the hit at 8 cycles. Queues reorder lines of one port to different slices and links, and this is allowed because lines of one address always meet in one slice and one link and the port's response slots restore ID order. The pool stays in flops because its rows are written and closed up in the same cycle.
 
-The load entries are what keep both slices fed under random misses. A port whose next line goes to a slice with a full queue holds every line behind it, so with a shallow queue a busy slice leaves the other slice without requests while it still has free MSHRs. With fifteen loads per queue, a load that the slice cannot take yet waits in the crossbar instead, which adds latency but no MSHR life.
+When a head leaves, the oldest load of the pool for that slice normally moves up. Each slice also counts the loads it took per home link over the last 64 cycles. If it took fewer for one link and the pool holds a load of that link for the slice, the oldest such load moves up instead, but at most twice in a row past an older load of the slice, after which the oldest goes. A port's oldest request toward a slice is thus passed at most twice in a row, and the crossbar's checker asserts this. Loads of one line share slice and link while the address map stays, so they keep their order.
 
-The heads cost 5,176 flip-flops in the large build (eight of 647 bits) and 1,294 in the small one, and the load entries 8,280 and 2,070 (fifteen of 69 bits per queue). Synthesis of the unit alone gives 14,868 flip-flops on the large build (``make pnr-synth PNR_UNIT=bth_xbar_req``) and 4,040 on the small one (the same with ``PNR_BUILD=small``), and its layout estimate meets the clock with 13 ps and 85 ps to spare. The large build's latest path runs from ``port_xbar_req_slice`` to ``xbar_port_req_ready``. The request crossbar alone therefore has more than twice the 6,000 flip-flops that the budget gives the crossbars, and the four crossbars have 21,592 in the whole large build, which has 81,281 flip-flops of its 90,000 (``make synth-large``).
+Under random misses the two rules do different work. The rate of the weaker link is its share of the allocations times the allocation rate of both slices. The pool lets a slice whose MSHRs are all busy keep its loads waiting in the crossbar while the other slice is still fed, and the link balance gives each link about half of every slice's allocations while the pool holds loads of both links, even when the address set sends fewer lines to one of them. Without the balance a link gets exactly its share of the lines, which in the worst of the 240 sets below is 48.5%. In that set (110) one slice also gets 52% of the lines, so that slice's MSHRs bound the rate of the whole bridge, and the other slice runs with a few MSHRs idle whatever the crossbar holds.
+
+The heads cost 5,176 flip-flops in the large build (eight of 647 bits) and 1,294 in the small one, and the pools 12,496 and 3,124 (44 and 22 entries of 71 bits per port). The link balance of a slice keeps 144 flip-flops, most of them the two bits per cycle of its 64-cycle window. Synthesis of the unit alone gives 19,530 flip-flops on the large build (``make pnr-synth PNR_UNIT=bth_xbar_req``) and 5,124 on the small one (the same with ``PNR_BUILD=small``). The layout of the large build's unit takes 17,234 um2, most of it in the pools' rows and the network that closes them up, and meets the clock with 42.58 ps to spare (README, Sign-off). The request crossbar alone therefore has more than three times the 6,000 flip-flops that the budget gives the crossbars, and the four crossbars have 26,510 in the whole large build, which has 86,211 flip-flops of its 90,000 (``make synth-large``).
 
 Slice. The arbitration stage has two skid entries (about 270 flip-flops per slice), so the crossbar can hand over the next request while a retry or a bank wait holds the first. A retry that waits for a free MSHR yields to a port request, which takes the freed MSHR just as well if it misses. After three yields in a row (``RETRY_PATIENCE``) the retry goes first, so port hits cannot hold it back for long, and a starved retry never yields (see Tag pipeline). Retries for a release and the other retries keep their round-robin turn. A retry head that waits for a free MSHR asks for the pipeline also when an MSHR frees in the same cycle, and that MSHR is then reserved for it. The compare stage may allocate the MSHR that the fill engine releases in that cycle. The table applies the allocation after the release and the filled mark of the cycle, because the fill's last data write is ordered by that cycle's bank grant and the new owner writes the MSHR's payload only in its commit step. An entry that waits for that release was pushed from the compare stage's view of the cycle before, so it still hears the release. The compare stage never waits for its data bank (see Cache state), because under random read misses nearly every lookup misses onto a clean victim and needs no data. On a bank that both want, the compare stage and the fill engine take turns. A compare stage that loses its turn moves on and leaves the read to the commit stage, whose read gives way to the fill engine.
 
@@ -280,21 +282,21 @@ Measured figures
 
 The figures below come from probes that print occupancy and life per 1,000 cycles and the step timeline, built in with ``make build/probes/top_perf_read_miss_large/result PORT_PROBES=1 BUILD_DIR=build/probes``, over address sets 1 to 4 of the large build with a new ID per load. An MSHR lives from the cycle after its allocation to the cycle after its release. Because an MSHR can be busy across two owners without a free cycle, the probes give its mean life as the occupancy over the allocations.
 
-The table gives the cycles from the step before, for the first miss of the run, when the bridge is still nearly empty, and as the average over all 24,000 misses of the run under full load. The quiet miss holds its MSHR for 148 cycles, 144 of them in the home agent and 4 our own: the commit step's push, the link's take of the queue head, the fill leaving the link and the MSHR release. Under load an MSHR lives 151.7 and 151.9 cycles in the two slices (occupancy over allocations in the windows of the second table), which is over the 150 cycles of the budget (Budgets). Under load a load waits longest in the request crossbar, before its MSHR is allocated, because the MSHRs of its slice are busy.
+The table gives the cycles from the step before, for the first miss of the run, when the bridge is still nearly empty, and as the average over all 24,000 misses of the run under full load. The quiet miss holds its MSHR for 148 cycles, 144 of them in the home agent and 4 our own: the commit step's push, the link's take of the queue head, the fill leaving the link and the MSHR release. Under load an MSHR lives 151.4 and 151.5 cycles in the two slices (occupancy over allocations in the windows of the second table), which is over the 150 cycles of the budget (Budgets). Under load a load waits longest in the request crossbar, before its MSHR is allocated, because the MSHRs of its slice are busy and the pool holds up to 44 loads per port.
 
 ================================================  =====  ==========
 step                                              quiet  under load
 ================================================  =====  ==========
-port to crossbar (after the AR handshake)         1      3.72
-crossbar to slice                                 1      50.98
-arbitration grant (last)                          0      5.77
-MSHR allocation (tag read, compare)               2      2.00
+port to crossbar (after the AR handshake)         1      3.59
+crossbar to slice                                 1      106.34
+arbitration grant (last)                          0      5.26
+MSHR allocation (tag read, compare)               2      2.01
 push into the slice-to-link queue                 1      1.00
-link takes the queue head                         1      4.07
+link takes the queue head                         1      3.22
 read sent                                         0      0.00
 answer received (home agent)                      144    144.00
-fill leaves the link                              1      1.43
-fill taken by the slice                           0      0.89
+fill leaves the link                              1      1.56
+fill taken by the slice                           0      0.92
 MSHR release                                      1      1.06
 ================================================  =====  ==========
 
@@ -303,27 +305,27 @@ In the 11 windows of 1,000 cycles in which a slice had 122 or more of its MSHRs 
 =================================================  ===============
 figure                                             under load
 =================================================  ===============
-MSHRs busy, of 128 (window averages)               119 to 127
-MSHR allocations per cycle                         0.83 and 0.84
-port loads granted per cycle                       0.83 and 0.84
-retries granted per cycle                          0.14 and 0.16
-cycles in which the arbitration stage stalled      0.001      
-reads sent per cycle on each link                  0.83 and 0.84
+MSHRs busy, of 128 (window averages)               127
+MSHR allocations per cycle                         0.84 to 0.85
+port loads granted per cycle                       0.83 to 0.85
+retries granted per cycle                          0.15 to 0.17
+cycles in which the arbitration stage stalled      at most 0.012
+reads sent per cycle on each link                  0.80 to 0.86
 cycles a read waits for a credit                   0
-cycles a read waits for a tracker                  at most 0.08
-read trackers busy, of 128 (window averages)       114 to 125
+cycles a read waits for a tracker                  at most 0.045
+read trackers busy, of 128 (window averages)       117 to 124
 =================================================  ===============
 
-Most of the bridge's own cycles under load are queueing. Both slices share each link's read channel, which sends one read per cycle, so a read waits a few cycles from its push for the channel. Each slice takes one fill per cycle and gets about 0.8 per cycle from the two links, so a fill waits about a cycle for its slice wherever it is held. In address set 1 a released MSHR waited 0.9 cycles on average for its next allocation. The retry checker of the same run counted 88 and 68 starved retries in the two slices.
+Most of the bridge's own cycles under load are queueing. Both slices share each link's read channel, which sends one read per cycle, so a read waits a few cycles from its push for the channel. Each slice takes one fill per cycle and gets about 0.8 per cycle from the two links, so a fill waits about a cycle for its slice wherever it is held. In address set 1 a released MSHR waited 0.8 cycles on average for its next allocation. The retry checker of the same run counted 33 starved retries in each slice.
 
-The weaker link's rate depends on the address set, in part because the two links share each slice's MSHRs in proportion to their lines, so a set that sends fewer of its lines to one link holds that link a few points under the other. The large build misses the target on 8 of the 240 sets measured, by up to 1.3 points (set 110), and meets it on the other 232, with a median of 82.4%. Because the rate follows MSHR life, one more cycle of it costs about half a point.
+The weaker link's rate depends on the address set. A set that sends more of its lines to one slice is bound by that slice's MSHRs, and a set that sends fewer of its lines to one link leaves the link balance less to choose from once the pools hold mostly loads of the other link. Set 110 does both (52% of its lines in one slice, 48.5% in one link) and is the worst of the 240 sets measured, at 81.21%. The large build meets the target on every set, with a median of 83.4%. Because the rate follows MSHR life, one more cycle of it costs about half a point.
 
 =====  ==============  ============================================================  ====================================================================================
 build  address sets    weaker link                                                   measured by
 =====  ==============  ============================================================  ====================================================================================
-large  1 to 240        78.69% (set 110) to 84.06%, median 82.4%, 8 under 80%         ``make perf-sweep PERF_SWEEP_NAMES="read_miss_large read_miss" PERF_SWEEP_SETS=240``
+large  1 to 240        81.21% (set 110) to 84.26%, median 83.4%, none under 80%      ``make perf-sweep PERF_SWEEP_NAMES="read_miss_large read_miss" PERF_SWEEP_SETS=240``
 small  1 to 240        85.41% to 85.90%, none under 80%                              ``make perf-sweep PERF_SWEEP_NAMES="read_miss_large read_miss" PERF_SWEEP_SETS=240``
-large  1 to 4          80.97% on the worst set (set 2)                               the probes build above
+large  1 to 4          83.03% on the worst set (set 3)                               the probes build above
 =====  ==============  ============================================================  ====================================================================================
 
 Budgets

@@ -72,7 +72,7 @@ The plan was reviewed before design by readers who had no part in it, working co
      - MSHR life of about 157 cycles against a 160-cycle limit leaves no margin for the read-miss target.
      - medium
      - Crossbars registered once, trackers freed on acknowledgement without waiting for the table read, 12 cycles of bridge overhead per miss.
-     - top_perf_read_miss_large, which meets the target with little to spare (see the README)
+     - top_perf_read_miss_large and top_perf_read_miss_hard_sets_large, which meet the target with little to spare (see the README)
    * - R13
      - A 42-bit compare per write tracker and crossbars registered on both sides exceed the unit flop budgets.
      - high
@@ -355,4 +355,9 @@ No review listed the cases below. They were found after release 1.1, and each is
      - medium
      - A group loses that mark when a write it must drain reaches its own or the shared counter in its start cycle or later, which is any write of the counter until the group's flip and a write stamped with the old epoch after it.
      - scope test empty_beside_late_writes (both builds), top-level tests top_empty_release_after_stores and top_empty_release_after_stores_sweep (both builds), and the checker's a_empty_release_bound
+   * - P9
+     - Large build, 6,000 random read misses with every RD answered after 144 cycles, address set 110, which sends 52% of its lines to slice 0 and 48.5% to link 1. The ports stall on full queues toward slice 0, so slice 1 runs with MSHRs idle, and each slice allocates its MSHRs in port order, so link 1 gets only its share of them. Link 1 reaches 78.7%, and 8 of address sets 1 to 240 fall under 80%.
+     - medium
+     - Each port's loads behind its heads form one pool of 22 per slice, which the loads of one slice may fill, and each slice moves up the oldest load for the home link it took fewer loads for over the last 64 cycles, at most twice in a row past an older load.
+     - top_perf_read_miss_hard_sets_large and _2_large (sets 110 and 177), ``make perf-sweep PERF_SWEEP_SETS=240``, the crossbar checker's a_link_order and a_pass_bound, and the crossbar unit test
 

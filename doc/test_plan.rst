@@ -52,7 +52,7 @@ Registers and commands                ``top_ctrl_``, ``top_regs_command_release`
 Errors and interrupt                  ``top_ctrl_errors``, ``top_ctrl_interrupt``, ``top_regs_error_capture``, ``top_ctrl_error_same_cycle_large``, ``link_large_error_order_1``
 Where requests meet                   ``top_random_hot``, ``top_atomics_races``, ``top_hot_counter``, ``top_release_beside_counter_large``, ``top_replaced_frame_flush``, ``top_ctrl_queues_full``, ``top_set_pin_limit``, ``slice_mshr_full``, ``slice_retry_order``, ``slice_retry_pressure``, ``slice_retry_pressure_order_seed103``, ``slice_retry_pressure_order_seed107``, ``top_read_miss_retry_bound_seed151_large``
 Reset under traffic                   ``top_random_reset``, ``top_reset_during_flush``, ``top_r6_reset_with_answers_pending``, ``top_ctrl_reset``, ``top_host_reset``, ``scope_large_reset_midway``
-Limits and performance                ``top_perf_hit_latency``, ``top_perf_empty_release``, ``top_perf_release_busy``, ``top_perf_read_miss``, ``top_perf_host_throughput``, ``top_hot_counter_baseline``, ``top_empty_release_burst``, ``top_empty_release_after_stores``, ``top_empty_release_after_stores_sweep``, ``top_release_beside_counter_large``, ``top_atomic_latency_other_lines``, ``slice_hit_perf``
+Limits and performance                ``top_perf_hit_latency``, ``top_perf_empty_release``, ``top_perf_release_busy``, ``top_perf_read_miss``, ``top_perf_read_miss_hard_sets_large`` and ``_2_large``, ``top_perf_host_throughput``, ``top_hot_counter_baseline``, ``top_empty_release_burst``, ``top_empty_release_after_stores``, ``top_empty_release_after_stores_sweep``, ``top_release_beside_counter_large``, ``top_atomic_latency_other_lines``, ``slice_hit_perf``
 RAM wrappers, FIFOs, synchronizer     ``common_units``
 ====================================  ===================================================================================================================================================================================================================================================================================
 
@@ -121,6 +121,6 @@ checker                     cover points                                        
 ``bth_port_order_chk``      ``c_forward_from_a``, ``c_forward_from_b``, ``c_previous_taken_at_link``            ordering forwards between the order stages
 ``bth_port_order_chk``      ``c_stale_tail_other_owner``, ``c_held_head``, ``c_back_to_back_advance``           ordering list corner cases
 ``bth_xbar_req_chk``        ``c_ports_contend``                                                                 two ports asking for one slice in a cycle
-``bth_xbar_req_chk``        ``c_load_parked_second``                                                            a load parked behind a port's first queue entry toward a slice
-``bth_xbar_req_chk``        ``c_loads_parked_all``                                                              a port whose requests toward a slice fill its queue head, all fifteen load entries and the slice's output register
+``bth_xbar_req_chk``        ``c_load_parked_second``                                                            a load parked in the pool behind a port's head toward a slice
+``bth_xbar_req_chk``        ``c_loads_parked_all``                                                              a port whose requests toward a slice fill its head, its whole pool of loads and the slice's output register
 ==========================  ==================================================================================  =========================================================================
