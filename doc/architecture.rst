@@ -150,7 +150,7 @@ The order of the groups matters to the links. When the interleave bit of the add
 
 A writeback waits at the link only for an outstanding write of a line with the same 32-bit key (see Link). Two lines share a key only when their addresses lie at least 256 GiB apart, so in practice a release never waits there. The 20-bit line hash would not do, because two lines of one group can share it (addresses that differ by k << 20 xor k for a small k), and near the end of a pass the second would leave the write channels idle for a round trip.
 
-The order between slices at the link compares the same key. A writeback that is held for an older request of another slice stays at the head of its slice and link queue, and the queue fills behind it, so the slice stalls and only the other slice feeds both links. With a hash compare, a writeback whose line shares the hash of a hot counter would be held in this way behind each far atomic of the counter. The link test key_twin_writes builds the case with 2 to 6 far atomics aside in one slice and a write of a line with the same hash but another key in the other, which must leave within 8 cycles. Beside such a counter, with read misses running too, the weaker link's write channel is busy 73.8% of the release in top_hot_counter_large, against 74.1% in top_hot_counter_baseline_large, which runs the same traffic without the counter (``make build/top_hot_counter_large/result`` and ``make build/top_hot_counter_baseline_large/result``).
+The order between slices at the link compares the same key. A writeback that is held for an older request of another slice stays at the head of its slice and link queue, and the queue fills behind it, so the slice stalls and only the other slice feeds both links. With a hash compare, a writeback whose line shares the hash of a hot counter would be held in this way behind each far atomic of the counter. The link test key_twin_writes builds the case with 2 to 6 far atomics aside in one slice and a write of a line with the same hash but another key in the other, which must leave within 8 cycles. Beside such a counter, with read misses running too, the weaker link's write channel is busy 74.0% of the release in top_hot_counter_large, against 73.8% in top_hot_counter_baseline_large, which runs the same traffic without the counter (``make build/top_hot_counter_large/result`` and ``make build/top_hot_counter_baseline_large/result``).
 
 At a 144-cycle acknowledgement a link sends at most about 1,024 writes in 1,150 cycles (89%), because each write holds one of the 128 write trackers for its round trip. A release of a quarter of the frames at random lines keeps the weaker link's write channel busy as follows (``make build/top_perf_release_busy_random_large/result``, whose ``+placements=`` and ``+seed=`` arguments and ``make perf-sweep`` run more placements).
 
