@@ -129,15 +129,13 @@ module bth_xbar_req_chk
                   "slice %0d gets a request other than the next one of its link port %0d sent",
                   slice, source
               );
-            // Only loads pass, and only loads are passed
+            // Only loads pass, only loads are passed, and nothing older of
+            // its link is still in flight
             for (int entry = 0; entry < found; entry++) begin
               a_pass_loads :
               assert (xbar_slice_req[slice].op == REQ_LOAD && flight_q[source][entry].op == REQ_LOAD)
               else $error("slice %0d gets a request of port %0d past another that is not a load",
                           slice, source);
-            end
-            // Nothing older of its link is still in flight
-            for (int entry = 0; entry < found; entry++) begin
               a_link_order :
               assert (flight_link_q[source][entry] != flight_link_q[source][found])
               else $error("slice %0d gets a request of port %0d past an older one of its link",

@@ -45,6 +45,12 @@ constexpr bool kTwoLinks = true;
 
 using Bits = std::vector<uint32_t>;
 
+bool is_load(const Bits& request) { return ((request[kReqOpLsb / 32] >> (kReqOpLsb % 32)) & 3u) == 0; }
+
+bool home_link(const Bits& request) {
+  return kTwoLinks && ((request[kReqLinkBit / 32] >> (kReqLinkBit % 32)) & 1u);
+}
+
 int g_errors = 0;
 uint64_t g_cycle = 0;
 
@@ -139,7 +145,7 @@ int main(int argc, char** argv) {
         source.payload[kReqPortLsb / 32] &= ~(3u << (kReqPortLsb % 32));
         source.payload[kReqPortLsb / 32] |= static_cast<uint32_t>(port) << (kReqPortLsb % 32);
         // A load carries no data or atomic fields, and its bytes are one run
-        if (((source.payload[kReqOpLsb / 32] >> (kReqOpLsb % 32)) & 3u) == 0) {
+        if (is_load(source.payload)) {
           for (int bit = kReqLoadClearLsb; bit < kReqLoadClearLsb + kReqLoadClearBits; ++bit)
             source.payload[bit / 32] &= ~(1u << (bit % 32));
           const int first = static_cast<int>(random() % kReqMaskBits);
@@ -198,17 +204,11 @@ int main(int argc, char** argv) {
     for (int slice = 0; slice < kSlices; ++slice) {
       if ((top->xbar_slice_req_valid >> slice & 1) && (top->slice_xbar_req_ready >> slice & 1)) {
         Bits got = get(top->xbar_slice_req, slice * kReqBits, kReqBits);
-        auto link = [](const Bits& request) {
-          return kTwoLinks && ((request[kReqLinkBit / 32] >> (kReqLinkBit % 32)) & 1u);
-        };
-        auto is_load = [](const Bits& request) {
-          return ((request[kReqOpLsb / 32] >> (kReqOpLsb % 32)) & 3u) == 0;
-        };
         bool found = false;
         for (int port = 0; port < kPorts && !found; ++port) {
           auto& queue = req_expect[port][slice];
           size_t index = 0;
-          while (index < queue.size() && link(queue[index]) != link(got)) ++index;
+          while (index < queue.size() && home_link(queue[index]) != home_link(got)) ++index;
           if (index == queue.size() || queue[index] != got) continue;
           bool passes_loads_only = true;
           for (size_t older = 0; older < index; ++older)
