@@ -2,7 +2,7 @@
 
 TOP_HOST_TESTS := \
   top_host_random top_host_read_after_write top_host_read_other_line top_host_outstanding \
-  top_host_write_order top_host_errors top_host_reset top_host_stray_answers \
+  top_host_write_order top_host_errors top_host_reset top_host_stray_answers top_host_stray_reports \
   top_host_lrst_replay top_host_hcmp_stall top_host_with_gpu top_perf_host_throughput
 
 $(foreach test,$(TOP_HOST_TESTS),$(eval $(call top_test,$(test),top_smoke,$(test))))

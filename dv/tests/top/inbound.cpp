@@ -75,6 +75,43 @@ bool wait_host(Env& env, const std::vector<HostReqPtr>& reqs, Cycle limit = 2000
 
 std::vector<uint8_t> line_pattern(int seed) { return pattern(kLineBytes, seed); }
 
+// ERR_INFO of a stray answer's report
+constexpr uint32_t kStrayInfo = BTH_ERR_TYPE_HOST_STRAY | (static_cast<uint32_t>(kStatusLinkErr) << 16);
+
+// Shows the strays and waits until the master takes them, true if in one cycle
+bool send_strays(Env& env, bool& quiet, const std::vector<int>& b_ids, const std::vector<int>& r_ids) {
+  const uint64_t before = env.gmem.strays_taken;
+  const uint64_t count = b_ids.size() + r_ids.size();
+  quiet = false;
+  for (int id : b_ids) env.gmem.stray_b(id);
+  for (int id : r_ids) env.gmem.stray_r(id);
+  env.run_until([&] { return env.gmem.strays_taken != before; }, 2000, "the first stray answer taken");
+  const bool together = env.gmem.strays_taken == before + count;
+  env.run_until([&] { return env.gmem.strays_taken == before + count; }, 2000, "the stray answers taken");
+  return together;
+}
+
+// Reports of the strays, then a clear and a wait with no stray
+void check_stray_reports(Env& env, bool& quiet, uint32_t status, const char* what) {
+  CtrlModel& ctrl = env.ctrl;
+  env.run(100);
+  ctrl.expect(BTH_ERR_STATUS, ~0u, status, what);
+  ctrl.expect(BTH_ERR_INFO, ~0u, kStrayInfo, what);
+  ctrl.expect(BTH_ERR_ADDR_LO, ~0u, 0, what);
+  ctrl.expect(BTH_ERR_ADDR_HI, ~0u, 0, what);
+  ctrl.expect(BTH_IRQ_STATUS, ~0u, BTH_IRQ_ERROR, what);
+  if (!env.pins.irq) env.error("%s: bth_irq low with IRQ_STATUS bit 1 set and enabled", what);
+
+  ctrl.write(BTH_ERR_STATUS, BTH_ERR_CAPTURED | BTH_ERR_MORE);
+  ctrl.write(BTH_IRQ_STATUS, BTH_IRQ_ERROR);
+  env.run(2);
+  quiet = true;
+  env.run(300);
+  const std::string after = std::string(what) + ", after the clear";
+  ctrl.expect(BTH_ERR_STATUS, ~0u, 0, after.c_str());
+  ctrl.expect(BTH_IRQ_STATUS, ~0u, 0, after.c_str());
+}
+
 }  // namespace
 
 // Random host reads and writes on every link, with every memory behaviour
@@ -363,6 +400,56 @@ TOP_TEST(top_host_stray_answers, 200000) {
   }
   host_finish(env);
   env.note("%llu stray answers taken", static_cast<unsigned long long>(env.gmem.strays_taken));
+}
+
+// Each stray answer on the master is reported exactly once, and nothing
+// more arrives after the clear
+TOP_TEST(top_host_stray_reports, 100000) {
+  env.start();
+  CtrlModel& ctrl = env.ctrl;
+  ctrl.expect(BTH_ERR_STATUS, ~0u, 0, "ERR_STATUS before any stray");
+  ctrl.expect(BTH_IRQ_STATUS, ~0u, 0, "IRQ_STATUS before any stray");
+  ctrl.write(BTH_IRQ_MASK, BTH_IRQ_ERROR);
+  bool quiet = true;
+  env.per_cycle.push_back([&] {
+    if (quiet && env.pins.irq) {
+      env.error("bth_irq high with no stray answer since the last clear");
+      quiet = false;
+    }
+  });
+
+  // A B with no write outstanding, then an R of a free ID
+  send_strays(env, quiet, {0}, {});
+  check_stray_reports(env, quiet, BTH_ERR_CAPTURED, "one stray B");
+  send_strays(env, quiet, {}, {5});
+  check_stray_reports(env, quiet, BTH_ERR_CAPTURED, "one stray R");
+
+  // A B and an R shown in one cycle
+  const bool together = send_strays(env, quiet, {9}, {63});
+  env.note("the stray B and R were taken in %s", together ? "one cycle" : "different cycles");
+  check_stray_reports(env, quiet, BTH_ERR_CAPTURED | BTH_ERR_MORE, "a stray B and R together");
+
+  // Single strays among host traffic, all answered OKAY. Reads use IDs 1 to
+  // 63 and writes ID 0, so an R of ID 0 or a B of another ID is a stray
+  // whatever is outstanding.
+  busy_memory(env);
+  host_traffic(env, 50, host_lines(12, kHostRegion + 0x1200));
+  int busy_rounds = 0;
+  for (int round = 0; round < 6; ++round) {
+    env.run(200 + env.rng.below(300));
+    if (env.gmem.outstanding() > 0) ++busy_rounds;
+    if (round % 2) {
+      send_strays(env, quiet, {}, {0});
+      check_stray_reports(env, quiet, BTH_ERR_CAPTURED, "stray R among host traffic");
+    } else {
+      send_strays(env, quiet, {1 + static_cast<int>(env.rng.below(63))}, {});
+      check_stray_reports(env, quiet, BTH_ERR_CAPTURED, "stray B among host traffic");
+    }
+  }
+  host_finish(env);
+  if (busy_rounds == 0) env.error("no stray was sent with host transactions outstanding on the master");
+  ctrl.expect(BTH_ERR_STATUS, ~0u, 0, "ERR_STATUS after the host traffic");
+  env.note("%d of 6 strays sent with host transactions outstanding", busy_rounds);
 }
 
 // An LRST_ACK left over from the handshake before a reset is never taken:
