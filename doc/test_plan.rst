@@ -49,7 +49,7 @@ Error and poison answers              ``top_random_link_errors``, ``top_poison_d
 Link reset                            ``link_large_reset_1``, ``link_large_no_reset_ack_1``, ``link_large_stale_reset_ack_1``, ``link_large_reset_edges_1``, ``top_regs_drop_count``, ``top_host_lrst_replay``, ``top_reset_stale_acks``
 Host-access master                    ``top_host_``, ``top_host_read_ids_all_used``
 Registers and commands                ``top_ctrl_``, ``top_regs_command_release``
-Errors and interrupt                  ``top_ctrl_errors``, ``top_ctrl_interrupt``, ``top_regs_error_capture``, ``top_ctrl_error_same_cycle_large``, ``link_large_error_order_1``
+Errors and interrupt                  ``top_ctrl_errors``, ``top_ctrl_interrupt``, ``top_regs_error_capture``, ``top_ctrl_error_same_cycle_large``, ``top_host_stray_reports``, ``link_large_error_order_1``
 Where requests meet                   ``top_random_hot``, ``top_atomics_races``, ``top_hot_counter``, ``top_release_beside_counter_large``, ``top_replaced_frame_flush``, ``top_ctrl_queues_full``, ``top_set_pin_limit``, ``slice_mshr_full``, ``slice_retry_order``, ``slice_retry_pressure``, ``slice_retry_pressure_order_seed103``, ``slice_retry_pressure_order_seed107``, ``top_read_miss_retry_bound_seed151_large``
 Reset under traffic                   ``top_random_reset``, ``top_reset_during_flush``, ``top_r6_reset_with_answers_pending``, ``top_ctrl_reset``, ``top_host_reset``, ``scope_large_reset_midway``
 Limits and performance                ``top_perf_hit_latency``, ``top_perf_empty_release``, ``top_perf_release_busy``, ``top_perf_read_miss``, ``top_perf_read_miss_hard_sets_large`` and ``_2_large``, ``top_perf_host_throughput``, ``top_hot_counter_baseline``, ``top_empty_release_burst``, ``top_empty_release_after_stores``, ``top_empty_release_after_stores_sweep``, ``top_release_beside_counter_large``, ``top_atomic_latency_other_lines``, ``slice_hit_perf``
