@@ -84,16 +84,6 @@ void clear_errors(Env& env) {
   env.ctrl.write(BTH_IRQ_STATUS, 0xE);
 }
 
-void expect_error_info(Env& env, int type, int link, int ctx, int status, uint64_t line, const char* what) {
-  const uint32_t info = env.ctrl.read(BTH_ERR_INFO);
-  const uint32_t expected = static_cast<uint32_t>(type) | (static_cast<uint32_t>(link) << 4) |
-                            (static_cast<uint32_t>(ctx) << 8) | (static_cast<uint32_t>(status) << 16);
-  if (info != expected) env.error("%s: ERR_INFO %#010x, expected %#010x", what, info, expected);
-  const uint64_t addr = line * kLineBytes;
-  env.ctrl.expect(BTH_ERR_ADDR_LO, ~0u, static_cast<uint32_t>(addr) & 0xFFFFFFC0u, what);
-  env.ctrl.expect(BTH_ERR_ADDR_HI, ~0u, static_cast<uint32_t>(addr >> 32) & 0xFFFFu, what);
-}
-
 }  // namespace
 
 // Reset values, access types and unlisted addresses

@@ -42,6 +42,17 @@ inline void expect_okay(Env& env, const TxnPtr& txn, const char* what) {
   if (resp != kRespOkay) env.error("%s: response %d, expected OKAY", what, resp);
 }
 
+// ERR_INFO and ERR_ADDR of the captured report
+inline void expect_error_info(Env& env, int type, int link, int ctx, int status, uint64_t line, const char* what) {
+  const uint32_t info = env.ctrl.read(BTH_ERR_INFO);
+  const uint32_t expected = static_cast<uint32_t>(type) | (static_cast<uint32_t>(link) << 4) |
+                            (static_cast<uint32_t>(ctx) << 8) | (static_cast<uint32_t>(status) << 16);
+  if (info != expected) env.error("%s: ERR_INFO %#010x, expected %#010x", what, info, expected);
+  const uint64_t addr = line * kLineBytes;
+  env.ctrl.expect(BTH_ERR_ADDR_LO, ~0u, static_cast<uint32_t>(addr) & 0xFFFFFFC0u, what);
+  env.ctrl.expect(BTH_ERR_ADDR_HI, ~0u, static_cast<uint32_t>(addr >> 32) & 0xFFFFu, what);
+}
+
 // Cycles from acceptance to completion of a scope operation
 inline Cycle op_latency(const SopPtr& op) { return op->completed - op->accepted; }
 

@@ -75,9 +75,6 @@ bool wait_host(Env& env, const std::vector<HostReqPtr>& reqs, Cycle limit = 2000
 
 std::vector<uint8_t> line_pattern(int seed) { return pattern(kLineBytes, seed); }
 
-// ERR_INFO of a stray answer's report
-constexpr uint32_t kStrayInfo = BTH_ERR_TYPE_HOST_STRAY | (static_cast<uint32_t>(kStatusLinkErr) << 16);
-
 // Shows the strays and waits until the master takes them, true if in one cycle
 bool send_strays(Env& env, bool& quiet, const std::vector<int>& b_ids, const std::vector<int>& r_ids) {
   const uint64_t before = env.gmem.strays_taken;
@@ -96,9 +93,7 @@ void check_stray_reports(Env& env, bool& quiet, uint32_t status, const char* wha
   CtrlModel& ctrl = env.ctrl;
   env.run(100);
   ctrl.expect(BTH_ERR_STATUS, ~0u, status, what);
-  ctrl.expect(BTH_ERR_INFO, ~0u, kStrayInfo, what);
-  ctrl.expect(BTH_ERR_ADDR_LO, ~0u, 0, what);
-  ctrl.expect(BTH_ERR_ADDR_HI, ~0u, 0, what);
+  expect_error_info(env, BTH_ERR_TYPE_HOST_STRAY, 0, 0, kStatusLinkErr, 0, what);
   ctrl.expect(BTH_IRQ_STATUS, ~0u, BTH_IRQ_ERROR, what);
   if (!env.pins.irq) env.error("%s: bth_irq low with IRQ_STATUS bit 1 set and enabled", what);
 
